@@ -15,7 +15,13 @@ interface gt_cell_event_if (
   acct_t [NUM_FREE_SRC-1:0]     free_acct;
   logic [NUM_FREE_SRC-1:0][2:0] free_cells;
 
-  modport buffer(output alloc_cells, output free_valid, output free_acct, output free_cells);
-  modport admission(input alloc_cells, input free_valid, input free_acct, input free_cells);
-  modport mon(input alloc_cells, input free_valid, input free_acct, input free_cells);
+  // Free cells of each group, for the group floor of best-effort admission
+  logic [NUM_GROUPS-1:0][ROW_W:0] group_free;
+
+  modport buffer(output alloc_cells, output free_valid, output free_acct, output free_cells,
+                 output group_free);
+  modport admission(input alloc_cells, input free_valid, input free_acct, input free_cells,
+                    input group_free);
+  modport mon(input alloc_cells, input free_valid, input free_acct, input free_cells,
+              input group_free);
 endinterface

@@ -59,6 +59,43 @@ package gt_pkg;
   localparam int DATA_LANES = DATA_W / ECC_DATA_W;
   localparam int BEAT_STORE_W = DATA_LANES * ECC_CODE_W;
 
+  // SECDED (Hsiao) sizes and check matrix
+  localparam int SECDED_MAX_CHECK_W = 10;
+
+  // Return the check bits needed for data_w: odd-weight columns of weight 3 or more must cover it
+  function automatic int secded_check_w(input int data_w);
+    int check_w;
+    check_w = 4;
+    while ((2 ** (check_w - 1)) - check_w < data_w) begin
+      check_w++;
+    end
+    return check_w;
+  endfunction
+
+  function automatic int secded_code_w(input int data_w);
+    return data_w + secded_check_w(data_w);
+  endfunction
+
+  // Return the check-matrix column of one data bit, weight 3 columns first
+  function automatic logic [SECDED_MAX_CHECK_W-1:0] secded_column(input int data_w,
+                                                                  input int index);
+    int check_w;
+    int column;
+    check_w = secded_check_w(data_w);
+    column = 0;
+    for (int weight = 3; weight <= check_w; weight += 2) begin
+      for (int value = 0; value < 2 ** check_w; value++) begin
+        if ($countones(value) == weight) begin
+          if (column == index) begin
+            return SECDED_MAX_CHECK_W'(value);
+          end
+          column++;
+        end
+      end
+    end
+    return '0;
+  endfunction
+
   // Sideband fields
   localparam int NUM_IFS = 64;
   localparam int IF_W = 6;
@@ -96,6 +133,7 @@ package gt_pkg;
   localparam int MIN_TC_NS = 2000;
   localparam int MAX_TC_NS = 20000;
   localparam int DIVIDE_MAX_CLOCKS = 80;
+  localparam int REMAIN_W = 16;
 
   // Queues
   localparam int QUEUES_PER_PORT = 16;
@@ -228,6 +266,20 @@ package gt_pkg;
     logic               discard;
   } commit_t;
 
+  // Egress transmit model, in sixteenths of a byte time
+  localparam int MODEL_W = 26;
+
+  // Commit log entry, scheduler to rewriter, one per frame sent to the read lane
+  typedef struct packed {
+    logic [LEN_W-1:0]   length;
+    logic [MODEL_W-1:0] wire_time;
+    logic               check;
+    logic [TAG_W-1:0]   tag;
+    logic [1:0]         step_gen;
+    logic               bank;
+    rewrite_e           rewrite;
+  } depart_log_t;
+
   // Frame metadata from the read lane to the rewriter, valid with the first beat
   typedef struct packed {
     tag_loc_t           tag_loc;
@@ -266,6 +318,9 @@ package gt_pkg;
     logic [BUDGET_CELLS_W-1:0] contract_cells;
   } flow_entry_t;
 
+  // Wire time of one byte in fs (80,000 at 100 Gb/s)
+  localparam int BYTE_TIME_W = 20;
+
   // Banked per-port schedule and egress settings
   typedef struct packed {
     logic [N_W-1:0]                          n;
@@ -279,7 +334,7 @@ package gt_pkg;
     logic [15:0]                             allowance_ns;
     logic [15:0]                             lead_ns;
     logic [7:0]                              overhead_bytes;
-    logic [15:0]                             byte_time_fs;
+    logic [BYTE_TIME_W-1:0]                  byte_time_fs;
     logic [NUM_BE_CLASSES-1:0][QUANTUM_W-1:0] quantum;
     logic                                    boundary_demote;
     logic [BE_CLASS_W-1:0]                   demote_class;
@@ -317,9 +372,18 @@ package gt_pkg;
     TBL_FLOW_PORT = 3'd2
   } table_e;
 
+  // Control port
+  localparam int AXIL_ADDR_W = 20;
+  localparam int AXIL_DATA_W = 32;
+  localparam int AXIL_STRB_W = AXIL_DATA_W / 8;
+  localparam int COUNTER_W = 64;
+
   // Fixed latencies, in clocks, from the clock a frame's last beat is accepted
-  localparam int LAT_PARSE = 2;
+  localparam int LAT_PARSE = 3;
   localparam int LAT_WFRAME = 2;
   localparam int LAT_DECISION = 8;
+
+  // Clocks from a read-modify-write request to its read data
+  localparam int RMW_LATENCY = 2;
 
 endpackage

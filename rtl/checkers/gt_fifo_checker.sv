@@ -1,0 +1,78 @@
+// FIFO checks
+
+module gt_fifo_checker #(
+    parameter int DEPTH   = 4,
+    parameter int WIDTH   = 32,
+    parameter int COUNT_W = 3
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               push_valid,
+    input logic               push_ready,
+    input logic               pop_valid,
+    input logic               pop_ready,
+    input logic [  WIDTH-1:0] pop_data,
+    input logic [COUNT_W-1:0] count
+);
+
+  logic push_fire;
+  logic pop_fire;
+
+  assign push_fire = push_valid && push_ready;
+  assign pop_fire  = pop_valid && pop_ready;
+
+  a_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !push_ready && !pop_valid)
+  else $error("FIFO handshake open in reset");
+
+  a_no_push_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push_fire |-> (32'(count) < DEPTH))
+  else $error("FIFO accepted a push while full");
+
+  a_no_pop_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_fire |-> (count != '0))
+  else $error("FIFO gave a pop while empty");
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH)
+  else $error("FIFO count %0d above depth %0d", count, DEPTH);
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {push_fire, pop_fire, count}
+  ) |=> 32'(count) == 32'($past(
+      count
+  )) + 32'($past(
+      push_fire
+  )) - 32'($past(
+      pop_fire
+  )))
+  else $error("FIFO count does not follow pushes and pops");
+
+  a_ready_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (32'(count) < DEPTH) |-> push_ready)
+  else $error("FIFO refused a push with room");
+
+  a_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid && !pop_ready |=> pop_valid && $stable(
+      pop_data
+  ))
+  else $error("FIFO output changed before it was popped");
+
+endmodule
+
+bind gt_fifo gt_fifo_checker #(
+    .DEPTH  (DEPTH),
+    .WIDTH  (WIDTH),
+    .COUNT_W(COUNT_W)
+) u_fifo_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(push_valid),
+    .push_ready(push_ready),
+    .pop_valid (pop_valid),
+    .pop_ready (pop_ready),
+    .pop_data  (pop_data),
+    .count     (count)
+);

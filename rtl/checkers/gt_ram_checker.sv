@@ -1,0 +1,47 @@
+// RAM wrapper checks
+
+module gt_ram_checker #(
+    parameter int DEPTH  = 256,
+    parameter int ADDR_W = 8
+) (
+    input logic              clk,
+    input logic              en,
+    input logic [ADDR_W-1:0] addr
+);
+
+  a_addr_known :
+  assert property (@(posedge clk) en |-> !$isunknown(addr))
+  else $error("RAM address unknown while enabled");
+
+  a_addr_range :
+  assert property (@(posedge clk) en && !$isunknown(addr) |-> (32'(addr) < DEPTH))
+  else $error("RAM address %0d outside depth %0d", $sampled(addr), DEPTH);
+
+endmodule
+
+bind gt_ram_sp gt_ram_checker #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_ram_checker (
+    .clk (clk),
+    .en  (en),
+    .addr(addr)
+);
+
+bind gt_ram_1r1w gt_ram_checker #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_write_checker (
+    .clk (clk),
+    .en  (wr_en),
+    .addr(wr_addr)
+);
+
+bind gt_ram_1r1w gt_ram_checker #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_read_checker (
+    .clk (clk),
+    .en  (rd_en),
+    .addr(rd_addr)
+);

@@ -1,0 +1,26 @@
+// Counter reads and interrupt events between the statistics unit and the register block
+
+// One read at a time: req and addr are held until ack, which comes with data and hit.
+// hit is low for an address that names no counter.
+interface gt_counter_if (
+    input logic clk,
+    input logic rst_n
+);
+  import gt_pkg::*;
+
+  logic                   req;
+  logic [AXIL_ADDR_W-1:0] addr;
+  logic                   ack;
+  logic                   hit;
+  logic [COUNTER_W-1:0]   data;
+
+  // Memory errors that set interrupt status bits, one clock each
+  logic                   ecc_corrected;
+  logic                   ecc_data;
+  logic                   ecc_fatal;
+
+  modport regs(output req, output addr, input ack, input hit, input data,
+               input ecc_corrected, input ecc_data, input ecc_fatal);
+  modport stats(input req, input addr, output ack, output hit, output data,
+                output ecc_corrected, output ecc_data, output ecc_fatal);
+endinterface
