@@ -1,0 +1,68 @@
+# Layout of the reduced build with the stock flow
+#   make -f tools/pnr.mk DESIGN_NAME=TOP FILELIST=LIST OUT=DIR MACRO_MODELS=DIR
+
+PNR_TOOL := $(shell command -v laypnr)
+FLOW_VARIANT := base
+RESULTS = $(abspath $(OUT))/flow/results/asap7/gt_tcqf/$(FLOW_VARIANT)
+LOGS = $(abspath $(OUT))/flow/logs/asap7/gt_tcqf/$(FLOW_VARIANT)
+
+.PHONY: pnr
+pnr:
+	@rm -rf $(OUT) && mkdir -p $(OUT)
+	@$(MAKE) --no-print-directory -f tools/synth.mk DESIGN_NAME=$(DESIGN_NAME) \
+	  FILELIST=$(FILELIST) OUT=$(OUT)/synth MACRO_MODELS=$(MACRO_MODELS) \
+	  EXTRA_DEFINES=-DGT_LAYOUT_BUILD SYNTH_GATESYN_STAGES=$(abspath $(OUT))/synth/stages
+	@echo "-- layout of $(DESIGN_NAME), log in $(OUT)/flow.log"
+	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(OUT))/flow \
+	  OPENROAD_EXE=$(PNR_TOOL) DESIGN_NAME=$(DESIGN_NAME) \
+	  SYNTH_NETLIST_FILES=$(abspath $(OUT))/synth/$(DESIGN_NAME).v \
+	  NUM_CORES=$(shell nproc) > $(OUT)/flow.log 2>&1 || { tail -n 30 $(OUT)/flow.log; exit 1; }
+	@# Check routing, wiring and timing at both corners
+	@ROUTED_DB=$(RESULTS)/6_final.odb $(PNR_TOOL) -exit tools/pnr_wiring.tcl > $(OUT)/wiring.log 2>&1; \
+	  tail -n 1 $(OUT)/wiring.log
+	@python3 -c 'import json, sys; \
+	  route = json.load(open(sys.argv[1])); final = json.load(open(sys.argv[2])); \
+	  figures = {"router DRC violations": route["detailedroute__route__drc_errors"], \
+	    "worst setup slack": final["finish__timing__setup__ws"], \
+	    "worst hold slack": final["finish__timing__hold__ws"]}; \
+	  [print(name, value) for name, value in figures.items()]; \
+	  bad = figures["router DRC violations"] != 0 or figures["worst setup slack"] < 0 \
+	    or figures["worst hold slack"] < 0; \
+	  sys.exit("layout checks failed" if bad else 0)' \
+	  $(LOGS)/5_2_route.json $(LOGS)/6_report.json
+	@grep -q 'wiring faults 0$$' $(OUT)/wiring.log || { echo "layout checks failed: open wiring"; exit 1; }
+	@echo "layout done: $(RESULTS)/6_final.gds"
+	@$(MAKE) --no-print-directory -f tools/pnr.mk equivalence DESIGN_NAME=$(DESIGN_NAME) \
+	  FILELIST=$(FILELIST) OUT=$(OUT) MACRO_MODELS=$(MACRO_MODELS)
+
+# Prove the routed netlist equal to the RTL; the checker wants its inputs one
+# folder below the folder it runs in
+EQ = $(OUT)/equivalence
+LIBS = $(shell $(MAKE) -s -f tools/synth.mk print-libs FILELIST=$(FILELIST))
+DEFINES = $(patsubst +define+%,-D%,$(shell python3 dv/scripts/flist.py split $(FILELIST) /dev/stdout | grep '^+define+'))
+
+.PHONY: equivalence
+equivalence:
+	@echo "-- equivalence of the routed $(DESIGN_NAME) with its RTL, log in $(EQ)/check.log"
+	@rm -rf $(EQ) && mkdir -p $(EQ)/in
+	@python3 dv/scripts/flist.py split $(FILELIST) $(EQ)/sources.f '$(MACRO_MODELS)'
+	@gatesyn ref --top $(DESIGN_NAME) -D GT_LAYOUT_BUILD $(DEFINES) $(addprefix --lib ,$(LIBS)) \
+	  -o $(EQ)/in/ref.v --findings $(EQ)/ref.found -f $(EQ)/sources.f > $(EQ)/ref.log 2>&1 \
+	  || { tail -n 20 $(EQ)/ref.log; exit 1; }
+	@cp $(RESULTS)/6_final.v $(EQ)/in/net.v
+	@cp -r $(OUT)/synth/stages $(EQ)/in/stages
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(DESIGN_NAME)'"; \
+	  echo "verilog_design2_top: '$(DESIGN_NAME)'"; \
+	  echo "liberty_files: [$(foreach l,$(LIBS),'$(l)',)]" | sed 's/,]$$/]/'; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "budget_wall_s: 1800"; } > $(EQ)/job.yaml
+	@cd $(EQ) && eqcheck --config job.yaml > check.log 2>&1; status=$$?; \
+	  grep -h 'Verdict' check.log | sed 's/.*Verdict/Verdict/' | cut -c 1-120; exit $$status

@@ -1,0 +1,65 @@
+# Tool commands and options, included by the Makefile
+
+# Simulator
+DEFAULT_SIM := poppy
+SIM ?= $(DEFAULT_SIM)
+SIM_HOOK := tools/sim.sh
+
+# Elaboration refuses latches, loops, undriven and multiply driven nets,
+# asynchronous resets, falling edges and three-state drivers
+ELAB := gatesyn lint
+ELAB_OPTIONS := --rules chip --no-latches --no-async --rising-only \
+  --no-three-state --clock clk --reset rst_n
+
+# A unit elaborated alone drives only its own slice of a shared interface, so
+# until the top level is listed the rules leave undriven signals unchecked
+ELAB_UNIT_OPTIONS := $(subst --rules chip,--rules bsv,$(ELAB_OPTIONS))
+
+# Synthesis
+SYNTH := $(MAKE) --no-print-directory -f tools/synth.mk
+SYNTH_OUT ?= build/synth
+PNR_OUT ?= build/pnr
+ELAB_OUT ?= build/elab
+
+.PHONY: check-tools $(addprefix elab-,$(BUILDS))
+
+# Fail early when a tool of the flow is missing
+TOOL_COMMANDS := poppy gatesyn verilator slang
+check-tools:
+	@for tool in $(TOOL_COMMANDS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+elab: $(addprefix elab-,$(BUILDS))
+
+# Macro models are trusted and not judged, listed or not; without the top level every
+# module is elaborated on its own, because the checks cover the first top only
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@echo "-- elab rtl/$*.f"
+	@$(FLIST) check rtl/$*.f
+	@mkdir -p $(ELAB_OUT)
+	@$(FLIST) split rtl/$*.f $(ELAB_OUT)/$*.f '$(MACRO_MODELS)'
+	@ours=$$(ls $(MACRO_MODELS)*.sv 2> /dev/null | sed 's/^/--ours /'); \
+	design=$$($(FLIST) modules $(ELAB_OUT)/$*.f); \
+	if echo "$$design" | grep -qx $(TOP); then tops=$(TOP); options="$(ELAB_OPTIONS)"; else \
+	  echo "note: $(TOP) is not in rtl/$*.f yet, so each module is elaborated alone"; \
+	  echo "note: undriven signals are checked once $(TOP) is listed"; \
+	  tops=$$design; options="$(ELAB_UNIT_OPTIONS)"; fi; \
+	[ -n "$$tops" ] || { echo "elab rtl/$*.f: no module to elaborate"; exit 1; }; \
+	for top in $$tops; do \
+	  $(ELAB) $$options $$ours --top $$top -f $(ELAB_OUT)/$*.f \
+	    > $(ELAB_OUT)/$*.$$top.log 2>&1 \
+	    || { cat $(ELAB_OUT)/$*.$$top.log; echo "elab rtl/$*.f: $$top refused"; exit 1; }; \
+	  grep -h '^Warning' $(ELAB_OUT)/$*.$$top.log || true; \
+	  echo "elab $$top clean"; \
+	done
+
+# Synthesize the full-size default build, or the module named by TOP
+synth:
+	@$(FLIST) check rtl/gt_tcqf.f
+	@$(SYNTH) DESIGN_NAME=$(TOP) FILELIST=rtl/gt_tcqf.f OUT=$(SYNTH_OUT) MACRO_MODELS=$(MACRO_MODELS)
+
+# Lay out the reduced build, or the module named by TOP
+pnr:
+	@$(FLIST) check rtl/gt_tcqf.f
+	@$(MAKE) --no-print-directory -f tools/pnr.mk DESIGN_NAME=$(TOP) FILELIST=rtl/gt_tcqf.f OUT=$(PNR_OUT) MACRO_MODELS=$(MACRO_MODELS)
