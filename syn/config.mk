@@ -1,0 +1,30 @@
+# Flow settings for ASAP7
+
+export DESIGN_NICKNAME = gt_tcqf
+export DESIGN_NAME ?= gt_tcqf_top
+export PLATFORM = asap7
+
+SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+export SDC_FILE = $(abspath $(SYN_DIR)gt_tcqf.sdc)
+
+# Slow corner for synthesis, both corners for timing after layout
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Arrays above this size go to macros through the RAM wrappers
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# Macros of the RAM wrappers, named like their simulation models
+MACRO_NAMES := $(basename $(notdir $(wildcard $(SYN_DIR)../rtl/common/macros/*.sv)))
+export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(FLOW_HOME)/platforms/$(PLATFORM)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(FLOW_HOME)/platforms/$(PLATFORM)/lef/$(m).lef)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
