@@ -9,30 +9,57 @@ interface gt_depart_if (
 );
   import gt_pkg::*;
 
-  logic               log_valid;
-  logic               log_ready;
-  depart_log_t        log_entry;
+  logic                      log_valid;
+  logic                      log_ready;
+  depart_log_t               log_entry;
 
-  logic [TAG_W-1:0]   tag_now;
-  logic [1:0]         step_gen_now;
-  logic [MODEL_W-1:0] drain;
-  logic [MODEL_W-1:0] bound;
-  logic [MODEL_W-1:0] limit;
+  logic        [  TAG_W-1:0] tag_now;
+  logic        [        1:0] step_gen_now;
+  logic        [MODEL_W-1:0] drain;
+  logic        [MODEL_W-1:0] bound;
+  logic        [MODEL_W-1:0] limit;
 
-  logic [MODEL_W-1:0] mac_backlog;
-  logic               taken_valid;
-  logic [MODEL_W-1:0] taken_wire;
+  logic        [MODEL_W-1:0] mac_backlog;
+  logic                      taken_valid;
+  logic        [MODEL_W-1:0] taken_wire;
 
   modport sched(
-      output log_valid, input log_ready, output log_entry, output tag_now, output step_gen_now,
-      output drain, output bound, output limit, input mac_backlog, input taken_valid, input taken_wire
+      output log_valid,
+      input log_ready,
+      output log_entry,
+      output tag_now,
+      output step_gen_now,
+      output drain,
+      output bound,
+      output limit,
+      input mac_backlog,
+      input taken_valid,
+      input taken_wire
   );
   modport rewriter(
-      input log_valid, output log_ready, input log_entry, input tag_now, input step_gen_now,
-      input drain, input bound, input limit, output mac_backlog, output taken_valid, output taken_wire
+      input log_valid,
+      output log_ready,
+      input log_entry,
+      input tag_now,
+      input step_gen_now,
+      input drain,
+      input bound,
+      input limit,
+      output mac_backlog,
+      output taken_valid,
+      output taken_wire
   );
   modport mon(
-      input log_valid, input log_ready, input log_entry, input tag_now, input step_gen_now,
-      input drain, input bound, input limit, input mac_backlog, input taken_valid, input taken_wire
+      input log_valid,
+      input log_ready,
+      input log_entry,
+      input tag_now,
+      input step_gen_now,
+      input drain,
+      input bound,
+      input limit,
+      input mac_backlog,
+      input taken_valid,
+      input taken_wire
   );
 endinterface

@@ -1,0 +1,250 @@
+Cycle timer
+===========
+
+Each egress port has its own cycle timer, ``gt_cycle_timer``. It lays a grid
+of cycles over the node time, tells the port's scheduler when each cycle
+ends, and keeps the port's boundary count. Cycle ``k`` spans
+``[phase + k*Tc, phase + (k+1)*Tc)`` in node time and has the ID ``k mod N``.
+Phase, Tc and N come from the port's active settings bank.
+
+The timer does not hold ``k``. It holds the time left to the next boundary,
+the current cycle ID and the boundary count ``b``. The time left is lowered
+every clock by the advance of the node time, and a boundary falls due when it
+reaches zero. No division is made in normal operation. A sequential divider
+derives the cycle from the time only when the port is enabled, after a PTP
+step and at a bank swap.
+
+The boundary count ``b`` is 32 bits wide and advances by exactly one at every
+boundary that the timer issues, whatever its kind (normal, skipped after a
+step, jump, swap, start). It is never derived from time. Descriptor tags
+(``b mod 16``), counter epochs and swap targets all use ``b``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 12 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Core clock and synchronous active-low reset.
+   * - ``ptp_ns``
+     - in
+     - 64
+     - Node time, whole nanoseconds.
+   * - ``ptp_frac``
+     - in
+     - 16
+     - Node time, fraction of a nanosecond in units of 2^-16 ns.
+   * - ``ptp_step``
+     - in
+     - 1
+     - High on the clock where the node time jumps.
+   * - ``tmr``
+     - out
+     - ``gt_timer_if.timer``
+     - Boundary events, cycle state and step events towards the scheduler.
+   * - ``cfg``
+     - in
+     - ``gt_cfg_if.unit``
+     - Both settings banks of the port, ``port_enable``, ``swap_arm`` and
+       ``swap_bcount``.
+   * - ``stat``
+     - out
+     - ``gt_port_stat_if.timer``
+     - ``resync``, one clock per resynchronization.
+   * - ``swap_event``
+     - out
+     - 1
+     - One clock when the port's bank flips.
+   * - ``swap_break``
+     - out
+     - 1
+     - One clock when a swap broke the ID sequence and flushed the cycle
+       queues.
+   * - ``resync_event``
+     - out
+     - 1
+     - Same clock as ``stat.resync``, for the interrupt status.
+
+The parameter ``PORT`` (0 to 3) selects the port's slice of ``cfg``.
+
+Timer interface
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Signal
+     - Meaning
+   * - ``running``
+     - The grid is valid. Rises with the start boundary and falls on the clock
+       after ``port_enable`` falls.
+   * - ``boundary``
+     - A boundary is issued. It is held, with every field below, until the
+       clock on which ``boundary_ready`` is high.
+   * - ``cycle_id``, ``bcount``
+     - ID and boundary count of the cycle that starts at the boundary while
+       ``boundary`` is high, and of the running cycle otherwise.
+   * - ``n``, ``bank``
+     - N and the active bank in force from that boundary on.
+   * - ``flush_mask``
+     - Cycle queues to flush at the boundary: the ID of the cycle that ends,
+       or all eight for a start, a jump or a broken swap.
+   * - ``resync``
+     - The boundary is a start, a jump or a broken swap.
+   * - ``remain_ns``
+     - Whole nanoseconds left to the next boundary, 16 bits, saturating at
+       65,535. It reads 0 while the timer is not running, while a boundary is
+       held and while skipped boundaries are being issued.
+   * - ``next_boundary_ns``
+     - Node time of the next boundary, whole nanoseconds. Information only.
+   * - ``step``, ``step_delta_ns``
+     - One clock per PTP step, with the size of the step in whole
+       nanoseconds (signed, rounded down).
+
+Normal operation
+----------------
+
+The node time ``T(t)`` seen on ``ptp_ns`` and ``ptp_frac`` at clock ``t`` is
+registered, the advance ``T(t) - T(t-1)`` is taken from the low 32 bits of
+the nanoseconds and the fraction, and the time left is lowered by it. All
+arithmetic is exact in units of 2^-16 ns. A boundary falls due on the first
+clock ``t`` for which ``T(t)`` is at or past the boundary time, and
+``boundary`` rises 4 clocks later. When the scheduler takes it, ``b``
+advances by one, the ID advances by one modulo N, and Tc is added to the time
+left.
+
+Starting a port
+---------------
+
+A port starts when ``port_enable`` is set and its active bank holds N from 3
+to 8 and Tc from 2,000 to 20,000 ns. The timer then runs one derivation on
+the current time and issues a start boundary: ``b`` advances by one, the ID is
+the grid's ``k mod N``, every cycle queue is flushed and ``running`` rises.
+Settings out of range keep the port stopped. Clearing ``port_enable`` stops
+the timer at once, and queued frames stay where they are. ``b`` keeps its
+value across a stop and is cleared only by reset. The start boundary is never
+a swap point.
+
+Derivation
+----------
+
+The divider takes a snapshot time ``Ts`` and computes
+``D = Ts - phase`` (64-bit, whole nanoseconds), ``k' = D div Tc`` one
+quotient bit a clock, ``k' mod N`` alongside it, and the time from ``Ts`` to
+grid boundary ``k'+1``. You must keep ``phase`` at or below the node time.
+
+A derivation takes 74 clocks from the clock that starts it to the clock its
+result takes effect: 4 clocks to form ``D``, 64 quotient clocks, and 6 clocks
+to finish and classify. The previous schedule keeps running meanwhile, in the
+time base it had before any step that started the derivation. A boundary of
+that schedule that falls due in the last 3 clocks of a step derivation is
+raised once the outcome has taken effect, up to 3 clocks late.
+
+PTP steps
+---------
+
+A step is seen on the clock ``t`` where ``ptp_step`` is high. The timer
+reports it on ``tmr.step`` at ``t+4`` with
+``step_delta_ns = floor(T(t) - T(t-1) - a)``, where ``a`` is the last advance
+seen on a clock without a step, and starts a derivation at ``t+3`` with
+``Ts = T(t)``. The outcome takes effect at ``t+77``, and a skipped or jump
+boundary is raised at ``t+78``. The old schedule keeps counting on the
+advance alone, as if no step had been made. When the derivation ends, the
+timer compares the new grid position ``k'`` with the cycle ``k`` it is in
+(``k`` counts the skipped boundaries still to be issued):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - ``k'``
+     - Outcome
+   * - ``k`` or ``k - 1``
+     - The cycle is kept and ends at grid boundary ``k + 1`` in the new time,
+       so it is stretched, never repeated. ``b`` and the ID do not change.
+   * - ``k + 1`` to ``k + N - 1``
+     - The ``k' - k`` skipped boundaries are issued one after another, each
+       on the clock after the scheduler took the previous one, each a normal
+       boundary that flushes the queue of the cycle that ends. The time left
+       is then that to grid boundary ``k' + 1``.
+   * - anything else
+     - One jump boundary is issued with ``resync`` set and every cycle queue
+       in ``flush_mask``. ``b`` advances by one, the ID becomes
+       ``k' mod N``, ``stat.resync`` and ``resync_event`` pulse once.
+
+The transmit model of the scheduler is kept relative to the current time, so
+a step moves the boundary and leaves the model's own busy time alone, which
+is the same as moving the model by the size of the step.
+
+Bank swap
+---------
+
+Software arms a swap with ``swap_arm`` and a target count ``swap_bcount``.
+The swap happens at the boundary after which ``b`` equals the target. There
+the active bank flips, and the new bank's N, Tc and phase take effect. The
+cycle that starts there ends at the first boundary of the new grid that is at
+least Tc/2 (new Tc) after the swap boundary, and takes the ID that the new
+grid gives that cycle. Continuity holds when the new ID equals the old ID
+plus one, modulo the old N. When it does not, every cycle queue is flushed
+(``resync`` is set on that boundary and ``swap_break`` pulses). No
+resynchronization is counted for a swap.
+
+The divider prepares a normal swap in advance. Once ``b + 1`` equals the
+target, the divider is free and no skipped or jump boundary is pending, it
+derives the new grid for the time of the next boundary. A swap boundary that
+falls due before its derivation has ended is held until it ends. A swap to a
+bank whose N or Tc is out of range is not made, and the bank does not flip.
+The inactive bank must not change once the swap is armed, because the
+derivation may already have read it. Clearing ``swap_arm`` before the
+boundary cancels the swap and discards any prepared result.
+
+To change N without loss, you pick a target where both the old and the new ID
+sequences restart at 0. Frames queued for IDs at or above a smaller new N are
+flushed by the scheduler (see the egress page).
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Outcome
+   * - Step while a derivation runs
+     - The derivation restarts with the new ``Ts``. The steps add up, and the
+       outcome is classified once, against the schedule that ran before the
+       first of them.
+   * - Step while a boundary is held or due
+     - The boundary of the old schedule is issued as usual. The step is
+       classified against the state after it.
+   * - Step while skipped boundaries are issued
+     - The remaining skips stay pending and count in ``k``. If the total
+       would pass ``k + N - 1``, the pending skips are dropped and a jump is
+       issued.
+   * - Step while a swap derivation runs or its result waits
+     - The swap result is discarded and the step derivation runs. The swap
+       derivation is run again afterwards, so a swap boundary may be held for
+       up to two derivations (148 clocks).
+   * - Skipped boundary or jump reaching the swap target
+     - The swap is derived from the time at which that boundary is issued
+       (not the grid time), the boundary is held until the derivation ends,
+       the remaining skips are dropped, and the swap boundary is issued in
+       their place. A jump that is also a swap flushes every queue and
+       counts a resynchronization.
+   * - ``port_enable`` cleared during a derivation
+     - The derivation is abandoned and ``running`` falls.
+   * - ``port_enable`` cleared while a boundary is held
+     - ``boundary`` falls without being taken. This is the only case where
+       it does.
+   * - Swap target at or below the current ``b``
+     - No swap happens until ``b`` wraps (2^32 boundaries).

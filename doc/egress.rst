@@ -1,0 +1,393 @@
+Egress scheduler and header rewriter
+====================================
+
+Each egress port has a scheduler, ``gt_egress_scheduler``, and a header
+rewriter, ``gt_header_rewriter``. The scheduler picks the port's next frame
+from its 16 queues, checks that it can leave before the cycle boundary, and
+commits it to the port's read lane. The rewriter takes the frame's beats from
+the read lane, writes the outgoing cycle into the tag field, checks DetNet
+frames once more against their boundary as they reach the MAC, and drives the
+MAC stream.
+
+During cycle ``c`` the scheduler serves cycle queue ``c`` strictly first.
+Best effort then shares the rest of the cycle by deficit weighted round robin
+(DWRR) over eight classes. Every frame, DetNet or best effort, is committed
+only if the transmit model says it ends before the next boundary minus the
+guard.
+
+Ports
+-----
+
+Scheduler (parameter ``PORT``, 0 to 3):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 24 50
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Core clock and synchronous active-low reset.
+   * - ``tmr``
+     - in
+     - ``gt_timer_if.sched``
+     - Boundaries and time left from the port's timer.
+   * - ``queues``
+     - out
+     - ``gt_queue_port_if.sched``
+     - Heads of the port's 16 queues, dequeue and flush.
+   * - ``commit``
+     - out
+     - ``gt_commit_if.sched``
+     - Commits to the read lanes. The scheduler drives slice ``PORT``.
+   * - ``cycle``
+     - out
+     - ``gt_cycle_if.sched``
+     - Transmit cycle published to ingress. The scheduler drives slice
+       ``PORT``.
+   * - ``cfg``
+     - in
+     - ``gt_cfg_if.unit``
+     - Both settings banks of the port.
+   * - ``depart``
+     - out
+     - ``gt_depart_if.sched``
+     - Commit log and transmit limits towards the rewriter.
+   * - ``stat``
+     - out
+     - ``gt_port_stat_if.sched``
+     - Drop events (stale at head, discarded commit) with their reason.
+
+Rewriter (parameter ``PORT``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 24 50
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Core clock and synchronous active-low reset.
+   * - ``rd``
+     - in
+     - ``gt_egress_if.rewriter``
+     - Read data of the port, with ``meta`` and ``error``.
+   * - ``mac``
+     - out
+     - ``gt_axis_if.src``, ``USER_W = 1``
+     - MAC stream. ``tuser[0]`` on the last beat aborts the frame.
+   * - ``depart``
+     - in
+     - ``gt_depart_if.rewriter``
+     - Commit log, limits, and the MAC backlog sent back.
+   * - ``cfg``
+     - in
+     - ``gt_cfg_if.unit``
+     - DSCP map and demotion marking of both banks.
+   * - ``stat``
+     - out
+     - ``gt_port_stat_if.rewriter``
+     - Sent frames and bytes by kind, departure drops, aborts.
+
+Transmit model
+--------------
+
+The model counts time in sixteenths of a byte time of the port (written
+``u`` below). The byte time ``byte_time_fs`` is converted once, by a
+sequential divider of 33 clocks run after reset and whenever the active
+bank's byte time changes, into ``rate = floor(4,096,000,000 / byte_time_fs)``
+(bytes per ns times 4,096). The scheduler commits nothing while it works.
+The byte time must lie from 62,500 to 1,048,575 fs (100GbE is 80,000 fs).
+Settings in ns are converted with this rate:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Quantity
+     - Value in ``u``
+   * - drain per clock ``r``
+     - ``floor(rate * 5 / 512)``, the wire time of one 2.5 ns clock
+   * - guard ``G``, allowance ``A``
+     - ``ceil(x_ns * rate / 256)``
+   * - lead time ``P``
+     - ``floor(lead_ns * rate / 256)``
+   * - time to the boundary ``R``
+     - ``floor(remain_ns * rate / 256) - 14r``, not below 0
+   * - frame ``W``
+     - ``(L + overhead) * 16``, ``L`` the frame's stream bytes
+
+``R`` is taken 14 clocks of drain short to cover the pipeline from the timer's
+node time to the decision, so the model is conservative by up to 35 ns plus
+rounding.
+
+The model keeps ``B``, the time from now until the MAC will have finished
+every committed frame if it drains at line rate. ``B`` falls by ``r`` every
+clock and never below 0. The scheduler also keeps ``Q``, the sum of ``W``
+over committed frames whose first beat the MAC has not yet taken, and the
+rewriter reports ``K``, the wire time of what the MAC has taken and not yet
+sent. The model's busy time is ``E = max(B, K + Q)``, so bytes held back by a
+MAC that does not take them keep the model from draining.
+
+A frame starts at ``S = max(A, E)`` and ends at ``S + W``. It is committed
+only if ``S + W <= R - G`` and ``S < P``. On a commit, ``B`` becomes
+``max(B, A, K + Q) + W`` (less the drain of the two clocks it takes), and
+``Q`` grows by ``W``. The decision reads ``E`` up to five clocks old and adds
+the ``W`` of every frame committed since, so it never sees less busy time
+than there is. Because the model is relative to now, a PTP step changes
+``R`` and leaves ``B``, which is the same as moving the model by the step.
+
+Service rules
+-------------
+
+The scheduler makes at most one decision every two clocks, because a dequeue
+changes the queue heads two clocks later. A decision is made on a clock when
+the port's timer runs, no boundary is held or being ordered, the rate is
+known, the commit buffer holds at most two entries, the commit log holds at
+most 58 and the oldest commit is not a discard. Decisions also pause for 8
+clocks after a boundary is taken and after ``remain_ns`` jumps (rises, or
+falls by more than 8 ns in one clock, as when a step takes effect), so that no
+decision uses a limit from before the jump. The dequeue is driven in the
+clock of the decision, from the heads shown in that clock. It goes in this
+order:
+
+1. The current cycle queue ``c``, if it is not empty:
+
+   - A head whose tag is not ``b mod 16`` is stale. It is removed by
+     ``DEQ_DROP``, or by ``DEQ_DEMOTE`` when the port demotes at boundaries,
+     and a drop is reported with reason stale. Stale heads are removed one a
+     decision, so one every two clocks.
+   - A current head that fits is sent (``DEQ_SEND``).
+   - A current head that does not fit before the guard, while ``S < P``,
+     holds queue ``c`` for the rest of the cycle. The hold is cleared at the
+     next boundary and by a PTP step. A head that waits only for the lead
+     time does not hold the queue.
+
+2. Best effort, by DWRR over classes 0 to 7, when queue ``c`` is empty or
+   held. A class is eligible if its queue is not empty and its head fits.
+
+DWRR keeps a pointer ``p``, a turn flag and a deficit per class, in bytes of
+``L``:
+
+- If ``p`` has its turn, is eligible and its head ``L <= deficit(p)``, the
+  head is sent and ``deficit(p)`` falls by ``L``.
+- Otherwise the next eligible class ``e`` is found from ``p + 1`` (from ``p``
+  when ``p`` has no turn), wrapping round to ``p`` last. ``e`` gets its turn
+  and ``deficit(e)`` grows by its quantum. If then ``L <= deficit(e)`` the
+  head is sent in the same decision. If not, the turn ends and ``p`` moves to
+  ``e + 1``.
+- A class passed over because its head does not fit keeps its deficit. A
+  class whose queue is empty has its deficit cleared.
+
+Quanta of at least the largest frame give one frame a decision. Smaller
+quanta cost decisions without a send.
+
+Orphaned cycle queues
+~~~~~~~~~~~~~~~~~~~~~
+
+A cycle queue whose index is at or above the port's N is never current. While
+any such queue is not empty, the scheduler flushes it by the boundary rule
+(drop or demote), with the same stop and wait as at a boundary but without a
+publish. This catches frames queued under a larger N before a swap, and the
+ones decided under the old N that reach the queue manager after the swap.
+
+Boundary ordering
+-----------------
+
+The scheduler takes a held boundary on any clock where it is not ordering
+another boundary or an orphan flush (``boundary_ready`` high). With ``t0`` the
+clock on which ``boundary`` and ``boundary_ready`` are both high:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Clock
+     - Action
+   * - ``t0``
+     - No decision. The new ID, ``b``, N and bank are latched. The hold is
+       cleared.
+   * - ``t0+1``
+     - The last dequeue, made at ``t0-1`` at the latest, has reached the heads.
+       ``flush_valid`` is high for this clock with the timer's
+       ``flush_mask`` plus every orphaned queue of the new N, and with the
+       port's boundary action and demotion class from the new bank.
+   * - ``td``
+     - The queue manager pulses ``flush_done``.
+   * - ``td+1``
+     - ``cycle.boundary[PORT]`` pulses and ``cycle_id``, ``bcount``, ``n``,
+       ``bank`` show the new cycle from this clock on.
+   * - ``td+2``
+     - Decisions resume with the new cycle.
+
+Every enqueue decided with the new cycle therefore reaches the queue manager
+after the flush. A frame decided with the old cycle for ``d = 0`` that
+arrives after the flush waits in the old queue and is removed as stale when
+that queue is next current.
+
+When ``running`` falls the scheduler stops deciding at once and clears
+``cycle.running[PORT]``. Committed frames still leave.
+
+Commits
+-------
+
+A sent frame's commit reaches ``commit.valid[PORT]`` 2 clocks after its
+decision, from a four-entry buffer, and is held until ``commit.ready[PORT]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value
+   * - ``desc``
+     - The head descriptor.
+   * - ``acct``
+     - Reserve of the port for a cycle queue, shared pool with the class for
+       a best-effort queue.
+   * - ``cycle_id``
+     - The current cycle ID.
+   * - ``rewrite``
+     - ``REWRITE_CYCLE`` from a cycle queue, ``REWRITE_DEMOTED`` for a DetNet
+       frame in a best-effort queue, ``REWRITE_NONE`` otherwise.
+   * - ``discard``
+     - Set while a ``REWRITE_CYCLE`` commit is held past its cycle's
+       boundary (its tag is no longer ``b mod 16``). The read lane frees the
+       frame without sending it, and the scheduler reports a drop with
+       reason PTP step if a step came after the commit, boundary otherwise.
+
+A commit taken without ``discard`` enters the commit log, which the rewriter
+reads as frames arrive (64 entries).
+
+Departure check
+---------------
+
+The rewriter checks each ``REWRITE_CYCLE`` frame as its first beat moves to
+the last pipeline stage. The frame is dropped, and its beats never reach the
+MAC, if its tag is no longer ``b mod 16`` or if ``K + W > R - G - 4r``. The drop is
+reported with reason PTP step if a step came after the commit, boundary
+otherwise. A frame that passes is presented to the MAC and cannot be
+withdrawn.
+
+``K`` falls by ``r`` every clock, never below 0, and grows by ``W`` on the
+clock the MAC takes a frame's first beat. On that clock, or on the clock of a
+drop, ``W`` leaves ``Q``.
+
+A ``REWRITE_CYCLE`` frame is aborted (``tuser[0]`` on its last beat) if,
+when its last beat moves to the last pipeline stage, its tag is no longer
+``b mod 16`` or ``K > R`` (``K + W > R`` for a one-beat frame). The flag is
+then held with the beat, as the stream rules require. Any frame with
+``error`` on one of its beats is aborted as well.
+
+Note that a beat once presented cannot be withdrawn or changed. A one-beat
+DetNet frame that the MAC holds back with ``tready`` low across its boundary
+therefore leaves late, and a longer frame is aborted only if its last beat
+reaches the last stage after the time check fails. The MAC contract (no
+pause while a frame is presented) closes this case.
+An aborted frame counts as a drop of reason PTP step or boundary when the
+time check aborted it, and is not counted as sent.
+
+Header rewrite
+--------------
+
+Byte ``i`` of a frame is ``tdata[8*(i mod 64)+7 : 8*(i mod 64)]`` of beat
+``i div 64``. ``o`` is ``meta.tag_loc.offset``. The new value is ``meta.cycle_id``
+(MPLS) or ``CYCLE_TO_DSCP[meta.cycle_id]`` (IP) for ``REWRITE_CYCLE``, and the
+port's best-effort TC or DSCP for ``REWRITE_DEMOTED``, from the bank that was
+active when the frame was committed. ``REWRITE_NONE`` frames and every TTL
+are left unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Tag kind
+     - Change
+   * - MPLS
+     - Byte ``o+2`` bits 3:1 (the TC of the label at ``o``) take the 3-bit
+       value.
+   * - IPv4
+     - Byte ``o+1`` bits 7:2 take the DSCP, bits 1:0 (ECN) are kept. The
+       header checksum at bytes ``o+10`` (high) and ``o+11`` is updated as
+       ``HC' = ~(~HC + ~m + m')`` in ones' complement (RFC 1624, equation 3),
+       where ``m`` and ``m'`` are bytes ``o`` and ``o+1`` before and after.
+   * - IPv6
+     - Byte ``o`` bits 3:0 take DSCP bits 5:2, byte ``o+1`` bits 7:6 take
+       DSCP bits 1:0. ECN is kept.
+   * - none
+     - No change.
+
+Every rewritten byte must lie in the first 192 bytes of the frame. IPv4 and
+IPv6 rewriting exists only when the build has IP support
+(``gt_pkg::IP_EN``). In the MPLS-only build IP frames pass unchanged.
+
+Rewriter timing
+---------------
+
+The rewriter is a five-stage pipeline followed by a two-entry output buffer.
+The pipeline advances as a whole while the buffer holds fewer than two beats,
+so ``rd.ready`` depends on registered state only and ``mac.tready`` drives
+nothing but the buffer. A beat taken from the read lane reaches
+``mac.tvalid`` 6 clocks later. The read lane must present a frame's beats on
+consecutive clocks once its first beat is valid, and the rewriter then
+presents them to the MAC on consecutive clocks as long as ``mac.tready`` is
+high.
+
+Statistics
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Event
+     - Source and clock
+   * - Drop, stale
+     - Scheduler (``drop_valid``), clock after the ``DEQ_DROP``.
+   * - Drop, boundary or PTP step
+     - Scheduler (``drop_valid``), clock after a discarded commit is taken.
+       Rewriter (``depart_drop_valid``), clock after the departure drop.
+       Rewriter (``abort_valid``), clock after the last beat of a
+       time-aborted frame is taken.
+   * - Sent, kind and bytes
+     - Rewriter (``sent_valid``), clock after the last beat of a frame that
+       is not aborted is taken. Kind 0 DetNet, 1 demoted, 2 best effort.
+       Bytes are ``L``.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - Boundary while a dequeue is in flight
+     - The flush waits until the dequeue has reached the heads (``t0+1``).
+   * - Boundary while a commit waits for ``ready``
+     - A DetNet commit is turned into a discard. A best-effort commit goes
+       out.
+   * - Stale head and a discard on the same clock
+     - No decision is made while the oldest commit is a discard, so the two
+       drop events never share a clock.
+   * - PTP step with committed DetNet frames
+     - Nothing is recalled. Each is checked at departure, dropped if it no
+       longer fits, or aborted if it overruns after it started.
+   * - MAC holds ``tready`` low near a boundary
+     - ``Q`` stops draining, so ``E`` stays up and the scheduler commits
+       nothing that would end late. Frames already committed are checked
+       at departure.
+   * - Swap that lowers N
+     - Queues at or above the new N are flushed at the swap boundary and
+       whenever they fill again.
+   * - Boundary during an orphan flush
+     - Taken after the orphan flush ends.

@@ -1,0 +1,907 @@
+// Egress testbench: timer, scheduler and rewriter of one port
+
+module tb_egress;
+  import gt_pkg::*;
+
+  localparam int PORT = 0;
+  localparam real CLOCK_NS = 2.5;
+  localparam real BYTE_NS = 0.08;
+  localparam int TC_NS = 10000;
+  localparam int GUARD_NS = 300;
+  localparam int ALLOW_NS = 150;
+  localparam int LEAD_NS = 1200;
+  localparam int READ_LATENCY = 24;
+  localparam int FLUSH_CLOCKS = 3;
+  localparam int MAX_CLOCKS = 400000;
+  localparam int BE_BACKLOG = 96;
+  localparam int DETNET_SHARE_BYTES = 45000;
+  localparam int STALL_LEAD_NS = 4000;
+  localparam int STALL_NS = 3000;
+  localparam int WATCHDOG_CLOCKS = 20000;
+
+  // Clock, reset and node time
+  logic clk;
+  logic rst_n = 1'b0;
+  longint clock_count;
+  logic [TIME_W+FRAC_W-1:0] time_fx;
+  logic ptp_step;
+  logic [TIME_W-1:0] ptp_ns;
+  logic [FRAC_W-1:0] ptp_frac;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  assign ptp_ns   = time_fx[FRAC_W+:TIME_W];
+  assign ptp_frac = time_fx[FRAC_W-1:0];
+
+  // Interfaces and units
+  gt_cfg_if cfg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_timer_if tmr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_queue_port_if queues (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_commit_if commit_lane (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_cycle_if cycle (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_depart_if depart (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_port_stat_if stat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_egress_if rd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_axis_if #(
+      .DATA_W(DATA_W),
+      .USER_W(OUT_USER_W)
+  ) mac (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  logic swap_event;
+  logic swap_break;
+  logic resync_event;
+
+  gt_cycle_timer #(
+      .PORT(PORT)
+  ) u_timer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ptp_ns      (ptp_ns),
+      .ptp_frac    (ptp_frac),
+      .ptp_step    (ptp_step),
+      .cfg         (cfg),
+      .tmr         (tmr),
+      .stat        (stat),
+      .swap_event  (swap_event),
+      .swap_break  (swap_break),
+      .resync_event(resync_event)
+  );
+
+  gt_egress_scheduler #(
+      .PORT(PORT)
+  ) u_scheduler (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tmr        (tmr),
+      .queues     (queues),
+      .commit_lane(commit_lane),
+      .cycle      (cycle),
+      .cfg        (cfg),
+      .depart     (depart),
+      .stat       (stat)
+  );
+
+  gt_header_rewriter #(
+      .PORT(PORT)
+  ) u_rewriter (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .rd    (rd),
+      .mac   (mac),
+      .depart(depart),
+      .cfg   (cfg),
+      .stat  (stat)
+  );
+
+
+  // Frames of the test
+  typedef enum int {
+    FATE_QUEUED,
+    FATE_SENT,
+    FATE_ABORTED,
+    FATE_DROPPED,
+    FATE_DEMOTED
+  } fate_e;
+
+  typedef struct {
+    int        length;
+    tag_kind_e kind;
+    int        offset;
+    logic      detnet;
+    int        queue;
+    longint    target;
+    int        be_class;
+    fate_e     fate;
+    logic      error;
+    logic      demoted;
+    real       wire_end;
+  } frame_t;
+
+  logic [7:0] frame_bytes[int][$];
+  frame_t frames[int];
+  int next_frame_id;
+
+  // Counters and scenario
+  int checks;
+  int errors;
+  int scenario;
+  int sent_detnet;
+  int sent_best_effort;
+  int sent_demoted;
+  int aborted_frames;
+  int dropped_frames;
+  int stat_drops;
+  int stat_depart_drops;
+  int stat_aborts;
+  int stat_sent;
+  longint class_bytes[NUM_BE_CLASSES];
+  longint wire_bytes;
+  real count_start;
+  logic count_classes;
+  logic be_fill;
+  longint last_progress;
+
+  task automatic fail(input string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  // Build frame bytes with its tag field at a chosen offset
+  function automatic void ipv4_checksum(int id, int offset);
+    int sum;
+    frame_bytes[id][offset+10] = 8'h00;
+    frame_bytes[id][offset+11] = 8'h00;
+    sum = 0;
+    for (int i = 0; i < 20; i += 2) begin
+      sum += {frame_bytes[id][offset+i], frame_bytes[id][offset+i+1]};
+    end
+    while (sum > 16'hffff) sum = (sum & 16'hffff) + (sum >> 16);
+    frame_bytes[id][offset+10] = 8'(~sum >> 8);
+    frame_bytes[id][offset+11] = 8'(~sum);
+  endfunction
+
+  function automatic int make_frame(input logic detnet, input int length, input int queue,
+                                    input longint target, input int be_class);
+    int id;
+    frame_t f;
+    int pick;
+    id = next_frame_id;
+    next_frame_id = (next_frame_id + 1) % BUF_CELLS;
+    frame_bytes[id] = {};
+    for (int i = 0; i < length; i++) begin
+      frame_bytes[id].push_back(8'($urandom));
+    end
+    f.length = length;
+    f.detnet = detnet;
+    f.queue = queue;
+    f.target = target;
+    f.be_class = be_class;
+    f.fate = FATE_QUEUED;
+    f.error = 1'b0;
+    f.demoted = 1'b0;
+    f.wire_end = 0.0;
+    pick = $urandom_range(0, IP_EN ? 2 : 0);
+    if (pick == 0) begin
+      f.kind   = TAG_MPLS;
+      f.offset = $urandom_range(14, (length < 129) ? length - 4 : 125);
+    end else if (pick == 1) begin
+      f.kind = TAG_IPV4;
+      f.offset = $urandom_range(14, (length < 136) ? length - 20 : 116);
+      frame_bytes[id][f.offset] = 8'h45;
+      ipv4_checksum(id, f.offset);
+    end else begin
+      f.kind = TAG_IPV6;
+      f.offset = $urandom_range(14, (length < 128) ? length - 2 : 126);
+      frame_bytes[id][f.offset] = {4'h6, frame_bytes[id][f.offset][3:0]};
+    end
+    if (!detnet && ($urandom_range(0, 3) == 0)) begin
+      f.kind = TAG_NONE;
+    end
+    if (!detnet && ($urandom_range(0, 40) == 0)) begin
+      f.error = 1'b1;
+    end
+    frames[id] = f;
+    return id;
+  endfunction
+
+  // Expected bytes at the MAC, written independently of the rewriter's method
+  function automatic void expected_bytes(input int id, output logic [7:0] data[$]);
+    frame_t f;
+    int o;
+    logic [2:0] tc;
+    logic [5:0] dscp;
+    logic marked;
+    f = frames[id];
+    data = frame_bytes[id];
+    o = f.offset;
+    marked = f.detnet;
+    if (f.demoted) begin
+      tc   = cfg.port_cfg[PORT][0].demote_tc;
+      dscp = cfg.port_cfg[PORT][0].demote_dscp;
+    end else begin
+      tc   = 3'(f.queue);
+      dscp = cfg.port_cfg[PORT][0].cycle_to_dscp[f.queue];
+    end
+    if (!marked) begin
+      return;
+    end
+    if (f.kind == TAG_MPLS) begin
+      data[o+2] = {data[o+2][7:4], tc, data[o+2][0]};
+    end else if (f.kind == TAG_IPV4) begin
+      int sum;
+      data[o+1] = {dscp, data[o+1][1:0]};
+      data[o+10] = 8'h00;
+      data[o+11] = 8'h00;
+      sum = 0;
+      for (int i = 0; i < 20; i += 2) begin
+        sum += {data[o+i], data[o+i+1]};
+      end
+      while (sum > 16'hffff) sum = (sum & 16'hffff) + (sum >> 16);
+      data[o+10] = 8'(~sum >> 8);
+      data[o+11] = 8'(~sum);
+    end else if (f.kind == TAG_IPV6) begin
+      data[o]   = {data[o][7:4], dscp[5:2]};
+      data[o+1] = {dscp[1:0], data[o+1][5:0]};
+    end
+  endfunction
+
+  // Queue manager model: heads follow a dequeue from the second clock
+  int queue_frames[QUEUES_PER_PORT][$];
+  int flush_wait;
+  desc_t [QUEUES_PER_PORT-1:0] head_next;
+  logic [QUEUES_PER_PORT-1:0] nonempty_next;
+  logic [MAX_N-1:0] flush_mask_q;
+  logic flush_demote_q;
+  logic [BE_CLASS_W-1:0] flush_class_q;
+
+  function automatic desc_t frame_desc(input int id);
+    desc_t d;
+    d = '0;
+    d.head_cell = CELL_W'(id);
+    d.length = LEN_W'(frames[id].length);
+    d.tag = TAG_W'(frames[id].target);
+    d.tag_loc.kind = frames[id].kind;
+    d.tag_loc.offset = TAG_OFFSET_W'(frames[id].offset);
+    d.detnet = frames[id].detnet;
+    return d;
+  endfunction
+
+  task automatic retire_queue(input int q, input logic demote, input int be_class);
+    while (queue_frames[q].size() > 0) begin
+      int id;
+      id = queue_frames[q].pop_front();
+      if (demote) begin
+        frames[id].demoted = 1'b1;
+        frames[id].fate = FATE_DEMOTED;
+        queue_frames[NUM_BE_CLASSES+be_class].push_back(id);
+      end else begin
+        frames[id].fate = FATE_DROPPED;
+        dropped_frames++;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_wait <= 0;
+      queues.flush_done <= 1'b0;
+      queues.nonempty <= '0;
+      nonempty_next <= '0;
+    end else begin
+      // Dequeue
+      if (queues.deq_valid) begin
+        int q;
+        int id;
+        q = int'(queues.deq_queue);
+        if (queue_frames[q].size() == 0) begin
+          fail($sformatf("dequeue from empty queue %0d", q));
+        end else begin
+          id = queue_frames[q].pop_front();
+          if (queues.deq_op == DEQ_DROP) begin
+            frames[id].fate = FATE_DROPPED;
+            dropped_frames++;
+          end else if (queues.deq_op == DEQ_DEMOTE) begin
+            frames[id].demoted = 1'b1;
+            queue_frames[NUM_BE_CLASSES+cfg.port_cfg[PORT][0].demote_class].push_back(id);
+          end
+        end
+      end
+
+      // Flush after a few clocks
+      queues.flush_done <= 1'b0;
+      if (queues.flush_valid) begin
+        flush_wait     <= FLUSH_CLOCKS;
+        flush_mask_q   <= queues.flush_mask;
+        flush_demote_q <= queues.flush_demote;
+        flush_class_q  <= queues.flush_class;
+      end else if (flush_wait == 1) begin
+        for (int q = 0; q < MAX_N; q++) begin
+          if (flush_mask_q[q]) begin
+            retire_queue(q, flush_demote_q, int'(flush_class_q));
+          end
+        end
+        queues.flush_done <= 1'b1;
+        flush_wait <= 0;
+      end else if (flush_wait > 1) begin
+        flush_wait <= flush_wait - 1;
+      end
+
+      // Show heads from the state after this clock's dequeue, two clocks later
+      for (int q = 0; q < QUEUES_PER_PORT; q++) begin
+        head_next[q] <= (queue_frames[q].size() > 0) ? frame_desc(queue_frames[q][0]) : '0;
+        nonempty_next[q] <= (queue_frames[q].size() > 0);
+      end
+      queues.head <= head_next;
+      queues.nonempty <= nonempty_next;
+    end
+  end
+
+  // Read lane model: fixed latency, then one beat a clock while ready
+  typedef struct {
+    int           id;
+    longint       due;
+    egress_meta_t meta;
+  } read_job_t;
+
+  read_job_t read_jobs[$];
+  logic reading;
+  int read_beat;
+  read_job_t read_job;
+  logic commit_ready_q;
+
+  always @(posedge clk) commit_ready_q <= ($urandom_range(0, 9) != 0);
+  always_comb begin
+    commit_lane.ready = '0;
+    commit_lane.ready[PORT] = rst_n && commit_ready_q;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && commit_lane.valid[PORT] && commit_lane.ready[PORT]) begin
+      commit_t c;
+      int id;
+      c  = commit_lane.commit[PORT];
+      id = int'(c.desc.head_cell);
+      if (c.discard) begin
+        frames[id].fate = FATE_DROPPED;
+        dropped_frames++;
+      end else begin
+        read_job_t job;
+        job.id = id;
+        job.due = clock_count + READ_LATENCY;
+        job.meta.tag_loc = c.desc.tag_loc;
+        job.meta.cycle_id = c.cycle_id;
+        job.meta.rewrite = c.rewrite;
+        read_jobs.push_back(job);
+        checks++;
+        if (c.rewrite != (frames[id].detnet ? (frames[id].demoted ? REWRITE_DEMOTED :
+                                                REWRITE_CYCLE) : REWRITE_NONE)) begin
+          fail($sformatf("frame %0d committed with rewrite %0d", id, c.rewrite));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rd.valid = reading;
+    rd.data  = '0;
+    rd.keep  = '0;
+    rd.last  = 1'b0;
+    rd.error = 1'b0;
+    rd.meta  = read_job.meta;
+    if (reading) begin
+      int base;
+      int length;
+      base   = read_beat * BEAT_BYTES;
+      length = frames[read_job.id].length;
+      for (int i = 0; i < BEAT_BYTES; i++) begin
+        if (base + i < length) begin
+          rd.data[8*i+:8] = frame_bytes[read_job.id][base+i];
+          rd.keep[i] = 1'b1;
+        end
+      end
+      rd.last  = (base + BEAT_BYTES >= length);
+      rd.error = rd.last && frames[read_job.id].error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reading   <= 1'b0;
+      read_beat <= 0;
+    end else if (reading && rd.ready) begin
+      if (rd.last) begin
+        reading <= 1'b0;
+      end
+      read_beat <= read_beat + 1;
+    end else if (!reading && (read_jobs.size() > 0) && (read_jobs[0].due <= clock_count)) begin
+      read_job  <= read_jobs.pop_front();
+      reading   <= 1'b1;
+      read_beat <= 0;
+    end
+  end
+
+  // MAC model: line rate on the wire, takes a new frame only with little backlog
+  real wire_free;
+  real stall_start;
+  real stall_end;
+  logic mac_in_frame;
+  int mac_beat;
+  int mac_frame;
+  logic [7:0] mac_data[$];
+
+  function automatic real now_ns();
+    return real'(clock_count) * CLOCK_NS;
+  endfunction
+
+  // Ready follows registered state only, so it never moves on a clock edge
+  logic mac_room_q;
+  assign mac.tready = rst_n && (mac_in_frame || mac_room_q);
+
+  // Boundaries and cycle seen by the scheduler, in test time
+  real boundary_at[longint];
+  longint timer_bcount;
+
+  always @(posedge clk) begin
+    if (rst_n && tmr.boundary && tmr.boundary_ready) begin
+      boundary_at[longint'(tmr.bcount)] = now_ns();
+      timer_bcount <= longint'(tmr.bcount);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mac_in_frame <= 1'b0;
+      mac_room_q   <= 1'b0;
+    end else if (mac.tvalid && mac.tready) begin
+      if (!mac_in_frame) begin
+        mac_data  = {};
+        mac_frame = -1;
+      end
+      for (int i = 0; i < BEAT_BYTES; i++) begin
+        if (mac.tkeep[i]) mac_data.push_back(mac.tdata[8*i+:8]);
+      end
+      mac_in_frame <= !mac.tlast;
+      if (mac.tlast) begin
+        mac_frame_done(mac.tuser[0]);
+      end
+    end
+    if (rst_n) begin
+      mac_room_q <= ((wire_free - now_ns()) < 100.0) &&
+          !((now_ns() >= stall_start) && (now_ns() < stall_end));
+    end
+  end
+
+  // Match a finished frame with the oldest one the read lane sent
+  int mac_order[$];
+  int debug_left = 5;
+
+  always @(posedge clk) begin
+    if (rst_n && rd.valid && rd.ready && (read_beat == 0)) begin
+      mac_order.push_back(read_job.id);
+    end
+  end
+
+  task automatic mac_frame_done(input logic abort);
+    int id;
+    logic [7:0] want[$];
+    real start;
+    checks++;
+    // Frames dropped at departure never reach the MAC, so skip them in order
+    while (mac_order.size() > 0) begin
+      id = mac_order.pop_front();
+      if (frames[id].length == mac_data.size()) begin
+        expected_bytes(id, want);
+        if (want == mac_data) break;
+        if (debug_left > 0) begin
+          debug_left--;
+          $display("frame %0d kind %0d offset %0d detnet %0d queue %0d length %0d", id,
+                   frames[id].kind, frames[id].offset, frames[id].detnet, frames[id].queue,
+                   frames[id].length);
+          for (int i = 0; i < mac_data.size(); i++) begin
+            if (want[i] != mac_data[i])
+              $display(
+                  "  byte %0d want %h got %h orig %h", i, want[i], mac_data[i], frame_bytes[id][i]
+              );
+          end
+        end
+      end
+      if (!frames[id].detnet || frames[id].demoted) begin
+        fail($sformatf("best-effort frame %0d missing at the MAC", id));
+      end
+      frames[id].fate = FATE_DROPPED;
+      dropped_frames++;
+      id = -1;
+    end
+    if (id < 0) begin
+      fail($sformatf("MAC frame of %0d bytes matches no expected frame", mac_data.size()));
+      return;
+    end
+    start = (wire_free > now_ns()) ? wire_free : now_ns();
+    if ((start >= stall_start) && (start < stall_end)) start = stall_end;
+    wire_free = start + real'(frames[id].length + WIRE_OVERHEAD_BYTES) * BYTE_NS;
+    frames[id].wire_end = wire_free;
+    last_progress = clock_count;
+    if (abort) begin
+      frames[id].fate = FATE_ABORTED;
+      aborted_frames++;
+      if (!frames[id].error && !(frames[id].detnet && !frames[id].demoted)) begin
+        fail($sformatf("best-effort frame %0d aborted without a data error", id));
+      end
+      return;
+    end
+    if (frames[id].error) begin
+      fail($sformatf("frame %0d with a data error was not aborted", id));
+    end
+    frames[id].fate = FATE_SENT;
+    if (frames[id].detnet && !frames[id].demoted) begin
+      sent_detnet++;
+      if (frames[id].target != timer_bcount) begin
+        fail($sformatf(
+             "DetNet frame %0d for boundary count %0d left in %0d",
+             id,
+             frames[id].target,
+             timer_bcount
+             ));
+      end
+    end else if (frames[id].detnet) begin
+      sent_demoted++;
+    end else begin
+      sent_best_effort++;
+      if (count_classes) begin
+        class_bytes[frames[id].be_class] += frames[id].length;
+        wire_bytes += frames[id].length + WIRE_OVERHEAD_BYTES;
+      end
+    end
+  endtask
+
+  // Count the units' own events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (stat.drop_valid) stat_drops++;
+      if (stat.depart_drop_valid) stat_depart_drops++;
+      if (stat.abort_valid) stat_aborts++;
+      if (stat.sent_valid) stat_sent++;
+    end
+  end
+
+  // Traffic: DetNet frames for the next cycles within a byte share, best effort to saturate
+  int   detnet_bytes[longint];
+  int   dmax;
+  logic traffic_on;
+
+  always @(posedge clk) begin
+    if (rst_n && traffic_on && cycle.running[PORT] && ($urandom_range(0, 7) == 0)) begin
+      int d;
+      longint target;
+      int length;
+      int queue;
+      int id;
+      d = $urandom_range(1, dmax);
+      target = longint'(cycle.bcount[PORT]) + d;
+      queue = (int'(cycle.cycle_id[PORT]) + d) % int'(cycle.n[PORT]);
+      length = ($urandom_range(0, 3) == 0) ? $urandom_range(60, 1500) : $urandom_range(60, 200);
+      if (!detnet_bytes.exists(target)) detnet_bytes[target] = 0;
+      if (detnet_bytes[target] + length + WIRE_OVERHEAD_BYTES <= DETNET_SHARE_BYTES) begin
+        detnet_bytes[target] += length + WIRE_OVERHEAD_BYTES;
+        id = make_frame(1'b1, length, queue, target, 0);
+        queue_frames[queue].push_back(id);
+      end
+    end
+    if (rst_n && be_fill) begin
+      for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+        if (queue_frames[NUM_BE_CLASSES+c].size() < 8) begin
+          int id;
+          id = make_frame(1'b0, $urandom_range(60, 1518), NUM_BE_CLASSES + c, 0, c);
+          frames[id].error = 1'b0;
+          queue_frames[NUM_BE_CLASSES+c].push_back(id);
+        end
+      end
+    end
+    if (rst_n && traffic_on && ($urandom_range(0, 3) == 0)) begin
+      int be_total;
+      be_total = 0;
+      for (int c = 0; c < NUM_BE_CLASSES; c++) be_total += queue_frames[NUM_BE_CLASSES+c].size();
+      if (be_total < BE_BACKLOG) begin
+        int c;
+        int id;
+        c = $urandom_range(0, NUM_BE_CLASSES - 1);
+        id = make_frame(
+          1'b0,
+          ($urandom_range(
+              0, 1
+          ) == 0) ? $urandom_range(
+              60, 1518
+          ) : $urandom_range(
+              60, 300
+          ),
+          NUM_BE_CLASSES + c,
+          0,
+          c
+        );
+        queue_frames[NUM_BE_CLASSES+c].push_back(id);
+      end
+    end
+  end
+
+  // Clock count, node time and watchdog
+  always @(posedge clk) begin
+    clock_count <= clock_count + 1;
+    if (rst_n && (clock_count - last_progress > WATCHDOG_CLOCKS)) begin
+      $fatal(1, "TEST FAILED no frame left for %0d clocks", WATCHDOG_CLOCKS);
+    end
+    if (clock_count > MAX_CLOCKS) begin
+      $fatal(1, "TEST FAILED clock bound reached");
+    end
+  end
+
+  task automatic run_clocks(input int count);
+    repeat (count) begin
+      @(posedge clk);
+      #1;
+      time_fx  = time_fx + 80'h28000;
+      ptp_step = 1'b0;
+    end
+  endtask
+
+  task automatic step_time(input longint delta_ns);
+    @(posedge clk);
+    #1;
+    time_fx  = time_fx + 80'h28000 + 80'($signed(delta_ns) <<< FRAC_W);
+    ptp_step = 1'b1;
+    run_clocks(1);
+  endtask
+
+  task automatic wait_boundary(input longint count);
+    while (timer_bcount < count) run_clocks(1);
+  endtask
+
+  // Queue a burst of DetNet frames for the cycle being sent
+  task automatic current_burst(input int count, input int length);
+    for (int i = 0; i < count; i++) begin
+      int id;
+      int queue;
+      queue = int'(cycle.cycle_id[PORT]);
+      id = make_frame(1'b1, length, queue, longint'(cycle.bcount[PORT]), 0);
+      queue_frames[queue].push_back(id);
+    end
+  endtask
+
+  // Settings of the port
+  task automatic configure(input int bank, input int n);
+    cfg.port_cfg[PORT][bank].n = N_W'(n);
+    cfg.port_cfg[PORT][bank].tc_ns = TC_W'(TC_NS);
+    cfg.port_cfg[PORT][bank].phase_ns = '0;
+    cfg.port_cfg[PORT][bank].guard_ns = 16'(GUARD_NS);
+    cfg.port_cfg[PORT][bank].allowance_ns = 16'(ALLOW_NS);
+    cfg.port_cfg[PORT][bank].lead_ns = 16'(LEAD_NS);
+    cfg.port_cfg[PORT][bank].overhead_bytes = 8'(WIRE_OVERHEAD_BYTES);
+    cfg.port_cfg[PORT][bank].byte_time_fs = BYTE_TIME_W'(80000);
+    cfg.port_cfg[PORT][bank].boundary_demote = 1'b0;
+    cfg.port_cfg[PORT][bank].demote_class = 3'd7;
+    cfg.port_cfg[PORT][bank].demote_tc = 3'd0;
+    cfg.port_cfg[PORT][bank].demote_dscp = 6'd0;
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      cfg.port_cfg[PORT][bank].quantum[c] = QUANTUM_W'(1600 * (1 + c % 2));
+    end
+    for (int k = 0; k < MAX_N; k++) begin
+      cfg.port_cfg[PORT][bank].cycle_to_dscp[k] = DSCP_W'((k << 2) | 3);
+    end
+  endtask
+
+  // Final accounting and the boundary check of every DetNet frame sent
+  task automatic finish_test();
+    int queued;
+    traffic_on = 1'b0;
+    run_clocks(8000);
+    queued = 0;
+    foreach (frames[id]) begin
+      if (frames[id].fate == FATE_SENT && frames[id].detnet && !frames[id].demoted) begin
+        checks++;
+        if (boundary_at.exists(
+                frames[id].target + 1
+            ) && (frames[id].wire_end > boundary_at[frames[id].target+1] - 4 * CLOCK_NS)) begin
+          fail($sformatf(
+               "DetNet frame %0d ended at %0.1f ns, past its boundary at %0.1f ns",
+               id,
+               frames[id].wire_end,
+               boundary_at[frames[id].target+1] - 4 * CLOCK_NS
+               ));
+        end
+      end
+      if (frames[id].fate == FATE_QUEUED || frames[id].fate == FATE_DEMOTED) queued++;
+    end
+    checks++;
+    if (stat_sent != sent_detnet + sent_best_effort + sent_demoted) begin
+      fail($sformatf(
+           "sent events %0d, frames sent %0d",
+           stat_sent,
+           sent_detnet + sent_best_effort + sent_demoted
+           ));
+    end
+    $display(
+        "frames: DetNet sent %0d, best effort %0d, demoted %0d, aborted %0d, dropped %0d, queued %0d",
+        sent_detnet, sent_best_effort, sent_demoted, aborted_frames, dropped_frames, queued);
+    $display("events: scheduler drops %0d, departure drops %0d, time aborts %0d", stat_drops,
+             stat_depart_drops, stat_aborts);
+    if ((sent_detnet == 0) && (scenario != 4)) fail("no DetNet frame was sent");
+    if (errors == 0) $display("TEST PASSED checks=%0d", checks);
+    else $display("TEST FAILED errors=%0d", errors);
+    $finish;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("scenario=%d", scenario)) scenario = 0;
+    rst_n = 1'b0;
+    time_fx = 80'd1_700_000_000_000_000_123 << FRAC_W;
+    ptp_step = 1'b0;
+    clock_count = 0;
+    last_progress = 0;
+    checks = 0;
+    errors = 0;
+    next_frame_id = 1;
+    traffic_on = 1'b0;
+    be_fill = 1'b0;
+    count_classes = 1'b0;
+    wire_bytes = 0;
+    for (int c = 0; c < NUM_BE_CLASSES; c++) class_bytes[c] = 0;
+    wire_free = 0.0;
+    stall_start = -1.0;
+    stall_end = -1.0;
+    timer_bcount = 0;
+    dmax = 3;
+    cfg.port_cfg = '0;
+    cfg.global_cfg = '0;
+    cfg.swap_arm = '0;
+    cfg.swap_bcount = '0;
+    cfg.init_done = 1'b1;
+    cfg.inject_valid = 1'b0;
+    cfg.inject_mem = MEM_DATA;
+    cfg.inject_double = 1'b0;
+    configure(0, 8);
+    configure(1, 8);
+    run_clocks(4);
+    rst_n = 1'b1;
+    run_clocks(4);
+    cfg.global_cfg.port_enable[PORT] = 1'b1;
+    $display("scenario %0d: Tc %0d ns, guard %0d ns", scenario, TC_NS, GUARD_NS);
+    wait_boundary(2);
+    traffic_on = 1'b1;
+    last_progress = clock_count;
+
+    case (scenario)
+      // Steady load
+      0: begin
+        wait_boundary(12);
+      end
+
+      // MAC stall: tready low for 3 us from 4 us before a boundary
+      1: begin
+        wait_boundary(5);
+        stall_start = boundary_at[5] + real'(TC_NS - STALL_LEAD_NS);
+        stall_end   = stall_start + real'(STALL_NS);
+        $display("MAC stall from %0.1f to %0.1f ns", stall_start, stall_end);
+        run_clocks(int'((stall_start - now_ns() - 600.0) / CLOCK_NS));
+        current_burst(30, 1400);
+        wait_boundary(10);
+        checks++;
+        if (stat_depart_drops + stat_drops == 0) begin
+          fail("the MAC stall caused no departure drop");
+        end
+      end
+
+      // PTP steps of half a cycle, forward then back, in mid-cycle
+      2: begin
+        wait_boundary(5);
+        run_clocks(TC_NS / 2 * 2 / 5 - 200);
+        current_burst(40, 1400);
+        run_clocks(200);
+        $display("step +%0d ns", TC_NS / 2);
+        step_time(TC_NS / 2);
+        wait_boundary(8);
+        run_clocks(TC_NS * 3 / 4 * 2 / 5 - 200);
+        current_burst(40, 1400);
+        run_clocks(200);
+        $display("step -%0d ns", TC_NS / 2);
+        step_time(-TC_NS / 2);
+        wait_boundary(12);
+      end
+
+      // Swap from N = 8 to N = 4 where both sequences restart at 0
+      3: begin
+        longint target;
+        dmax = 7;
+        configure(1, 4);
+        wait_boundary(5);
+        target = (timer_bcount + 8) - ((timer_bcount + 8 - (longint'(tmr.bcount) -
+                                       longint'(tmr.cycle_id))) % 8);
+        cfg.swap_bcount[PORT] = BCOUNT_W'(target);
+        cfg.swap_arm[PORT] = 1'b1;
+        $display("swap armed for boundary count %0d", target);
+        wait_boundary(target);
+        cfg.swap_arm[PORT] = 1'b0;
+        dmax = 3;
+        run_clocks(40);
+        // A frame decided under the old N reaches queue 5 after the swap
+        begin
+          int id;
+          id = make_frame(1'b1, 100, 5, target + 5, 0);
+          queue_frames[5].push_back(id);
+        end
+        wait_boundary(target + 6);
+        checks++;
+        for (int q = 4; q < MAX_N; q++) begin
+          if (queue_frames[q].size() != 0) begin
+            fail($sformatf(
+                 "cycle queue %0d still holds %0d frames after N fell to 4",
+                 q,
+                 queue_frames[q].size()
+                 ));
+          end
+        end
+      end
+      // DWRR shares with every best-effort class backlogged and no DetNet
+      4: begin
+        longint total;
+        traffic_on = 1'b0;
+        be_fill = 1'b1;
+        wait_boundary(4);
+        count_classes = 1'b1;
+        count_start   = now_ns();
+        wait_boundary(24);
+        count_classes = 1'b0;
+        $display("best effort filled %0.2f%% of the wire over %0d cycles, guard %0d ns",
+                 100.0 * real'(wire_bytes) * BYTE_NS / (now_ns() - count_start), 20, GUARD_NS);
+        total = 0;
+        for (int c = 0; c < NUM_BE_CLASSES; c++) total += class_bytes[c];
+        for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+          real share;
+          real want;
+          share = real'(class_bytes[c]) / real'(total);
+          want  = real'(1 + c % 2) / 12.0;
+          checks++;
+          $display("class %0d: %0d bytes, share %0.4f, quantum share %0.4f", c, class_bytes[c],
+                   share, want);
+          if ((share - want > 0.02 * want) || (want - share > 0.02 * want)) begin
+            fail($sformatf("class %0d share %0.4f is not within 2%% of %0.4f", c, share, want));
+          end
+        end
+        be_fill = 1'b0;
+      end
+      default: begin
+        fail($sformatf("unknown scenario %0d", scenario));
+      end
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,145 @@
+// Egress scheduler checks
+
+module gt_egress_scheduler_checker
+  import gt_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic    [        2:0] state,
+    input logic                  accept,
+    input logic                  deq_valid,
+    input logic    [ QIDX_W-1:0] deq_queue,
+    input deq_op_e               deq_op,
+    input logic    [CYCLE_W-1:0] cur_id,
+    input logic                  flush_valid,
+    input logic                  flush_done,
+    input logic                  cycle_boundary,
+    input logic                  sent_q,
+    input logic    [ QIDX_W-1:0] sent_queue_q,
+    input logic    [MODEL_W-1:0] busy,
+    input logic    [MODEL_W-1:0] bound_u,
+    input logic    [MODEL_W-1:0] guard_u,
+    input logic    [MODEL_W-1:0] drain,
+    input logic                  commit_valid,
+    input logic                  commit_ready,
+    input commit_t               commit_data,
+    input logic                  log_push_valid,
+    input logic                  log_push_ready,
+    input logic                  push_valid,
+    input logic                  commit_push_ready
+);
+
+  localparam logic [2:0] ST_STOP = 3'd0;
+  localparam logic [2:0] ST_RUN = 3'd1;
+  localparam int SLACK_CLOCKS = 4;
+
+  // One decision every two clocks
+  a_decision_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |=> !deq_valid)
+  else $error("dequeues on consecutive clocks");
+
+  // Dequeues only while the cycle is served
+  a_deq_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> (state == ST_RUN) && !accept)
+  else $error("dequeue outside service");
+
+  // Cycle queues are served only as the current queue
+  a_deq_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_valid && !deq_queue[QIDX_W-1] |-> (deq_queue[CYCLE_W-1:0] == cur_id))
+  else $error("cycle queue %0d served in cycle %0d", deq_queue, cur_id);
+
+  a_be_send_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_valid && deq_queue[QIDX_W-1] |-> (deq_op == DEQ_SEND))
+  else $error("best-effort queue dequeued with a drop or demote");
+
+  // The flush follows the boundary with no dequeue in flight
+  a_flush_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |=> flush_valid && !deq_valid && !$past(
+      deq_valid
+  ))
+  else $error("flush not issued on the clock after the boundary");
+
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> !$past(deq_valid))
+  else $error("flush issued with a dequeue in flight");
+
+  // Publish only after the flush is done
+  a_publish_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) cycle_boundary |-> $past(flush_done))
+  else $error("cycle published before the flush was done");
+
+  a_no_deq_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid |-> !deq_valid ##1 (!deq_valid throughout (flush_done [->1])))
+  else $error("dequeue between flush and flush done");
+
+  // A DetNet commit ends by its boundary less the guard
+  a_detnet_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_q && !sent_queue_q[QIDX_W-1] |-> ##2
+      (33'(busy) <= 33'(bound_u) - 33'(guard_u) + 33'(drain) * SLACK_CLOCKS))
+  else $error("DetNet commit ends %0d past boundary less guard", busy - (bound_u - guard_u));
+
+  // Commit handshake
+  a_commit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && !commit_ready |=> commit_valid && $stable(
+      commit_data.desc
+  ) && $stable(
+      commit_data.rewrite
+  ) && $stable(
+      commit_data.acct
+  ) && $stable(
+      commit_data.cycle_id
+  ))
+  else $error("commit changed before it was taken");
+
+  a_log_room :
+  assert property (@(posedge clk) disable iff (!rst_n) log_push_valid |-> log_push_ready)
+  else $error("commit log overflow");
+
+  a_commit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> commit_push_ready)
+  else $error("commit buffer overflow");
+
+  c_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_valid && (deq_op != DEQ_SEND));
+
+  c_discard :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_ready && commit_data.discard);
+
+  c_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) state == ST_STOP ##1 state == ST_RUN);
+
+endmodule
+
+bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .state            (state),
+    .accept           (accept),
+    .deq_valid        (queues.deq_valid),
+    .deq_queue        (queues.deq_queue),
+    .deq_op           (queues.deq_op),
+    .cur_id           (cur_id),
+    .flush_valid      (queues.flush_valid),
+    .flush_done       (queues.flush_done),
+    .cycle_boundary   (cycle_boundary),
+    .sent_q           (sent_q),
+    .sent_queue_q     (sent_queue_q),
+    .busy             (busy),
+    .bound_u          (bound_u),
+    .guard_u          (guard_u),
+    .drain            (drain),
+    .commit_valid     (commit_lane.valid[PORT]),
+    .commit_ready     (commit_lane.ready[PORT]),
+    .commit_data      (commit_lane.commit[PORT]),
+    .log_push_valid   (log_push_valid),
+    .log_push_ready   (log_push_ready),
+    .push_valid       (push_valid),
+    .commit_push_ready(commit_push_ready)
+);

@@ -1,0 +1,94 @@
+// Header rewriter checks
+
+module gt_header_rewriter_checker
+  import gt_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  rd_valid,
+    input logic                  rd_ready,
+    input logic                  rd_last,
+    input rewrite_e              rd_rewrite,
+    input logic                  in_frame,
+    input logic                  log_valid,
+    input rewrite_e              log_rewrite,
+    input logic                  mac_tvalid,
+    input logic                  mac_tready,
+    input logic     [DATA_W-1:0] mac_tdata,
+    input logic     [KEEP_W-1:0] mac_tkeep,
+    input logic                  mac_tlast,
+    input logic                  mac_abort
+);
+
+  logic rd_take;
+  logic mac_take;
+
+  assign rd_take  = rd_valid && rd_ready;
+  assign mac_take = mac_tvalid && mac_tready;
+
+  // Read lane streams a frame without gaps once it has started
+  a_read_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_take && !rd_last |=> rd_valid)
+  else $error("read lane left a gap inside a frame");
+
+  // Every frame has its commit log entry, with the same rewrite
+  a_log_present :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_take && !in_frame |-> log_valid)
+  else $error("frame arrived with no commit log entry");
+
+  a_log_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_take && !in_frame |-> (log_rewrite == rd_rewrite))
+  else $error("commit log rewrite %0d differs from read meta %0d", log_rewrite, rd_rewrite);
+
+  // Stream handshake holds every field until taken
+  a_mac_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_tvalid && !mac_tready |=> mac_tvalid && $stable(
+      mac_tdata
+  ) && $stable(
+      mac_tkeep
+  ) && $stable(
+      mac_tlast
+  ) && $stable(
+      mac_abort
+  ))
+  else $error("MAC beat changed before it was taken");
+
+  // Beats of a frame follow on consecutive clocks
+  a_mac_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_take && !mac_tlast |=> mac_tvalid)
+  else $error("gap inside a frame towards the MAC");
+
+  // Abort only on a last beat
+  a_abort_last :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_tvalid && mac_abort |-> mac_tlast)
+  else $error("abort flag on a beat that is not the last");
+
+  // Nothing leaves in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !rd_ready)
+  else $error("read lane taken in reset");
+
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) mac_take && mac_abort);
+
+endmodule
+
+bind gt_header_rewriter gt_header_rewriter_checker u_gt_header_rewriter_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rd_valid   (rd.valid),
+    .rd_ready   (rd.ready),
+    .rd_last    (rd.last),
+    .rd_rewrite (rd.meta.rewrite),
+    .in_frame   (in_frame),
+    .log_valid  (depart.log_valid),
+    .log_rewrite(depart.log_entry.rewrite),
+    .mac_tvalid (mac.tvalid),
+    .mac_tready (mac.tready),
+    .mac_tdata  (mac.tdata),
+    .mac_tkeep  (mac.tkeep),
+    .mac_tlast  (mac.tlast),
+    .mac_abort  (mac.tuser[0])
+);

@@ -1,0 +1,420 @@
+// Header rewriter of one egress port
+
+module gt_header_rewriter
+  import gt_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+          gt_egress_if.rewriter    rd,
+          gt_axis_if.src           mac,
+          gt_depart_if.rewriter    depart,
+          gt_cfg_if.unit           cfg,
+          gt_port_stat_if.rewriter stat
+);
+
+  localparam int STAGES = 5;
+  localparam int LAST = STAGES - 1;
+  localparam int WINDOW_BEATS = 3;
+  localparam int WINDOW_BYTES = WINDOW_BEATS * BEAT_BYTES;
+  localparam int FIELD_POS_W = 8;
+  localparam int FIELDS = 5;
+  localparam int FIELD_LABEL = 0;
+  localparam int FIELD_TOS_HIGH = 1;
+  localparam int FIELD_TOS_LOW = 2;
+  localparam int FIELD_SUM_HIGH = 3;
+  localparam int FIELD_SUM_LOW = 4;
+  localparam int SKID_DEPTH = 2;
+  localparam int COUNT_W = $clog2(SKID_DEPTH + 1);
+
+  // Beat in flight with the frame it belongs to
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic              error;
+    logic              first;
+    logic [1:0]        index;
+    egress_meta_t      meta;
+    depart_log_t       entry;
+  } beat_t;
+
+  // Beat in the output buffer, with what the MAC side needs of its frame
+  typedef struct packed {
+    logic [DATA_W-1:0]  data;
+    logic [KEEP_W-1:0]  keep;
+    logic               last;
+    logic               first;
+    logic               data_abort;
+    logic               time_abort;
+    logic [MODEL_W-1:0] wire_time;
+    rewrite_e           rewrite;
+    logic [LEN_W-1:0]   length;
+    logic [1:0]         step_gen;
+  } out_beat_t;
+
+  // Field positions and values for the frame at the patch stage
+  typedef struct packed {
+    logic [FIELDS-1:0]                  enable;
+    logic [FIELDS-1:0][FIELD_POS_W-1:0] position;
+    logic [FIELDS-1:0][7:0]             value;
+    logic                               checksum;
+    logic [15:0]                        sum_old;
+    logic [15:0]                        word_old;
+    logic [15:0]                        word_new;
+  } patch_t;
+
+  beat_t       [      STAGES-1:0]      stage;
+  logic        [      STAGES-1:0]      stage_valid;
+  logic                                advance;
+  logic                                take;
+  logic                                in_frame;
+  patch_t                              patch;
+  patch_t                              patch_next;
+  logic        [WINDOW_BYTES-1:0][7:0] window;
+  logic        [      FIELDS-1:0][7:0] old_byte;
+  logic        [             2:0]      new_tc;
+  logic        [      DSCP_W-1:0]      new_dscp;
+  logic        [            15:0]      checksum_new;
+  logic        [      DATA_W-1:0]      patched;
+
+  // Output buffer
+  out_beat_t                           skid_in;
+  out_beat_t                           skid_out;
+  logic                                skid_push;
+  logic                                skid_push_ready;
+  logic        [     COUNT_W-1:0]      skid_count;
+  logic                                taken_valid_q;
+  logic        [     MODEL_W-1:0]      taken_wire_q;
+  logic        [       MODEL_W:0]      end_estimate;
+
+  // Departure state
+  logic                                out_drop;
+  logic                                out_abort;
+  logic                                out_time_abort;
+  logic                                frame_drop;
+  logic                                frame_error;
+  logic        [     MODEL_W-1:0]      backlog;
+  logic signed [     MODEL_W+1:0]      room;
+  logic                                enter_first;
+  logic                                enter_late;
+  logic                                mac_take;
+  logic                                first_taken;
+
+  // Advance the whole pipeline while the output buffer has room
+  assign advance = (skid_count < COUNT_W'(SKID_DEPTH));
+  assign rd.ready = rst_n && advance;
+  assign take = rd.valid && rd.ready;
+  assign depart.log_ready = take && !in_frame;
+
+  // Track frame boundaries at the input and number the first beats
+  logic [1:0] in_index;
+  logic [1:0] in_index_next;
+  depart_log_t in_entry;
+
+  assign in_index_next = in_frame ? ((in_index == 2'd3) ? 2'd3 : in_index + 2'd1) : 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame <= 1'b0;
+      in_index <= '0;
+      in_entry <= '0;
+    end else if (take) begin
+      in_frame <= !rd.last;
+      in_index <= in_index_next;
+      if (!in_frame) begin
+        in_entry <= depart.log_entry;
+      end
+    end
+  end
+
+  // Shift the pipeline
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else if (advance) begin
+      stage_valid <= {stage_valid[STAGES-2:0], take};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      stage[0].data  <= rd.data;
+      stage[0].keep  <= rd.keep;
+      stage[0].last  <= rd.last;
+      stage[0].error <= rd.error;
+      stage[0].first <= !in_frame;
+      stage[0].index <= in_index_next;
+      stage[0].meta  <= rd.meta;
+      stage[0].entry <= in_frame ? in_entry : depart.log_entry;
+      for (int i = 1; i < LAST; i++) begin
+        stage[i].data  <= stage[i-1].data;
+        stage[i].keep  <= stage[i-1].keep;
+        stage[i].last  <= stage[i-1].last;
+        stage[i].error <= stage[i-1].error;
+        stage[i].first <= stage[i-1].first;
+        stage[i].index <= stage[i-1].index;
+        stage[i].meta  <= stage[i-1].meta;
+        stage[i].entry <= stage[i-1].entry;
+      end
+      stage[LAST].data  <= patched;
+      stage[LAST].keep  <= stage[LAST-1].keep;
+      stage[LAST].last  <= stage[LAST-1].last;
+      stage[LAST].error <= stage[LAST-1].error;
+      stage[LAST].first <= stage[LAST-1].first;
+      stage[LAST].index <= stage[LAST-1].index;
+      stage[LAST].meta  <= stage[LAST-1].meta;
+      stage[LAST].entry <= stage[LAST-1].entry;
+    end
+  end
+
+  // Read the tag fields from the first three beats, first beat in stage 2
+  assign window = {stage[0].data, stage[1].data, stage[2].data};
+
+  always_comb begin
+    logic [FIELD_POS_W-1:0] base;
+    base = FIELD_POS_W'(stage[2].meta.tag_loc.offset);
+    old_byte[FIELD_LABEL]    = window[base+FIELD_POS_W'(2)];
+    old_byte[FIELD_TOS_HIGH] = window[base];
+    old_byte[FIELD_TOS_LOW]  = window[base+FIELD_POS_W'(1)];
+    old_byte[FIELD_SUM_HIGH] = window[base+FIELD_POS_W'(10)];
+    old_byte[FIELD_SUM_LOW]  = window[base+FIELD_POS_W'(11)];
+  end
+
+  // Pick the new marking from the bank the frame was committed under
+  always_comb begin
+    logic bank;
+    bank = stage[2].entry.bank;
+    if (stage[2].meta.rewrite == REWRITE_DEMOTED) begin
+      new_tc   = cfg.port_cfg[PORT][bank].demote_tc;
+      new_dscp = cfg.port_cfg[PORT][bank].demote_dscp;
+    end else begin
+      new_tc   = stage[2].meta.cycle_id;
+      new_dscp = cfg.port_cfg[PORT][bank].cycle_to_dscp[stage[2].meta.cycle_id];
+    end
+  end
+
+  // Work out the patch of the frame
+  always_comb begin
+    logic [FIELD_POS_W-1:0] base;
+    logic                   marked;
+    base = FIELD_POS_W'(stage[2].meta.tag_loc.offset);
+    marked = (stage[2].meta.rewrite == REWRITE_CYCLE) || (stage[2].meta.rewrite == REWRITE_DEMOTED);
+    patch_next = '0;
+    patch_next.position[FIELD_LABEL] = base + FIELD_POS_W'(2);
+    patch_next.position[FIELD_TOS_HIGH] = base;
+    patch_next.position[FIELD_TOS_LOW] = base + FIELD_POS_W'(1);
+    patch_next.position[FIELD_SUM_HIGH] = base + FIELD_POS_W'(10);
+    patch_next.position[FIELD_SUM_LOW] = base + FIELD_POS_W'(11);
+    patch_next.sum_old = {old_byte[FIELD_SUM_HIGH], old_byte[FIELD_SUM_LOW]};
+    patch_next.word_old = {old_byte[FIELD_TOS_HIGH], old_byte[FIELD_TOS_LOW]};
+    patch_next.word_new = {old_byte[FIELD_TOS_HIGH], new_dscp, old_byte[FIELD_TOS_LOW][1:0]};
+    if (marked) begin
+      case (stage[2].meta.tag_loc.kind)
+        TAG_MPLS: begin
+          patch_next.enable[FIELD_LABEL] = 1'b1;
+          patch_next.value[FIELD_LABEL] = {
+            old_byte[FIELD_LABEL][7:4], new_tc, old_byte[FIELD_LABEL][0]
+          };
+        end
+        TAG_IPV4: begin
+          if (IP_EN) begin
+            patch_next.enable[FIELD_TOS_LOW] = 1'b1;
+            patch_next.value[FIELD_TOS_LOW] = {new_dscp, old_byte[FIELD_TOS_LOW][1:0]};
+            patch_next.checksum = 1'b1;
+            patch_next.enable[FIELD_SUM_HIGH] = 1'b1;
+            patch_next.enable[FIELD_SUM_LOW] = 1'b1;
+          end
+        end
+        TAG_IPV6: begin
+          if (IP_EN) begin
+            patch_next.enable[FIELD_TOS_HIGH] = 1'b1;
+            patch_next.enable[FIELD_TOS_LOW]  = 1'b1;
+            patch_next.value[FIELD_TOS_HIGH]  = {old_byte[FIELD_TOS_HIGH][7:4], new_dscp[5:2]};
+            patch_next.value[FIELD_TOS_LOW]   = {new_dscp[1:0], old_byte[FIELD_TOS_LOW][5:0]};
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Hold the patch while the frame's first beats pass the patch stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      patch <= '0;
+    end else if (advance && stage_valid[2] && stage[2].first) begin
+      patch <= patch_next;
+    end
+  end
+
+  // Update the IPv4 checksum: HC' = ~(~HC + ~m + m'), in ones' complement
+  always_comb begin
+    logic [15:0] sum_inv;
+    logic [15:0] word_inv;
+    logic [17:0] sum;
+    logic [16:0] fold;
+    sum_inv = ~patch.sum_old;
+    word_inv = ~patch.word_old;
+    sum = 18'(sum_inv) + 18'(word_inv) + 18'(patch.word_new);
+    fold = 17'(sum[15:0]) + 17'(sum[17:16]);
+    checksum_new = ~(fold[15:0] + 16'(fold[16]));
+  end
+
+  // Apply the patch to the beat entering the output stage
+  always_comb begin
+    logic [7:0] field_value;
+    patched = stage[LAST-1].data;
+    for (int f = 0; f < FIELDS; f++) begin
+      if ((f == FIELD_SUM_HIGH) && patch.checksum) begin
+        field_value = checksum_new[15:8];
+      end else if ((f == FIELD_SUM_LOW) && patch.checksum) begin
+        field_value = checksum_new[7:0];
+      end else begin
+        field_value = patch.value[f];
+      end
+      if (patch.enable[f] && (stage[LAST-1].index != 2'd3) &&
+          (patch.position[f][FIELD_POS_W-1:6] == stage[LAST-1].index)) begin
+        patched[8*patch.position[f][5:0]+:8] = field_value;
+      end
+    end
+  end
+
+  // Check DetNet frames once more as they reach the output stage
+  assign end_estimate = stage[LAST-1].first ?
+      (MODEL_W + 1)'(backlog) + (MODEL_W + 1)'(stage[LAST-1].entry.wire_time) :
+      (MODEL_W + 1)'(backlog);
+  assign enter_first = advance && stage_valid[LAST-1] && stage[LAST-1].first;
+  assign enter_late = stage[LAST-1].entry.check &&
+      ((stage[LAST-1].entry.tag != depart.tag_now) ||
+       ($signed(
+      {2'b00, stage[LAST-1].entry.wire_time}
+  ) > room));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      room <= '0;
+    end else begin
+      room <= $signed({2'b00, depart.limit}) - $signed({2'b00, backlog}) -
+          $signed({depart.drain, 2'b00});
+    end
+  end
+
+  // Keep the drop and abort verdicts with the output beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_drop       <= 1'b0;
+      out_abort      <= 1'b0;
+      out_time_abort <= 1'b0;
+      frame_drop     <= 1'b0;
+      frame_error    <= 1'b0;
+    end else if (advance) begin
+      if (stage_valid[LAST-1]) begin
+        if (stage[LAST-1].first) begin
+          out_drop   <= enter_late;
+          frame_drop <= enter_late;
+        end else begin
+          out_drop <= frame_drop;
+        end
+        frame_error <= (stage[LAST-1].first ? 1'b0 : frame_error) || stage[LAST-1].error;
+        out_time_abort <= stage[LAST-1].last && stage[LAST-1].entry.check &&
+            ((stage[LAST-1].entry.tag != depart.tag_now) || (end_estimate > (MODEL_W + 1)'(depart.bound)));
+        out_abort <= stage[LAST-1].last && ((stage[LAST-1].first ? 1'b0 : frame_error) ||
+                                            stage[LAST-1].error);
+      end else begin
+        out_drop       <= 1'b0;
+        out_abort      <= 1'b0;
+        out_time_abort <= 1'b0;
+      end
+    end
+  end
+
+  // Hand beats to the MAC through a two-entry buffer, so MAC ready never reaches the pipeline
+  assign skid_push = advance && stage_valid[LAST] && !out_drop && skid_push_ready;
+
+  always_comb begin
+    skid_in            = '0;
+    skid_in.data       = stage[LAST].data;
+    skid_in.keep       = stage[LAST].keep;
+    skid_in.last       = stage[LAST].last;
+    skid_in.first      = stage[LAST].first;
+    skid_in.data_abort = stage[LAST].last && out_abort;
+    skid_in.time_abort = stage[LAST].last && out_time_abort;
+    skid_in.wire_time  = stage[LAST].entry.wire_time;
+    skid_in.rewrite    = stage[LAST].entry.rewrite;
+    skid_in.length     = stage[LAST].entry.length;
+    skid_in.step_gen   = stage[LAST].entry.step_gen;
+  end
+
+  gt_fifo #(
+      .WIDTH($bits(out_beat_t)),
+      .DEPTH(SKID_DEPTH)
+  ) u_output_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(skid_push),
+      .push_ready(skid_push_ready),
+      .push_data (skid_in),
+      .pop_valid (mac.tvalid),
+      .pop_ready (mac.tready),
+      .pop_data  (skid_out),
+      .count     (skid_count)
+  );
+
+  // Drive the MAC stream
+  assign mac.tdata = skid_out.data;
+  assign mac.tkeep = skid_out.keep;
+  assign mac.tlast = skid_out.last;
+  always_comb begin
+    mac.tuser    = '0;
+    mac.tuser[0] = skid_out.data_abort || skid_out.time_abort;
+  end
+  assign mac_take = mac.tvalid && mac.tready;
+  assign first_taken = mac_take && skid_out.first;
+
+  // Follow what the MAC has taken but not yet sent, and return taken frames a clock later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backlog       <= '0;
+      taken_valid_q <= 1'b0;
+      taken_wire_q  <= '0;
+    end else begin
+      backlog <= ((backlog > depart.drain) ? backlog - depart.drain : '0) +
+          (first_taken ? skid_out.wire_time : '0);
+      taken_valid_q <= first_taken || (enter_first && enter_late);
+      taken_wire_q <= (first_taken ? skid_out.wire_time : '0) +
+          ((enter_first && enter_late) ? stage[LAST-1].entry.wire_time : '0);
+    end
+  end
+
+  assign depart.mac_backlog = backlog;
+  assign depart.taken_valid = taken_valid_q;
+  assign depart.taken_wire  = taken_wire_q;
+
+  // Report frames sent, dropped at departure and aborted by the time check
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat.sent_valid         <= 1'b0;
+      stat.sent_kind          <= '0;
+      stat.sent_bytes         <= '0;
+      stat.depart_drop_valid  <= 1'b0;
+      stat.depart_drop_reason <= DROP_NONE;
+      stat.abort_valid        <= 1'b0;
+      stat.abort_reason       <= DROP_NONE;
+    end else begin
+      stat.sent_valid <= mac_take && skid_out.last && !skid_out.data_abort && !skid_out.time_abort;
+      stat.sent_kind <= (skid_out.rewrite == REWRITE_CYCLE) ? 2'd0 :
+          ((skid_out.rewrite == REWRITE_DEMOTED) ? 2'd1 : 2'd2);
+      stat.sent_bytes <= skid_out.length;
+      stat.depart_drop_valid <= enter_first && enter_late;
+      stat.depart_drop_reason <= (stage[LAST-1].entry.step_gen != depart.step_gen_now) ?
+          DROP_PTP_STEP : DROP_BOUNDARY;
+      stat.abort_valid <= mac_take && skid_out.last && skid_out.time_abort;
+      stat.abort_reason <= (skid_out.step_gen != depart.step_gen_now) ?
+          DROP_PTP_STEP : DROP_BOUNDARY;
+    end
+  end
+
+endmodule

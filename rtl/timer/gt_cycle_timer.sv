@@ -1,0 +1,646 @@
+// Cycle timer of one egress port
+
+module gt_cycle_timer
+  import gt_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                 [TIME_W-1:0] ptp_ns,
+    input  logic                 [FRAC_W-1:0] ptp_frac,
+    input  logic                              ptp_step,
+           gt_cfg_if.unit                     cfg,
+           gt_timer_if.timer                  tmr,
+           gt_port_stat_if.timer              stat,
+    output logic                              swap_event,
+    output logic                              swap_break,
+    output logic                              resync_event
+);
+
+  // Fixed-point time in units of 2^-16 ns
+  localparam int FULL_W = TIME_W + FRAC_W;
+  localparam int LOW_W = 32 + FRAC_W;
+  localparam int HIGH_W = FULL_W - LOW_W;
+  localparam int REM_W = 40;
+  localparam int ACC_W = 50;
+  localparam int DIV_REM_W = TC_W + 1;
+  localparam int DIV_STEPS = TIME_W;
+  localparam int STEP_CNT_W = $clog2(DIV_STEPS + 1);
+  localparam int SKIP_W = 4;
+
+  typedef enum logic [1:0] {
+    DIV_ENABLE = 2'd0,
+    DIV_STEP   = 2'd1,
+    DIV_SWAP   = 2'd2
+  } div_kind_e;
+
+  typedef enum logic [3:0] {
+    DS_IDLE     = 4'd0,
+    DS_SUM_LO   = 4'd1,
+    DS_SUM_HI   = 4'd2,
+    DS_SUB_LO   = 4'd3,
+    DS_SUB_HI   = 4'd4,
+    DS_DIVIDE   = 4'd5,
+    DS_TO_NEXT  = 4'd6,
+    DS_RESULT   = 4'd7,
+    DS_DISTANCE = 4'd8,
+    DS_CLASSIFY = 4'd9,
+    DS_APPLY    = 4'd10
+  } div_state_e;
+
+  typedef enum logic [2:0] {
+    BK_NORMAL = 3'd0,
+    BK_SKIP   = 3'd1,
+    BK_JUMP   = 3'd2,
+    BK_START  = 3'd3
+  } bkind_e;
+
+  // Settings of both banks
+  logic        [       N_W-1:0] act_n;
+  logic        [      TC_W-1:0] act_tc;
+  logic        [    TIME_W-1:0] act_phase;
+  logic        [       N_W-1:0] oth_n;
+  logic        [      TC_W-1:0] oth_tc;
+  logic        [    TIME_W-1:0] oth_phase;
+  logic                         bank;
+  logic                         active_ok;
+  logic                         other_ok;
+  logic                         enabled;
+
+  // Time pipeline
+  logic        [    FULL_W-1:0] ptp_q;
+  logic        [    FULL_W-1:0] ptp_qq;
+  logic        [    FULL_W-1:0] ptp_q3;
+  logic                         step_q;
+  logic                         step_qq;
+  logic        [           1:0] warm;
+  logic        [     LOW_W-1:0] adv_raw;
+  logic        [     LOW_W-1:0] adv_last;
+  logic signed [     REM_W-1:0] adv_q;
+  logic        [     LOW_W+1:0] step_low;
+  logic        [     LOW_W+1:0] step_low_q;
+  logic        [    HIGH_W-1:0] step_high_a;
+  logic        [    HIGH_W-1:0] step_high_b;
+  logic        [    HIGH_W-1:0] step_high;
+  logic        [    FULL_W-1:0] step_full;
+  logic                         step_seen;
+  logic                         step_huge;
+  logic        [     ACC_W-1:0] step_small;
+
+  // Schedule state
+  logic                         running;
+  logic signed [     REM_W-1:0] remain;
+  logic        [   CYCLE_W-1:0] cur_id;
+  logic        [  BCOUNT_W-1:0] bcount;
+  logic        [    SKIP_W-1:0] skips;
+  logic                         jump_pending;
+  logic                         start_pending;
+  logic        [   CYCLE_W-1:0] pending_id;
+  logic                         due;
+
+  // Held boundary
+  logic                         bnd_valid;
+  bkind_e                       bnd_kind;
+  logic                         bnd_swap;
+  logic        [   CYCLE_W-1:0] bnd_id;
+  logic        [     MAX_N-1:0] bnd_mask;
+  logic                         bnd_resync;
+  logic                         accept;
+
+  // Divider
+  div_state_e                   div_state;
+  div_kind_e                    div_kind;
+  logic        [    FULL_W-1:0] div_time;
+  logic signed [     REM_W-1:0] div_offset;
+  logic        [       LOW_W:0] sum_low;
+  logic        [          32:0] sub_low;
+  logic        [    TIME_W-1:0] dividend;
+  logic        [    FRAC_W-1:0] div_frac;
+  logic        [ DIV_REM_W-1:0] div_rem;
+  logic        [   CYCLE_W-1:0] div_id;
+  logic        [STEP_CNT_W-1:0] div_count;
+  logic        [      TC_W-1:0] div_tc;
+  logic        [       N_W-1:0] div_n;
+  logic        [    TIME_W-1:0] div_phase;
+  logic signed [     REM_W-1:0] to_next;
+  logic signed [     REM_W-1:0] elapsed;
+  logic signed [     REM_W-1:0] remain_new;
+  logic signed [     ACC_W-1:0] step_acc;
+  logic                         acc_huge;
+  logic signed [     ACC_W-1:0] distance;
+  logic        [           3:0] class_hit;
+  logic signed [           4:0] class_j;
+  logic                         class_ok;
+  logic signed [           4:0] class_j_q;
+  logic                         class_ok_q;
+  logic        [           3:0] class_hit_q;
+  logic                         swap_ready;
+  logic        [   CYCLE_W-1:0] swap_id;
+  logic signed [     REM_W-1:0] swap_to_next;
+  logic                         swap_hit;
+  logic                         swap_hit_after;
+  logic                         swap_now_based;
+  logic                         div_busy;
+  logic                         start_enable;
+  logic                         start_swap;
+  logic                         step_start;
+  logic                         in_classify;
+  logic        [   DIV_REM_W:0] rem_shift;
+  logic                         quotient_bit;
+  logic        [         N_W:0] id_twice;
+
+  // Select settings
+  assign act_n = cfg.port_cfg[PORT][bank].n;
+  assign act_tc = cfg.port_cfg[PORT][bank].tc_ns;
+  assign act_phase = cfg.port_cfg[PORT][bank].phase_ns;
+  assign oth_n = cfg.port_cfg[PORT][~bank].n;
+  assign oth_tc = cfg.port_cfg[PORT][~bank].tc_ns;
+  assign oth_phase = cfg.port_cfg[PORT][~bank].phase_ns;
+  assign active_ok = (act_n >= N_W'(MIN_N)) && (act_n <= N_W'(MAX_N)) &&
+      (act_tc >= TC_W'(MIN_TC_NS)) && (act_tc <= TC_W'(MAX_TC_NS));
+  assign other_ok = (oth_n >= N_W'(MIN_N)) && (oth_n <= N_W'(MAX_N)) &&
+      (oth_tc >= TC_W'(MIN_TC_NS)) && (oth_tc <= TC_W'(MAX_TC_NS));
+  assign enabled = cfg.global_cfg.port_enable[PORT] && (running || active_ok);
+
+  // Register node time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptp_q   <= '0;
+      ptp_qq  <= '0;
+      ptp_q3  <= '0;
+      step_q  <= 1'b0;
+      step_qq <= 1'b0;
+      warm    <= '0;
+    end else begin
+      ptp_q   <= {ptp_ns, ptp_frac};
+      ptp_qq  <= ptp_q;
+      ptp_q3  <= ptp_qq;
+      step_q  <= ptp_step;
+      step_qq <= step_q;
+      if (warm != 2'd3) begin
+        warm <= warm + 2'd1;
+      end
+    end
+  end
+
+  // Take the advance from the low bits, and the last normal advance on a step clock
+  assign adv_raw = ptp_q[LOW_W-1:0] - ptp_qq[LOW_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adv_q    <= '0;
+      adv_last <= '0;
+    end else if (warm < 2'd2) begin
+      adv_q <= '0;
+    end else if (step_q) begin
+      adv_q <= $signed(REM_W'(adv_last));
+    end else begin
+      adv_q    <= $signed(REM_W'(adv_raw));
+      adv_last <= adv_raw;
+    end
+  end
+
+  // Measure a step as the jump less the normal advance, over two clocks
+  assign step_low = {2'b00, ptp_q[LOW_W-1:0]} - {2'b00, ptp_qq[LOW_W-1:0]} - {2'b00, adv_last};
+  assign step_high = step_high_a - step_high_b + {{(HIGH_W - 2) {step_low_q[LOW_W+1]}}, step_low_q[LOW_W+1:LOW_W]};
+  assign step_huge = !((&step_full[FULL_W-1:ACC_W-1]) || !(|step_full[FULL_W-1:ACC_W-1]));
+  assign step_small = step_full[ACC_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_low_q  <= '0;
+      step_high_a <= '0;
+      step_high_b <= '0;
+      step_full   <= '0;
+      step_seen   <= 1'b0;
+    end else begin
+      step_low_q  <= step_low;
+      step_high_a <= ptp_q[FULL_W-1:LOW_W];
+      step_high_b <= ptp_qq[FULL_W-1:LOW_W];
+      step_full   <= {step_high, step_low_q[LOW_W-1:0]};
+      step_seen   <= step_qq && (warm == 2'd3);
+    end
+  end
+
+  // Report steps
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tmr.step          <= 1'b0;
+      tmr.step_delta_ns <= '0;
+    end else begin
+      tmr.step          <= step_seen;
+      tmr.step_delta_ns <= $signed(step_full[FULL_W-1:FRAC_W]);
+    end
+  end
+
+  // Decide whether the next boundary is the swap point
+  assign swap_hit = cfg.swap_arm[PORT] && other_ok && ((bcount + 1'b1) == cfg.swap_bcount[PORT]);
+  assign swap_hit_after = cfg.swap_arm[PORT] && other_ok &&
+      ((bcount + 32'd2) == cfg.swap_bcount[PORT]);
+  assign swap_now_based = (skips != '0) || jump_pending;
+  assign due = !remain[REM_W-1] ? (remain == '0) : 1'b1;
+  assign in_classify = (div_state == DS_DISTANCE) || (div_state == DS_CLASSIFY) ||
+      (div_state == DS_APPLY);
+  assign accept = bnd_valid && tmr.boundary_ready;
+
+  // Start derivations: a step restarts whatever runs
+  assign step_start = step_seen && (running || div_busy);
+  assign div_busy = (div_state != DS_IDLE);
+  assign start_enable = enabled && !running && !start_pending && (warm == 2'd3) && !div_busy;
+  assign start_swap = running && swap_hit && !swap_ready && !div_busy && !start_pending &&
+      !bnd_valid;
+
+  // Quotient step
+  assign rem_shift = {div_rem, dividend[TIME_W-1]};
+  assign quotient_bit = (rem_shift >= {2'b00, div_tc});
+  assign id_twice = {1'b0, div_id, quotient_bit};
+
+  // Distance classes: -1 to N - 1 cycles
+  always_comb begin
+    class_ok  = 1'b0;
+    class_j   = '0;
+    class_hit = '0;
+    for (int j = -1; j < MAX_N; j++) begin
+      if (!acc_huge && (j < int'(div_n)) && (distance == (ACC_W'(signed'(j)) * $signed(
+              {1'b0, div_tc, {FRAC_W{1'b0}}}
+          )))) begin
+        class_ok = 1'b1;
+        class_j  = 5'(j);
+      end
+    end
+    class_hit = class_j[3:0];
+  end
+
+  // Run the divider
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      div_state    <= DS_IDLE;
+      div_kind     <= DIV_ENABLE;
+      div_time     <= '0;
+      div_offset   <= '0;
+      sum_low      <= '0;
+      sub_low      <= '0;
+      dividend     <= '0;
+      div_frac     <= '0;
+      div_rem      <= '0;
+      div_id       <= '0;
+      div_count    <= '0;
+      div_tc       <= '0;
+      div_n        <= '0;
+      div_phase    <= '0;
+      to_next      <= '0;
+      step_acc     <= '0;
+      acc_huge     <= 1'b0;
+      distance     <= '0;
+      class_ok_q   <= 1'b0;
+      class_j_q    <= '0;
+      class_hit_q  <= '0;
+      swap_ready   <= 1'b0;
+      swap_id      <= '0;
+      swap_to_next <= '0;
+    end else if (!enabled) begin
+      div_state  <= DS_IDLE;
+      swap_ready <= 1'b0;
+      step_acc   <= '0;
+      acc_huge   <= 1'b0;
+    end else begin
+      // Swap results serve one boundary, and only while it stays armed
+      if ((accept && bnd_swap) || !swap_hit) begin
+        swap_ready <= 1'b0;
+      end
+
+      if (step_start || start_enable || start_swap) begin
+        // Snapshot the time aligned with the time left
+        div_state  <= DS_SUM_LO;
+        div_time   <= ptp_q3;
+        div_offset <= '0;
+        if (step_start) begin
+          div_kind   <= running ? DIV_STEP : DIV_ENABLE;
+          swap_ready <= 1'b0;
+          div_tc     <= act_tc;
+          div_n      <= act_n;
+          div_phase  <= act_phase;
+          if (div_busy && (div_kind == DIV_STEP)) begin
+            step_acc <= step_acc + $signed(step_small);
+            acc_huge <= acc_huge || step_huge;
+          end else begin
+            step_acc <= $signed(step_small);
+            acc_huge <= step_huge;
+          end
+        end else if (start_enable) begin
+          div_kind  <= DIV_ENABLE;
+          div_tc    <= act_tc;
+          div_n     <= act_n;
+          div_phase <= act_phase;
+        end else begin
+          div_kind   <= DIV_SWAP;
+          div_offset <= swap_now_based ? '0 : remain;
+          div_tc     <= oth_tc;
+          div_n      <= oth_n;
+          div_phase  <= oth_phase;
+        end
+      end else begin
+        case (div_state)
+          DS_IDLE: begin
+          end
+
+          // Form the derivation time and subtract the phase
+          DS_SUM_LO: begin
+            sum_low   <= {1'b0, div_time[LOW_W-1:0]} + {1'b0, LOW_W'(div_offset)};
+            div_state <= DS_SUM_HI;
+          end
+          DS_SUM_HI: begin
+            div_time <= {
+              div_time[FULL_W-1:LOW_W] + {HIGH_W{div_offset[REM_W-1]}} + HIGH_W'(sum_low[LOW_W]),
+              sum_low[LOW_W-1:0]
+            };
+            div_state <= DS_SUB_LO;
+          end
+          DS_SUB_LO: begin
+            sub_low   <= {1'b0, div_time[LOW_W-1:FRAC_W]} - {1'b0, div_phase[31:0]};
+            div_frac  <= div_time[FRAC_W-1:0];
+            div_state <= DS_SUB_HI;
+          end
+          DS_SUB_HI: begin
+            dividend <= {
+              div_time[FULL_W-1:LOW_W] - div_phase[TIME_W-1:32] - 32'(sub_low[32]), sub_low[31:0]
+            };
+            div_rem <= '0;
+            div_id <= '0;
+            div_count <= '0;
+            div_state <= DS_DIVIDE;
+          end
+
+          // One quotient bit a clock, with the quotient modulo N alongside
+          DS_DIVIDE: begin
+            div_rem  <= quotient_bit ? DIV_REM_W'(rem_shift - {2'b00, div_tc}) :
+                DIV_REM_W'(rem_shift);
+            dividend <= {dividend[TIME_W-2:0], 1'b0};
+            div_id <= (id_twice >= {1'b0, div_n}) ? CYCLE_W'(id_twice - div_n) : CYCLE_W'(id_twice);
+            div_count <= div_count + 1'b1;
+            if (div_count == STEP_CNT_W'(DIV_STEPS - 1)) begin
+              div_state <= DS_TO_NEXT;
+            end
+          end
+
+          // Time from the derivation time to the next grid boundary
+          DS_TO_NEXT: begin
+            to_next <= $signed(
+                REM_W'({(div_tc - TC_W'(div_rem)), {FRAC_W{1'b0}}}) - REM_W'(div_frac)
+            );
+            div_state <= DS_RESULT;
+          end
+          DS_RESULT: begin
+            if (div_kind == DIV_SWAP) begin
+              // The first new cycle lasts at least half a new cycle
+              if (to_next < $signed(REM_W'({div_tc, {(FRAC_W - 1) {1'b0}}}))) begin
+                swap_to_next <= to_next + $signed(REM_W'({div_tc, {FRAC_W{1'b0}}}));
+                swap_id <= (div_id == CYCLE_W'(div_n - 1'b1)) ? '0 : div_id + 1'b1;
+              end else begin
+                swap_to_next <= to_next;
+                swap_id      <= div_id;
+              end
+              swap_ready <= 1'b1;
+              div_state  <= DS_IDLE;
+            end else if (div_kind == DIV_ENABLE) begin
+              div_state <= DS_IDLE;
+            end else begin
+              div_state <= DS_DISTANCE;
+            end
+          end
+
+          // Classify the step once no boundary is held
+          DS_DISTANCE: begin
+            if (!bnd_valid) begin
+              distance  <= ACC_W'(remain_new) - ACC_W'(remain) + step_acc;
+              div_state <= DS_CLASSIFY;
+            end
+          end
+          DS_CLASSIFY: begin
+            class_ok_q  <= class_ok;
+            class_j_q   <= class_j;
+            class_hit_q <= class_hit;
+            div_state   <= DS_APPLY;
+          end
+          DS_APPLY: begin
+            step_acc  <= '0;
+            acc_huge  <= 1'b0;
+            div_state <= DS_IDLE;
+          end
+          default: begin
+            div_state <= DS_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Follow the new grid while the divider works
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      elapsed    <= '0;
+      remain_new <= '0;
+    end else if ((step_start || start_enable || start_swap) && enabled) begin
+      elapsed <= adv_q - ((start_swap && !step_start && !swap_now_based) ? remain : '0);
+    end else begin
+      elapsed <= elapsed + adv_q;
+      if (div_state == DS_RESULT) begin
+        remain_new <= to_next - elapsed - adv_q;
+      end else begin
+        remain_new <= remain_new - adv_q;
+      end
+    end
+  end
+
+  // Keep the schedule and issue boundaries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running       <= 1'b0;
+      remain        <= '0;
+      cur_id        <= '0;
+      bcount        <= '0;
+      bank          <= 1'b0;
+      skips         <= '0;
+      jump_pending  <= 1'b0;
+      start_pending <= 1'b0;
+      pending_id    <= '0;
+      bnd_valid     <= 1'b0;
+      bnd_kind      <= BK_NORMAL;
+      bnd_swap      <= 1'b0;
+      bnd_id        <= '0;
+      bnd_mask      <= '0;
+      bnd_resync    <= 1'b0;
+      swap_event    <= 1'b0;
+      swap_break    <= 1'b0;
+      resync_event  <= 1'b0;
+    end else if (!enabled) begin
+      running       <= 1'b0;
+      skips         <= '0;
+      jump_pending  <= 1'b0;
+      start_pending <= 1'b0;
+      bnd_valid     <= 1'b0;
+      swap_event    <= 1'b0;
+      swap_break    <= 1'b0;
+      resync_event  <= 1'b0;
+    end else begin
+      swap_event   <= 1'b0;
+      swap_break   <= 1'b0;
+      resync_event <= 1'b0;
+
+      // Lower the time left every clock
+      remain       <= remain - adv_q;
+
+      // Take the start derivation
+      if ((div_state == DS_RESULT) && (div_kind == DIV_ENABLE)) begin
+        remain        <= to_next - elapsed - adv_q;
+        pending_id    <= div_id;
+        start_pending <= 1'b1;
+      end
+
+      // Apply a classified step
+      if (div_state == DS_APPLY) begin
+        if (class_ok_q && (class_j_q <= 5'sd0)) begin
+          remain <= remain - adv_q - $signed(REM_W'(step_acc));
+        end else if (class_ok_q && ((32'(skips) + 32'(class_hit_q)) < 32'(div_n))) begin
+          remain <= remain_new - adv_q;
+          skips  <= skips + class_hit_q;
+        end else begin
+          remain       <= remain_new - adv_q;
+          skips        <= '0;
+          jump_pending <= 1'b1;
+          pending_id   <= div_id;
+        end
+      end
+
+      // Take the held boundary
+      if (accept) begin
+        bnd_valid <= 1'b0;
+        bcount    <= bcount + 1'b1;
+        cur_id    <= bnd_id;
+        case (bnd_kind)
+          BK_NORMAL: begin
+            if (!bnd_swap) begin
+              remain <= remain - adv_q + $signed(REM_W'({act_tc, {FRAC_W{1'b0}}}));
+            end
+          end
+          BK_SKIP: begin
+            skips <= skips - 1'b1;
+          end
+          BK_JUMP: begin
+            jump_pending <= 1'b0;
+            resync_event <= 1'b1;
+          end
+          BK_START: begin
+            start_pending <= 1'b0;
+          end
+          default: begin
+          end
+        endcase
+        // Issue the next skipped boundary on the clock after this one is taken
+        if ((bnd_kind == BK_SKIP) && (skips > SKIP_W'(1)) && !swap_hit_after && !bnd_swap) begin
+          bnd_valid  <= 1'b1;
+          bnd_id     <= next_id(bnd_id, act_n);
+          bnd_mask   <= MAX_N'(1) << bnd_id;
+          bnd_resync <= 1'b0;
+        end
+        if (bnd_swap) begin
+          remain       <= swap_to_next - elapsed - adv_q;
+          bank         <= ~bank;
+          skips        <= '0;
+          jump_pending <= 1'b0;
+          swap_event   <= 1'b1;
+          swap_break   <= bnd_resync && (bnd_kind != BK_JUMP);
+        end
+      end
+
+      // Issue the next boundary
+      if (!bnd_valid && !in_classify) begin
+        if (start_pending) begin
+          bnd_valid  <= 1'b1;
+          bnd_kind   <= BK_START;
+          bnd_swap   <= 1'b0;
+          bnd_id     <= pending_id;
+          bnd_mask   <= '1;
+          bnd_resync <= 1'b1;
+          running    <= 1'b1;
+        end else if (running && (jump_pending || (skips != '0) || due)) begin
+          if (!swap_hit || swap_ready) begin
+            bnd_valid <= 1'b1;
+            bnd_kind  <= jump_pending ? BK_JUMP : ((skips != '0) ? BK_SKIP : BK_NORMAL);
+            bnd_swap  <= swap_hit;
+            if (swap_hit) begin
+              bnd_id <= swap_id;
+              if (jump_pending || (swap_id != next_id(cur_id, act_n))) begin
+                bnd_mask   <= '1;
+                bnd_resync <= 1'b1;
+              end else begin
+                bnd_mask   <= MAX_N'(1) << cur_id;
+                bnd_resync <= 1'b0;
+              end
+            end else if (jump_pending) begin
+              bnd_id     <= pending_id;
+              bnd_mask   <= '1;
+              bnd_resync <= 1'b1;
+            end else begin
+              bnd_id     <= next_id(cur_id, act_n);
+              bnd_mask   <= MAX_N'(1) << cur_id;
+              bnd_resync <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Next ID modulo N
+  function automatic logic [CYCLE_W-1:0] next_id(input logic [CYCLE_W-1:0] id,
+                                                 input logic [N_W-1:0] n);
+    return ({1'b0, id} + 1'b1 >= n) ? '0 : id + 1'b1;
+  endfunction
+
+  // Drive the timer interface
+  assign tmr.running = running;
+  assign tmr.boundary = bnd_valid;
+  assign tmr.cycle_id = bnd_valid ? bnd_id : cur_id;
+  assign tmr.bcount = bnd_valid ? bcount + 1'b1 : bcount;
+  assign tmr.n = (bnd_valid && bnd_swap) ? oth_n : act_n;
+  assign tmr.bank = (bnd_valid && bnd_swap) ? ~bank : bank;
+  assign tmr.resync = bnd_valid && bnd_resync;
+  assign tmr.flush_mask = bnd_valid ? bnd_mask : '0;
+  assign stat.resync = resync_event;
+
+  // Time left and next boundary time, registered
+  logic [31:0] boundary_low;
+  logic        boundary_carry;
+  logic [31:0] boundary_high;
+  logic        boundary_ext;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tmr.remain_ns  <= '0;
+      boundary_low   <= '0;
+      boundary_carry <= 1'b0;
+      boundary_high  <= '0;
+      boundary_ext   <= '0;
+    end else begin
+      if (!running || bnd_valid || (skips != '0) || jump_pending || start_pending || remain[REM_W-1]) begin
+        tmr.remain_ns <= '0;
+      end else if (|remain[REM_W-2:FRAC_W+REMAIN_W]) begin
+        tmr.remain_ns <= '1;
+      end else begin
+        tmr.remain_ns <= remain[FRAC_W+REMAIN_W-1:FRAC_W];
+      end
+      {boundary_carry, boundary_low} <= {1'b0, ptp_q3[LOW_W-1:FRAC_W]} + {1'b0, 32'($signed(
+          remain[REM_W-1:FRAC_W]
+      ))};
+      boundary_high <= ptp_q3[FULL_W-1:LOW_W];
+      boundary_ext <= remain[REM_W-1];
+    end
+  end
+
+  assign tmr.next_boundary_ns = {
+    boundary_high + {32{boundary_ext}} + 32'(boundary_carry), boundary_low
+  };
+
+endmodule
