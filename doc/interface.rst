@@ -1,0 +1,703 @@
+Interface
+=========
+
+Goji-TCQF is seen from outside through one clock, one reset, four ingress
+AXI4-Stream pipes, four egress AXI4-Stream ports, the node time from the PTP
+unit, one AXI4-Lite control port and one interrupt. Every port is synchronous
+to ``clk``. This page gives the ports, their handshakes, the registers and
+tables that you program, and the outcome wherever two requests meet on one
+address or resource.
+
+Top-level ports
+---------------
+
+The top module is ``gt_tcqf_top``. In the names below, ``<i>`` is the ingress
+pipe 0 to 3 and ``<p>`` is the egress port 0 to 3, so pipe 2 has ``s2_tvalid``
+and port 1 has ``m1_tready``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 400 MHz. Every port is sampled on its rising edge.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``s<i>_tvalid``
+     - in
+     - 1
+     - Ingress pipe ``<i>`` beat valid.
+   * - ``s<i>_tready``
+     - out
+     - 1
+     - Ingress pipe ``<i>`` ready.
+   * - ``s<i>_tdata``
+     - in
+     - 512
+     - Beat data. Byte 0 of the frame is ``tdata[7:0]`` of the first beat.
+   * - ``s<i>_tkeep``
+     - in
+     - 64
+     - Byte enables. ``tkeep[k]`` qualifies ``tdata[8k+7:8k]``.
+   * - ``s<i>_tlast``
+     - in
+     - 1
+     - Last beat of the frame.
+   * - ``s<i>_tuser``
+     - in
+     - 22
+     - Frame sideband, sampled on the first beat (see below).
+   * - ``m<p>_tvalid``
+     - out
+     - 1
+     - Egress port ``<p>`` beat valid.
+   * - ``m<p>_tready``
+     - in
+     - 1
+     - Egress port ``<p>`` ready, from the MAC.
+   * - ``m<p>_tdata``
+     - out
+     - 512
+     - Beat data.
+   * - ``m<p>_tkeep``
+     - out
+     - 64
+     - Byte enables.
+   * - ``m<p>_tlast``
+     - out
+     - 1
+     - Last beat of the frame.
+   * - ``m<p>_tuser``
+     - out
+     - 1
+     - Abort request, meaningful on the last beat only.
+   * - ``ptp_ns``
+     - in
+     - 64
+     - Node time, nanoseconds.
+   * - ``ptp_frac``
+     - in
+     - 16
+     - Node time, fraction of a nanosecond.
+   * - ``ptp_step``
+     - in
+     - 1
+     - High on the clock where the node time jumps.
+   * - ``s_axil_awvalid``
+     - in
+     - 1
+     - Write address valid.
+   * - ``s_axil_awready``
+     - out
+     - 1
+     - Write address ready.
+   * - ``s_axil_awaddr``
+     - in
+     - 20
+     - Write byte address. Bits 1:0 are ignored.
+   * - ``s_axil_wvalid``
+     - in
+     - 1
+     - Write data valid.
+   * - ``s_axil_wready``
+     - out
+     - 1
+     - Write data ready.
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - Write data.
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - Write strobes.
+   * - ``s_axil_bvalid``
+     - out
+     - 1
+     - Write response valid.
+   * - ``s_axil_bready``
+     - in
+     - 1
+     - Write response ready.
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - Write response.
+   * - ``s_axil_arvalid``
+     - in
+     - 1
+     - Read address valid.
+   * - ``s_axil_arready``
+     - out
+     - 1
+     - Read address ready.
+   * - ``s_axil_araddr``
+     - in
+     - 20
+     - Read byte address. Bits 1:0 are ignored.
+   * - ``s_axil_rvalid``
+     - out
+     - 1
+     - Read data valid.
+   * - ``s_axil_rready``
+     - in
+     - 1
+     - Read data ready.
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - Read data.
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - Read response.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, high while any unmasked status bit is set.
+
+The AXI4-Lite port has no ``PROT`` signals, and every access is treated alike.
+
+Ingress sideband
+~~~~~~~~~~~~~~~~
+
+``s<i>_tuser`` is sampled on the first beat of a frame and ignored on the
+others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - port
+     - Egress port of the frame.
+   * - 7:2
+     - iface
+     - Logical ingress interface, 0 to 63.
+   * - 17:8
+     - flow
+     - Flow index within the pipe (DetNet-PE frames).
+   * - 21:18
+     - class
+     - 0 to 7 best effort of that class, 8 DetNet-transit, 9 DetNet-PE,
+       10 to 15 errors.
+
+Stream handshakes
+-----------------
+
+A beat is transferred on a clock where ``tvalid`` and ``tready`` are both high.
+The ingress pipes follow AXI4-Stream: once ``s<i>_tvalid`` is high it must stay
+high, with the beat unchanged, until ``s<i>_tready`` takes it. A frame is a run
+of beats closed by ``tlast``. Every beat but the last must have all 64
+``tkeep`` bits set, and the last beat must have ``tkeep`` set contiguously from
+bit 0. A frame may pause between beats. ``s<i>_tready`` is low during reset,
+until initialization ends, and while the pipe's write lane has no room.
+
+Every frame produces exactly one decision inside the subsystem, whether it is
+forwarded or dropped. Its decision point is the second clock after the clock
+on which its last beat is accepted: the transmit cycle, boundary count and
+table bank that its egress port shows on that clock decide its outgoing cycle,
+for every pipe and every frame (the parser and mapper page gives the rules). A
+dropped frame is counted by port and reason, and never appears on an egress
+port.
+
+On an egress port, a frame's beats are presented on consecutive clocks once
+its first beat is presented, as long as ``m<p>_tready`` is high. The MAC must
+keep ``m<p>_tready`` high while a frame is in progress. ``m<p>_tuser`` high on
+the last beat asks the MAC to abort the frame.
+
+AXI4-Lite handshakes
+--------------------
+
+The control port accepts accesses from the first clock after ``rst_n`` rises,
+and holds every ready low while ``rst_n`` is low. The write address and the
+write data are taken independently, each as soon as its holding register is
+empty. The block holds one write and one read at a time: ``s_axil_awready``
+and ``s_axil_wready`` stay low from the clock after their transfer until the
+write response has been taken, and ``s_axil_arready`` stays low until the
+read data has been taken. When a whole write and a read are both waiting, the
+write is served first, unless it is a table write waiting for initialization.
+
+Latency is counted from the clock on which the last of the access's address
+and data is transferred.
+
+.. list-table:: Access latency
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Access
+     - ``bvalid`` or ``rvalid`` after
+   * - Register read
+     - 2 clocks
+   * - Register write, staging write of a table entry, write to an address
+       not listed
+     - 3 clocks
+   * - Interface table read
+     - 3 clocks
+   * - Interface table write (word 1)
+     - 4 clocks, counted from the end of initialization if later
+   * - Counter read, per port and global
+     - 5 clocks
+   * - Counter read, per interface
+     - 7 clocks
+
+``s_axil_wstrb`` applies to every plain register. Table entries and swap
+targets are written whole, and a write to them with any strobe clear is
+written as if every strobe were set.
+
+.. list-table:: Responses
+   :header-rows: 1
+
+   * - Access
+     - Response
+   * - Any address listed in the register map
+     - OKAY (``2'b00``)
+   * - Write to a read-only register or counter
+     - OKAY, the write is ignored
+   * - Any address not listed, including the flow-table range while the PE
+       regulator is not built
+     - SLVERR (``2'b10``). A read returns 0 and a write is ignored.
+
+A register write takes effect on the clock ``s_axil_bvalid`` rises, and the
+units see the new value from that clock on.
+
+Register map
+------------
+
+Addresses are byte addresses on the 20-bit AXI4-Lite address. Every register
+is 32 bits wide. Fields not listed read as 0 and ignore writes. ``p`` is an
+egress port, ``b`` a table bank, ``f`` an interface and ``r`` a drop reason.
+
+.. list-table:: Regions
+   :header-rows: 1
+
+   * - Range
+     - Contents
+   * - ``0x00000`` to ``0x000FF``
+     - Global registers
+   * - ``0x00100`` to ``0x0017F``
+     - Swap control and status, ``0x20`` per port
+   * - ``0x10000`` to ``0x11FFF``
+     - Banked port settings, ``0x800`` per port and ``0x400`` per bank
+   * - ``0x20000`` to ``0x21FFF``
+     - Interface table, ``0x1000`` per bank
+   * - ``0x40000`` to ``0x7FFFF``
+     - Reserved for the flow tables of the PE regulator. Every access
+       answers SLVERR while the regulator is not built.
+   * - ``0x80000`` to ``0x806FF``
+     - Counters per port, global counters and queue peaks
+   * - ``0x90000`` to ``0x91FFF``
+     - Counters per interface and port
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 14 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x00000``
+     - ``ID``
+     - RO
+     - ``0x47544346``
+     - Identifies the block.
+   * - ``0x00004``
+     - ``BUILD``
+     - RO
+     - build
+     - [0] PE regulator built. [1] IP (DSCP) built. [2] layout sizes.
+       [31:16] flows per pipe.
+   * - ``0x00008``
+     - ``INIT_STATUS``
+     - RO
+     - 0
+     - [0] initialization done.
+   * - ``0x0000C``
+     - ``PORT_ENABLE``
+     - RW
+     - 0
+     - [3:0] port ``p`` enabled.
+   * - ``0x00010``
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Interrupt status, see below. Writing 1 to a bit clears it.
+   * - ``0x00014``
+     - ``IRQ_MASK``
+     - RW
+     - ``0x00000FFF``
+     - A bit set masks the status bit of the same position.
+   * - ``0x00018``
+     - ``INJECT``
+     - RW
+     - 0
+     - [0] go, always reads 0. [3:1] memory. [4] double-bit error.
+   * - ``0x0001C``
+     - ``SHARED_CELLS``
+     - RW
+     - 0
+     - [14:0] cells of the shared best-effort pool.
+   * - ``0x00020 + 4p``
+     - ``RESERVE_CELLS``
+     - RW
+     - 0
+     - [14:0] DetNet reserve of port ``p`` in cells.
+   * - ``0x00030``
+     - ``ALPHA``
+     - RW
+     - 0
+     - [4c+3:4c] ``alpha_log2`` of best-effort class ``c``. α is
+       2 ** (code − 6), so code 0 is 1/64 and code 9 is 8.
+   * - ``0x00040 + 4k``
+     - ``IFACE_PIPE``
+     - RW
+     - 0
+     - k = 0 to 3. [2j+1:2j] is the pipe that interface 16k + j is bound to.
+
+``irq`` is high from the clock after a status bit is set, and low from the
+clock after the last unmasked bit is cleared or masked.
+
+``INJECT`` arms error injection. A write with bit 0 set flips one bit, or two
+with bit 4 set, on the next write to the memory chosen by bits 3:1 (0 data,
+1 cell links, 2 free lists, 3 descriptor blocks, 4 counter tables).
+
+.. list-table:: Interrupt status bits
+   :header-rows: 1
+
+   * - Bit
+     - Set when
+   * - 3:0
+     - Port ``p`` timer resynchronized after a PTP step, or a swap on port
+       ``p`` broke the cycle ID sequence and flushed its DetNet queues.
+   * - 7:4
+     - Port ``p`` swapped its table bank.
+   * - 8
+     - A single-bit memory error was corrected.
+   * - 9
+     - A double-bit error was found in frame data (the frame was aborted).
+   * - 10
+     - A double-bit error was found in a pointer (fatal until reset).
+   * - 11
+     - Initialization finished.
+
+Swap control
+~~~~~~~~~~~~
+
+Each port has four registers at ``0x00100 + 0x20p``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x00``
+     - ``SWAP_CTRL``
+     - RW
+     - 0
+     - [0] arm. While set, the port swaps bank at the boundary into the cycle
+       whose boundary count is ``SWAP_TARGET``.
+   * - ``0x04``
+     - ``SWAP_TARGET``
+     - RW
+     - 0
+     - Boundary count of the swap.
+   * - ``0x08``
+     - ``PORT_STATUS``
+     - RO
+     - 0
+     - [0] timer running. [1] active bank. [6:4] transmit cycle ID.
+       [11:8] N in force.
+   * - ``0x0C``
+     - ``BCOUNT``
+     - RO
+     - 0
+     - Boundary count of the transmit cycle.
+
+Banked port settings
+~~~~~~~~~~~~~~~~~~~~
+
+Each port has two banks of settings at ``0x10000 + 0x800p + 0x400b``. The
+active bank of a port is shown in ``PORT_STATUS``. Both banks are readable and
+writable at all times, and writes to the active bank take effect at once, so
+you normally write the inactive bank and then arm a swap. Every field resets
+to 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Offset
+     - Name
+     - Fields
+   * - ``0x000``
+     - ``CYCLE``
+     - [3:0] N, 3 to 8. [30:16] Tc in ns, 2,000 to 20,000.
+   * - ``0x004``
+     - ``PHASE_LO``
+     - Phase in ns, bits 31:0.
+   * - ``0x008``
+     - ``PHASE_HI``
+     - Phase in ns, bits 63:32.
+   * - ``0x00C``
+     - ``WINDOW``
+     - [2:0] dmin. [10:8] dmax. [18:16] PE dmin. [26:24] PE look-ahead.
+   * - ``0x010``
+     - ``GUARD``
+     - [15:0] boundary guard in ns. [31:16] egress latency allowance in ns.
+   * - ``0x014``
+     - ``LEAD``
+     - [15:0] lead time of the transmit model in ns.
+   * - ``0x018``
+     - ``WIRE``
+     - [7:0] overhead bytes per frame. [31:12] byte time in fs (80,000 at
+       100 Gb/s).
+   * - ``0x01C``
+     - ``BOUNDARY``
+     - [0] demote at boundary (0 drops). [6:4] demotion class. [10:8]
+       best-effort TC of demoted frames. [21:16] best-effort DSCP of demoted
+       frames.
+   * - ``0x020 + 4c``
+     - ``QUANTUM``
+     - c = 0 to 7. [15:0] DWRR quantum of best-effort class ``c`` in bytes.
+   * - ``0x040 + 4k``
+     - ``CYCLE_TO_DSCP``
+     - k = 0 to 7. [5:0] DSCP written for outgoing cycle ``k``.
+   * - ``0x100 + 4d``
+     - ``DSCP_TO_CYCLE``
+     - d = 0 to 63. [2:0] incoming cycle of DSCP ``d``. [3] valid.
+
+Interface table
+~~~~~~~~~~~~~~~
+
+The interface table has one entry per (interface, egress port) in each bank,
+at ``0x20000 + 0x1000b + 0x20f + 0x8p``. An entry is two words. A write to
+word 0 is held in a staging register and has no effect alone. A write to word
+1 writes the whole entry, with word 0 taken from the staging register, to the
+table. The staging register is shared by all entries and resets to 0. Reads
+return the entry as it is in the table. After reset every entry has enable and
+tag mode 0, and its offset and budgets read as unknown until written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [0]
+     - enable
+   * - 0
+     - [6:4]
+     - tag mode. 0 to 3 is the MPLS label depth of the cycle ID, 4 is DSCP.
+       5 to 7 are treated as missing tag.
+   * - 0
+     - [10:8]
+     - cycle offset, 0 to N − 1
+   * - 0
+     - [29:16]
+     - cell budget per cycle
+   * - 1
+     - [23:0]
+     - byte budget per cycle
+
+Counters
+~~~~~~~~
+
+Every counter is 64 bits wide and counts from 0 after reset. It is read as a
+low word at its address and a high word at the address + 4. Reading a low
+word copies the counter's high word into one latch, and reading any high word
+returns that latch, so you read the low word first. Counters are read-only and
+never wrap in practice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Address
+     - Counter
+   * - ``0x80000 + 0x100p + 8r``
+     - Frames dropped with egress port ``p`` and drop reason ``r`` (table
+       below)
+   * - ``0x80400 + 0x40p + 0x10k``
+     - Frames sent on port ``p`` of kind ``k`` (0 DetNet, 1 demoted, 2 best
+       effort)
+   * - ``0x80408 + 0x40p + 0x10k``
+     - Bytes sent on port ``p`` of kind ``k``, in stream bytes
+   * - ``0x80500 + 8p``
+     - Resynchronizations of port ``p``
+   * - ``0x80520 + 8p``
+     - Frames demoted at a boundary on port ``p``
+   * - ``0x80540``
+     - Corrected single-bit memory errors
+   * - ``0x80548``
+     - Double-bit errors in frame data
+   * - ``0x80550``
+     - Double-bit errors in pointers
+   * - ``0x80600 + 0x40p + 8c``
+     - Peak cells of cycle queue ``c`` of port ``p`` since this counter was
+       last read. Reading the low word clears it.
+   * - ``0x90000 + 0x80f + 0x20p``
+     - Late frames of interface ``f`` to port ``p``
+   * - ``0x90008 + 0x80f + 0x20p``
+     - Early frames of interface ``f`` to port ``p``
+   * - ``0x90010 + 0x80f + 0x20p``
+     - Over-budget frames of interface ``f`` to port ``p``
+
+.. list-table:: Drop reasons
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - r
+     - Name
+     - Frame dropped because
+   * - 1
+     - runt
+     - it is shorter than 60 stream bytes
+   * - 2
+     - giant
+     - it is longer than 9,212 stream bytes
+   * - 3
+     - bad tkeep
+     - a beat's ``tkeep`` breaks the stream rules above
+   * - 4
+     - bad class
+     - its class is 10 to 15
+   * - 5
+     - no tag
+     - a DetNet frame lacks the tag field its interface entry names, or the
+       tag value is not a valid cycle
+   * - 6
+     - PE not built
+     - it is DetNet-PE and the regulator is absent
+   * - 7
+     - IP not built
+     - its interface entry names DSCP in the MPLS-only build
+   * - 8
+     - over contract
+     - its flow is over its contract in every allowed cycle
+   * - 9
+     - flow port
+     - its flow is bound to another port
+   * - 10
+     - late
+     - its distance d is below dmin
+   * - 11
+     - early
+     - its distance d is above dmax
+   * - 12
+     - over budget
+     - its interface budget for the target cycle has no room
+   * - 13
+     - interface disabled
+     - its interface entry is disabled
+   * - 14
+     - wrong pipe
+     - its interface is bound to another pipe
+   * - 15
+     - reserve full
+     - its port's DetNet reserve has no room
+   * - 16
+     - pool full
+     - the shared pool has no room
+   * - 17
+     - class threshold
+     - its best-effort class is over its dynamic threshold
+   * - 18
+     - boundary
+     - it was left in its cycle queue at the boundary
+   * - 19
+     - stale
+     - it reached the head of its queue after its cycle ended
+   * - 20
+     - PTP step
+     - a PTP step moved its end past the boundary
+   * - 21
+     - port disabled
+     - its port is disabled or its timer is not running
+
+Interface counters are kept per pipe and summed when read, so they stay exact
+when an interface is bound to another pipe. Drops per port and reason count
+admission's final verdicts, the frames of lists dropped at a boundary, and the
+scheduler's and rewriter's drops and aborts. Sent frames and bytes are counted
+when the last beat of a frame that is not aborted is taken by the MAC. A
+counter includes an event at most four clocks after it.
+
+Reset and initialization
+------------------------
+
+Reset clears every register and counter to its reset value, clears the
+interface enable bits and tag modes of both banks, and abandons frames and
+accesses in flight. RAM contents are not cleared. Budget counter words and
+interface counter words read as zero until written after reset, so no sweep
+is needed. After reset the buffer fills its free lists. ``INIT_STATUS`` bit 0
+and interrupt bit 11 show when that is done. Until then the ingress pipes are
+held off, and interface table writes wait, while every other access completes
+at once. Every port starts disabled, and you program a port's settings and
+interface entries before you enable it.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A write and a read waiting on the same clock
+     - The write is served first, then the read, which sees the written
+       value. A table write still waiting for initialization lets the read go
+       first.
+   * - An interrupt event and a write of 1 to the same ``IRQ_STATUS`` bit on
+       one clock
+     - The bit stays set.
+   * - A peak report and the read that clears the same peak on one clock
+     - The peak holds the report.
+   * - A counter read while its counter is counting
+     - The low and high words come from one value, read on one clock of the
+       access. Events on later clocks show in the next read.
+   * - A write of a port's active bank while traffic flows
+     - Frames whose decision point is before the clock on which
+       ``s_axil_bvalid`` rises use the old value, and later ones the new.
+   * - A write of an interface table entry of the active bank while its
+       interface carries traffic
+     - A frame decided within the write's four clocks may see the old or the
+       new entry. Write the inactive bank and swap instead.
+   * - Word 0 writes to two different entries before a word 1 write
+     - The staging register is shared, so the entry written gets the last
+       word 0. Write word 0 and word 1 of one entry back to back.
+   * - Frames of one (interface, port) and target cycle on consecutive clocks,
+       on one pipe
+     - Charged in arrival order, each against the budget left by the ones
+       before it.
+   * - Frames of one interface on two pipes
+     - Frames on the pipe the interface is not bound to are dropped as wrong
+       pipe, and budgets see only the bound pipe.
+   * - Frames of the four pipes decided on the same clock
+     - Independent, except in admission, which checks them in pipe order.
+   * - A swap at the boundary of a frame's decision point
+     - The frame uses whichever bank its port shows at its decision point, for
+       every setting.
+   * - Two ``INJECT`` writes with go before the chosen memory is next written
+     - Each write sends one request to the memory's unit, which applies its
+       own rule.
