@@ -1,0 +1,291 @@
+Queue manager
+=============
+
+The queue manager ``gt_queue_manager`` keeps the frame descriptors of every
+egress queue. Each port owns eight cycle queues (index 0 to 7 is the cycle
+ID) and eight best-effort queues (index 8 to 15 is 8 plus the class). Each
+port also has two internal queues that its scheduler never sees: a drop queue,
+which the reclaim engine empties into the buffer manager, and a stale queue,
+which collects heads removed with the demote operation. That makes 72 queues.
+
+A queue is a linked list of descriptor blocks of K = 8 descriptors. The head
+block, a prefetched next block and two tail blocks of every queue are held in
+flops. Only full blocks are written to the block RAM, and a block is read
+back only to prefetch the next block of a queue. You see the head descriptor
+of every queue at its port, and the queue manager accepts four enqueues and
+one dequeue per port on every clock without stalling.
+
+Ports
+-----
+
+==================  ============================  ====================================
+Port                Kind                          Use
+==================  ============================  ====================================
+``clk``, ``rst_n``  input                         Clock, synchronous active-low reset
+``enq``             ``gt_enq_if.queue``           Four enqueue lanes from admission
+``port_if[4]``      ``gt_queue_port_if.queue``    Heads, dequeue and flush of each port
+``acct_move``       ``gt_acct_move_if.queue``     Account moves of detached lists
+``reclaim``         ``gt_reclaim_if.queue``       Dropped frames to the buffer manager
+``cycle``           ``gt_cycle_if.user``          Bank of each port (demote class)
+``cfg``             ``gt_cfg_if.unit``            Demote class, error injection
+==================  ============================  ====================================
+
+The status outputs below are plain ports. Event outputs are high for one
+clock per event.
+
+=======================  =================  ===============================================
+Output                   Width              Meaning
+=======================  =================  ===============================================
+``queue_frames[64]``     15                 Frames held by each visible queue
+``queue_cells[64]``      15                 Cells of those frames
+``queue_bytes[64]``      23                 Bytes of those frames
+``peak_valid[4]``        1                  Event: a cycle queue of the port was detached
+``peak_cycle[4]``        3                  Cycle queue of that event
+``peak_cells[4]``        15                 Largest ``queue_cells`` since its last detach
+``stale_drop_valid[4]``  1                  Event: a head was removed with ``DEQ_DROP``
+``stale_drop_bytes[4]``  14                 Length of that frame
+``list_drop_valid``      1                  Event: a detached list went to the drop queue
+``list_drop_port``       2                  Its port
+``list_drop_reason``     ``drop_reason_e``  ``DROP_BOUNDARY`` or ``DROP_STALE``
+``list_drop_frames``     15                 Frames of the list
+``list_drop_bytes``      23                 Bytes of the list
+``demote_valid``         1                  Event: a detached list was demoted
+``demote_port``          2                  Its port
+``demote_frames``        15                 Frames of the list
+``demote_bytes``         23                 Bytes of the list
+``reclaim_valid``        1                  Event: a frame was accepted by ``reclaim``
+``reclaim_port``         2                  Its port
+``reclaim_bytes``        14                 Its length
+``blocks_used``          13                 Blocks not in the free supply
+``tail_overflow``        1                  Event: a descriptor found no tail slot (lost)
+``ecc_single``           1                  Event: corrected error in a block or free entry
+``ecc_double``           1                  Event: uncorrectable error in a block or entry
+``fatal``                1                  Sticky after ``ecc_double`` until reset
+=======================  =================  ===============================================
+
+Enqueue
+-------
+
+An enqueue lane presented on clock t is registered and written into its queue
+on clock t + 1. Enqueues of one clock into one queue are placed in lane order
+(pipe 0 first), and every queue holds its descriptors in the order they were
+placed. When the descriptor lands in the head block, which happens when the
+queue was empty or its head block was the only block in use and had room, the
+queue's ``head`` and ``nonempty`` change on clock t + 2. There is no ready,
+and every lane is accepted on every clock.
+
+A queue places a descriptor in its head block while nothing follows the head
+block. Otherwise it goes into the active tail block. When the active block
+fills it becomes the waiting block, and the other tail block becomes active
+in the same clock, so four enqueues into one queue on every clock are
+absorbed. A waiting block is written to the block RAM at the address that the
+queue allocated when it wrote its previous block, and the written block
+carries the address of a newly allocated block as its link. The link of a
+block is therefore known before the block is written, and no block is read
+and written again to join a list.
+
+One block is written per clock. Among the queues with a waiting block, the
+write arbiter takes the one whose active block holds the most descriptors,
+and the lowest queue number on a tie. It chooses on one clock, takes the
+block from the queue on the next, and the block reaches the RAM on the clock
+after that. If the head block runs empty while a queue's only
+other descriptors are in its waiting block, the waiting block moves to the
+head and is not written. The waiting blocks of all queues serve as the
+write-back buffer (72 blocks). A descriptor that meets a full active block
+and a waiting block in the same queue is lost and raises
+``tail_overflow``. No traffic drawn so far has caused it, and the checker
+asserts that it never happens (see Limits).
+
+Dequeue and heads
+-----------------
+
+``head[i]`` is the oldest descriptor of queue i and ``nonempty[i]`` says it
+is valid. A dequeue presented on clock t is registered, removes the head on
+clock t + 1, and ``head`` and ``nonempty`` show the next descriptor from
+clock t + 2. You must not dequeue one queue on two consecutive clocks, and
+you must not dequeue an empty queue. Different queues of one port can be
+dequeued on consecutive clocks.
+
+==============  ===================================================
+Operation       Result
+==============  ===================================================
+``DEQ_SEND``    The head leaves the queue manager with the commit.
+``DEQ_DROP``    The head moves to the port's drop queue and raises
+                ``stale_drop_valid``. Its cells move to the reclaim
+                account (see Account moves).
+``DEQ_DEMOTE``  The head moves to the port's stale queue, which is
+                later demoted as a list.
+==============  ===================================================
+
+``DEQ_DROP`` and ``DEQ_DEMOTE`` apply to cycle queues only. Best-effort
+queues are dequeued with ``DEQ_SEND``.
+
+When the head block empties, the prefetched next block takes its place in
+the same clock. A queue requests a block RAM read for its next block as soon
+as that block is empty and the queue has blocks in RAM. The read takes four
+clocks from the request to the loaded block, and read requests of all lists
+are served one per clock in round-robin order. With one dequeue a clock the
+head block lasts eight clocks, so ``nonempty`` stays high while the queue
+holds frames. It can drop for a few clocks when many queues prefetch at once.
+
+Flush, detach and demotion
+--------------------------
+
+The scheduler asserts ``flush_valid`` for one clock with ``flush_mask`` (the
+cycle queues to detach), ``flush_demote`` and ``flush_class``. Each port has
+one detach slot, a list holder of the same shape as a queue. A queue in the
+mask is detached by moving its whole state into the slot in one clock. The
+queue is empty from the next clock, and it takes the slot's spare block as
+its next write address, so no block is allocated. ``flush_done`` is high for
+one clock after the last queue in the mask has been detached.
+
+===============================  =======================================
+Event                            Clocks after ``flush_valid`` on clock t
+===============================  =======================================
+First queue detached             t + 1 at the earliest
+``flush_done``, slot idle        t + 2
+``flush_done``, slot busy        t + 2 plus the time to empty the slot
+Each further queue in the mask   the time to empty the slot again
+Queue with a prefetch in flight  up to 3 clocks later
+===============================  =======================================
+
+The slot is emptied by merging its descriptors, in order, into the tail of
+its target queue. This is the same path that an enqueue takes, so a demoted
+list fills the class queue's blocks completely and no part-filled block ever
+reaches the block RAM. The merge moves up to four descriptors a clock. It
+pauses while its target queue has a waiting block or more than four
+descriptors in its active block, and while more than one queue had a waiting
+block on the clock before, so that it uses only block RAM writes that
+enqueues leave free. Slots share one merge lane in round-robin order over
+ports.
+
+A slot's target depends on its list.
+
+====================  =====================  ==========================================
+List                  Account move           Target
+====================  =====================  ==========================================
+Flush with demote     ask to move to shared  granted: best-effort queue ``flush_class``
+                                             denied: drop queue, then move to reclaim
+Flush without demote  move to reclaim        drop queue
+Stale queue           ask to move to shared  granted: best-effort queue of the port's
+                                             ``demote_class``, in the bank shown by
+                                             ``cycle.bank``; denied: drop queue
+====================  =====================  ==========================================
+
+A demoted list raises ``demote_valid``. A list sent to the drop queue raises
+``list_drop_valid`` with ``DROP_BOUNDARY`` for a flush and ``DROP_STALE``
+for the stale queue. The stale queue is detached whenever its port's slot is
+idle, no flush of that port is waiting, and the stale queue holds frames.
+A flush has priority over the stale queue.
+
+Account moves
+-------------
+
+The queue manager sends at most one request a clock on ``acct_move``. All
+lists hold cells of a port's reserve, so ``from_shared`` is always low.
+
+=====================  ==============  =======================================
+Request                ``to_reclaim``  Answer
+=====================  ==============  =======================================
+Demote a list          0               ``grant`` or ``deny`` on the next clock
+Reclaim a list         1               none
+Reclaim dropped heads  1               none
+=====================  ==============  =======================================
+
+Cells of heads removed with ``DEQ_DROP`` are summed per port, and the sum is
+sent as one reclaim move when the request port is free. Slot requests come
+first, in round-robin order over ports. A slot does not merge into a class
+queue before its grant, and it does not merge into the drop queue before its
+reclaim move has been sent.
+
+Reclaim
+-------
+
+The reclaim engine takes the head of each port's drop queue in round-robin
+order and offers it on ``reclaim`` with ``valid`` held until ``ready``. It
+passes at most one frame a clock, and each frame raises ``reclaim_valid``
+with its port and length on the clock it is accepted. The buffer manager
+frees the frame's cells and reports them to admission as reclaim frees.
+
+Requests that meet
+------------------
+
+=================================================  ==============================================
+Case                                               Outcome
+=================================================  ==============================================
+Enqueues into one queue in one clock               Placed in lane order, pipe 0 first
+Merge and enqueues into one queue in one clock     Merge descriptors first, then lanes 0 to 3
+Enqueue into a masked queue up to ``flush_valid``  Goes with the detached list
+Enqueue into a masked queue after ``flush_valid``  Order is free, either list, up to the clock
+                                                   before ``flush_done``
+Enqueue on or after the clock of ``flush_done``    Goes into the emptied queue
+Dequeue up to the clock of ``flush_valid``         Applied before the detach
+Dequeue of a masked queue during a flush           Not allowed (asserted)
+Flush while the port's slot is busy                Waits for the slot, ``flush_done`` comes later
+Second ``flush_valid`` before ``flush_done``       Not allowed (asserted)
+Demotion denied by a full shared pool              List goes to the drop queue, cells move from
+                                                   the reserve to reclaim
+Head empties while its waiting block is chosen     The block moves to the head and is not
+for writing                                        written, the write slot is lost
+=================================================  ==============================================
+
+Blocks
+------
+
+The block RAM holds ``BUF_CELLS / 8 + 128`` blocks (2,176, or 256 in the
+layout build). A block word holds eight descriptors and the link, with
+SECDED on each 64-bit part of it. Every queue and every slot owns one allocated
+block that has not been written yet (76 blocks). Free blocks come from a
+counter of never-used blocks after reset and then from a free FIFO with
+SECDED on each entry, and each prefetch read returns its block to the FIFO.
+So the queue manager needs no initialization.
+
+Every block in the RAM is full, because only full tail blocks are written and
+detached lists are merged descriptor by descriptor. A frame holds at least
+one cell, so at most ``BUF_CELLS`` descriptors exist and at most
+``BUF_CELLS / 8`` blocks are in the RAM. With the 76 owned blocks that is at
+most 2,124 of 2,176 blocks (204 of 256 in the layout build), and block
+allocation never fails. ``blocks_used`` counts owned, written and in-flight
+blocks. The checker asserts that the free supply is never empty when a block
+is needed and that ``blocks_used`` never passes this bound.
+
+This settles the repeated-demotion case of the design review. If a detached
+list were appended whole, each boundary would close the class queue's
+part-filled tail block and add the list's own part-filled head and tail
+blocks. With one best-effort frame a cycle and one demoted frame at each
+boundary, two blocks holding one descriptor each would be used per cycle, and
+the 2,100 spare blocks would be gone after about 1,050 cycles while about
+6,000 shared cells were still free. The case is therefore correct for whole
+appends. Merging gives one block per eight descriptors whatever the pattern,
+so no admission check on blocks is needed.
+
+Errors
+------
+
+A single-bit error in a block word or a free FIFO entry is corrected and
+raises ``ecc_single``. A double-bit error raises ``ecc_double`` and sets
+``fatal``. A block read with a double-bit error is not loaded and its queue
+stops following the chain, so queue contents are unreliable until reset. When
+``cfg.inject_valid`` is high with ``inject_mem`` equal to ``MEM_BLOCK``, one
+bit (two with ``inject_double``) of the next block write is flipped.
+
+Reset
+-----
+
+Reset empties every queue and slot, clears every count and event, and
+returns block ownership to its reset state. No lane is lost in the first
+clock after reset, because the queue manager accepts enqueues from then on.
+
+Limits
+------
+
+* One block is written a clock, and each queue can hold only one waiting
+  block. Traffic that follows the arbiter can therefore overflow a tail: when
+  several queues have a waiting block, four enqueues a clock aimed at the
+  waiting queue with the fullest active block that the arbiter has not
+  chosen fill it before its block is written. Random traffic, four enqueues a
+  clock into one queue and aligned bursts into four queues lose nothing.
+  ``tail_overflow`` reports a loss and the checker flags it.
+* A list merges at up to four descriptors a clock, so a long list held in a
+  slot delays the next flush of its port.
+* One queue can be dequeued at most every second clock.

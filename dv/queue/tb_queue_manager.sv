@@ -1,0 +1,1061 @@
+// Queue manager unit testbench
+
+module tb_queue_manager;
+  import gt_pkg::*;
+  import gt_qm_pkg::*;
+
+  localparam int OWNED_BLOCKS = 76;
+  localparam int MAX_BLOCKS_USED = BUF_CELLS / 8 + OWNED_BLOCKS;
+  localparam int BLOCK_SLACK = 8;
+  localparam int HIDDEN_LIMIT = 64;
+  localparam int MAX_CLOCKS = 400_000;
+  localparam int STALL_CLOCKS = 20_000;
+  localparam int DEMOTE_CLASS = 6;
+  localparam int FLUSH_BOUND = 400;
+  localparam int HELD_LIMIT = 12000;
+
+  // A detached list on its way through the port's slot
+  typedef struct {
+    int  port;
+    int  queue;
+    bit  demote;
+    int  cls;
+    int  ids[$];
+    int  racing[$];
+    bit  open;
+  } list_t;
+
+  typedef struct {
+    bit      valid;
+    int      queue;
+    deq_op_e op;
+    int      id;
+  } deq_t;
+
+  typedef struct {
+    bit       valid;
+    bit [7:0] mask;
+    bit       demote;
+    int       cls;
+  } flush_t;
+
+  logic clk;
+  logic rst_n;
+
+  gt_enq_if enq (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_queue_port_if port_if[NUM_PORTS] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_acct_move_if acct_move (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_reclaim_if reclaim (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_cycle_if cycle (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_cfg_if cfg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  logic         [NUM_QUEUES-1:0][COUNT_W-1:0] queue_frames;
+  logic         [NUM_QUEUES-1:0][COUNT_W-1:0] queue_cells;
+  logic         [NUM_QUEUES-1:0][BYTES_W-1:0] queue_bytes;
+  logic         [NUM_PORTS-1:0]               peak_valid;
+  logic         [NUM_PORTS-1:0][CYCLE_W-1:0]  peak_cycle;
+  logic         [NUM_PORTS-1:0][COUNT_W-1:0]  peak_cells;
+  logic         [NUM_PORTS-1:0]               stale_drop_valid;
+  logic         [NUM_PORTS-1:0][LEN_W-1:0]    stale_drop_bytes;
+  logic                                       list_drop_valid;
+  logic         [PORT_W-1:0]                  list_drop_port;
+  drop_reason_e                               list_drop_reason;
+  logic         [COUNT_W-1:0]                 list_drop_frames;
+  logic         [BYTES_W-1:0]                 list_drop_bytes;
+  logic                                       demote_valid;
+  logic         [PORT_W-1:0]                  demote_port;
+  logic         [COUNT_W-1:0]                 demote_frames;
+  logic         [BYTES_W-1:0]                 demote_bytes;
+  logic                                       reclaim_valid;
+  logic         [PORT_W-1:0]                  reclaim_port;
+  logic         [LEN_W-1:0]                   reclaim_bytes;
+  logic         [BLOCK_W:0]                   blocks_used;
+  logic                                       tail_overflow;
+  logic                                       ecc_single;
+  logic                                       ecc_double;
+  logic                                       fatal;
+
+  gt_queue_manager u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enq             (enq),
+      .port_if         (port_if),
+      .acct_move       (acct_move),
+      .reclaim         (reclaim),
+      .cycle           (cycle),
+      .cfg             (cfg),
+      .queue_frames    (queue_frames),
+      .queue_cells     (queue_cells),
+      .queue_bytes     (queue_bytes),
+      .peak_valid      (peak_valid),
+      .peak_cycle      (peak_cycle),
+      .peak_cells      (peak_cells),
+      .stale_drop_valid(stale_drop_valid),
+      .stale_drop_bytes(stale_drop_bytes),
+      .list_drop_valid (list_drop_valid),
+      .list_drop_port  (list_drop_port),
+      .list_drop_reason(list_drop_reason),
+      .list_drop_frames(list_drop_frames),
+      .list_drop_bytes (list_drop_bytes),
+      .demote_valid    (demote_valid),
+      .demote_port     (demote_port),
+      .demote_frames   (demote_frames),
+      .demote_bytes    (demote_bytes),
+      .reclaim_valid   (reclaim_valid),
+      .reclaim_port    (reclaim_port),
+      .reclaim_bytes   (reclaim_bytes),
+      .blocks_used     (blocks_used),
+      .tail_overflow   (tail_overflow),
+      .ecc_single      (ecc_single),
+      .ecc_double      (ecc_double),
+      .fatal           (fatal)
+  );
+
+  // Port lanes driven from flat arrays
+  logic  [NUM_PORTS-1:0][QUEUES_PER_PORT-1:0] dut_nonempty;
+  desc_t [NUM_PORTS-1:0][QUEUES_PER_PORT-1:0] dut_head;
+  logic  [NUM_PORTS-1:0]                      dut_flush_done;
+  logic  [NUM_PORTS-1:0]                      drv_deq_valid;
+  logic  [NUM_PORTS-1:0][QIDX_W-1:0]          drv_deq_queue;
+  deq_op_e [NUM_PORTS-1:0]                    drv_deq_op;
+  logic  [NUM_PORTS-1:0]                      drv_flush_valid;
+  logic  [NUM_PORTS-1:0][MAX_N-1:0]           drv_flush_mask;
+  logic  [NUM_PORTS-1:0]                      drv_flush_demote;
+  logic  [NUM_PORTS-1:0][BE_CLASS_W-1:0]      drv_flush_class;
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    assign dut_nonempty[port] = port_if[port].nonempty;
+    assign dut_head[port] = port_if[port].head;
+    assign dut_flush_done[port] = port_if[port].flush_done;
+    assign port_if[port].deq_valid = drv_deq_valid[port];
+    assign port_if[port].deq_queue = drv_deq_queue[port];
+    assign port_if[port].deq_op = drv_deq_op[port];
+    assign port_if[port].flush_valid = drv_flush_valid[port];
+    assign port_if[port].flush_mask = drv_flush_mask[port];
+    assign port_if[port].flush_demote = drv_flush_demote[port];
+    assign port_if[port].flush_class = drv_flush_class[port];
+  end
+
+  string  test_name;
+  int     clock;
+  int     checks;
+  int     errors;
+  int     last_progress;
+  int     next_id;
+
+  // Descriptors by id, and ids by head cell
+  desc_t  desc_of[int];
+  int     id_of_cell[int];
+  int     outstanding;
+
+  // Model queues: direct enqueues and merged lists of each visible queue
+  int     direct[NUM_QUEUES][$];
+  int     merged[NUM_QUEUES][$];
+  int     hidden_for[NUM_QUEUES];
+  int     strict_id[NUM_QUEUES];
+
+  // Per port: dropped heads, lists bound for the drop queue, stale heads, open lists
+  int     drop_heads[NUM_PORTS][$];
+  list_t  drop_lists[NUM_PORTS][$];
+  int     stale[NUM_PORTS][$];
+  list_t  lists[NUM_PORTS][$];
+  longint drop_cells[NUM_PORTS];
+  longint reclaim_moved[NUM_PORTS];
+  int     granted_lists;
+  int     denied_lists;
+  int     dropped_lists;
+  int     demote_events;
+  int     list_drop_events;
+  int     stale_drop_events;
+  int     deq_drops;
+  int     sent;
+  int     reclaimed;
+  int     race_joined;
+  int     race_stayed;
+
+  // Stimulus of the current clock and of the last one
+  logic   [NUM_PIPES-1:0] cur_enq_valid;
+  logic   [NUM_PIPES-1:0] cur_enq_racing;
+  logic   [NUM_PIPES-1:0] prev_enq_racing;
+  qid_t   [NUM_PIPES-1:0] cur_enq_qid;
+  desc_t  [NUM_PIPES-1:0] cur_enq_desc;
+  deq_t   cur_deq[NUM_PORTS];
+  flush_t cur_flush[NUM_PORTS];
+  logic   [NUM_PIPES-1:0] prev_enq_valid;
+  qid_t   [NUM_PIPES-1:0] prev_enq_qid;
+  desc_t  [NUM_PIPES-1:0] prev_enq_desc;
+  deq_t   prev_deq[NUM_PORTS];
+  flush_t prev_flush[NUM_PORTS];
+
+  // Scheduler and buffer side state
+  bit     flush_busy[NUM_PORTS];
+  int     flush_start[NUM_PORTS];
+  int     flush_worst;
+  bit     [7:0] flush_mask_busy[NUM_PORTS];
+  int     last_deq_clock[NUM_QUEUES];
+  bit     answer_pending;
+  bit     answer_grant;
+  int     grant_pct;
+  int     ready_pct;
+
+  // Knobs of the traffic
+  int     enq_pct;
+  int     deq_pct;
+  int     be_enq_pct;
+  int     drop_pct;
+  int     demote_pct;
+  bit     race_flush;
+  bit     allow_deq;
+  int     deq_only_queue;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  function automatic void fail(string what);
+    errors++;
+    $error("clock %0d: %s", clock, what);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endfunction
+
+  function automatic int qnum(int port, int index);
+    return port * QUEUES_PER_PORT + index;
+  endfunction
+
+  function automatic int list_cells(int ids[$]);
+    int total;
+    total = 0;
+    foreach (ids[i]) total += int'(desc_of[ids[i]].cells);
+    return total;
+  endfunction
+
+  function automatic int total_held();
+    int total;
+    total = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) total += direct[q].size() + merged[q].size();
+    return total;
+  endfunction
+
+  // Take an id from the front of one of the queue's streams
+  function automatic bit take_front(int q, int id);
+    if (direct[q].size() > 0 && direct[q][0] == id) begin
+      void'(direct[q].pop_front());
+      return 1'b1;
+    end
+    if (merged[q].size() > 0 && merged[q][0] == id) begin
+      void'(merged[q].pop_front());
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit is_front(int q, int id);
+    return (direct[q].size() > 0 && direct[q][0] == id) || (merged[q].size() > 0 && merged[q][0] == id);
+  endfunction
+
+  function automatic bit masked(int q);
+    int port;
+    int index;
+    port = q / QUEUES_PER_PORT;
+    index = q % QUEUES_PER_PORT;
+    if (index >= MAX_N) return 1'b0;
+    foreach (lists[port][i]) begin
+      if (lists[port][i].queue == index && lists[port][i].racing.size() > 0) return 1'b1;
+    end
+    return flush_busy[port] && flush_mask_busy[port][index];
+  endfunction
+
+  // Compare heads with the model, once a clock
+  function automatic void compare_heads();
+    int port;
+    int index;
+    int id;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      port = q / QUEUES_PER_PORT;
+      index = q % QUEUES_PER_PORT;
+      if (strict_id[q] >= 0) begin
+        check(dut_nonempty[port][index] && dut_head[port][index] == desc_of[strict_id[q]],
+              $sformatf("queue %0d: descriptor %0d enqueued into an empty queue is not the head two clocks later",
+                        q, strict_id[q]));
+        strict_id[q] = -1;
+      end
+      if (masked(q)) continue;
+      if (dut_nonempty[port][index]) begin
+        hidden_for[q] = 0;
+        id = id_of_cell.exists(int'(dut_head[port][index].head_cell))
+            ? id_of_cell[int'(dut_head[port][index].head_cell)] : -1;
+        check(id >= 0 && is_front(q, id) && dut_head[port][index] == desc_of[id],
+              $sformatf("queue %0d: head %0d (cell %0d) is not the next of the queue (direct %0d, merged %0d)",
+                        q, id, dut_head[port][index].head_cell,
+                        direct[q].size() > 0 ? direct[q][0] : -1,
+                        merged[q].size() > 0 ? merged[q][0] : -1));
+      end else if (direct[q].size() > 0) begin
+        hidden_for[q]++;
+        if (hidden_for[q] == HIDDEN_LIMIT) begin
+          fail($sformatf("queue %0d: %0d descriptors held but nonempty low for %0d clocks", q,
+                         direct[q].size(), HIDDEN_LIMIT));
+        end
+      end else begin
+        hidden_for[q] = 0;
+      end
+    end
+  endfunction
+
+  // Apply the stimulus of the last clock to the model
+  function automatic void apply_prev();
+    int q;
+    int id;
+    list_t list;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (prev_deq[port].valid) begin
+        q = qnum(port, prev_deq[port].queue);
+        id = prev_deq[port].id;
+        if (!take_front(q, id)) begin
+          fail($sformatf("queue %0d: dequeued descriptor %0d is not at its front", q, id));
+        end
+        case (prev_deq[port].op)
+          DEQ_SEND: begin
+            sent++;
+            outstanding--;
+            desc_of.delete(id);
+            id_of_cell.delete(int'(cell_of(id)));
+          end
+          DEQ_DROP: begin
+            drop_heads[port].push_back(id);
+            drop_cells[port] += desc_of[id].cells;
+            deq_drops++;
+          end
+          default: stale[port].push_back(id);
+        endcase
+      end
+    end
+
+    // Enqueues in lane order
+    for (int lane = 0; lane < NUM_PIPES; lane++) begin
+      if (!prev_enq_valid[lane]) continue;
+      q = int'(prev_enq_qid[lane]);
+      id = id_of_cell[int'(prev_enq_desc[lane].head_cell)];
+      if (direct[q].size() == 0 && merged[q].size() == 0 && strict_id[q] < 0 && !masked(q)
+          && !prev_enq_racing[lane] && !pending_merge(q)) begin
+        strict_id[q] = id;
+      end
+      direct[q].push_back(id);
+
+      // An enqueue racing a detach may still join the list
+      if (prev_enq_racing[lane]) begin
+        foreach (lists[q/QUEUES_PER_PORT][i]) begin
+          if (lists[q/QUEUES_PER_PORT][i].queue == q % QUEUES_PER_PORT && lists[q/QUEUES_PER_PORT][i].open) begin
+            lists[q/QUEUES_PER_PORT][i].racing.push_back(id);
+          end
+        end
+      end
+    end
+
+    // Detach the queues of a flush, one list each
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!prev_flush[port].valid) continue;
+      for (int index = 0; index < MAX_N; index++) begin
+        if (!prev_flush[port].mask[index]) continue;
+        q = qnum(port, index);
+        list.port = port;
+        list.queue = index;
+        list.demote = prev_flush[port].demote;
+        list.cls = prev_flush[port].cls;
+        list.ids = direct[q];
+        list.racing.delete();
+        list.open = 1'b1;
+        direct[q].delete();
+        if (list.demote) begin
+          if (list.ids.size() > 0) lists[port].push_back(list);
+        end else if (list.ids.size() > 0) begin
+          drop_lists[port].push_back(list);
+          drop_cells[port] += list_cells(list.ids);
+          dropped_lists++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit pending_merge(int q);
+    int port;
+    port = q / QUEUES_PER_PORT;
+    foreach (lists[port][i]) begin
+      if (q % QUEUES_PER_PORT == 8 + lists[port][i].cls) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [CELL_W-1:0] cell_of(int id);
+    return CELL_W'(id);
+  endfunction
+
+  // Answer the queue manager's account moves as admission would
+  function automatic void serve_move();
+    int port;
+    int cls;
+    int cells;
+    int found;
+    int need;
+    int taken;
+    list_t list;
+    answer_pending = 1'b0;
+    if (!acct_move.req) return;
+    port = int'(acct_move.port);
+    cls = int'(acct_move.cls);
+    cells = int'(acct_move.cells);
+    check(!acct_move.from_shared, "account move from the shared pool");
+    if (acct_move.to_reclaim) begin
+      reclaim_moved[port] += cells;
+      return;
+    end
+
+    // A flush list of this class, with as many racing enqueues as the cells say
+    found = -1;
+    foreach (lists[port][i]) begin
+      if (found < 0 && lists[port][i].cls == cls) begin
+        need = cells - list_cells(lists[port][i].ids);
+        taken = 0;
+        while (need > 0 && taken < lists[port][i].racing.size()) begin
+          need -= int'(desc_of[lists[port][i].racing[taken]].cells);
+          taken++;
+        end
+        if (need == 0) begin
+          found = i;
+          list = lists[port][i];
+          race_joined += taken;
+          race_stayed += list.racing.size() - taken;
+          for (int r = 0; r < taken; r++) begin
+            list.ids.push_back(list.racing[r]);
+            if (!take_front(qnum(port, list.queue), list.racing[r])) begin
+              fail($sformatf("racing descriptor %0d is not at the front of queue %0d",
+                             list.racing[r], list.queue));
+            end
+          end
+        end
+      end
+    end
+    if (found >= 0) begin
+      lists[port].delete(found);
+    end else if (cls == DEMOTE_CLASS) begin
+      // Otherwise the stale heads, a prefix of them
+      need = cells;
+      list.ids.delete();
+      list.port = port;
+      list.cls = cls;
+      list.queue = -1;
+      while (need > 0 && stale[port].size() > 0) begin
+        need -= int'(desc_of[stale[port][0]].cells);
+        list.ids.push_back(stale[port].pop_front());
+      end
+      if (need != 0) fail($sformatf("demotion of %0d cells on port %0d matches no stale prefix", cells, port));
+    end else begin
+      fail($sformatf("demotion of %0d cells to class %0d on port %0d matches no detached list", cells,
+                     cls, port));
+      foreach (lists[port][i]) begin
+        $display("  open list of queue %0d class %0d: %0d descriptors, %0d cells, %0d racing",
+                 lists[port][i].queue, lists[port][i].cls, lists[port][i].ids.size(),
+                 list_cells(lists[port][i].ids), lists[port][i].racing.size());
+        foreach (lists[port][i].racing[r]) $write(" %0d", desc_of[lists[port][i].racing[r]].cells);
+        $display("");
+      end
+      return;
+    end
+
+    // Grant or deny, and route the list
+    answer_pending = 1'b1;
+    answer_grant = $urandom_range(99) < grant_pct;
+    if (answer_grant) begin
+      granted_lists++;
+      foreach (list.ids[i]) merged[qnum(port, 8 + cls)].push_back(list.ids[i]);
+    end else begin
+      denied_lists++;
+      drop_lists[port].push_back(list);
+      drop_cells[port] += list_cells(list.ids);
+    end
+  endfunction
+
+  // Check one frame handed to the buffer manager
+  function automatic void serve_reclaim();
+    int port;
+    int id;
+    bit found;
+    check(reclaim_valid == (reclaim.valid && reclaim.ready), "reclaim_valid does not match the handshake");
+    if (!(reclaim.valid && reclaim.ready)) return;
+    port = int'(reclaim.port);
+    check(reclaim_port == reclaim.port && reclaim_bytes == reclaim.desc.length,
+          "reclaim_port or reclaim_bytes differ from the frame");
+    id = id_of_cell.exists(int'(reclaim.desc.head_cell)) ? id_of_cell[int'(reclaim.desc.head_cell)] : -1;
+    found = 1'b0;
+    if (id >= 0 && reclaim.desc == desc_of[id]) begin
+      if (drop_heads[port].size() > 0 && drop_heads[port][0] == id) begin
+        void'(drop_heads[port].pop_front());
+        found = 1'b1;
+      end
+      foreach (drop_lists[port][i]) begin
+        if (!found && drop_lists[port][i].ids.size() > 0 && drop_lists[port][i].ids[0] == id) begin
+          void'(drop_lists[port][i].ids.pop_front());
+          found = 1'b1;
+        end
+      end
+    end
+    check(found, $sformatf("reclaimed frame %0d (cell %0d) of port %0d is not next in a drop list", id,
+                           reclaim.desc.head_cell, port));
+    if (found) begin
+      reclaimed++;
+      outstanding--;
+      desc_of.delete(id);
+      id_of_cell.delete(int'(reclaim.desc.head_cell));
+      last_progress = clock;
+    end
+  endfunction
+
+  // Observe, check and advance the model, once a clock
+  always @(posedge clk) begin
+    clock <= clock + 1;
+    if (rst_n) begin
+      compare_heads();
+      apply_prev();
+      serve_move();
+      serve_reclaim();
+      check(!tail_overflow, "tail_overflow: a descriptor was lost");
+      check(!ecc_single && !ecc_double && !fatal, "ECC event without injection");
+      check(int'(blocks_used) <= MAX_BLOCKS_USED, $sformatf("blocks_used %0d over %0d", blocks_used,
+                                                            MAX_BLOCKS_USED));
+      check(int'(blocks_used) <= OWNED_BLOCKS + outstanding / 8 + BLOCK_SLACK,
+            $sformatf("blocks_used %0d with %0d descriptors held (more than one block per eight)",
+                      blocks_used, outstanding));
+      if (demote_valid) demote_events++;
+      if (list_drop_valid) list_drop_events++;
+      stale_drop_events += $countones(stale_drop_valid);
+      prev_enq_valid <= cur_enq_valid;
+      prev_enq_racing <= cur_enq_racing;
+      prev_enq_qid <= cur_enq_qid;
+      prev_enq_desc <= cur_enq_desc;
+      prev_deq <= cur_deq;
+      prev_flush <= cur_flush;
+    end
+  end
+
+  // Pick a queue of the port to dequeue, or -1
+  function automatic int pick_dequeue(int port);
+    int start;
+    int index;
+    int q;
+    start = $urandom_range(QUEUES_PER_PORT - 1);
+    for (int step = 0; step < QUEUES_PER_PORT; step++) begin
+      index = (start + step) % QUEUES_PER_PORT;
+      q = qnum(port, index);
+      if (deq_only_queue >= 0 && index != deq_only_queue) continue;
+      if (dut_nonempty[port][index] && last_deq_clock[q] < clock - 1 && !masked(q)) return index;
+    end
+    return -1;
+  endfunction
+
+  // Make one descriptor with a fresh head cell
+  function automatic desc_t new_desc();
+    desc_t desc;
+    int id;
+    while (desc_of.exists(next_id)) next_id = (next_id + 1) % BUF_CELLS;
+    id = next_id;
+    next_id = (next_id + 1) % BUF_CELLS;
+    desc = desc_t'({$urandom(), $urandom()});
+    desc.head_cell = cell_of(id);
+    desc.cells = FRAME_CELLS_W'(1 + $urandom_range(MAX_FRAME_CELLS - 1));
+    desc.length = LEN_W'(MIN_FRAME_BYTES + $urandom_range(MAX_FRAME_BYTES - MIN_FRAME_BYTES));
+    if (desc_of.exists(id)) begin
+      $display("TEST FAILED testbench ran out of head cells");
+      $fatal(1, "head cells");
+    end
+    desc_of[id] = desc;
+    id_of_cell[int'(desc.head_cell)] = id;
+    outstanding++;
+    return desc;
+  endfunction
+
+  // Present one enqueue on a lane
+  function automatic void enqueue(int lane, int port, bit best_effort, int index);
+    cur_enq_valid[lane] = 1'b1;
+    cur_enq_racing[lane] = !best_effort && flush_busy[port] && flush_mask_busy[port][index];
+    cur_enq_qid[lane].port = PORT_W'(port);
+    cur_enq_qid[lane].best_effort = best_effort;
+    cur_enq_qid[lane].index = 3'(index);
+    cur_enq_desc[lane] = new_desc();
+    cur_enq_desc[lane].detnet = !best_effort;
+    desc_of[int'(cur_enq_desc[lane].head_cell)] = cur_enq_desc[lane];
+  endfunction
+
+  function automatic void flush(int port, bit [7:0] mask, bit demote, int cls);
+    cur_flush[port] = '{1'b1, mask, demote, cls};
+    flush_busy[port] = 1'b1;
+    flush_mask_busy[port] = mask;
+    flush_start[port] = clock;
+  endfunction
+
+  // Clear this clock's stimulus and pick up flush_done
+  function automatic void begin_clock();
+    cur_enq_valid = '0;
+    cur_enq_racing = '0;
+    for (int lane = 0; lane < NUM_PIPES; lane++) begin
+      cur_enq_qid[lane] = qid_t'($urandom());
+      cur_enq_desc[lane] = desc_t'({$urandom(), $urandom()});
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      cur_deq[port] = '{1'b0, 0, DEQ_SEND, -1};
+      cur_flush[port] = '{1'b0, 8'h00, 1'b0, 0};
+      if (dut_flush_done[port] && flush_busy[port]) begin
+        flush_busy[port] = 1'b0;
+        if (clock - flush_start[port] > flush_worst) flush_worst = clock - flush_start[port];
+      end
+      if (flush_busy[port] && clock - flush_start[port] == FLUSH_BOUND) begin
+        fail($sformatf("port %0d: flush of clock %0d not done after %0d clocks", port,
+                       flush_start[port], FLUSH_BOUND));
+      end
+    end
+  endfunction
+
+  // Dequeue by the traffic knobs
+  function automatic void random_dequeues();
+    int index;
+    int roll;
+    deq_op_e op;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!allow_deq || $urandom_range(99) >= deq_pct) continue;
+      index = pick_dequeue(port);
+      if (index < 0) continue;
+      if (!id_of_cell.exists(int'(dut_head[port][index].head_cell))) continue;
+      op = DEQ_SEND;
+      roll = $urandom_range(99);
+      if (index < MAX_N && roll < drop_pct) op = DEQ_DROP;
+      else if (index < MAX_N && roll < drop_pct + demote_pct) op = DEQ_DEMOTE;
+      cur_deq[port] = '{1'b1, index, op, id_of_cell[int'(dut_head[port][index].head_cell)]};
+      last_deq_clock[qnum(port, index)] = clock;
+    end
+  endfunction
+
+  // Enqueue by the traffic knobs, keeping out of queues being detached
+  function automatic void random_enqueues();
+    int port;
+    int index;
+    bit best_effort;
+    for (int lane = 0; lane < NUM_PIPES; lane++) begin
+      if ($urandom_range(99) >= enq_pct || outstanding > HELD_LIMIT) continue;
+      port = $urandom_range(NUM_PORTS - 1);
+      best_effort = $urandom_range(99) < be_enq_pct;
+      index = $urandom_range(7);
+      if (!race_flush && !best_effort && masked(qnum(port, index))) continue;
+      enqueue(lane, port, best_effort, index);
+    end
+  endfunction
+
+  // Drive the stimulus of this clock
+  function automatic void drive();
+    enq.valid <= cur_enq_valid;
+    enq.qid <= cur_enq_qid;
+    enq.desc <= cur_enq_desc;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      drv_deq_valid[port] <= cur_deq[port].valid;
+      drv_deq_queue[port] <= QIDX_W'(cur_deq[port].queue);
+      drv_deq_op[port] <= cur_deq[port].op;
+      drv_flush_valid[port] <= cur_flush[port].valid;
+      drv_flush_mask[port] <= cur_flush[port].mask;
+      drv_flush_demote[port] <= cur_flush[port].demote;
+      drv_flush_class[port] <= BE_CLASS_W'(cur_flush[port].cls);
+    end
+    acct_move.grant <= answer_pending && answer_grant;
+    acct_move.deny <= answer_pending && !answer_grant;
+    reclaim.ready <= $urandom_range(99) < ready_pct;
+  endfunction
+
+  // Stop a run that hangs or runs away
+  always @(posedge clk) begin
+    if (clock > MAX_CLOCKS || (rst_n && last_progress >= 0 && clock - last_progress > STALL_CLOCKS)) begin
+      $display("TEST FAILED watchdog at clock %0d, last progress at %0d", clock, last_progress);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Mark progress whenever the scheduler side moves
+  always @(posedge clk) begin
+    if (rst_n && (|drv_deq_valid || |enq.valid)) last_progress <= clock;
+  end
+
+  task automatic run_clock();
+    @(negedge clk);
+    begin_clock();
+  endtask
+
+  task automatic finish_clock();
+    drive();
+  endtask
+
+  // Random traffic with boundaries every period clocks on every port
+  task automatic traffic(int clocks, int period, int demote_pct_flush, bit multi_mask);
+    bit [7:0] mask;
+    int current[NUM_PORTS];
+    foreach (current[p]) current[p] = $urandom_range(7);
+    for (int step = 0; step < clocks; step++) begin
+      run_clock();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (period > 0 && (step + port * 7) % period == 0 && !flush_busy[port]) begin
+          mask = 8'(1) << current[port];
+          if (multi_mask && $urandom_range(3) == 0) mask = 8'($urandom()) | mask;
+          flush(port, mask, $urandom_range(99) < demote_pct_flush && !multi_mask,
+                $urandom_range(DEMOTE_CLASS - 1));
+          current[port] = (current[port] + 1) % MAX_N;
+        end
+      end
+      random_dequeues();
+      random_enqueues();
+      finish_clock();
+      if (step % 5000 == 0) begin
+        $display("progress: clock %0d, held %0d, sent %0d, reclaimed %0d, blocks %0d", clock,
+                 outstanding, sent, reclaimed, blocks_used);
+      end
+    end
+  endtask
+
+  // Stop new work, let lists merge, then empty every queue and check what is left
+  task automatic drain();
+    int idle;
+    enq_pct = 0;
+    deq_pct = 100;
+    drop_pct = 0;
+    demote_pct = 0;
+    allow_deq = 1'b0;
+    deq_only_queue = -1;
+    ready_pct = 100;
+    repeat (400) begin
+      run_clock();
+      finish_clock();
+    end
+
+    // Counts of the visible queues once quiet
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      check(int'(queue_frames[q]) == direct[q].size() + merged[q].size(),
+            $sformatf("queue %0d: queue_frames %0d, model %0d", q, queue_frames[q],
+                      direct[q].size() + merged[q].size()));
+    end
+    allow_deq = 1'b1;
+    idle = 0;
+    while (idle < 200) begin
+      run_clock();
+      random_dequeues();
+      finish_clock();
+      if (outstanding == 0) idle++;
+      if (clock - last_progress > 5000) break;
+    end
+    $display("progress: drained at clock %0d, %0d descriptors left, blocks %0d", clock, outstanding,
+             blocks_used);
+    check(outstanding == 0, $sformatf("%0d descriptors never left the queue manager", outstanding));
+    check(int'(blocks_used) == OWNED_BLOCKS, $sformatf("blocks_used %0d when empty, expected %0d",
+                                                        blocks_used, OWNED_BLOCKS));
+    foreach (lists[p]) check(lists[p].size() == 0, $sformatf("port %0d: %0d demotions never asked", p,
+                                                              lists[p].size()));
+    foreach (stale[p]) check(stale[p].size() == 0, $sformatf("port %0d: %0d stale heads never demoted", p,
+                                                              stale[p].size()));
+    foreach (drop_cells[p]) begin
+      check(reclaim_moved[p] == drop_cells[p],
+            $sformatf("port %0d: %0d cells moved to reclaim, %0d dropped", p, reclaim_moved[p],
+                      drop_cells[p]));
+    end
+    check(demote_events == granted_lists, $sformatf("%0d demote events, %0d lists granted", demote_events,
+                                                    granted_lists));
+    check(stale_drop_events == deq_drops, $sformatf("%0d stale drop events, %0d dropped heads",
+                                                    stale_drop_events, deq_drops));
+  endtask
+
+  // Finding 7: four lanes fill four tail blocks on the same clock, again and again
+  task automatic test_aligned_bursts();
+    for (int layout = 0; layout < 2; layout++) begin
+      $display("progress: aligned bursts, %s", layout == 0 ? "four ports" : "one port");
+      allow_deq = 1'b1;
+      deq_pct = 100;
+      for (int step = 0; step < 3000; step++) begin
+        run_clock();
+        random_dequeues();
+        for (int lane = 0; lane < NUM_PIPES; lane++) begin
+          if (layout == 0) enqueue(lane, lane, 1'b0, 2);
+          else enqueue(lane, 1, 1'b1, lane + 1);
+        end
+        finish_clock();
+      end
+      drain();
+    end
+  endtask
+
+  // A detach racing enqueues into the same queue
+  task automatic test_detach_race();
+    int target;
+    bit flushed;
+    grant_pct = 100;
+    allow_deq = 1'b1;
+    deq_pct = 100;
+    race_flush = 1'b1;
+    for (int round = 0; round < 300; round++) begin
+      target = $urandom_range(7);
+      flushed = 1'b0;
+      for (int step = 0; step < 40; step++) begin
+        run_clock();
+        // Detach only a queue that holds frames, so that the list is asked for
+        if (step >= 10 && !flush_busy[round % NUM_PORTS] && !flushed
+            && direct[qnum(round % NUM_PORTS, target)].size() > 2) begin
+          flush(round % NUM_PORTS, 8'(1) << target, 1'b1, $urandom_range(DEMOTE_CLASS - 1));
+          flushed = 1'b1;
+        end
+        if (!masked(qnum(round % NUM_PORTS, target)) || !pending_race(round % NUM_PORTS)) random_dequeues();
+        for (int lane = 0; lane < NUM_PIPES; lane++) begin
+          if ($urandom_range(99) < 25 && outstanding < HELD_LIMIT) enqueue(lane, round % NUM_PORTS, 1'b0, target);
+        end
+        finish_clock();
+      end
+      if (round % 50 == 0) $display("progress: race round %0d, held %0d", round, outstanding);
+    end
+    race_flush = 1'b0;
+    drain();
+    $display("progress: racing enqueues %0d joined the list, %0d stayed in the queue", race_joined,
+             race_stayed);
+    check(race_joined + race_stayed > 0, "coverage: no enqueue raced a detach");
+  endtask
+
+  function automatic bit pending_race(int port);
+    return lists[port].size() > 0;
+  endfunction
+
+  // Demotions refused by a full shared pool go to the drop queue
+  task automatic test_demote_denied();
+    grant_pct = 0;
+    enq_pct = 50;
+    be_enq_pct = 20;
+    deq_pct = 50;
+    drop_pct = 10;
+    demote_pct = 20;
+    allow_deq = 1'b1;
+    ready_pct = 60;
+    traffic(15000, 60, 100, 1'b0);
+    grant_pct = 50;
+    traffic(15000, 60, 100, 1'b0);
+    drain();
+  endtask
+
+  // Second review case 6: one frame a cycle and one demoted frame a boundary into a slow class
+  task automatic test_demote_blocks();
+    int period;
+    int cycle_id;
+    period = 12;
+    cycle_id = 0;
+    grant_pct = 100;
+    allow_deq = 1'b1;
+    deq_only_queue = 8 + 3;
+    for (int boundary = 0; boundary < 3000; boundary++) begin
+      for (int step = 0; step < period; step++) begin
+        run_clock();
+        if (step == 0) enqueue(0, 0, 1'b0, cycle_id);
+        if (step == 2) enqueue(1, 0, 1'b1, 3);
+        if (step == period - 1 && !flush_busy[0]) flush(0, 8'(1) << cycle_id, 1'b1, 3);
+        deq_pct = (step == 5 && boundary % 3 != 0) ? 100 : 0;
+        random_dequeues();
+        finish_clock();
+      end
+      cycle_id = (cycle_id + 1) % MAX_N;
+      if (boundary % 500 == 0) begin
+        $display("progress: boundary %0d, class queue holds %0d, blocks %0d", boundary,
+                 direct[qnum(0, 11)].size() + merged[qnum(0, 11)].size(), blocks_used);
+      end
+    end
+    drain();
+  endtask
+
+  // Dropped heads and dropped lists reach the buffer manager exactly once
+  task automatic test_reclaim();
+    grant_pct = 30;
+    enq_pct = 60;
+    be_enq_pct = 10;
+    deq_pct = 70;
+    drop_pct = 50;
+    demote_pct = 10;
+    allow_deq = 1'b1;
+    ready_pct = 50;
+    traffic(20000, 40, 30, 1'b1);
+    drain();
+  endtask
+
+  task automatic test_random();
+    grant_pct = 70;
+    enq_pct = 70;
+    be_enq_pct = 40;
+    deq_pct = 80;
+    drop_pct = 10;
+    demote_pct = 10;
+    allow_deq = 1'b1;
+    ready_pct = 70;
+    deq_pct = 20;
+    traffic(15000, 50, 50, 1'b0);
+    deq_pct = 90;
+    traffic(25000, 50, 50, 1'b0);
+    drain();
+  endtask
+
+  // Reset in mid-traffic, then an enqueue in the first clock after it
+  task automatic test_reset();
+    grant_pct = 70;
+    enq_pct = 70;
+    be_enq_pct = 40;
+    deq_pct = 60;
+    drop_pct = 10;
+    demote_pct = 10;
+    allow_deq = 1'b1;
+    ready_pct = 70;
+    for (int round = 0; round < 4; round++) begin
+      $display("progress: reset round %0d", round);
+      traffic(3000 + $urandom_range(2000), 50, 50, 1'b0);
+      run_clock();
+      finish_clock();
+      rst_n = 1'b0;
+      repeat (3) begin
+        run_clock();
+        finish_clock();
+      end
+      model_reset();
+      run_clock();
+      rst_n = 1'b1;
+      enqueue(0, round, 1'b0, round);
+      enqueue(1, round, 1'b1, round);
+      finish_clock();
+    end
+    traffic(3000, 50, 50, 1'b0);
+    drain();
+  endtask
+
+  function automatic void model_reset();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      direct[q].delete();
+      merged[q].delete();
+      hidden_for[q] = 0;
+      strict_id[q] = -1;
+      last_deq_clock[q] = -10;
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      drop_heads[port].delete();
+      drop_lists[port].delete();
+      stale[port].delete();
+      lists[port].delete();
+      drop_cells[port] = 0;
+      reclaim_moved[port] = 0;
+      flush_busy[port] = 1'b0;
+      flush_mask_busy[port] = '0;
+      prev_deq[port].valid = 1'b0;
+      prev_flush[port].valid = 1'b0;
+    end
+    prev_enq_valid = '0;
+    desc_of.delete();
+    id_of_cell.delete();
+    outstanding = 0;
+    granted_lists = 0;
+    denied_lists = 0;
+    dropped_lists = 0;
+    demote_events = 0;
+    list_drop_events = 0;
+    stale_drop_events = 0;
+    deq_drops = 0;
+    answer_pending = 1'b0;
+  endfunction
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    clock = 0;
+    checks = 0;
+    errors = 0;
+    sent = 0;
+    reclaimed = 0;
+    next_id = 1;
+    flush_worst = 0;
+    race_joined = 0;
+    race_stayed = 0;
+    last_progress = -1;
+    grant_pct = 100;
+    ready_pct = 100;
+    enq_pct = 0;
+    deq_pct = 0;
+    be_enq_pct = 0;
+    drop_pct = 0;
+    demote_pct = 0;
+    race_flush = 1'b0;
+    allow_deq = 1'b0;
+    deq_only_queue = -1;
+    model_reset();
+    cfg.port_cfg = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      cfg.port_cfg[port][0].demote_class = BE_CLASS_W'(DEMOTE_CLASS);
+      cfg.port_cfg[port][1].demote_class = BE_CLASS_W'(DEMOTE_CLASS);
+      cfg.port_cfg[port][0].n = N_W'(MAX_N);
+    end
+    cfg.global_cfg = '0;
+    cfg.swap_arm = '0;
+    cfg.swap_bcount = '0;
+    cfg.init_done = 1'b1;
+    cfg.iface_enable = '0;
+    cfg.iface_tag_mode = '0;
+    cfg.inject_valid = 1'b0;
+    cfg.inject_mem = MEM_DATA;
+    cfg.inject_double = 1'b0;
+    cycle.running = '1;
+    cycle.boundary = '0;
+    cycle.cycle_id = '0;
+    cycle.bcount = '0;
+    cycle.n = {NUM_PORTS{N_W'(MAX_N)}};
+    cycle.bank = '0;
+    begin_clock();
+    drive();
+    $display("progress: test %s, seed %0d", test_name, seed);
+
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    last_progress = clock;
+    case (test_name)
+      "random": test_random();
+      "aligned_bursts": test_aligned_bursts();
+      "detach_race": test_detach_race();
+      "demote_denied": test_demote_denied();
+      "demote_blocks": test_demote_blocks();
+      "reclaim": test_reclaim();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("progress: sent %0d, reclaimed %0d, lists granted %0d, denied %0d, dropped %0d", sent,
+             reclaimed, granted_lists, denied_lists, dropped_lists);
+    $display("progress: longest flush %0d clocks", flush_worst);
+    check(sent + reclaimed > 0, "no descriptor left the queue manager");
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+    end else begin
+      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

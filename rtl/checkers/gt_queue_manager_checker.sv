@@ -1,0 +1,240 @@
+// Queue manager checker
+
+module gt_queue_manager_checker
+  import gt_pkg::*;
+  import gt_qm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Port interfaces, flattened
+    input logic    [NUM_PORTS-1:0]             deq_valid,
+    input logic    [NUM_PORTS-1:0][QIDX_W-1:0] deq_queue,
+    input deq_op_e [NUM_PORTS-1:0]             deq_op,
+    input logic    [NUM_PORTS-1:0]             flush_valid,
+    input logic    [NUM_PORTS-1:0][ MAX_N-1:0] flush_mask,
+    input logic    [NUM_PORTS-1:0]             flush_done,
+    input logic                                move_req,
+    input logic                                move_to_reclaim,
+    input logic                                move_from_shared,
+    input logic                                move_grant,
+    input logic                                move_deny,
+    input logic                                reclaim_valid,
+    input logic                                reclaim_ready,
+    input desc_t                               reclaim_desc,
+    input logic    [   PORT_W-1:0]             reclaim_port,
+
+    input logic        [NUM_PIPES-1:0]                 enq_valid_q,
+    input logic        [NUM_PORTS-1:0]                 deq_valid_q,
+    input logic        [NUM_PORTS-1:0]                 deq_fire,
+    input deq_op_e     [NUM_PORTS-1:0]                 deq_op_q,
+    input logic        [NUM_PORTS-1:0]                 reclaim_grant,
+    input list_state_t [NUM_LISTS-1:0]                 state,
+    input logic        [NUM_LISTS-1:0]                 wr_give,
+    input logic        [NUM_LISTS-1:0][LANE_CNT_W-1:0] lost,
+    input logic                                        fresh_valid,
+    input logic        [NUM_PORTS-1:0]                 detach_flush,
+    input logic        [NUM_PORTS-1:0]                 detach_stale,
+    input logic        [NUM_PORTS-1:0]                 merge_grant,
+    input logic        [    BLOCK_W:0]                 blocks_used,
+    input logic                                        free_overrun
+);
+
+  localparam int MAX_BLOCKS_USED = OWNED_BLOCKS + BUF_CELLS / BLOCK_DESCS;
+  localparam int SUM_W = COUNT_W + 8;
+
+  logic [SUM_W-1:0] frames_total;
+  logic [SUM_W-1:0] frames_in;
+  logic [SUM_W-1:0] frames_out;
+
+  // Count descriptors held and moved this clock
+  always_comb begin
+    frames_total = '0;
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      frames_total = frames_total + SUM_W'(state[l].frames);
+    end
+    frames_in  = SUM_W'($countones(enq_valid_q));
+    frames_out = SUM_W'($countones(reclaim_grant));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (deq_fire[p] && (deq_op_q[p] == DEQ_SEND)) begin
+        frames_out = frames_out + 1'b1;
+      end
+    end
+  end
+
+  // Descriptors are neither lost nor duplicated
+  a_no_tail_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) lost == '0)
+  else $error("descriptor lost in a full tail");
+
+  a_frames_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) frames_total == $past(
+      frames_total + frames_in - frames_out
+  ))
+  else $error("descriptor count broken");
+
+  // Blocks
+  a_one_block_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_give))
+  else $error("two block writes in one clock");
+
+  a_block_supply :
+  assert property (@(posedge clk) disable iff (!rst_n) (|wr_give) |-> fresh_valid)
+  else $error("block written without a free block");
+
+  a_block_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(blocks_used) <= MAX_BLOCKS_USED)
+  else $error("more blocks in use than descriptors can fill");
+
+  a_free_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_overrun)
+  else $error("free block FIFO overrun");
+
+  // List shape
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
+    a_head_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (state[l].head_rd <= state[l].head_cnt) && (state[l].head_cnt <= FILL_W'(BLOCK_DESCS)))
+    else $error("head block pointers out of order in list %0d", l);
+
+    a_full_active_waits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (state[l].active_cnt == FILL_W'(BLOCK_DESCS)) |-> state[l].waiting)
+    else $error("full active block not waiting in list %0d", l);
+
+    a_empty_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (state[l].frames == '0) |-> ((state[l].head_cnt == state[l].head_rd) && !state[l].waiting &&
+                                   (state[l].chain_len == '0) && (state[l].active_cnt == '0)))
+    else $error("list %0d holds descriptors with a zero count", l);
+  end
+
+  // Scheduler side of each port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [MAX_N-1:0] masked_q;
+    logic             flushing_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        masked_q   <= '0;
+        flushing_q <= 1'b0;
+      end else if (flush_valid[p]) begin
+        masked_q   <= flush_mask[p];
+        flushing_q <= 1'b1;
+      end else if (flush_done[p]) begin
+        masked_q   <= '0;
+        flushing_q <= 1'b0;
+      end
+    end
+
+    a_deq_nonempty :
+    assert property (@(posedge clk) disable iff (!rst_n) deq_valid_q[p] |-> deq_fire[p])
+    else $error("port %0d dequeued an empty queue", p);
+
+    a_deq_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) (deq_valid[p] && $past(
+        deq_valid[p]
+    )) |-> (deq_queue[p] != $past(
+        deq_queue[p]
+    )))
+    else $error("port %0d dequeued one queue on consecutive clocks", p);
+
+    a_drop_on_cycle_queue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (deq_valid[p] && (deq_op[p] != DEQ_SEND)) |-> (deq_queue[p] < MAX_N))
+    else $error("port %0d dropped or demoted a best-effort head", p);
+
+    a_deq_not_masked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (deq_valid[p] && flushing_q && !flush_done[p] &&
+         (deq_queue[p] < MAX_N)) |-> !masked_q[deq_queue[p][CYCLE_W-1:0]])
+    else $error("port %0d dequeued a queue that is being flushed", p);
+
+    a_one_flush :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flush_valid[p] |-> !flushing_q || flush_done[p])
+    else $error("port %0d flushed again before flush_done", p);
+
+    a_done_after_flush :
+    assert property (@(posedge clk) disable iff (!rst_n) flush_done[p] |-> flushing_q)
+    else $error("port %0d flush_done without a flush", p);
+
+    a_detach_one :
+    assert property (@(posedge clk) disable iff (!rst_n) !(detach_flush[p] && detach_stale[p]))
+    else $error("port %0d detached two lists at once", p);
+  end
+
+  a_merge_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(merge_grant))
+  else $error("two slots merged in one clock");
+
+  // Account moves
+  a_move_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(move_grant && move_deny))
+  else $error("demotion granted and denied");
+
+  a_move_answer_follows_ask :
+  assert property (@(posedge clk) disable iff (!rst_n) (move_grant || move_deny) |-> $past(
+      move_req && !move_to_reclaim
+  ))
+  else $error("answer without a demotion request");
+
+  a_move_no_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) move_req |-> !move_from_shared)
+  else $error("queue manager asked a move from the shared pool");
+
+  // Reclaim handshake
+  a_reclaim_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reclaim_valid && !reclaim_ready) |=> (reclaim_valid && $stable(
+      reclaim_desc
+  ) && $stable(
+      reclaim_port
+  )))
+  else $error("reclaim offer dropped or changed before ready");
+
+endmodule
+
+bind gt_queue_manager gt_queue_manager_checker u_queue_manager_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .deq_valid({
+      port_if[3].deq_valid, port_if[2].deq_valid, port_if[1].deq_valid, port_if[0].deq_valid
+    }),
+    .deq_queue({
+      port_if[3].deq_queue, port_if[2].deq_queue, port_if[1].deq_queue, port_if[0].deq_queue
+    }),
+    .deq_op({port_if[3].deq_op, port_if[2].deq_op, port_if[1].deq_op, port_if[0].deq_op}),
+    .flush_valid({
+      port_if[3].flush_valid, port_if[2].flush_valid, port_if[1].flush_valid, port_if[0].flush_valid
+    }),
+    .flush_mask({
+      port_if[3].flush_mask, port_if[2].flush_mask, port_if[1].flush_mask, port_if[0].flush_mask
+    }),
+    .flush_done({
+      port_if[3].flush_done, port_if[2].flush_done, port_if[1].flush_done, port_if[0].flush_done
+    }),
+    .move_req(acct_move.req),
+    .move_to_reclaim(acct_move.to_reclaim),
+    .move_from_shared(acct_move.from_shared),
+    .move_grant(acct_move.grant),
+    .move_deny(acct_move.deny),
+    .reclaim_valid(reclaim.valid),
+    .reclaim_ready(reclaim.ready),
+    .reclaim_desc(reclaim.desc),
+    .reclaim_port(reclaim.port),
+    .enq_valid_q(enq_valid_q),
+    .deq_valid_q(deq_valid_q),
+    .deq_fire(deq_fire),
+    .deq_op_q(deq_op_q),
+    .reclaim_grant(reclaim_grant),
+    .state(state),
+    .wr_give(wr_give),
+    .lost(lost),
+    .fresh_valid(fresh_valid),
+    .detach_flush(detach_flush),
+    .detach_stale(detach_stale),
+    .merge_grant(merge_grant),
+    .blocks_used(blocks_used),
+    .free_overrun(free_overrun)
+);
