@@ -1,0 +1,731 @@
+// Cycle timer unit testbench
+
+module tb_cycle_timer;
+  import gt_pkg::*;
+
+  // Node time is kept in units of 2^-16 ns
+  localparam longint UNIT = 64'd65536;
+  localparam longint ADVANCE = 64'd163840;
+  localparam int DERIVE_CLOCKS = 74;
+  localparam int STEP_EFFECT = 77;
+  localparam int STEP_BOUNDARY = 78;
+  localparam int STEP_REPORT = 4;
+  localparam int BOUNDARY_LATENCY = 4;
+  localparam int DERIVED_SLACK = 8;
+  localparam int DERIVED_EARLY = 2;
+  localparam int MAX_CLOCKS = 2_000_000;
+  localparam int STALL_CLOCKS = 60_000;
+
+  typedef struct {
+    string       kind;
+    int          low;
+    int          high;
+    bit          chain;
+    int          id;
+    int unsigned bcount;
+    bit [7:0]    mask;
+    bit          resync;
+    int          n;
+    bit          bank;
+  } expect_t;
+
+  typedef struct {
+    int     clock;
+    longint delta_ns;
+  } step_t;
+
+  logic clk;
+  logic rst_n;
+  logic [TIME_W-1:0] ptp_ns;
+  logic [FRAC_W-1:0] ptp_frac;
+  logic ptp_step;
+  logic swap_event;
+  logic swap_break;
+  logic resync_event;
+
+  gt_cfg_if cfg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_timer_if tmr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_port_stat_if stat (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  gt_cycle_timer #(
+      .PORT(0)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ptp_ns      (ptp_ns),
+      .ptp_frac    (ptp_frac),
+      .ptp_step    (ptp_step),
+      .cfg         (cfg),
+      .tmr         (tmr),
+      .stat        (stat),
+      .swap_event  (swap_event),
+      .swap_break  (swap_break),
+      .resync_event(resync_event)
+  );
+
+  // Stimulus state
+  string       test_name;
+  int          clock;
+  int          checks;
+  int          errors;
+  int          last_progress;
+  longint      now_u;
+  longint      last_advance;
+  longint      pending_step_u;
+  bit          jitter;
+  int          ready_stall_pct;
+
+  // Model state, in the time base of the running schedule
+  bit          m_running;
+  bit          m_starting;
+  int          m_start_clock;
+  longint      m_start_time;
+  bit          m_deriving;
+  int          m_derive_end;
+  longint      m_derive_time;
+  longint      m_offset;
+  longint      m_k;
+  int          m_id;
+  int unsigned m_b;
+  int          m_n;
+  longint      m_tc;
+  longint      m_phase;
+  bit          m_bank;
+  longint      m_next;
+  int          m_jumps;
+  int          m_swaps;
+  int          m_breaks;
+  expect_t     expected[$];
+  step_t       steps[$];
+
+  // Observation state
+  bit          seen_high;
+  bit          seen_take;
+  int          first_high;
+  int          last_take;
+  int          taken;
+  int          resync_pulses;
+  int          swap_pulses;
+  int          break_pulses;
+  int          enable_fall;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Report a mismatch
+  function automatic void fail(string what);
+    errors++;
+    $error("clock %0d: %s", clock, what);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endfunction
+
+  function automatic longint floor_div(longint a, longint b);
+    longint q;
+    q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic longint floor_mod(longint a, longint b);
+    return a - floor_div(a, b) * b;
+  endfunction
+
+  function automatic longint bank_tc(bit bank);
+    return longint'(cfg.port_cfg[0][bank].tc_ns) * UNIT;
+  endfunction
+
+  function automatic longint bank_phase(bit bank);
+    return longint'(cfg.port_cfg[0][bank].phase_ns) * UNIT;
+  endfunction
+
+  function automatic int bank_n(bit bank);
+    return int'(cfg.port_cfg[0][bank].n);
+  endfunction
+
+  function automatic bit bank_valid(bit bank);
+    return bank_n(bank) >= MIN_N && bank_n(bank) <= MAX_N && cfg.port_cfg[0][bank].tc_ns >= MIN_TC_NS
+        && cfg.port_cfg[0][bank].tc_ns <= MAX_TC_NS;
+  endfunction
+
+  // Queue one expected boundary
+  function automatic void push(string kind, int low, int high, bit chain, int id, bit [7:0] mask,
+                               bit resync);
+    expect_t entry;
+    m_b++;
+    entry.kind = kind;
+    entry.low = low;
+    entry.high = high;
+    entry.chain = chain;
+    entry.id = id;
+    entry.bcount = m_b;
+    entry.mask = mask;
+    entry.resync = resync;
+    entry.n = m_n;
+    entry.bank = m_bank;
+    expected.push_back(entry);
+  endfunction
+
+  // Issue the boundaries of the running schedule that are due
+  function automatic void model_due(longint time_u);
+    bit [7:0] mask;
+    int new_id;
+    longint new_tc;
+    longint new_phase;
+    longint new_k;
+    int new_n;
+    bit continuous;
+    while (m_running && time_u - m_offset >= m_next) begin
+      mask = 8'(1) << m_id;
+      if (cfg.swap_arm[0] && cfg.swap_bcount[0] == m_b + 1 && bank_valid(!m_bank)) begin
+        // Swap at this boundary into the other bank's grid
+        new_tc = bank_tc(!m_bank);
+        new_phase = bank_phase(!m_bank);
+        new_n = bank_n(!m_bank);
+        new_k = floor_div(2 * m_next + new_tc - 2 * new_phase + 2 * new_tc - 1, 2 * new_tc) - 1;
+        new_id = int'(floor_mod(new_k, new_n));
+        continuous = new_id == (m_id + 1) % m_n;
+        m_swaps++;
+        if (!continuous) m_breaks++;
+        m_bank = !m_bank;
+        m_n = new_n;
+        m_tc = new_tc;
+        m_phase = new_phase;
+        m_k = new_k;
+        m_id = new_id;
+        m_next = new_phase + (new_k + 1) * new_tc;
+        push("swap", clock + BOUNDARY_LATENCY, clock + BOUNDARY_LATENCY, 1'b0, m_id,
+             continuous ? mask : 8'hff, !continuous);
+      end else begin
+        m_k++;
+        m_id = (m_id + 1) % m_n;
+        m_next += m_tc;
+        push("normal", clock + BOUNDARY_LATENCY, clock + BOUNDARY_LATENCY, 1'b0, m_id, mask, 1'b0);
+      end
+    end
+  endfunction
+
+  // Classify a finished step derivation
+  function automatic void model_classify();
+    longint k_new;
+    longint skips;
+    bit [7:0] mask;
+    k_new = floor_div(m_derive_time - m_phase, m_tc);
+    m_deriving = 1'b0;
+    m_offset = 0;
+    if (k_new == m_k || k_new == m_k - 1) begin
+      m_next = m_phase + (m_k + 1) * m_tc;
+    end else if (k_new > m_k && k_new <= m_k + m_n - 1) begin
+      skips = k_new - m_k;
+      for (int skip = 0; skip < skips; skip++) begin
+        mask = 8'(1) << m_id;
+        m_id = (m_id + 1) % m_n;
+        push("skip", clock + STEP_BOUNDARY - STEP_EFFECT, clock + STEP_BOUNDARY - STEP_EFFECT, skip > 0, m_id, mask, 1'b0);
+      end
+      m_k = k_new;
+      m_next = m_phase + (m_k + 1) * m_tc;
+    end else begin
+      m_k = k_new;
+      m_id = int'(floor_mod(k_new, m_n));
+      m_next = m_phase + (m_k + 1) * m_tc;
+      m_jumps++;
+      push("jump", clock + STEP_BOUNDARY - STEP_EFFECT, clock + STEP_BOUNDARY - STEP_EFFECT, 1'b0, m_id, 8'hff, 1'b1);
+    end
+  endfunction
+
+  // Start the grid at enable
+  function automatic void model_start();
+    m_starting = 1'b0;
+    m_running = 1'b1;
+    m_tc = bank_tc(m_bank);
+    m_phase = bank_phase(m_bank);
+    m_n = bank_n(m_bank);
+    m_k = floor_div(m_start_time - m_phase, m_tc);
+    m_id = int'(floor_mod(m_k, m_n));
+    m_next = m_phase + (m_k + 1) * m_tc;
+    m_offset = 0;
+    push("start", m_start_clock + DERIVE_CLOCKS - DERIVED_EARLY,
+         m_start_clock + DERIVE_CLOCKS + DERIVED_SLACK,
+         1'b0, m_id, 8'hff, 1'b1);
+  endfunction
+
+  // Compare one taken boundary with the model
+  function automatic void check_take(int rise);
+    expect_t entry;
+    if (expected.size() == 0) begin
+      fail($sformatf("unexpected boundary id=%0d b=%0d mask=%02h resync=%0b", tmr.cycle_id,
+                     tmr.bcount, tmr.flush_mask, tmr.resync));
+
+      // Follow the unit's count and ID so that later boundaries are still judged
+      m_b = tmr.bcount;
+      m_id = int'(tmr.cycle_id);
+      return;
+    end
+    entry = expected.pop_front();
+    if (entry.chain) begin
+      check(rise == last_take + 1, $sformatf("%s boundary b=%0d rose at %0d, previous taken at %0d",
+                                             entry.kind, entry.bcount, rise, last_take));
+    end else begin
+      check(rise >= entry.low && rise <= entry.high,
+            $sformatf("%s boundary b=%0d rose at %0d, expected %0d..%0d", entry.kind, entry.bcount,
+                      rise, entry.low, entry.high));
+    end
+    check(int'(tmr.cycle_id) == entry.id,
+          $sformatf("%s boundary b=%0d id %0d, expected %0d", entry.kind, entry.bcount, tmr.cycle_id,
+                    entry.id));
+    check(tmr.bcount == entry.bcount,
+          $sformatf("%s boundary bcount %0d, expected %0d", entry.kind, tmr.bcount, entry.bcount));
+    check(tmr.flush_mask == entry.mask,
+          $sformatf("%s boundary b=%0d flush_mask %02h, expected %02h", entry.kind, entry.bcount,
+                    tmr.flush_mask, entry.mask));
+    check(tmr.resync == entry.resync,
+          $sformatf("%s boundary b=%0d resync %0b, expected %0b", entry.kind, entry.bcount,
+                    tmr.resync, entry.resync));
+    check(int'(tmr.n) == entry.n,
+          $sformatf("%s boundary b=%0d n %0d, expected %0d", entry.kind, entry.bcount, tmr.n, entry.n));
+    check(tmr.bank == entry.bank,
+          $sformatf("%s boundary b=%0d bank %0b, expected %0b", entry.kind, entry.bcount, tmr.bank,
+                    entry.bank));
+    taken++;
+    last_progress = clock;
+    if (taken % 20 == 0) begin
+      $display("progress: clock %0d, %0d boundaries checked, b=%0d", clock, taken, tmr.bcount);
+    end
+  endfunction
+
+  // Observe the outputs and advance the model, once a clock
+  always @(posedge clk) begin
+    bit rise;
+    bit take;
+    step_t step;
+    clock <= clock + 1;
+    if (!rst_n) begin
+      seen_high <= 1'b0;
+      seen_take <= 1'b0;
+    end else begin
+      // Boundaries
+      rise = tmr.boundary && (!seen_high || seen_take);
+      take = tmr.boundary && tmr.boundary_ready;
+      if (rise) first_high = clock;
+      if (take) begin
+        check_take(first_high);
+        last_take = clock;
+      end
+      seen_high <= tmr.boundary;
+      seen_take <= take;
+      if (!tmr.boundary && expected.size() > 0 && expected[0].high < clock && !expected[0].chain) begin
+        fail($sformatf("%s boundary b=%0d missing, due by %0d", expected[0].kind,
+                       expected[0].bcount, expected[0].high));
+        void'(expected.pop_front());
+      end
+
+      if (tmr.running) begin
+        check(tmr.cycle_id < tmr.n, $sformatf("cycle_id %0d not below n %0d", tmr.cycle_id, tmr.n));
+      end
+
+      // Step reports
+      if (tmr.step) begin
+        if (steps.size() == 0) begin
+          fail("step reported without a PTP step");
+        end else begin
+          step = steps.pop_front();
+          check(clock == step.clock + STEP_REPORT,
+                $sformatf("step of PTP clock %0d reported at %0d", step.clock, clock));
+          check(tmr.step_delta_ns == step.delta_ns,
+                $sformatf("step_delta_ns %0d, expected %0d", tmr.step_delta_ns, step.delta_ns));
+        end
+      end
+      if (steps.size() > 0 && steps[0].clock + STEP_REPORT < clock) begin
+        fail($sformatf("step of clock %0d not reported", steps[0].clock));
+        void'(steps.pop_front());
+      end
+
+      // Events
+      check(resync_event == stat.resync, "resync_event and stat.resync differ");
+      if (stat.resync) resync_pulses++;
+      if (swap_event) swap_pulses++;
+      if (swap_break) break_pulses++;
+      if (enable_fall >= 0 && clock > enable_fall + 1) begin
+        check(!tmr.running, "running still high after port_enable fell");
+      end
+
+      // Model
+      if (ptp_step) begin
+        steps.push_back('{clock, floor_div(pending_step_u, UNIT)});
+        if (m_running) begin
+          if (!m_deriving) m_offset = 0;
+          m_offset += pending_step_u;
+          m_deriving = 1'b1;
+          m_derive_end = clock + STEP_EFFECT;
+          m_derive_time = now_u;
+        end
+      end
+      if (m_starting && clock == m_start_clock + 1) model_start();
+      if (m_deriving && clock == m_derive_end) model_classify();
+      model_due(now_u);
+    end
+  end
+
+  // Drive time, stepped when asked
+  always @(negedge clk) begin
+    longint advance;
+    advance = ADVANCE;
+    if (jitter) advance = ADVANCE - 64'd300 + longint'($urandom_range(600));
+    ptp_step <= 1'b0;
+    if (pending_step_u != 0 && !ptp_step) begin
+      now_u = now_u + last_advance + pending_step_u;
+      ptp_step <= 1'b1;
+    end else begin
+      if (ptp_step) pending_step_u = 0;
+      now_u = now_u + advance;
+      last_advance = advance;
+    end
+    ptp_ns   <= TIME_W'(now_u >>> 16);
+    ptp_frac <= FRAC_W'(now_u);
+    tmr.boundary_ready <= ($urandom_range(99) >= ready_stall_pct);
+  end
+
+  // Stop a run that hangs or runs away
+  always @(posedge clk) begin
+    if (clock > MAX_CLOCKS || (clock - last_progress > STALL_CLOCKS && last_progress >= 0)) begin
+      $display("TEST FAILED watchdog at clock %0d, last boundary at %0d", clock, last_progress);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Position of the model's time within its current cycle, in units
+  function automatic longint into_cycle();
+    return now_u - m_offset - (m_next - m_tc);
+  endfunction
+
+  // Wait for a point in the current cycle, as a fraction of Tc in percent
+  task automatic wait_in_cycle(int percent);
+    @(negedge clk);
+    while (!(into_cycle() >= m_tc * percent / 100 && into_cycle() < m_tc * (percent + 5) / 100
+             && expected.size() == 0 && !m_deriving)) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic wait_boundaries(int count);
+    int target;
+    target = taken + count;
+    while (taken < target) @(negedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    while (expected.size() > 0 || m_deriving || m_starting) @(negedge clk);
+  endtask
+
+  // Program one bank
+  task automatic set_bank(bit bank, int n, int tc_ns, longint phase_ns);
+    cfg.port_cfg[0][bank].n = N_W'(n);
+    cfg.port_cfg[0][bank].tc_ns = TC_W'(tc_ns);
+    cfg.port_cfg[0][bank].phase_ns = TIME_W'(phase_ns);
+  endtask
+
+  // Enable the port at a time well away from any grid boundary
+  task automatic enable_port();
+    longint tc_u;
+    longint offset;
+    tc_u = bank_tc(m_bank);
+    do begin
+      @(negedge clk);
+      offset = floor_mod(now_u - bank_phase(m_bank), tc_u);
+    end while (offset < tc_u / 10 || offset > tc_u / 2);
+    cfg.global_cfg.port_enable[0] = 1'b1;
+    enable_fall = -1;
+    @(posedge clk);
+    m_starting = 1'b1;
+    m_start_clock = clock;
+    m_start_time = now_u;
+    wait_quiet();
+    check(tmr.running, "running low after the start boundary");
+  endtask
+
+  task automatic disable_port();
+    wait_in_cycle(40);
+    cfg.global_cfg.port_enable[0] = 1'b0;
+    @(posedge clk);
+    enable_fall = clock + 1;
+    m_running = 1'b0;
+    repeat (4) @(negedge clk);
+    check(!tmr.running, "running high with the port disabled");
+  endtask
+
+  // Step the node time by a signed amount in units
+  task automatic step_time(longint delta_u);
+    pending_step_u = delta_u;
+    @(negedge clk);
+    while (pending_step_u != 0) @(negedge clk);
+  endtask
+
+  function automatic longint random_time();
+    return (longint'($urandom_range(1_000_000)) + 64'd1_000) * 64'd1_000_000 * UNIT
+        + longint'($urandom());
+  endfunction
+
+  // Tests
+  task automatic test_enable();
+    for (int round = 0; round < 4; round++) begin
+      set_bank(m_bank, 3 + $urandom_range(5), 2000 + $urandom_range(8000),
+               longint'($urandom_range(1_000_000)));
+      $display("progress: enable round %0d, N %0d, Tc %0d ns", round, bank_n(m_bank),
+               bank_tc(m_bank) / UNIT);
+      enable_port();
+      wait_boundaries(4 + $urandom_range(4));
+      disable_port();
+      repeat ($urandom_range(3000)) @(negedge clk);
+    end
+  endtask
+
+  task automatic test_extremes();
+    int tcs[2] = '{2000, 20000};
+    int ns[2] = '{3, 8};
+    foreach (tcs[i]) begin
+      foreach (ns[j]) begin
+        $display("progress: Tc %0d ns, N %0d", tcs[i], ns[j]);
+        set_bank(m_bank, ns[j], tcs[i], longint'($urandom_range(50_000)));
+        enable_port();
+        wait_boundaries(ns[j] + 2);
+        disable_port();
+      end
+    end
+  endtask
+
+  task automatic test_step_half();
+    int percents[4] = '{30, 30, 70, 70};
+    int signs[4] = '{1, -1, 1, -1};
+    set_bank(m_bank, 4, 10000, longint'($urandom_range(1_000_000)));
+    enable_port();
+    wait_boundaries(2);
+    for (int round = 0; round < 8; round++) begin
+      $display("progress: half-cycle step %0d at %0d%%", signs[round%4], percents[round%4]);
+      wait_in_cycle(percents[round%4]);
+      step_time(signs[round%4] * m_tc / 2);
+      wait_quiet();
+      wait_boundaries(2);
+    end
+  endtask
+
+  task automatic test_step_multi();
+    set_bank(m_bank, 8, 2000 + $urandom_range(3000), longint'($urandom_range(1_000_000)));
+    enable_port();
+    wait_boundaries(2);
+    for (int cycles = 2; cycles <= 7; cycles++) begin
+      $display("progress: step of %0d cycles", cycles);
+      wait_in_cycle(20);
+      step_time(cycles * m_tc + m_tc / 3);
+      wait_quiet();
+      wait_boundaries(2);
+    end
+  endtask
+
+  task automatic test_step_resync();
+    longint sizes[5];
+    set_bank(m_bank, 3 + $urandom_range(5), 2000 + $urandom_range(8000),
+             longint'($urandom_range(1_000_000)));
+    enable_port();
+    wait_boundaries(2);
+    sizes = '{m_n * m_tc + m_tc / 4, -3 * m_tc, 100 * m_tc + m_tc / 5, -m_n * m_tc - m_tc / 5,
+              (m_n + 5) * m_tc};
+    foreach (sizes[i]) begin
+      $display("progress: step of %0d ns", sizes[i] / UNIT);
+      wait_in_cycle(40);
+      step_time(sizes[i]);
+      wait_quiet();
+      wait_boundaries(2);
+    end
+  endtask
+
+  task automatic test_step_restart();
+    set_bank(m_bank, 5, 4000 + $urandom_range(4000), longint'($urandom_range(1_000_000)));
+    enable_port();
+    wait_boundaries(2);
+    for (int round = 0; round < 6; round++) begin
+      $display("progress: two steps within one derivation, round %0d", round);
+      wait_in_cycle(20);
+      step_time((round % 2 ? -1 : 1) * m_tc / 5);
+      repeat (10 + $urandom_range(50)) @(negedge clk);
+      step_time(round < 2 ? m_tc / 5 : round < 4 ? 2 * m_tc + m_tc / 4 : 20 * m_tc);
+      wait_quiet();
+      wait_boundaries(2);
+    end
+  endtask
+
+  // Arm a swap into the inactive bank at the boundary count given
+  task automatic swap_at(int unsigned target);
+    cfg.swap_bcount[0] = target;
+    cfg.swap_arm[0] = 1'b1;
+    while (m_b < target) @(negedge clk);
+    wait_quiet();
+    cfg.swap_arm[0] = 1'b0;
+  endtask
+
+  task automatic test_swap_tc_phase();
+    bit next;
+    set_bank(m_bank, 8, 10000, longint'($urandom_range(1_000_000)));
+    enable_port();
+    wait_boundaries(2);
+    for (int round = 0; round < 6; round++) begin
+      next = !m_bank;
+      set_bank(next, round < 3 ? m_n : 3 + $urandom_range(5), 2000 + $urandom_range(18000),
+               longint'($urandom_range(1_000_000)));
+      $display("progress: swap %0d to Tc %0d ns, phase %0d ns, N %0d", round,
+               cfg.port_cfg[0][next].tc_ns, cfg.port_cfg[0][next].phase_ns,
+               cfg.port_cfg[0][next].n);
+      swap_at(m_b + 2 + $urandom_range(2));
+      wait_boundaries(3);
+    end
+    check(swap_pulses == m_swaps, $sformatf("%0d swap events, expected %0d", swap_pulses, m_swaps));
+    check(break_pulses == m_breaks,
+          $sformatf("%0d swap breaks, expected %0d", break_pulses, m_breaks));
+  endtask
+
+  // Swap N at a boundary where both ID sequences restart at 0
+  task automatic swap_n(int old_n, int new_n);
+    longint period;
+    longint k_target;
+    bit next;
+    set_bank(m_bank, old_n, 2000 + $urandom_range(2000), longint'($urandom_range(1_000_000)));
+    enable_port();
+    wait_boundaries(2);
+    next = !m_bank;
+    set_bank(next, new_n, int'(m_tc / UNIT), m_phase / UNIT);
+    period = old_n * new_n;
+    k_target = m_k + 2;
+    while (floor_mod(k_target, period) != 0) k_target++;
+    $display("progress: swap N %0d to %0d at grid cycle %0d", old_n, new_n, k_target);
+    swap_at(m_b + int'(k_target - m_k));
+    check(m_id == 0, "model: the swap cycle does not restart at 0");
+    wait_boundaries(2 * new_n + 1);
+    check(swap_pulses == 1 && break_pulses == 0,
+          $sformatf("swap events %0d, breaks %0d, expected 1 and 0", swap_pulses, break_pulses));
+  endtask
+
+  task automatic test_reset();
+    set_bank(m_bank, 6, 3000 + $urandom_range(3000), longint'($urandom_range(1_000_000)));
+    for (int round = 0; round < 3; round++) begin
+      $display("progress: reset round %0d", round);
+      enable_port();
+      wait_boundaries(2 + round);
+      if (round == 1) begin
+        wait_in_cycle(30);
+        step_time(m_tc * 3 + m_tc / 4);
+        repeat (20 + $urandom_range(30)) @(negedge clk);
+      end else begin
+        wait_in_cycle(20 + 30 * round);
+      end
+
+      // Reset in mid-operation, the port stays enabled
+      rst_n = 1'b0;
+      repeat (3 + $urandom_range(5)) @(negedge clk);
+      expected.delete();
+      steps.delete();
+      m_running = 1'b0;
+      m_deriving = 1'b0;
+      m_offset = 0;
+      m_b = 0;
+      m_bank = 1'b0;
+      cfg.global_cfg.port_enable[0] = 1'b0;
+      rst_n = 1'b1;
+      @(negedge clk);
+      check(!tmr.running && !tmr.boundary, "timer active in the first clock after reset");
+      check(tmr.bcount == 0, $sformatf("bcount %0d after reset", tmr.bcount));
+    end
+    enable_port();
+    wait_boundaries(3);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "enable";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    clock = 0;
+    checks = 0;
+    errors = 0;
+    last_progress = -1;
+    taken = 0;
+    jitter = 1'b1;
+    ready_stall_pct = 20;
+    enable_fall = -1;
+    pending_step_u = 0;
+    now_u = random_time();
+    last_advance = ADVANCE;
+    m_running = 1'b0;
+    m_starting = 1'b0;
+    m_deriving = 1'b0;
+    m_offset = 0;
+    m_b = 0;
+    m_bank = 1'b0;
+    m_jumps = 0;
+    m_swaps = 0;
+    m_breaks = 0;
+    resync_pulses = 0;
+    swap_pulses = 0;
+    break_pulses = 0;
+    ptp_step = 1'b0;
+    ptp_ns = TIME_W'(now_u >>> 16);
+    ptp_frac = FRAC_W'(now_u);
+    cfg.port_cfg = '0;
+    cfg.global_cfg = '0;
+    cfg.swap_arm = '0;
+    cfg.swap_bcount = '0;
+    cfg.init_done = 1'b1;
+    cfg.iface_enable = '0;
+    cfg.iface_tag_mode = '0;
+    cfg.inject_valid = 1'b0;
+    cfg.inject_mem = MEM_DATA;
+    cfg.inject_double = 1'b0;
+    tmr.boundary_ready = 1'b1;
+    $display("progress: test %s, seed %0d, node time %0d ns", test_name, seed, now_u / UNIT);
+
+    // Reset
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    last_progress = clock;
+
+    case (test_name)
+      "enable": test_enable();
+      "extremes": test_extremes();
+      "step_half": test_step_half();
+      "step_multi": test_step_multi();
+      "step_resync": test_step_resync();
+      "step_restart": test_step_restart();
+      "swap_tc_phase": test_swap_tc_phase();
+      "swap_n4_n5": swap_n(4, 5);
+      "swap_n8_n4": swap_n(8, 4);
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_quiet();
+    repeat (20) @(negedge clk);
+
+    // Close the counts
+    check(resync_pulses == m_jumps,
+          $sformatf("%0d resynchronizations counted, expected %0d", resync_pulses, m_jumps));
+    check(expected.size() == 0, $sformatf("%0d boundaries never issued", expected.size()));
+    check(taken > 0, "no boundary was checked");
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED checks=%0d", checks);
+    end else begin
+      $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
