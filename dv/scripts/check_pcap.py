@@ -4,7 +4,8 @@
 Every egress frame is matched to its ingress copy by source address. Its MPLS
 TC or DSCP must be the one the reference model expects, every other TC, DSCP
 and ECN value and every TTL must be unchanged, and every IPv4 header checksum
-must verify. Exits non-zero on any mismatch or when the check cannot run.
+that verified as sent must still verify. Exits non-zero on any mismatch or
+when the check cannot run.
 """
 
 import argparse
@@ -65,9 +66,19 @@ def check_frame(port, row, sent, expect):
         if row[field] != sent[field]:
             problems.append("%s %s, sent %s" % (field, row[field], sent[field]))
 
-    # Every IPv4 header checksum verifies (tshark status 1 is good)
-    if any(status != "1" for status in row["ip.checksum.status"]):
-        problems.append("IPv4 checksum status %s" % row["ip.checksum.status"])
+    # An IPv4 checksum that verified as sent still verifies (tshark status 1 is
+    # good), and a rewritten header always does. Random payload behind labels
+    # can look like an IPv4 header whose checksum never verified.
+    sent_status = sent["ip.checksum.status"]
+    out_status = row["ip.checksum.status"]
+    if len(out_status) != len(sent_status):
+        problems.append("IPv4 headers %s, sent %s" % (out_status, sent_status))
+    else:
+        for index, (status, before) in enumerate(zip(out_status, sent_status)):
+            must_verify = before == "1" or (kind == 2 and index == 0)
+            if (must_verify and status != "1") or (not must_verify and status != before):
+                problems.append("IPv4 checksum status %s, sent %s" % (out_status, sent_status))
+                break
 
     # The tag field holds the expected value, everything else is as sent
     exp_out = [number(v) for v in row["mpls.exp"]]

@@ -16,3 +16,19 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/gt_tcqf_top.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_table_if.sv" -match "*'rdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_table_if.sv" -match "*'wdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_table_if.sv" -match "*'addr'*"
+
+// The timer publishes its resync flag, step size and next boundary time for status and its
+// unit testbench; the scheduler acts on flush_mask and remain_ns instead
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'resync'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'step_delta_ns'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'next_boundary_ns'*"
+
+// Units sample the broadcast every clock and need no strobe; the checkers watch it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_cycle_if.sv" -match "*'boundary'*"
+
+// The rewriter pops one log entry per first beat, which always finds its entry because a
+// commit enters the log before its read lane can send; the checker asserts log_valid there
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_depart_if.sv" -match "*'log_valid'*"
+
+// Names the reclaim source index for the units that decode free sources
+lint_off -rule UNUSEDPARAM -file "*rtl/common/gt_cell_event_if.sv" -match "*'FREE_SRC_RECLAIM'*"

@@ -1,0 +1,572 @@
+Verification
+============
+
+Top-level testbench
+-------------------
+
+The top-level testbench ``tb_top`` (``dv/top``) drives ``gt_tcqf_top`` through
+its flat ports only. Every frame it sends is also handed to the transaction
+level reference model ``dv/model/gt_ref_model.c``, which the testbench calls
+over DPI-C. The model predicts each frame's verdict, and the testbench checks
+every frame that leaves an egress port, and every counter, against that
+prediction. Nothing expected is read from the design.
+
+The testbench is made of these parts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Job
+   * - AXI4-Lite master
+     - Programs the block through the register map of the interface page, one
+       access at a time, and reads the 64-bit counters low word first. Every
+       setting is written to the model in the same call.
+   * - NPU drivers
+     - One per pipe. Send frames with their sideband, one beat a clock or
+       with set gaps, and keep ``tvalid`` and the beat steady until
+       ``tready``. A frame's incoming cycle is written into its tag as the
+       frame starts, either as a distance ``d`` from the port's current cycle
+       or as the cycle of an upstream sender seen through a link delay.
+   * - PTP source
+     - Node time advancing 2.5 ns a clock (``ptp_ns`` and ``ptp_frac``), with
+       steps on request.
+   * - MAC models
+     - One per port. Drain at 100 Gb/s from a small buffer and lower
+       ``tready`` only between frames. Each frame's wire start and the end of
+       its FCS are computed in node time, with 24 bytes of overhead.
+   * - Scoreboard
+     - Identifies each egress frame by the mark the driver wrote into its
+       source address, checks it against the model, and checks that only the
+       tag field and the IPv4 checksum changed.
+   * - Captures
+     - One pcap file per pipe and per port, and one expectation file per
+       port, in the test's output folder (``+OUT``).
+   * - Watchdog
+     - Ends the test with ``$fatal`` past 20 million clocks, or after
+       200,000 clocks in which no frame moved while frames were waiting.
+
+At the end of a test the testbench lets queued frames drain, compares every
+drop counter, the sent counters by kind, the resynchronization counters and
+the late, early and over-budget counters of every interface it used, and then
+runs ``dv/scripts/check_pcap.py``. That script decodes the captures with
+tshark and checks, frame by frame, the MPLS TC or DSCP that the model
+expects, every other TC, DSCP and ECN value, every TTL and hop limit, and
+every IPv4 header checksum. Its exit status is one of the test's checks, so a
+missing tshark or an unreadable capture fails the test.
+
+A test passes when it ends with ``TEST PASSED checks=<n>``. Every mismatch is
+reported with ``$error``.
+
+Reference model
+---------------
+
+The model is written from the requirements, the architecture and the unit
+pages of this specification. It is called once a clock with the node time,
+and once per frame with the frame's bytes, its sideband and the clocks of its
+first and last beats. It takes each frame's verdict at the decision point,
+``LAT_DECISION`` clocks after the last beat, with the port's cycle at that
+clock, and takes the four pipes of one clock in pipe order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Area
+     - What the model predicts
+   * - Parser
+     - Runt, giant, bad ``tkeep``, bad class, missing tag, a TC value that is
+       not a valid cycle, an unmapped DSCP, and the build options. It reads
+       the tag field itself from the frame's bytes.
+   * - Cycle grid
+     - Cycle ``k``, ID and boundary count ``b`` of each port from node time,
+       with the start boundary, PTP steps (stretch, skipped boundaries,
+       resynchronization) and bank swaps.
+   * - Mapper
+     - Outgoing cycle, distance ``d``, late and early against the window,
+       target count, and the byte and cell budget of each (interface, port,
+       cycle), charged when the mapper passes the frame.
+   * - Regulator
+     - Earliest cycle from PE dmin to the look-ahead with room in the flow's
+       byte and cell contract, over contract, and flow bound to another port.
+   * - Admission
+     - Reserve, shared pool, class threshold with α, checks in pipe order
+       against the start-of-clock value less earlier lanes, and refunds seen
+       two clocks later. The cells of a frame follow from the write position
+       of its first beat.
+   * - Departures
+     - Per port and cycle, the DetNet frames of the cycle in queue order, and
+       for each whether it must leave, may leave or cannot fit, from the
+       guard, allowance, overhead and byte time. Best-effort and demoted
+       frames in order within their class queue.
+   * - Marking
+     - Outgoing TC, or the port's DSCP for the cycle, and the demotion marks.
+   * - Counters
+     - Drops by port and reason, late, early and over budget by (interface,
+       port), over contract by flow, sent frames and bytes by kind,
+       resynchronizations.
+
+Some outcomes depend on clocks that the specification leaves free. The model
+then gives the frame both possible verdicts and accepts either, and the
+counters are compared within the number of such frames. This happens for:
+
+- a decision within 64 clocks after a boundary, or 160 clocks after a PTP
+  step, when the new cycle may or may not have been published;
+- an admission check near an account limit, because frees are seen by the
+  model only when the frame has left the MAC (up to 32 cells a port are
+  taken as possibly freed earlier), and the group floor is estimated from
+  the totals;
+- a DetNet frame whose end in its cycle lies between the earliest and the
+  latest start the scheduler can give it.
+
+The model does not predict the time at which a frame leaves, only the cycle
+it must leave in and its order, nor DWRR order within a cycle. It predicts
+the DWRR shares over a long run only from the quanta. It has no model of
+ECC errors, error injection, the reclaim engine's timing or interrupts.
+
+The model has its own test, ``dv/model/test_ref_model.c``, which checks it
+on cases worked by hand from the requirements: the sender's cycle 1 landing
+in the receiver's cycle 3 with N = 3, window drops, a 9,216-byte frame at
+``d = dmax`` one byte over its budget, regulator placement, same-clock
+admission with refunds, the guard, the parser, the class threshold, PTP steps
+and a change of N at a swap. Run it with::
+
+   gcc -O2 -Wall -o build/test_ref_model dv/model/test_ref_model.c dv/model/gt_ref_model.c
+   build/test_ref_model
+
+Frames
+------
+
+``dv/scripts/gen_frames.py`` builds frames with scapy: MPLS with one to four
+labels, zero to two VLAN tags, IPv4 and IPv6 with DSCP, from 60 to 9,212
+stream bytes, and broken frames for the parser. It writes them to
+``dv/tests/cases/*.frames``, one header line per frame followed by one line
+of hex per beat. The files are committed, and you regenerate them with
+``python3 dv/scripts/gen_frames.py``. Bulk traffic is built in the testbench
+from a seeded generator.
+
+Top-level tests
+---------------
+
+Every test runs on a fixed seed with the design starting from a random state.
+Tc is 4 µs unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 32
+
+   * - Test
+     - Stimulus and checks
+     - Model prediction used
+   * - ``top_transit``
+     - DetNet transit and best effort from all four pipes to all four ports,
+       every encapsulation, 60 to 2,000 bytes, N = 8, window [1, 4].
+     - Verdicts, tags, cycle and order of every DetNet departure, order per
+       class queue, counters.
+   * - ``top_transit_mix``, ``top_dscp_mix``
+     - The scapy frames of ``transit_mix`` and ``dscp_mix`` (IPv4 and IPv6
+       DSCP tags, checksums).
+     - As above, and the DSCP of each outgoing cycle.
+   * - ``top_parse_errors``
+     - Runts, giants, bad ``tkeep``, classes 10 to 15, frames without the
+       label the interface reads, between good frames.
+     - Drop reason of every frame.
+   * - ``top_reference_n3``
+     - N = 3, offset 2, window [1, 2]. Frames with TC 1 sent in the
+       receiver's cycles 1, 2 and 3.
+     - Ten frames in one cycle with ID 0, five late. The test also checks
+       these numbers directly.
+   * - ``top_line_rate_64``
+     - 64-byte frames on every clock on every pipe, each pipe to its own
+       port, held to 400 cells a cycle by the budgets.
+     - Over-budget counts, departures. ``tready`` may be low on at most one
+       clock in 1,024.
+   * - ``top_variation_045``, ``top_variation_060``
+     - Upstream senders with a link delay of 1.5 Tc plus a variation of up
+       to 0.45 Tc or 0.6 Tc, N = 4, window [1, 2].
+     - Late counts. At 0.45 Tc the model must predict no late frame, at
+       0.6 Tc some.
+   * - ``top_backpressure``
+     - As ``top_transit``, with MAC buffers of 128 bytes and random stalls
+       between frames.
+     - As ``top_transit``.
+   * - ``top_reset_mid``
+     - Reset in mid-traffic, checks that every ready and valid is low during
+       reset, then an ID read presented on the first clock after reset, a
+       register write and traffic again.
+     - A fresh model after the reset. Frames from before it must never
+       leave.
+   * - ``top_random_init``
+     - ``top_transit`` on another seed and a shorter run.
+     - As ``top_transit``.
+   * - ``top_one_group``
+     - 64-byte frames of every port with their heads on one bank of one
+       group, DetNet at half of each port's line rate.
+     - Every admitted DetNet frame leaves in its cycle.
+   * - ``top_burst_64``
+     - 512 clocks of 64-byte frames on every pipe, each into its own queue.
+     - No stall of ``tready`` and no frame lost.
+   * - ``top_budget_9216``
+     - Two 9,216-byte frames at ``d = dmax``, one against a budget one byte
+       short.
+     - The first is over budget, the second leaves.
+
+The MPLS-only build runs ``top_mpls_transit``, ``top_mpls_parse_errors``,
+``top_mpls_reference_n3``, ``top_mpls_line_rate_64``, ``top_mpls_reset_mid``
+and ``top_mpls_budget_9216`` from ``dv/top/tb_top_mpls.f``. There the model
+drops frames of interfaces that read DSCP as IP not built and PE frames as PE
+not built.
+
+You run one test with ``make test TESTS=top_transit``. The plusargs of its
+line in ``dv/tests.list`` choose the test (``+TEST``), its size
+(``+FRAMES``) and its output folder (``+OUT``). The testbench also builds
+under Verilator (``--binary --timing --assert``).
+
+Buffer manager unit testbench
+-----------------------------
+
+The testbench ``tb_buffer_manager`` (``dv/buffer``) plays every unit around
+``gt_buffer_manager``. It drives the four ingress pipes, answers each stored
+frame as admission does, commits admitted frames as the schedulers do, sends
+dropped frames to the reclaim port as the queue manager does, and takes the
+egress beats as the rewriters do. Its model is written from the buffer
+manager page. It holds every frame's bytes, so it predicts each egress beat
+exactly, and it keeps the cell accounts that admission keeps. Nothing
+expected is read from the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Job
+   * - Pipe drivers
+     - One per pipe. Send frames of random bytes with their sideband, with
+       random gaps between and inside frames, and keep ``tvalid`` and the
+       beat steady until ``tready``. A test can aim a frame's first beat at
+       a clock phase, so that its head cell lands in a chosen group and
+       position, or space frame starts.
+   * - Admission
+     - Pairs each ``store.frame`` with the frame whose last beat was taken
+       ``LAT_WFRAME`` clocks before, checks the head position, the beats in
+       the head cell and the cell count, and answers in frame order. A
+       verdict comes 2 to 24 clocks after the last beat (10 in the rate
+       tests), at most one a clock, so it can meet ``frame_valid``.
+   * - Schedulers
+     - One per port. Commit admitted frames no earlier than nine clocks after
+       their last beat, with random tag location, cycle ID, rewrite and
+       account, and ``discard`` on a share of them. A test can hold a port's
+       commits to build a backlog.
+   * - Reclaim
+     - Sends a share of the admitted frames to ``reclaim`` with their port.
+   * - Rewriters
+     - Take egress beats with random ``ready``. Every beat is compared with
+       the model: data on the kept bytes, ``keep``, ``last``, ``error`` and
+       ``meta``. A started frame must not pause while ``ready`` is high, an
+       offered beat must stay until taken, and the first beat after a commit
+       to an idle lane must come within 40 clocks.
+   * - Cell accounts
+     - Count every allocation and every free per source and account. Each
+       free must be one cell, match the account of a frame its source still
+       owes cells, and never exceed them. On every clock after
+       initialization the sum of ``group_free`` and the cells held must be
+       ``BUF_CELLS``. A head cell given out again while its frame was never
+       committed, reclaimed or released is an error.
+   * - Reset checks
+     - ``tready``, ``commit.ready``, ``reclaim.ready`` and ``egress.valid``
+       stay low in reset, ``init_done`` rises 32 clocks after reset, and no
+       pipe or commit port is ready before it.
+   * - Watchdog
+     - Ends the test with ``$fatal`` after 20,000 clocks in which nothing
+       moved while frames were waiting, or past 2 million clocks.
+
+A test drains at its end and then checks that every account is empty and
+that ``group_free`` adds up to ``BUF_CELLS``. Each test prints its progress,
+and the rate tests print each port's beats a clock and the wire time of its
+frames at 100 Gb/s with 24 bytes of overhead.
+
+You run one test with ``make test TESTS=bm_random``, or directly with
+``poppy sim -f dv/buffer/tb_buffer_manager.f --top tb_buffer_manager --seed 1
++test=random``. The plusarg ``+frames`` scales a test, and ``+verbose`` prints
+every commit. The testbench also builds with
+``verilator --binary --timing --assert``.
+
+.. list-table:: Buffer manager tests
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``bm_random``
+     - 10,000 frames of 60 to 9,212 bytes on random pipes and ports, gaps in
+       and between frames, egress ``ready`` at 70 %, 20 % released, 5 %
+       discarded, 5 % reclaimed, and 1 % giants of up to 12,000 bytes,
+       released.
+     - Every beat of every frame, every stored-frame record (a giant keeps
+       ``MAX_FRAME_CELLS`` cells), cell conservation on every clock, every
+       cell free after the drain.
+   * - ``bm_one_group``
+     - Frame heads aimed at group 0 with commits held, then committed at
+       once with ``ready`` high. Three phases: 60-byte frames between
+       7-beat frames, 65-byte frames at positions 0 and 2, and 60-byte frames
+       all at position 0.
+     - At least 95 % of heads land as aimed. Each port must reach line rate
+       for its frames. In the last two phases, whose frames lie wholly in
+       their head cells, each port must also reach the specification's
+       bound of three reads per bank in 16 clocks for its busiest bank.
+   * - ``bm_free_lists``
+     - Back-to-back 1,514-byte and 9,212-byte frames on all pipes with
+       commits held until every pipe has stalled for 2,000 clocks.
+     - The first stall comes with at most the write-lane pools (128 cells)
+       free, every group falls to 32 free cells or fewer, and no pipe stalls
+       while every group has more free cells than the pools can hold.
+   * - ``bm_same_slot``
+     - The four pipes each send port 0 a 60-byte frame every 16 clocks,
+       aimed at group 0 position 1 (design review case 10).
+     - The backlog of port 0 stays within 16 frames.
+   * - ``bm_fill_read``
+     - Pipe 0 sends 480-byte frames every 16 clocks, answered and committed
+       as early as allowed, while pipes 1 to 3 fill the buffer and their
+       ports commit only while those pipes are stalled (design review
+       case 11).
+     - Every frame read matches what was written, and pipe 0 stalls only
+       while a group is down to what the pools can hold.
+   * - ``bm_errors``
+     - Single and double errors injected into data, links and free lists,
+       each followed by the traffic that writes and reads the entry, and a
+       reset after each fatal error.
+     - A single error is corrected and pulses ``ecc_corrected`` on the right
+       bit. A double data error sets ``error`` on its beat and pulses
+       ``ecc_uncorrectable``. A double link error pulses ``ecc_fatal``, sets
+       ``error`` on the beats after the head cell and frees only the head
+       cell. A double free-list error pulses ``ecc_fatal``. Traffic after
+       the reset is clean.
+   * - ``bm_reset``
+     - Three resets of 1 to 21 clocks in random traffic, each with a beat
+       offered on every pipe on the first clock after reset.
+     - The reset checks, the offered beats taken only once ``init_done`` is
+       high, and the traffic after each reset checked as in ``bm_random``.
+   * - ``bm_line_rate``
+     - Back-to-back frames of 60, 61, 64, 124, 128, 256, 1,514 and 9,212 bytes
+       on all pipes, 85 % released, ``ready`` high.
+     - No pipe sees ``tready`` low while it offers a beat, so each takes one
+       beat a clock, and one frame a clock at 60 bytes.
+
+Cycle timer unit testbench
+--------------------------
+
+The testbench ``tb_cycle_timer`` (``dv/timer``) drives one ``gt_cycle_timer``
+(port 0) with node time, PTP steps, both settings banks, ``port_enable`` and
+swap arming, and plays the scheduler's side of ``gt_timer_if`` with
+``boundary_ready`` low on about one clock in five. Node time starts at a
+random value near 10^12 ns and advances 2.5 ns a clock with a jitter of a few
+thousandths of a nanosecond, so that the fraction is exercised.
+
+The model in the testbench computes the grid from node time with ordinary
+integer arithmetic in units of 2^-16 ns (``k = floor((T - phase) / Tc)``, ID
+``k mod N``). It keeps the boundary count ``b`` itself, advancing it by one
+for every boundary it expects, and applies the step, skip, jump and swap rules
+of the cycle timer page, with the old schedule running in the old time base
+until a derivation ends. It never reads the unit's state. Every boundary taken
+is compared with the model on these points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Point
+     - Rule
+   * - Clock of a normal or swap boundary
+     - Exactly 4 clocks after the first clock whose node time is at or past
+       the boundary.
+   * - Clock of a skipped or jump boundary
+     - The first exactly 78 clocks after the last step clock. Each further
+       skipped boundary rises on the clock after the previous one was taken.
+   * - Clock of a start boundary
+     - 72 to 82 clocks after the clock on which ``port_enable`` is first
+       seen high, a window because the specification gives no exact clock.
+   * - ``cycle_id``, ``bcount``, ``flush_mask``, ``resync``, ``n``, ``bank``
+     - Equal to the model.
+   * - ``step``, ``step_delta_ns``
+     - One pulse exactly 4 clocks after each ``ptp_step``, with the step
+       rounded down to whole nanoseconds.
+   * - ``stat.resync``, ``resync_event``, ``swap_event``, ``swap_break``
+     - On the same clock as each other where paired, counted against the
+       model's jumps, swaps and broken swaps.
+
+Steps are placed in mid-cycle, at least several hundred nanoseconds from a
+boundary in both time bases, so that the outcome does not depend on clocks
+that the specification leaves free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus
+   * - ``timer_enable``
+     - Four enables with random N, Tc and phase, each stopped in mid-cycle.
+       ``b`` carries on across the stops.
+   * - ``timer_extremes``
+     - Tc of 2,000 and 20,000 ns with N of 3 and 8, N + 2 boundaries each.
+   * - ``timer_step_half``
+     - Steps of plus and minus half a cycle at 30 % and 70 % of a cycle
+       (kept, stretched and one skipped boundary).
+   * - ``timer_step_multi``
+     - Steps of 2 to 7 cycles with N = 8, each giving that many skipped
+       boundaries on consecutive clocks.
+   * - ``timer_step_resync``
+     - Steps of more than N cycles forward and of 3 and N cycles back, each a
+       jump with every queue flushed and one resynchronization counted.
+   * - ``timer_step_restart``
+     - A second step 10 to 60 clocks into the derivation of the first. The
+       steps add up and are classified once.
+   * - ``timer_swap_tc_phase``
+     - Six swaps to a new Tc and phase (N changes in the last three).
+       ``b`` stays continuous and broken swaps flush every queue.
+   * - ``timer_swap_n4_n5``
+     - N from 4 to 5 at a boundary where both ID sequences restart at 0. No
+       flush beyond the ending cycle's queue.
+   * - ``timer_swap_n8_n4``
+     - N from 8 to 4 at such a boundary (second review case 12). The timer's
+       part is checked: IDs 0 to 3 from the swap on, only the ending cycle's
+       queue in ``flush_mask`` and no resync. Queues 4 to 7 are flushed by
+       the scheduler's orphan rule, which the top level covers.
+   * - ``timer_reset``
+     - Resets in mid-cycle and during a step derivation, with the port left
+       enabled. The timer is idle and ``b`` is 0 on the first clock after
+       reset, and it starts again when enabled.
+
+The testbench does not check ``remain_ns`` or ``next_boundary_ns``, a step
+during skipped boundaries, a swap reached by a skipped boundary or jump, or a
+swap to an out-of-range bank.
+
+Queue manager unit testbench
+----------------------------
+
+The testbench ``tb_queue_manager`` (``dv/queue``) plays admission on the
+enqueue lanes and on ``acct_move``, the four schedulers on the port
+interfaces, and the buffer manager on ``reclaim``. Each descriptor carries a
+unique head cell, so every descriptor can be followed through the unit.
+
+The model keeps, for every visible queue, the stream of its direct enqueues
+in lane order and the stream of lists merged into it. A head that the unit
+shows must be the front of one of the two, and it must equal the enqueued
+descriptor exactly. For every port the model keeps the dropped heads, the
+lists bound for the drop queue, the stale heads and the lists waiting for
+their demotion. The testbench answers each demotion as admission would, from
+the detached list or stale prefix whose cells match the request, and grants
+or denies it at a set rate.
+
+The checks are:
+
+* every descriptor leaves exactly once, by ``DEQ_SEND`` or by ``reclaim``, and
+  a reclaimed frame is the next one of a drop list of its port;
+* a descriptor enqueued into an empty queue is its head two clocks later;
+* a head the model holds is visible within 64 clocks;
+* ``tail_overflow`` and the ECC events never rise, and ``blocks_used`` never
+  passes 2,124 or 76 plus one block per eight descriptors held (plus 8 for
+  reads in flight), and is 76 once everything has left;
+* a flush is done within 400 clocks, half the shortest cycle;
+* when traffic stops, ``queue_frames`` matches the model after 400 clocks;
+* the cells moved to reclaim per port equal the cells of every frame
+  dropped, the demote events equal the lists granted, and the stale drop
+  events equal the heads dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus
+   * - ``qm_random``
+     - Enqueues on every lane into random queues, dequeues with all three
+       operations, a flush per port every 50 clocks, half of them demoting.
+       Queues build up for 15,000 clocks, then drain.
+   * - ``qm_aligned_bursts``
+     - Each lane enqueues into its own queue on every clock for 3,000 clocks,
+       so four tail blocks fill on the same clock every eight clocks
+       (design review case 7). Once with the four queues on four ports and
+       once with all four on one port.
+   * - ``qm_detach_race``
+     - Enqueues into a cycle queue on most clocks while it is flushed with
+       demotion. The racing enqueues either join the list or stay, in order.
+   * - ``qm_demote_denied``
+     - Flushes with demotion and heads removed with ``DEQ_DEMOTE``, every
+       demotion denied for 15,000 clocks and half of them afterwards.
+   * - ``qm_demote_blocks``
+     - One frame a cycle into best-effort class 3 and one demoted frame at
+       each boundary for 3,000 boundaries, with class 3 dequeued more slowly
+       than it fills (second review case 15).
+   * - ``qm_reclaim``
+     - Half of all heads dropped, flushes of several queues without
+       demotion, ``ready`` on half the clocks.
+   * - ``qm_reset``
+     - Four resets in mid-traffic, each followed by enqueues on the first
+       clock after reset.
+
+The testbench does not check the peak occupancy events, the byte and cell
+counts, error injection or the exact clocks of merges.
+
+Admission unit testbench
+------------------------
+
+The testbench ``tb_admission`` (``dv/admission``) plays the mappers on the
+four decision lanes, the write lanes on ``store``, the buffer manager on
+``cell_event`` and the queue manager on ``acct_move``. Each frame's record is
+presented 6 clocks before its decision.
+
+The model in the testbench implements the admission page's rules directly: the
+order of tests and their reasons, prefix sums over earlier lanes of the same
+clock, the charge of every checked request at the end of its check clock and
+the refund of a refused one a clock later, frees and allocations landing at
+the end of the clock after they are reported, demotions checked after the
+four lanes, reclaim moves, the class thresholds from ``alpha_log2``, and the
+group floor from ``group_free`` of the clock before the check and the
+reserves as they stood three clocks before it. Once
+a clock the testbench compares the verdict of each lane (``enq``,
+``verdict_valid``, ``release_frame``, the drop and admit events, the
+descriptor and the queue), ``grant`` and ``deny``, and every account output
+with the model. Except in ``adm_group_floor``, every group is reported as
+free, so the floor never refuses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus
+   * - ``adm_four_pipe_limit``
+     - Four requests a clock on one reserve and on one class at their limits
+       (design review case 9). Passes only if some requests were refused on
+       cells that a refused earlier lane charged.
+   * - ``adm_refund_timing``
+     - A refused request followed by probes one, two and three clocks
+       later, on a reserve and on the shared pool.
+   * - ``adm_free_timing``
+     - An account at its limit, a free, and probes one and two clocks after
+       the free.
+   * - ``adm_pool_exhaust``
+     - Best effort on four pipes fills the shared pool while every reserve
+       is empty. No reserve is ever charged.
+   * - ``adm_alpha``
+     - Class thresholds at alpha codes 0 (1/64), 3, 6, 9 (8) and 15 (acts as
+       9).
+   * - ``adm_reserve_full``
+     - DetNet on four pipes over reserves of 200 and 0 cells.
+   * - ``adm_random``
+     - Everything at once, with mapper drop reasons, a disabled port, random
+       frees and demotion and reclaim moves.
+   * - ``adm_reset``
+     - Six resets in mid-traffic, each followed by records in the first clock
+       after reset.
+   * - ``adm_group_floor``
+     - Reserves filling and draining while every group's free count moves
+       within 40 cells of the group floor. Passes only if some best-effort
+       frames were refused by the floor alone.
+
+Each unit test runs in a few seconds. You run one with
+``make test TESTS=timer_step_half``, or every test of a unit with
+``make test TESTS="$(grep -o '^adm_[a-z_]*' dv/tests.list)"``.

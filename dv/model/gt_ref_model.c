@@ -1,0 +1,1284 @@
+/* Goji-TCQF reference model */
+
+#include "gt_ref_model.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define HIST 4096
+#define BHIST 256
+#define SLOTS 16
+#define HEADER_KEEP 128
+#define NO_TIME (-1LL)
+
+/* Fates of an admitted frame */
+enum { FATE_QUEUED = 0, FATE_DEPARTED, FATE_LEFT, FATE_DEMOTED, FATE_DROPPED };
+
+/* Fit of a DetNet frame in its cycle */
+enum { FIT_MUST_LEAVE = -1, FIT_MAY = 0, FIT_MUST = 1, FIT_UNKNOWN = 2 };
+
+typedef struct {
+  int n, tc, dmin, dmax, pe_dmin, pe_look;
+  long long phase;
+  int guard, allowance, lead, overhead, byte_fs;
+  int demote, demote_class, demote_tc, demote_dscp;
+  int quantum[GTM_CLASSES];
+  int c2dscp[GTM_MAX_N];
+  int dscp2c[64];
+} bank_t;
+
+typedef struct {
+  int enable, tag_mode, offset;
+  long long bytes, cells;
+} if_entry_t;
+
+/* Lazily cleared per-cycle counter slot */
+typedef struct {
+  long long b;
+  long long bytes, cells;
+} slot_t;
+
+typedef struct {
+  int used;
+  int pipe, tuser, port, iface, flow, cls, length, keep_error;
+  long long first_clock, last_clock, decide_clock;
+  unsigned char head[HEADER_KEEP];
+  int head_len;
+  int tag_kind, tag_offset, in_cycle, tc_value, dscp_value;
+  long long v[GTM_NUM_VFIELDS];
+  long long decide_ns, decide_b, decide_bclock;
+  int cells_min, cells_max, cells_budget;
+  long long admit_clock;
+  int be_origin; /* 1 for a frame demoted to best effort */
+  int next;      /* next frame in its queue list, -1 at the tail */
+  int depart_seen;
+  int in_seq;
+  int step_hit;
+  long long alt_target;
+} frame_t;
+
+typedef struct {
+  int head, tail, count;
+} list_t;
+
+typedef struct {
+  int running;
+  int bank;
+  long long k;
+  int id;
+  long long b;
+  long long next_ns;          /* node time of the next boundary, in ns */
+  long long bstart[BHIST];    /* start of count b, in 1/65536 ns */
+  long long bclock[BHIST];    /* clock at which count b began */
+  int bid[BHIST];
+  int swap_armed;
+  long long swap_b;
+  long long step_clock;       /* last PTP step */
+  long long close_b;          /* next count whose cycle the model closes */
+  /* Cycle queues and the running cycle's transmit estimates */
+  list_t cq[GTM_MAX_N];
+  list_t be[GTM_CLASSES];
+  list_t seq;                 /* DetNet frames of the running cycle, in departure order */
+  long long seq_b;
+  long long opt_end, pess_end; /* in 1/65536 ns */
+  int seq_state;              /* 1 all must so far, 0 open, -1 held */
+  long long resyncs;
+} port_t;
+
+typedef struct {
+  long long visible_clock;
+  int kind; /* 0 reserve, 1 shared */
+  int port, cls, cells;
+} refund_t;
+
+static struct {
+  bank_t bank[GTM_PORTS][2];
+  if_entry_t ifs[GTM_IFS][GTM_PORTS][2];
+  long long flow_bytes[GTM_PIPES][GTM_FLOWS][2];
+  long long flow_cells[GTM_PIPES][GTM_FLOWS][2];
+  int flow_port[GTM_PIPES][GTM_FLOWS];
+  int port_enable[GTM_PORTS];
+  long long reserve_cells[GTM_PORTS];
+  long long shared_cells;
+  int alpha_log2[GTM_CLASSES];
+  int if_pipe[GTM_IFS];
+  int build_pe, build_ip;
+  int publish_min, publish_max, step_settle, settle;
+  long long bcount_start;
+  int release_slack, refund_lag, cells_exact, window_offset, budget_extra;
+
+  /* State */
+  port_t port[GTM_PORTS];
+  slot_t budget[GTM_IFS][GTM_PORTS][SLOTS];
+  slot_t *contract; /* [pipe][flow][SLOTS] */
+  long long reserve_used[GTM_PORTS];
+  long long queued_cells[GTM_PORTS];
+  long long shared_used;
+  long long class_used[GTM_PORTS][GTM_CLASSES];
+  refund_t refunds[64];
+  int nrefunds;
+
+  long long clock;
+  long long now; /* 1/65536 ns */
+  long long hist_ns[HIST];
+  long long hist_clock[HIST];
+
+  frame_t *frames;
+  int nframes, cap;
+  int scan_from;
+  int pending[256];
+  int npending;
+  unsigned char bytes[GTM_MAX_FRAME + 64];
+  int nbytes;
+
+  /* Counters */
+  long long drops[GTM_PORTS][GTM_NUM_DROPS];
+  long long drops_open[GTM_PORTS][GTM_NUM_DROPS];
+  long long if_count[GTM_IFS][GTM_PORTS][3]; /* late, early, over budget */
+  long long *flow_over;                       /* [pipe][flow] */
+  long long sent_frames[GTM_PORTS][3], sent_bytes[GTM_PORTS][3];
+  long long be_bytes[GTM_PORTS][GTM_CLASSES];
+
+  char error[512];
+  int errors;
+} m;
+
+static void fail(const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  vsnprintf(m.error, sizeof(m.error), format, args);
+  va_end(args);
+  m.errors++;
+}
+
+/* Small helpers */
+static long long floordiv(long long a, long long b) {
+  long long q = a / b;
+  if ((a % b != 0) && ((a < 0) != (b < 0))) q--;
+  return q;
+}
+
+static long long mod(long long a, long long b) {
+  long long r = a % b;
+  return r < 0 ? r + b : r;
+}
+
+static bank_t *active(int port) { return &m.bank[port][m.port[port].bank]; }
+
+static int beats_of(int length) { return (length + GTM_BEAT_BYTES - 1) / GTM_BEAT_BYTES; }
+
+static long long wire_ticks(int port, int length) {
+  bank_t *bk = active(port);
+  long long fs = (long long)(length + bk->overhead) * bk->byte_fs;
+  return fs * 65536 / 1000000;
+}
+
+/* Queue lists */
+static void list_push(list_t *l, int id) {
+  m.frames[id].next = -1;
+  if (l->count == 0) {
+    l->head = id;
+  } else {
+    m.frames[l->tail].next = id;
+  }
+  l->tail = id;
+  l->count++;
+}
+
+static void list_remove(list_t *l, int id) {
+  int prev = -1;
+  int i = l->head;
+  while (l->count > 0 && i != -1) {
+    if (i == id) {
+      if (prev == -1) {
+        l->head = m.frames[i].next;
+      } else {
+        m.frames[prev].next = m.frames[i].next;
+      }
+      if (l->tail == id) l->tail = prev;
+      l->count--;
+      m.frames[id].next = -1;
+      return;
+    }
+    prev = i;
+    i = m.frames[i].next;
+  }
+}
+
+/* Per-cycle counter slots */
+static slot_t *slot_of(slot_t *slots, long long b) {
+  slot_t *s = &slots[mod(b, SLOTS)];
+  if (s->b != b) {
+    s->b = b;
+    s->bytes = 0;
+    s->cells = 0;
+  }
+  return s;
+}
+
+static slot_t *contract_slots(int pipe, int flow) { return &m.contract[((long long)pipe * GTM_FLOWS + flow) * SLOTS]; }
+
+/* Reset and configuration */
+void gtm_reset(void) {
+  free(m.frames);
+  free(m.contract);
+  free(m.flow_over);
+  memset(&m, 0, sizeof(m));
+  m.contract = (slot_t *)calloc((size_t)GTM_PIPES * GTM_FLOWS * SLOTS, sizeof(slot_t));
+  m.flow_over = (long long *)calloc((size_t)GTM_PIPES * GTM_FLOWS, sizeof(long long));
+  for (int i = 0; i < GTM_PIPES * GTM_FLOWS * SLOTS; i++) m.contract[i].b = -1;
+  for (int i = 0; i < GTM_IFS; i++)
+    for (int p = 0; p < GTM_PORTS; p++)
+      for (int s = 0; s < SLOTS; s++) m.budget[i][p][s].b = -1;
+  for (int p = 0; p < GTM_PORTS; p++) {
+    for (int k = 0; k < 2; k++) {
+      bank_t *bk = &m.bank[p][k];
+      bk->n = 8;
+      bk->tc = 10000;
+      bk->dmax = 7;
+      bk->pe_look = 7;
+      bk->overhead = 24;
+      bk->byte_fs = 80000;
+      for (int c = 0; c < GTM_CLASSES; c++) bk->quantum[c] = 1536;
+    }
+    for (int q = 0; q < GTM_MAX_N; q++) m.port[p].cq[q].head = -1;
+    for (int c = 0; c < GTM_CLASSES; c++) m.port[p].be[c].head = -1;
+    m.port[p].seq.head = -1;
+    m.port[p].step_clock = -1000000;
+  }
+  for (int i = 0; i < HIST; i++) m.hist_clock[i] = -1;
+  m.build_pe = 1;
+  m.build_ip = 1;
+  m.publish_min = 8;
+  m.publish_max = 8;
+  m.step_settle = 160;
+  m.settle = 200;
+  m.release_slack = 32;
+  m.refund_lag = 2;
+  m.cells_exact = 0;
+  m.bcount_start = 1;
+  m.clock = -1;
+}
+
+void gtm_set(int field, int a, int b, long long value) {
+  int bank = (b >> 8) & 1;
+  int index = b & 0xff;
+  bank_t *bk = (a >= 0 && a < GTM_PORTS) ? &m.bank[a][b & 1] : NULL;
+  switch (field) {
+    case GTM_PORT_N: bk->n = (int)value; break;
+    case GTM_PORT_TC_NS: bk->tc = (int)value; break;
+    case GTM_PORT_PHASE_NS: bk->phase = value; break;
+    case GTM_PORT_DMIN: bk->dmin = (int)value; break;
+    case GTM_PORT_DMAX: bk->dmax = (int)value; break;
+    case GTM_PORT_PE_DMIN: bk->pe_dmin = (int)value; break;
+    case GTM_PORT_PE_LOOKAHEAD: bk->pe_look = (int)value; break;
+    case GTM_PORT_GUARD_NS: bk->guard = (int)value; break;
+    case GTM_PORT_ALLOWANCE_NS: bk->allowance = (int)value; break;
+    case GTM_PORT_LEAD_NS: bk->lead = (int)value; break;
+    case GTM_PORT_OVERHEAD: bk->overhead = (int)value; break;
+    case GTM_PORT_BYTE_TIME_FS: bk->byte_fs = (int)value; break;
+    case GTM_PORT_DEMOTE: bk->demote = (int)value; break;
+    case GTM_PORT_DEMOTE_CLASS: bk->demote_class = (int)value; break;
+    case GTM_PORT_DEMOTE_TC: bk->demote_tc = (int)value; break;
+    case GTM_PORT_DEMOTE_DSCP: bk->demote_dscp = (int)value; break;
+    case GTM_PORT_QUANTUM: m.bank[a][bank].quantum[index & 7] = (int)value; break;
+    case GTM_PORT_CYCLE_TO_DSCP: m.bank[a][bank].c2dscp[index & 7] = (int)value; break;
+    case GTM_PORT_DSCP_TO_CYCLE: m.bank[a][bank].dscp2c[index & 63] = (int)value; break;
+    case GTM_IF_ENABLE: m.ifs[a][b & 3][(b >> 2) & 1].enable = (int)value; break;
+    case GTM_IF_TAG_MODE: m.ifs[a][b & 3][(b >> 2) & 1].tag_mode = (int)value; break;
+    case GTM_IF_OFFSET: m.ifs[a][b & 3][(b >> 2) & 1].offset = (int)value; break;
+    case GTM_IF_BUDGET_BYTES: m.ifs[a][b & 3][(b >> 2) & 1].bytes = value; break;
+    case GTM_IF_BUDGET_CELLS: m.ifs[a][b & 3][(b >> 2) & 1].cells = value; break;
+    case GTM_FLOW_BYTES: m.flow_bytes[a][b & 0xffff][(b >> 16) & 1] = value; break;
+    case GTM_FLOW_CELLS: m.flow_cells[a][b & 0xffff][(b >> 16) & 1] = value; break;
+    case GTM_FLOW_PORT: m.flow_port[a][b] = (int)value; break;
+    case GTM_PORT_ENABLE: m.port_enable[a] = (int)value; break;
+    case GTM_RESERVE_CELLS: m.reserve_cells[a] = value; break;
+    case GTM_SHARED_CELLS: m.shared_cells = value; break;
+    case GTM_ALPHA_LOG2: m.alpha_log2[a] = (int)value; break;
+    case GTM_IF_PIPE: m.if_pipe[a] = (int)value; break;
+    case GTM_SWAP_ARM:
+      m.port[a].swap_armed = 1;
+      m.port[a].swap_b = value;
+      break;
+    case GTM_BUILD_PE: m.build_pe = (int)value; break;
+    case GTM_BUILD_IP: m.build_ip = (int)value; break;
+    case GTM_PUBLISH_MIN: m.publish_min = (int)value; break;
+    case GTM_PUBLISH_MAX: m.publish_max = (int)value; break;
+    case GTM_STEP_SETTLE: m.step_settle = (int)value; break;
+    case GTM_BCOUNT_START: m.bcount_start = value; break;
+    case GTM_RELEASE_SLACK: m.release_slack = (int)value; break;
+    case GTM_REFUND_LAG: m.refund_lag = (int)value; break;
+    case GTM_CELLS_EXACT: m.cells_exact = (int)value; break;
+    case GTM_WINDOW_OFFSET: m.window_offset = (int)value; break;
+    case GTM_BUDGET_EXTRA: m.budget_extra = (int)value; break;
+    case GTM_SETTLE: m.settle = (int)value; break;
+    default: fail("unknown field %d", field); break;
+  }
+}
+
+long long gtm_get(int field, int a, int b) {
+  switch (field) {
+    case GTM_PORT_N: return m.bank[a][b & 1].n;
+    case GTM_PORT_TC_NS: return m.bank[a][b & 1].tc;
+    case GTM_PORT_ENABLE: return m.port_enable[a];
+    case GTM_RESERVE_CELLS: return m.reserve_cells[a];
+    case GTM_SHARED_CELLS: return m.shared_cells;
+    default: return 0;
+  }
+}
+
+/* Cycle grid */
+static void record_boundary(int p, long long clock) {
+  port_t *pt = &m.port[p];
+  int i = (int)mod(pt->b, BHIST);
+  pt->bstart[i] = m.now;
+  pt->bclock[i] = clock;
+  pt->bid[i] = pt->id;
+}
+
+static int alpha_code(int c) { return m.alpha_log2[c] > 9 ? 9 : m.alpha_log2[c]; }
+
+static void start_cycle(int p);
+
+static void leave_list(int p, int *ids, int count, int reason);
+
+static void flush_detnet(int p, int reason);
+
+static void enable_port(int p) {
+  port_t *pt = &m.port[p];
+  bank_t *bk = active(p);
+  long long ns = m.now >> 16;
+  pt->running = 1;
+  pt->k = floordiv(ns - bk->phase, bk->tc);
+  pt->id = (int)mod(pt->k, bk->n);
+  pt->b = m.bcount_start;
+  pt->next_ns = bk->phase + (pt->k + 1) * bk->tc;
+  pt->close_b = pt->b;
+  record_boundary(p, m.clock);
+  start_cycle(p);
+}
+
+/* One boundary of port p, with the swap that may be armed on it */
+static void issue_boundary(int p) {
+  port_t *pt = &m.port[p];
+  bank_t *bk = active(p);
+  int old_id = pt->id;
+  int old_n = bk->n;
+  pt->k++;
+  pt->b++;
+  pt->id = (int)mod(pt->id + 1, bk->n);
+  pt->next_ns += bk->tc;
+
+  if (pt->swap_armed && pt->swap_b == pt->b) {
+    long long ns = m.now >> 16;
+    pt->swap_armed = 0;
+    pt->bank ^= 1;
+    bk = active(p);
+    /* Grid of the new bank, first boundary at least half a new cycle away */
+    long long k = floordiv(ns - bk->phase, bk->tc);
+    long long end = bk->phase + (k + 1) * bk->tc;
+    if (end - ns < (bk->tc + 1) / 2) {
+      end += bk->tc;
+      k++;
+    }
+    pt->k = k;
+    pt->next_ns = end;
+    pt->id = (int)mod(k, bk->n);
+    if (pt->id != (int)mod(old_id + 1, old_n)) {
+      flush_detnet(p, GTM_DROP_BOUNDARY);
+    }
+  }
+  record_boundary(p, m.clock);
+}
+
+static void step_port(int p) {
+  port_t *pt = &m.port[p];
+  bank_t *bk = active(p);
+  long long ns = m.now >> 16;
+  long long k2 = floordiv(ns - bk->phase, bk->tc);
+  pt->step_clock = m.clock;
+
+  /* The running cycle is now longer or shorter: its frames may or may not leave */
+  for (int i = pt->seq.head; i != -1; i = m.frames[i].next) {
+    m.frames[i].step_hit = 1;
+    m.frames[i].v[GTM_V_FIT] = FIT_MAY;
+  }
+  pt->seq_state = 2;
+  if (k2 == pt->k || k2 == pt->k - 1) {
+    return;
+  }
+  if (k2 >= pt->k + 1 && k2 <= pt->k + bk->n - 1) {
+    while (pt->k < k2) {
+      issue_boundary(p);
+      start_cycle(p);
+    }
+    return;
+  }
+  flush_detnet(p, GTM_DROP_PTP_STEP);
+  pt->k = k2;
+  pt->b++;
+  pt->id = (int)mod(k2, bk->n);
+  pt->next_ns = bk->phase + (k2 + 1) * bk->tc;
+  pt->resyncs++;
+  record_boundary(p, m.clock);
+  start_cycle(p);
+}
+
+long long gtm_bcount(int port) { return m.port[port].b; }
+int gtm_cycle_id(int port) { return m.port[port].id; }
+
+long long gtm_boundary_ns(int port, long long bcount) {
+  port_t *pt = &m.port[port];
+  if (bcount > pt->b || bcount < pt->b - BHIST + 1) return NO_TIME;
+  return pt->bstart[mod(bcount, BHIST)] >> 16;
+}
+
+/* Whether a decision at this clock sees a settled cycle on the port */
+int gtm_quiet(int port, long long clock, int margin) {
+  port_t *pt = &m.port[port];
+  if (!pt->running) return 1;
+  long long last = pt->bclock[mod(pt->b, BHIST)];
+  if (clock >= last + m.publish_min - margin && clock <= last + m.publish_max + margin) return 0;
+  if (clock <= pt->step_clock + m.step_settle + margin) return 0;
+  long long ahead_ns = pt->next_ns - (m.now >> 16);
+  long long next = m.clock + (ahead_ns * 2 + 4) / 5;
+  if (clock >= next + m.publish_min - margin - 1 && clock <= next + m.publish_max + margin) return 0;
+  return 1;
+}
+
+/* Cycle a decision sees: the new cycle is published a fixed number of clocks
+   after its boundary falls due, so a decision before that sees the old one */
+enum { VIEW_NEW = 0, VIEW_OLD, VIEW_OPEN };
+
+static int cycle_view(int p, long long clock) {
+  port_t *pt = &m.port[p];
+  long long last = pt->bclock[mod(pt->b, BHIST)];
+  if (clock < pt->step_clock + m.step_settle) return VIEW_OPEN;
+  if (pt->b <= m.bcount_start) return VIEW_NEW;
+  if (clock < last + m.publish_min) return VIEW_OLD;
+  if (clock < last + m.publish_max) return VIEW_OPEN;
+  return VIEW_NEW;
+}
+
+/* Running cycle of a port: departure order and fit */
+static void fit_frame(int p, int id, long long arrival) {
+  port_t *pt = &m.port[p];
+  bank_t *bk = active(p);
+  frame_t *f = &m.frames[id];
+  long long start = pt->bstart[mod(pt->seq_b, BHIST)];
+  long long limit = (pt->next_ns - bk->guard) << 16;
+  /* The scheduler takes its time to the boundary six clocks short, plus rounding */
+  long long limit_pess = limit - (15LL << 16) - (2LL << 16);
+  long long w = wire_ticks(p, f->length);
+  long long clock_ticks = 5LL * 65536 / 2;
+  long long opt_now = arrival > start ? arrival : start + m.publish_min * clock_ticks;
+  long long pess_now = (arrival > start ? arrival : start) + (m.publish_max + 8) * clock_ticks;
+  long long opt_start = opt_now + ((long long)bk->allowance << 16);
+  long long pess_start = pess_now + ((long long)bk->allowance << 16);
+
+  /* A frame that arrives mid-cycle can wait behind committed best effort */
+  if (arrival > start) pess_start += ((long long)bk->lead << 16) + wire_ticks(p, GTM_MAX_FRAME);
+  if (pt->opt_end > opt_start) opt_start = pt->opt_end;
+  if (pt->pess_end > pess_start) pess_start = pt->pess_end;
+  pt->opt_end = opt_start + w;
+  pt->pess_end = pess_start + w;
+
+  if (pt->seq_state == 2) {
+    f->step_hit = 1;
+    f->v[GTM_V_FIT] = FIT_MAY;
+  } else if (pt->seq_state == -1 || pt->opt_end > limit) {
+    pt->seq_state = -1;
+    f->v[GTM_V_FIT] = FIT_MUST_LEAVE;
+  } else if (pt->seq_state == 1 && pt->pess_end <= limit_pess) {
+    f->v[GTM_V_FIT] = FIT_MUST;
+  } else {
+    pt->seq_state = 0;
+    f->v[GTM_V_FIT] = FIT_MAY;
+  }
+  f->in_seq = 1;
+  list_push(&pt->seq, id);
+}
+
+static void start_cycle(int p) {
+  port_t *pt = &m.port[p];
+  list_t *q = &pt->cq[pt->id];
+  for (int i = pt->seq.head; i != -1; i = m.frames[i].next) m.frames[i].in_seq = 0;
+  pt->seq.head = -1;
+  pt->seq.tail = -1;
+  pt->seq.count = 0;
+  pt->seq_b = pt->b;
+  pt->opt_end = 0;
+  pt->pess_end = 0;
+  pt->seq_state = 1;
+
+  /* Take every current frame of the queue and remove stale ones */
+  int stale[4096];
+  int nstale = 0;
+  int i = q->head;
+  int n = q->count;
+  while (n-- > 0 && i != -1) {
+    int next = m.frames[i].next;
+    frame_t *f = &m.frames[i];
+    if (f->v[GTM_V_TARGET_B] == pt->b) {
+      list_remove(q, i);
+      fit_frame(p, i, 0);
+    } else if (f->v[GTM_V_TARGET_B] < pt->b && nstale < 4096) {
+      list_remove(q, i);
+      stale[nstale++] = i;
+    }
+    i = next;
+  }
+  leave_list(p, stale, nstale, GTM_DROP_STALE);
+}
+
+/* Release of a frame's cells from its account */
+static void release(frame_t *f) {
+  int p = f->port;
+  m.queued_cells[p] -= f->v[GTM_V_CELLS];
+  if (f->v[GTM_V_DETNET] && !f->be_origin) {
+    m.reserve_used[p] -= f->v[GTM_V_CELLS];
+  } else {
+    int c = (int)f->v[GTM_V_QUEUE];
+    m.shared_used -= f->v[GTM_V_CELLS];
+    m.class_used[p][c] -= f->v[GTM_V_CELLS];
+  }
+}
+
+static void count_drop(frame_t *f, int reason) {
+  m.drops[f->port][reason]++;
+  if (f->v[GTM_V_AMBIGUOUS]) m.drops_open[f->port][reason]++;
+}
+
+/* Frames of a closed cycle that did not leave, by the port's boundary rule */
+static void leave_list(int p, int *ids, int count, int reason) {
+  bank_t *bk = active(p);
+  long long cells = 0;
+  for (int i = 0; i < count; i++) cells += m.frames[ids[i]].v[GTM_V_CELLS];
+  int c = bk->demote_class;
+  long long free_shared = m.shared_cells - m.shared_used;
+  long long threshold = ((free_shared < 0 ? 0 : free_shared) << alpha_code(c)) >> 6;
+  int demote = bk->demote && cells <= free_shared && m.class_used[p][c] + cells <= threshold;
+  for (int i = 0; i < count; i++) {
+    frame_t *f = &m.frames[ids[i]];
+    m.reserve_used[p] -= f->v[GTM_V_CELLS];
+    f->in_seq = 0;
+    if (demote) {
+      f->be_origin = 1;
+      f->v[GTM_V_FATE] = FATE_DEMOTED;
+      f->v[GTM_V_QUEUE] = c;
+      m.shared_used += f->v[GTM_V_CELLS];
+      m.class_used[p][c] += f->v[GTM_V_CELLS];
+      list_push(&m.port[p].be[c], ids[i]);
+      if (f->tag_kind == 1) {
+        f->v[GTM_V_EXPECT_VALUE] = bk->demote_tc;
+      } else if (f->tag_kind >= 2) {
+        f->v[GTM_V_EXPECT_VALUE] = bk->demote_dscp;
+      }
+    } else {
+      f->v[GTM_V_FATE] = FATE_LEFT;
+      m.queued_cells[p] -= f->v[GTM_V_CELLS];
+      count_drop(f, reason);
+      if (f->step_hit) {
+        m.drops_open[p][GTM_DROP_BOUNDARY]++;
+        m.drops_open[p][GTM_DROP_PTP_STEP]++;
+      }
+    }
+  }
+}
+
+static void flush_detnet(int p, int reason) {
+  port_t *pt = &m.port[p];
+  int ids[4096];
+  int count = 0;
+  for (int q = 0; q < GTM_MAX_N; q++) {
+    while (pt->cq[q].count > 0 && count < 4096) {
+      int id = pt->cq[q].head;
+      list_remove(&pt->cq[q], id);
+      m.frames[id].v[GTM_V_AMBIGUOUS] = 1;
+      ids[count++] = id;
+    }
+  }
+  leave_list(p, ids, count, reason);
+}
+
+/* Close the cycle the port left: what did not depart was left at the boundary */
+static void close_cycle(int p, long long b) {
+  port_t *pt = &m.port[p];
+  int ids[4096];
+  int count = 0;
+  while (m.scan_from < m.nframes && m.frames[m.scan_from].v[GTM_V_STATE] &&
+         (m.frames[m.scan_from].v[GTM_V_DROP] != GTM_DROP_NONE || m.frames[m.scan_from].depart_seen ||
+          m.frames[m.scan_from].v[GTM_V_FATE] != FATE_QUEUED))
+    m.scan_from++;
+  for (int i = m.scan_from; i < m.nframes; i++) {
+    frame_t *f = &m.frames[i];
+    if (f->port != p || !f->v[GTM_V_DETNET] || f->be_origin) continue;
+    if (f->v[GTM_V_DROP] != GTM_DROP_NONE || f->v[GTM_V_FATE] != FATE_QUEUED) continue;
+    if (f->v[GTM_V_TARGET_B] != b) continue;
+    if (f->v[GTM_V_FIT] == FIT_MUST && !f->v[GTM_V_AMBIGUOUS]) {
+      fail("port %d cycle b=%lld: frame %d (pipe %d, %d bytes, decided at clock %lld) was due to leave and did not",
+           p, b, i, f->pipe, f->length, f->decide_clock);
+    }
+    for (int q = 0; q < GTM_MAX_N; q++) list_remove(&pt->cq[q], i);
+    if (f->in_seq) list_remove(&pt->seq, i);
+    if (count < 4096) ids[count++] = i;
+  }
+  leave_list(p, ids, count, GTM_DROP_BOUNDARY);
+}
+
+/* Parser, from the frame's own bytes */
+static void parse(frame_t *f, int tag_mode) {
+  const unsigned char *h = f->head;
+  int len = f->head_len;
+  int at = 12;
+  int type;
+  f->tag_kind = 0;
+  f->tag_offset = 0;
+  f->in_cycle = -1;
+  if (len < 14) return;
+  type = h[at] << 8 | h[at + 1];
+  for (int v = 0; v < 2 && (type == 0x8100 || type == 0x88a8); v++) {
+    at += 4;
+    if (at + 2 > len) return;
+    type = h[at] << 8 | h[at + 1];
+  }
+  at += 2;
+  if (tag_mode > 4) return;
+  if (tag_mode <= 3) {
+    if (type != 0x8847 && type != 0x8848) return;
+    for (int depth = 0; depth < 4; depth++) {
+      int o = at + depth * 4;
+      if (o + 4 > len) return;
+      int bos = h[o + 2] & 1;
+      if (depth == tag_mode) {
+        f->tag_kind = 1;
+        f->tag_offset = o;
+        f->tc_value = (h[o + 2] >> 1) & 7;
+        f->in_cycle = f->tc_value;
+        return;
+      }
+      if (bos) return;
+    }
+    return;
+  }
+  if (type == 0x0800 && at + 20 <= len) {
+    f->tag_kind = 2;
+    f->tag_offset = at;
+    f->dscp_value = h[at + 1] >> 2;
+  } else if (type == 0x86dd && at + 40 <= len) {
+    f->tag_kind = 3;
+    f->tag_offset = at;
+    f->dscp_value = ((h[at] & 0x0f) << 2) | (h[at + 1] >> 6);
+  }
+}
+
+/* Cells of a frame between the fewest and the most the write lane can take */
+static void frame_cells(frame_t *f) {
+  int beats = beats_of(f->length);
+  /* Budgets and contracts charge the worst placement */
+  f->cells_budget = beats <= 1 ? 1 : (beats + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL + 1;
+  if (m.cells_exact) {
+    int pos = (int)mod(f->first_clock + m.window_offset, GTM_BEATS_PER_CELL);
+    int first = GTM_BEATS_PER_CELL - pos;
+    int rest = beats > first ? beats - first : 0;
+    f->cells_min = f->cells_max = 1 + (rest + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL;
+  } else {
+    f->cells_min = (beats + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL;
+    f->cells_max = 1 + (beats - 1 + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL;
+  }
+}
+
+/* Account checks, against the start-of-clock value less earlier same-clock requests */
+typedef struct {
+  long long reserve[GTM_PORTS];
+  long long shared;
+  long long cls[GTM_PORTS][GTM_CLASSES];
+  long long base_reserve[GTM_PORTS];
+  long long base_shared;
+  long long base_cls[GTM_PORTS][GTM_CLASSES];
+} same_clock_t;
+
+static long long refund_pending(int kind, int port, int cls) {
+  long long cells = 0;
+  for (int i = 0; i < m.nrefunds; i++) {
+    refund_t *r = &m.refunds[i];
+    if (r->visible_clock <= m.clock || r->kind != kind) continue;
+    if (kind == 0 && r->port == port) cells += r->cells;
+    if (kind == 1 && port < 0) cells += r->cells;
+    if (kind == 1 && port >= 0 && r->port == port && r->cls == cls) cells += r->cells;
+  }
+  return cells;
+}
+
+static long long pending_cells(int p) { return m.queued_cells[p]; }
+
+static void add_refund(int kind, int port, int cls, int cells) {
+  if (m.nrefunds < 64) {
+    refund_t *r = &m.refunds[m.nrefunds++];
+    r->visible_clock = m.clock + m.refund_lag;
+    r->kind = kind;
+    r->port = port;
+    r->cls = cls;
+    r->cells = cells;
+  }
+}
+
+/* Group floor: a best-effort frame needs every group above its share of the unused reserves and headroom */
+static int group_floor_ok(long long shared, int optimistic) {
+  long long unused = 0, reserved = 0, used = shared;
+  for (int p = 0; p < GTM_PORTS; p++) {
+    long long left = m.reserve_cells[p] - m.reserve_used[p];
+    unused += left > 0 ? left : 0;
+    reserved += m.reserve_cells[p];
+    used += m.reserve_used[p];
+  }
+  long long headroom = GTM_BUF_CELLS - reserved - m.shared_cells;
+  if (headroom < 0) headroom = 0;
+  long long floor = (unused + headroom) / 4;
+  /* Cells in flight and an uneven spread over the groups are not known here */
+  long long spread = optimistic ? 0 : 4 * 38 + 32;
+  long long group_free = (GTM_BUF_CELLS - used - spread) / 4;
+  return group_free >= floor;
+}
+
+static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
+  int p = f->port;
+  int cells = f->cells_max;
+  long long slack = m.release_slack;
+  if (f->v[GTM_V_DETNET]) {
+    long long used = sc->base_reserve[p] + refund_pending(0, p, 0) + sc->reserve[p];
+    long long pend = pending_cells(p);
+    long long lo = used - (pend < slack ? pend : slack);
+    sc->reserve[p] += cells;
+    int hi_ok = used + cells <= m.reserve_cells[p];
+    int lo_ok = lo + f->cells_min <= m.reserve_cells[p];
+    *ambiguous = hi_ok != lo_ok;
+    if (!hi_ok) add_refund(0, p, 0, cells);
+    return hi_ok ? GTM_DROP_NONE : GTM_DROP_RESERVE_FULL;
+  }
+  int c = f->cls;
+  long long shared = sc->base_shared + refund_pending(1, -1, 0) + sc->shared;
+  long long used = sc->base_cls[p][c] + refund_pending(1, p, c) + sc->cls[p][c];
+  long long pend = pending_cells(p);
+  long long give = pend < slack ? pend : slack;
+  sc->shared += cells;
+  sc->cls[p][c] += cells;
+  long long free_hi = m.shared_cells - shared;
+  long long free_lo = free_hi + give;
+  int pool_hi = shared + cells <= m.shared_cells;
+  int pool_lo = shared - give + f->cells_min <= m.shared_cells;
+  int floor_hi = group_floor_ok(shared, 0);
+  int floor_lo = group_floor_ok(shared - give, 1);
+  int thr_hi = used + cells <= ((free_hi < 0 ? 0 : free_hi) << alpha_code(c)) >> 6;
+  int thr_lo = used - give + f->cells_min <= (free_lo << alpha_code(c)) >> 6;
+  int reason = !(pool_hi && floor_hi) ? GTM_DROP_POOL_FULL : !thr_hi ? GTM_DROP_CLASS_THRESHOLD : GTM_DROP_NONE;
+  *ambiguous = (pool_hi && floor_hi && thr_hi) != (pool_lo && floor_lo && thr_lo);
+  if (reason != GTM_DROP_NONE) add_refund(1, p, c, cells);
+  return reason;
+}
+
+/* Mapper: outgoing cycle, window and budget for a transit frame */
+static int map_transit(frame_t *f, int cur_id, long long cur_b, int *queue, long long *target, int commit) {
+  bank_t *bk = active(f->port);
+  if_entry_t *e = &m.ifs[f->iface][f->port][m.port[f->port].bank];
+  int n = bk->n;
+  if (f->in_cycle >= n) return GTM_DROP_NO_TAG;
+  int out = (int)mod(f->in_cycle + e->offset, n);
+  int d = (int)mod(out - cur_id, n);
+  *queue = out;
+  *target = cur_b + d;
+  if (d < bk->dmin) return GTM_DROP_LATE;
+  if (d > bk->dmax) return GTM_DROP_EARLY;
+  slot_t *s = slot_of(m.budget[f->iface][f->port], *target);
+  long long bytes = f->length + m.budget_extra;
+  if (s->bytes + bytes > e->bytes || s->cells + f->cells_budget > e->cells) return GTM_DROP_OVER_BUDGET;
+  if (commit) {
+    s->bytes += bytes;
+    s->cells += f->cells_budget;
+  }
+  return GTM_DROP_NONE;
+}
+
+/* Regulator: earliest cycle with room in the flow's contract */
+static int regulate(frame_t *f, int cur_id, long long cur_b, int *queue, long long *target, int commit) {
+  bank_t *bk = active(f->port);
+  int pbank = m.port[f->port].bank;
+  long long cbytes = m.flow_bytes[f->pipe][f->flow][pbank];
+  long long ccells = m.flow_cells[f->pipe][f->flow][pbank];
+  long long bytes = f->length + m.budget_extra;
+  slot_t *slots = contract_slots(f->pipe, f->flow);
+  int last = bk->pe_look < bk->n - 1 ? bk->pe_look : bk->n - 1;
+  for (int k = bk->pe_dmin; k <= last; k++) {
+    slot_t *s = slot_of(slots, cur_b + k);
+    if (s->bytes + bytes <= cbytes && s->cells + f->cells_budget <= ccells) {
+      *queue = (int)mod(cur_id + k, bk->n);
+      *target = cur_b + k;
+      if (commit) {
+        s->bytes += bytes;
+        s->cells += f->cells_budget;
+      }
+      return GTM_DROP_NONE;
+    }
+  }
+  return GTM_DROP_OVER_CONTRACT;
+}
+
+/* Parser checks, first reason in the parser's order */
+static int parser_checks(frame_t *f, if_entry_t *e, bank_t *bk) {
+  int detnet = f->cls == 8 || f->cls == 9;
+  if (f->keep_error) return GTM_DROP_BAD_KEEP;
+  if (f->length > GTM_MAX_FRAME) return GTM_DROP_GIANT;
+  if (f->length < GTM_MIN_FRAME) return GTM_DROP_RUNT;
+  if (f->cls > 9) return GTM_DROP_BAD_CLASS;
+  if (f->cls == 9 && !m.build_ip) return GTM_DROP_PE_NOT_BUILT;
+  if (!detnet) return GTM_DROP_NONE;
+  if (e->tag_mode == 4 && !m.build_ip) return GTM_DROP_IP_NOT_BUILT;
+  parse(f, e->tag_mode);
+  if (f->tag_kind == 0) return GTM_DROP_NO_TAG;
+  if (f->tag_kind >= 2 && f->cls == 8) {
+    int entry = bk->dscp2c[f->dscp_value];
+    if (!(entry & 8)) return GTM_DROP_NO_TAG;
+    f->in_cycle = entry & 7;
+  }
+  return GTM_DROP_NONE;
+}
+
+/* Mapper checks ahead of the cycle mapping, first reason in the mapper's order */
+static int mapper_checks(frame_t *f, if_entry_t *e, port_t *pt) {
+  if (m.if_pipe[f->iface] != f->pipe) return GTM_DROP_IF_WRONG_PIPE;
+  if (f->cls < 8) return GTM_DROP_NONE;
+  if (f->cls == 9) {
+    if (!m.build_pe) return GTM_DROP_PE_NOT_BUILT;
+    if (m.flow_port[f->pipe][f->flow] != f->port) return GTM_DROP_FLOW_PORT;
+    if (!pt->running) return GTM_DROP_PORT_DISABLED;
+    return GTM_DROP_NONE;
+  }
+  if (!e->enable) return GTM_DROP_IF_DISABLED;
+  if (!pt->running) return GTM_DROP_PORT_DISABLED;
+  return GTM_DROP_NONE;
+}
+
+static void decide(int id) {
+  frame_t *f = &m.frames[id];
+  port_t *pt = &m.port[f->port];
+  int detnet = f->cls == 8 || f->cls == 9;
+  int queue = f->cls & 7;
+  long long target = -1;
+  if_entry_t *e = &m.ifs[f->iface][f->port][pt->bank];
+  bank_t *bk = active(f->port);
+  int drop;
+
+  f->decide_ns = m.now;
+  f->decide_b = pt->b;
+  f->decide_bclock = pt->bclock[mod(pt->b, BHIST)];
+  f->v[GTM_V_DETNET] = detnet;
+  f->v[GTM_V_STATE] = 1;
+  f->v[GTM_V_TAG_OFFSET] = -1;
+
+  drop = parser_checks(f, e, bk);
+  if (drop == GTM_DROP_NONE) drop = mapper_checks(f, e, pt);
+
+  /* Mapper or regulator, and the other side of a boundary that is still open */
+  if (drop == GTM_DROP_NONE && detnet) {
+    int view = cycle_view(f->port, m.clock);
+    int open = view == VIEW_OPEN;
+    int prev_id = pt->bid[mod(pt->b - 1, BHIST)];
+    int use_id = view == VIEW_OLD ? prev_id : pt->id;
+    long long use_b = view == VIEW_OLD ? pt->b - 1 : pt->b;
+    int alt_queue = -1;
+    long long alt_target = -1;
+    int alt_drop = GTM_DROP_NONE;
+    if (open) {
+      alt_drop = f->cls == 8 ? map_transit(f, prev_id, pt->b - 1, &alt_queue, &alt_target, 0)
+                             : regulate(f, prev_id, pt->b - 1, &alt_queue, &alt_target, 0);
+    }
+    f->decide_b = use_b;
+    drop = f->cls == 8 ? map_transit(f, use_id, use_b, &queue, &target, 1)
+                       : regulate(f, use_id, use_b, &queue, &target, 1);
+    if (open && (alt_drop != drop || alt_target != target)) {
+      f->v[GTM_V_AMBIGUOUS] = 1;
+      f->v[GTM_V_ALT_DROP] = alt_drop;
+      f->v[GTM_V_ALT_QUEUE] = alt_queue;
+      f->v[GTM_V_ALT_TAG] = mod(alt_target, GTM_TAG_MOD);
+      f->alt_target = alt_target;
+    }
+  }
+
+  f->v[GTM_V_DROP] = drop;
+  f->v[GTM_V_QUEUE] = queue;
+  f->v[GTM_V_TARGET_B] = target;
+  f->v[GTM_V_TAG] = target >= 0 ? mod(target, GTM_TAG_MOD) : 0;
+  f->v[GTM_V_CELLS] = f->cells_max;
+  f->v[GTM_V_FIT] = FIT_UNKNOWN;
+
+  /* Egress marking of a DetNet frame */
+  if (detnet && drop == GTM_DROP_NONE) {
+    f->v[GTM_V_TAG_OFFSET] = f->tag_offset;
+    f->v[GTM_V_EXPECT_KIND] = f->tag_kind;
+    f->v[GTM_V_EXPECT_VALUE] = f->tag_kind == 1 ? queue : bk->c2dscp[queue];
+  } else {
+    f->v[GTM_V_EXPECT_KIND] = 0;
+    f->v[GTM_V_EXPECT_VALUE] = -1;
+  }
+}
+
+static void enqueue(int id) {
+  frame_t *f = &m.frames[id];
+  port_t *pt = &m.port[f->port];
+  f->v[GTM_V_FATE] = FATE_QUEUED;
+  m.queued_cells[f->port] += f->v[GTM_V_CELLS];
+  if (!f->v[GTM_V_DETNET]) {
+    m.shared_used += f->v[GTM_V_CELLS];
+    m.class_used[f->port][f->cls] += f->v[GTM_V_CELLS];
+    list_push(&pt->be[f->cls], id);
+    return;
+  }
+  m.reserve_used[f->port] += f->v[GTM_V_CELLS];
+  if (f->v[GTM_V_TARGET_B] == pt->seq_b) {
+    fit_frame(f->port, id, m.now + (2LL * 5 * 65536) / 2);
+  } else {
+    list_push(&pt->cq[f->v[GTM_V_QUEUE]], id);
+  }
+}
+
+static long long target_of(frame_t *f) { return f->v[GTM_V_TARGET_B]; }
+
+static void decide_clock(void) {
+  same_clock_t sc;
+  int order[256];
+  int count = 0;
+  memset(&sc, 0, sizeof(sc));
+  memcpy(sc.base_reserve, m.reserve_used, sizeof(sc.base_reserve));
+  memcpy(sc.base_cls, m.class_used, sizeof(sc.base_cls));
+  sc.base_shared = m.shared_used;
+
+  /* Parser and mapper at the decision point, in pipe order */
+  for (int pipe = 0; pipe < GTM_PIPES; pipe++) {
+    for (int i = 0; i < m.npending; i++) {
+      frame_t *f = &m.frames[m.pending[i]];
+      if (f->decide_clock == m.clock && f->pipe == pipe) decide(m.pending[i]);
+    }
+  }
+
+  /* Admission of the frames whose decisions arrive on this clock, in pipe order */
+  for (int pipe = 0; pipe < GTM_PIPES; pipe++) {
+    for (int i = 0; i < m.npending; i++) {
+      frame_t *f = &m.frames[m.pending[i]];
+      if (f->admit_clock == m.clock && f->pipe == pipe) order[count++] = m.pending[i];
+    }
+  }
+  for (int i = 0; i < count; i++) {
+    frame_t *f = &m.frames[order[i]];
+    if (f->v[GTM_V_DROP] == GTM_DROP_NONE && !m.port_enable[f->port]) f->v[GTM_V_DROP] = GTM_DROP_PORT_DISABLED;
+    if (f->v[GTM_V_DROP] == GTM_DROP_NONE) {
+      int amb = 0;
+      int reason = admit(f, &sc, &amb);
+      if (amb) {
+        f->v[GTM_V_AMBIGUOUS] = 1;
+        f->v[GTM_V_ALT_DROP] = reason == GTM_DROP_NONE ? GTM_DROP_RESERVE_FULL : GTM_DROP_NONE;
+        f->v[GTM_V_ALT_QUEUE] = f->v[GTM_V_QUEUE];
+        f->v[GTM_V_ALT_TAG] = f->v[GTM_V_TAG];
+        f->alt_target = target_of(f);
+      }
+      f->v[GTM_V_DROP] = reason;
+      if (reason == GTM_DROP_NONE) enqueue(order[i]);
+      if (reason == GTM_DROP_NONE && f->v[GTM_V_AMBIGUOUS] && f->v[GTM_V_ALT_DROP] != GTM_DROP_NONE)
+        m.drops_open[f->port][f->v[GTM_V_ALT_DROP]]++;
+    }
+    if (f->v[GTM_V_DROP] != GTM_DROP_NONE) {
+      int r = (int)f->v[GTM_V_DROP];
+      f->v[GTM_V_FATE] = FATE_DROPPED;
+      count_drop(f, r);
+      if (r == GTM_DROP_LATE) m.if_count[f->iface][f->port][0]++;
+      if (r == GTM_DROP_EARLY) m.if_count[f->iface][f->port][1]++;
+      if (r == GTM_DROP_OVER_BUDGET) m.if_count[f->iface][f->port][2]++;
+      if (r == GTM_DROP_OVER_CONTRACT) m.flow_over[f->pipe * GTM_FLOWS + f->flow]++;
+    }
+  }
+
+  /* Drop admitted frames from the pending list */
+  int keep = 0;
+  for (int i = 0; i < m.npending; i++) {
+    if (m.frames[m.pending[i]].admit_clock != m.clock) m.pending[keep++] = m.pending[i];
+  }
+  m.npending = keep;
+
+  int keep_refunds = 0;
+  for (int i = 0; i < m.nrefunds; i++) {
+    if (m.refunds[i].visible_clock > m.clock) m.refunds[keep_refunds++] = m.refunds[i];
+  }
+  m.nrefunds = keep_refunds;
+}
+
+void gtm_clock(long long clock, long long ns, int frac, int step) {
+  m.clock = clock;
+  m.now = (ns << 16) | (frac & 0xffff);
+  m.hist_ns[mod(clock, HIST)] = ns;
+  m.hist_clock[mod(clock, HIST)] = clock;
+
+  for (int p = 0; p < GTM_PORTS; p++) {
+    port_t *pt = &m.port[p];
+    if (m.port_enable[p] && !pt->running) enable_port(p);
+    if (!pt->running) continue;
+    if (step) {
+      step_port(p);
+    } else if (ns >= pt->next_ns) {
+      issue_boundary(p);
+      start_cycle(p);
+    }
+    /* Close every cycle that ended long enough ago */
+    while (pt->close_b < pt->b && clock >= pt->bclock[mod(pt->close_b + 1, BHIST)] + m.settle) {
+      close_cycle(p, pt->close_b);
+      pt->close_b++;
+    }
+  }
+  decide_clock();
+}
+
+void gtm_byte(int value) {
+  if (m.nbytes < (int)sizeof(m.bytes)) m.bytes[m.nbytes] = (unsigned char)value;
+  m.nbytes++;
+}
+
+int gtm_frame(int pipe, long long last_clock, long long first_clock, int tuser, int keep_error) {
+  if (m.nframes == m.cap) {
+    m.cap = m.cap ? m.cap * 2 : 4096;
+    m.frames = (frame_t *)realloc(m.frames, (size_t)m.cap * sizeof(frame_t));
+  }
+  int id = m.nframes++;
+  frame_t *f = &m.frames[id];
+  memset(f, 0, sizeof(*f));
+  f->used = 1;
+  f->pipe = pipe;
+  f->tuser = tuser;
+  f->port = tuser & 3;
+  f->iface = (tuser >> 2) & 63;
+  f->flow = (tuser >> 8) & 1023;
+  f->cls = (tuser >> 18) & 15;
+  f->length = m.nbytes;
+  f->keep_error = keep_error;
+  f->first_clock = first_clock;
+  f->last_clock = last_clock;
+  f->decide_clock = last_clock + GTM_DECISION_POINT;
+  f->admit_clock = last_clock + GTM_LAT_DECISION;
+  f->head_len = m.nbytes < HEADER_KEEP ? m.nbytes : HEADER_KEEP;
+  memcpy(f->head, m.bytes, (size_t)f->head_len);
+  f->next = -1;
+  f->v[GTM_V_PIPE] = pipe;
+  f->v[GTM_V_CLASS] = f->cls;
+  f->v[GTM_V_IFACE] = f->iface;
+  f->v[GTM_V_PORT] = f->port;
+  f->v[GTM_V_LENGTH] = f->length;
+  f->v[GTM_V_TARGET_B] = -1;
+  f->v[GTM_V_EXPECT_VALUE] = -1;
+  frame_cells(f);
+  m.nbytes = 0;
+  if (m.npending < 256) {
+    m.pending[m.npending++] = id;
+  } else {
+    fail("more than 256 frames waiting for their decision");
+  }
+  if (f->decide_clock <= m.clock) fail("frame %d handed over after its decision point", id);
+  return id;
+}
+
+long long gtm_verdict(int id, int field) {
+  if (id < 0 || id >= m.nframes || field < 0 || field >= GTM_NUM_VFIELDS) return -1;
+  if (field == GTM_V_IN_CYCLE) return m.frames[id].in_cycle;
+  return m.frames[id].v[field];
+}
+
+int gtm_frames(void) { return m.nframes; }
+
+int gtm_abi(void) { return GTM_NUM_FIELDS * 100 + GTM_NUM_VFIELDS; }
+
+const char *gtm_error(void) { return m.error; }
+
+int gtm_errors(void) { return m.errors; }
+
+/* Resolve an open verdict to the side the departure shows */
+static int resolve(frame_t *f, int id) {
+  if (f->v[GTM_V_DROP] == GTM_DROP_NONE) return 0;
+  if (!f->v[GTM_V_AMBIGUOUS] || f->v[GTM_V_ALT_DROP] != GTM_DROP_NONE) {
+    fail("frame %d (interface %d, cycle %d) left port %d but was predicted dropped (reason %lld) at clock %lld "
+         "with count %lld from clock %lld",
+         id, f->iface, f->in_cycle, f->port, f->v[GTM_V_DROP], f->decide_clock, f->decide_b, f->decide_bclock);
+    return 1;
+  }
+  m.drops[f->port][f->v[GTM_V_DROP]]--;
+  m.drops_open[f->port][f->v[GTM_V_DROP]]--;
+  if (f->v[GTM_V_DROP] == GTM_DROP_LATE) m.if_count[f->iface][f->port][0]--;
+  if (f->v[GTM_V_DROP] == GTM_DROP_EARLY) m.if_count[f->iface][f->port][1]--;
+  if (f->v[GTM_V_DROP] == GTM_DROP_OVER_BUDGET) m.if_count[f->iface][f->port][2]--;
+  f->v[GTM_V_DROP] = GTM_DROP_NONE;
+  f->v[GTM_V_QUEUE] = f->v[GTM_V_ALT_QUEUE];
+  f->v[GTM_V_TAG] = f->v[GTM_V_ALT_TAG];
+  f->v[GTM_V_TARGET_B] = f->alt_target;
+  f->v[GTM_V_FATE] = FATE_QUEUED;
+  f->v[GTM_V_CELLS] = f->cells_max;
+  m.queued_cells[f->port] += f->cells_max;
+  if (f->v[GTM_V_DETNET]) {
+    m.reserve_used[f->port] += f->cells_max;
+    f->v[GTM_V_TAG_OFFSET] = f->tag_offset;
+    f->v[GTM_V_EXPECT_KIND] = f->tag_kind;
+    f->v[GTM_V_EXPECT_VALUE] = f->tag_kind == 1 ? f->v[GTM_V_QUEUE] : active(f->port)->c2dscp[f->v[GTM_V_QUEUE]];
+  } else {
+    m.shared_used += f->cells_max;
+    m.class_used[f->port][f->cls] += f->cells_max;
+  }
+  return 0;
+}
+
+int gtm_depart(int id, int port, long long first_clock, long long start_ns, long long end_ns, int aborted) {
+  if (id < 0 || id >= m.nframes) {
+    fail("unknown frame %d left port %d", id, port);
+    return 1;
+  }
+  frame_t *f = &m.frames[id];
+  port_t *pt = &m.port[port];
+  int result = 0;
+  (void)first_clock;
+  if (f->depart_seen) {
+    fail("frame %d left twice", id);
+    return 1;
+  }
+  f->depart_seen = 1;
+  if (!f->v[GTM_V_STATE]) {
+    fail("frame %d left before its decision", id);
+    return 1;
+  }
+  if (f->port != port) {
+    fail("frame %d for port %d left port %d", id, f->port, port);
+    return 1;
+  }
+  if (resolve(f, id)) return 1;
+  if (f->v[GTM_V_FATE] == FATE_LEFT) {
+    fail("frame %d left port %d after it was left at its boundary", id, port);
+    return 1;
+  }
+
+  /* DetNet from a cycle queue: inside its cycle and in queue order */
+  if (f->v[GTM_V_DETNET] && !f->be_origin) {
+    long long b = f->v[GTM_V_TARGET_B];
+    if (f->v[GTM_V_AMBIGUOUS] && f->alt_target >= 0 && f->alt_target != b) {
+      long long alt_start = gtm_boundary_ns(port, f->alt_target);
+      if (alt_start != NO_TIME && start_ns >= alt_start && start_ns < gtm_boundary_ns(port, b)) {
+        b = f->alt_target;
+        f->v[GTM_V_TARGET_B] = b;
+        f->v[GTM_V_TAG] = mod(b, GTM_TAG_MOD);
+        f->v[GTM_V_QUEUE] = f->v[GTM_V_ALT_QUEUE];
+        f->v[GTM_V_EXPECT_VALUE] = f->tag_kind == 1 ? f->v[GTM_V_QUEUE] : active(port)->c2dscp[f->v[GTM_V_QUEUE]];
+      }
+    }
+    long long start = gtm_boundary_ns(port, b);
+    long long end = gtm_boundary_ns(port, b + 1);
+    if (end == NO_TIME && b == pt->b) end = pt->next_ns;
+    if (start == NO_TIME) {
+      fail("DetNet frame %d left port %d before its cycle b=%lld began", id, port, b);
+      return 1;
+    }
+    if (!aborted && (start_ns < start || end_ns > end)) {
+      fail("DetNet frame %d on port %d left at [%lld, %lld] ns, outside its cycle b=%lld [%lld, %lld)", id, port,
+           start_ns, end_ns, b, start, end);
+      result = 1;
+    }
+    if (f->v[GTM_V_FIT] == FIT_MUST_LEAVE && !f->v[GTM_V_AMBIGUOUS]) {
+      fail("DetNet frame %d on port %d left in cycle b=%lld although the transmit model cannot fit it", id, port, b);
+      result = 1;
+    }
+    if (f->in_seq && pt->seq_b == b && !f->v[GTM_V_AMBIGUOUS]) {
+      int i = pt->seq.head;
+      while (i != -1 && i != id) {
+        if (!m.frames[i].depart_seen && m.frames[i].v[GTM_V_FATE] == FATE_QUEUED && !m.frames[i].v[GTM_V_AMBIGUOUS]) {
+          fail("DetNet frame %d on port %d (decided at clock %lld) left ahead of frame %d of the same cycle b=%lld "
+               "(decided at clock %lld with count %lld, boundary due at clock %lld)",
+               id, port, f->decide_clock, i, b, m.frames[i].decide_clock, m.frames[i].decide_b,
+               m.frames[i].decide_bclock);
+          result = 1;
+          break;
+        }
+        i = m.frames[i].next;
+      }
+    }
+    if (f->in_seq) list_remove(&pt->seq, id);
+    f->in_seq = 0;
+  } else {
+    /* Best effort or demoted: order within the class queue */
+    list_t *q = &pt->be[f->v[GTM_V_QUEUE]];
+    int i = q->head;
+    while (i != -1 && i != id) {
+      if (m.frames[i].be_origin == f->be_origin && !m.frames[i].depart_seen) {
+        fail("frame %d on port %d class %lld left ahead of frame %d", id, port, f->v[GTM_V_QUEUE], i);
+        result = 1;
+        break;
+      }
+      i = m.frames[i].next;
+    }
+    list_remove(q, id);
+    m.be_bytes[port][f->v[GTM_V_QUEUE]] += f->length;
+  }
+
+  f->v[GTM_V_FATE] = aborted ? FATE_LEFT : FATE_DEPARTED;
+  release(f);
+  if (aborted) {
+    /* A time abort counts as a drop, by the step if one came */
+    count_drop(f, f->step_hit ? GTM_DROP_PTP_STEP : GTM_DROP_BOUNDARY);
+    m.drops_open[port][GTM_DROP_BOUNDARY]++;
+    m.drops_open[port][GTM_DROP_PTP_STEP]++;
+  }
+  if (!aborted) {
+    int kind = !f->v[GTM_V_DETNET] ? 2 : f->be_origin ? 1 : 0;
+    m.sent_frames[port][kind]++;
+    m.sent_bytes[port][kind] += f->length;
+  }
+  return result;
+}
+
+long long gtm_drops(int port, int reason) { return m.drops[port][reason]; }
+long long gtm_drops_open(int port, int reason) { return m.drops_open[port][reason]; }
+
+long long gtm_if_count(int iface, int port, int reason) {
+  if (reason == GTM_DROP_LATE) return m.if_count[iface][port][0];
+  if (reason == GTM_DROP_EARLY) return m.if_count[iface][port][1];
+  if (reason == GTM_DROP_OVER_BUDGET) return m.if_count[iface][port][2];
+  return 0;
+}
+
+long long gtm_flow_over_contract(int pipe, int flow) { return m.flow_over[pipe * GTM_FLOWS + flow]; }
+long long gtm_sent_frames(int port, int kind) { return m.sent_frames[port][kind]; }
+long long gtm_sent_bytes(int port, int kind) { return m.sent_bytes[port][kind]; }
+long long gtm_resyncs(int port) { return m.port[port].resyncs; }
+long long gtm_be_bytes(int port, int cls) { return m.be_bytes[port][cls]; }
+
+long long gtm_be_share_ppm(int port, int cls) {
+  bank_t *bk = active(port);
+  long long total = 0;
+  for (int c = 0; c < GTM_CLASSES; c++) total += bk->quantum[c];
+  return total ? (long long)bk->quantum[cls] * 1000000 / total : 0;
+}
+
+long long gtm_reserve_used(int port) { return m.reserve_used[port]; }
+long long gtm_shared_used(void) { return m.shared_used; }
+
+int gtm_finish(long long clock) {
+  int missing = 0;
+  (void)clock;
+  for (int i = 0; i < m.nframes; i++) {
+    frame_t *f = &m.frames[i];
+    if (!f->v[GTM_V_STATE]) {
+      fail("frame %d was never decided", i);
+      missing++;
+      continue;
+    }
+    if (f->v[GTM_V_DROP] != GTM_DROP_NONE || f->v[GTM_V_FATE] != FATE_QUEUED || f->depart_seen) continue;
+    if (f->v[GTM_V_AMBIGUOUS] && f->v[GTM_V_DETNET]) continue;
+    if (f->v[GTM_V_DETNET] && !f->be_origin && f->v[GTM_V_FIT] != FIT_MUST) continue;
+    fail("frame %d (pipe %d, port %d, class %d, %d bytes) was admitted and never left", i, f->pipe, f->port, f->cls,
+         f->length);
+    missing++;
+  }
+  return missing;
+}

@@ -1,0 +1,462 @@
+/* Reference model cases worked by hand */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gt_ref_model.h"
+
+static int checks;
+static int failures;
+static long long clock_now;
+static long long time_ns;
+
+#define CHECK(cond, ...)                \
+  do {                                  \
+    checks++;                           \
+    if (!(cond)) {                      \
+      failures++;                       \
+      printf("  FAIL line %d: ", __LINE__); \
+      printf(__VA_ARGS__);              \
+      printf("\n");                     \
+    }                                   \
+  } while (0)
+
+/* Advance node time by 2.5 ns a clock */
+static void run(long long clocks) {
+  for (long long i = 0; i < clocks; i++) {
+    clock_now++;
+    long long frac = (clock_now & 1) ? 0x8000 : 0;
+    time_ns += (clock_now & 1) ? 2 : 3;
+    gtm_clock(clock_now, time_ns, (int)frac, 0);
+  }
+}
+
+static void run_to_ns(long long ns) {
+  while (time_ns < ns) run(1);
+}
+
+static void step(long long delta_ns) {
+  clock_now++;
+  time_ns += delta_ns;
+  gtm_clock(clock_now, time_ns, 0, 1);
+}
+
+static int tuser(int port, int iface, int flow, int cls) { return port | iface << 2 | flow << 8 | cls << 18; }
+
+/* Frame with MPLS labels whose TC values are given, padded to length */
+static void mpls_frame(int length, int labels, const int *tc) {
+  unsigned char f[9300];
+  memset(f, 0, sizeof(f));
+  f[12] = 0x88;
+  f[13] = 0x47;
+  for (int i = 0; i < labels; i++) {
+    int o = 14 + 4 * i;
+    f[o] = 0x01;
+    f[o + 2] = (unsigned char)((tc[i] & 7) << 1 | (i == labels - 1));
+    f[o + 3] = 64;
+  }
+  for (int i = 0; i < length; i++) gtm_byte(f[i]);
+}
+
+static void ipv4_frame(int length, int dscp) {
+  unsigned char f[9300];
+  memset(f, 0, sizeof(f));
+  f[12] = 0x08;
+  f[14] = 0x45;
+  f[15] = (unsigned char)(dscp << 2);
+  f[22] = 64;
+  for (int i = 0; i < length; i++) gtm_byte(f[i]);
+}
+
+/* Hand one frame in with its last beat on the next clock */
+static int send(int pipe, int length, int tc, int user) {
+  mpls_frame(length, 1, &tc);
+  int beats = (length + 63) / 64;
+  return gtm_frame(pipe, clock_now + 1, clock_now + 2 - beats, user, 0);
+}
+
+static void base_config(int n, int tc_ns) {
+  gtm_reset();
+  clock_now = 0;
+  time_ns = 1000000;
+  gtm_clock(clock_now, time_ns, 0, 0);
+  for (int p = 0; p < 4; p++) {
+    for (int bank = 0; bank < 2; bank++) {
+      gtm_set(GTM_PORT_N, p, bank, n);
+      gtm_set(GTM_PORT_TC_NS, p, bank, tc_ns);
+      gtm_set(GTM_PORT_PHASE_NS, p, bank, 0);
+      gtm_set(GTM_PORT_DMIN, p, bank, 0);
+      gtm_set(GTM_PORT_DMAX, p, bank, n - 1);
+      gtm_set(GTM_PORT_GUARD_NS, p, bank, 100);
+      gtm_set(GTM_PORT_ALLOWANCE_NS, p, bank, 50);
+    }
+    gtm_set(GTM_RESERVE_CELLS, p, 0, 2000);
+  }
+  gtm_set(GTM_SHARED_CELLS, 0, 0, 4000);
+  for (int c = 0; c < 8; c++) gtm_set(GTM_ALPHA_LOG2, c, 0, 6);
+  for (int i = 0; i < 64; i++) {
+    gtm_set(GTM_IF_PIPE, i, 0, i % 4);
+    for (int p = 0; p < 4; p++) {
+      gtm_set(GTM_IF_ENABLE, i, p, 1);
+      gtm_set(GTM_IF_TAG_MODE, i, p, 0);
+      gtm_set(GTM_IF_BUDGET_BYTES, i, p, 1000000);
+      gtm_set(GTM_IF_BUDGET_CELLS, i, p, 10000);
+    }
+  }
+  gtm_set(GTM_RELEASE_SLACK, 0, 0, 0);
+}
+
+static void enable(int port) {
+  gtm_set(GTM_PORT_ENABLE, port, 0, 1);
+  run(1);
+}
+
+static long long v(int id, int field) { return gtm_verdict(id, field); }
+
+/* Sender's cycle 1 lands in the receiver's cycle 3 with three buffers */
+static void case_three_buffers(void) {
+  printf("case: sender cycle 1 to receiver cycle 3, N = 3\n");
+  base_config(3, 10000);
+  /* Cycles 1, 2, 3 are IDs 1, 2, 0, so offset 2 and window [1, 2] */
+  gtm_set(GTM_IF_OFFSET, 4, 0, 2);
+  gtm_set(GTM_PORT_DMIN, 0, 0, 1);
+  gtm_set(GTM_PORT_DMAX, 0, 0, 2);
+  enable(0);
+  CHECK(gtm_cycle_id(0) == 1, "t = 1,000,000 ns is count k = 100, ID 1, got %d", gtm_cycle_id(0));
+  CHECK(gtm_bcount(0) == 1, "the start boundary takes the count from 0 to 1");
+
+  run_to_ns(1002000);
+  int in_cycle1 = send(0, 200, 1, tuser(0, 4, 0, 8));
+  run_to_ns(1015000);
+  int in_cycle2 = send(0, 200, 1, tuser(0, 4, 0, 8));
+  run_to_ns(1025000);
+  int in_cycle3 = send(0, 200, 1, tuser(0, 4, 0, 8));
+  run(20);
+
+  CHECK(v(in_cycle1, GTM_V_DROP) == 0, "frame in cycle 1 admitted, drop %lld", v(in_cycle1, GTM_V_DROP));
+  CHECK(v(in_cycle1, GTM_V_QUEUE) == 0, "frame in cycle 1 goes to ID 0 (cycle 3)");
+  CHECK(v(in_cycle1, GTM_V_TARGET_B) == 3, "target count 1 + d 2 = 3, got %lld", v(in_cycle1, GTM_V_TARGET_B));
+  CHECK(v(in_cycle1, GTM_V_TAG) == 3, "tag 3");
+  CHECK(v(in_cycle1, GTM_V_EXPECT_VALUE) == 0, "TC rewritten to 0");
+  CHECK(v(in_cycle2, GTM_V_DROP) == 0, "frame in cycle 2 admitted");
+  CHECK(v(in_cycle2, GTM_V_TARGET_B) == 3, "target count 2 + d 1 = 3, got %lld", v(in_cycle2, GTM_V_TARGET_B));
+  CHECK(v(in_cycle3, GTM_V_DROP) == GTM_DROP_LATE, "frame in cycle 3 itself is late (d = 0 < dmin)");
+  CHECK(gtm_if_count(4, 0, GTM_DROP_LATE) == 1, "one late count on interface 4");
+
+  /* Both leave in cycle 3, count 3, spanning [1,020,000, 1,030,000) */
+  CHECK(gtm_boundary_ns(0, 3) == 1020000, "count 3 begins at 1,020,000 ns, got %lld", gtm_boundary_ns(0, 3));
+  CHECK(v(in_cycle1, GTM_V_FIT) == 1, "frame 1 must leave, fit %lld", v(in_cycle1, GTM_V_FIT));
+  int before = gtm_errors();
+  CHECK(gtm_depart(in_cycle2, 0, 0, 1025100, 1025120, 0) != 0, "second frame cannot leave ahead of the first");
+  CHECK(gtm_errors() == before + 1, "the order error is counted");
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Departure inside and outside the mapped cycle */
+static void case_departure(void) {
+  printf("case: departure inside and outside the mapped cycle\n");
+  base_config(4, 10000);
+  gtm_set(GTM_IF_OFFSET, 0, 0, 1);
+  enable(0);
+  /* k = 100, ID 0; TC 0 + 1 = ID 1, d = 1, target count 2 */
+  run_to_ns(1001000);
+  int a = send(0, 500, 0, tuser(0, 0, 0, 8));
+  int b = send(0, 500, 0, tuser(0, 0, 0, 8));
+  run(20);
+  CHECK(v(a, GTM_V_TARGET_B) == 2 && v(b, GTM_V_TARGET_B) == 2, "both target count 2");
+  run_to_ns(1010500);
+  CHECK(gtm_depart(a, 0, 0, 1010200, 1010250, 0) == 0, "first frame inside its cycle: %s", gtm_error());
+  CHECK(gtm_depart(b, 0, 0, 1020010, 1020060, 0) != 0, "second frame after the boundary is caught");
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Window: d below dmin is late, above dmax early */
+static void case_window(void) {
+  printf("case: window drops, N = 4, window [1, 2]\n");
+  base_config(4, 10000);
+  gtm_set(GTM_PORT_DMIN, 1, 0, 1);
+  gtm_set(GTM_PORT_DMAX, 1, 0, 2);
+  gtm_set(GTM_IF_OFFSET, 9, 1, 0);
+  enable(1);
+  /* Current ID 0: TC t gives d = t */
+  run_to_ns(1003000);
+  int id[4];
+  for (int t = 0; t < 4; t++) {
+    id[t] = send(1, 100, t, tuser(1, 9, 0, 8));
+    run(1);
+  }
+  run(20);
+  CHECK(v(id[0], GTM_V_DROP) == GTM_DROP_LATE, "d = 0 late");
+  CHECK(v(id[1], GTM_V_DROP) == 0 && v(id[1], GTM_V_TARGET_B) == 2, "d = 1 admitted to count 2");
+  CHECK(v(id[2], GTM_V_DROP) == 0 && v(id[2], GTM_V_TARGET_B) == 3, "d = 2 admitted to count 3");
+  CHECK(v(id[3], GTM_V_DROP) == GTM_DROP_EARLY, "d = 3 early");
+  CHECK(gtm_if_count(9, 1, GTM_DROP_LATE) == 1 && gtm_if_count(9, 1, GTM_DROP_EARLY) == 1, "late 1 and early 1");
+  CHECK(gtm_drops(1, GTM_DROP_LATE) == 1 && gtm_drops(1, GTM_DROP_EARLY) == 1, "port drop counters");
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* A 9,216-byte frame at d = dmax whose budget is one byte short */
+static void case_budget(void) {
+  printf("case: 9,216-byte frame at d = dmax, budget one byte short\n");
+  base_config(8, 10000);
+  gtm_set(GTM_PORT_DMIN, 2, 0, 1);
+  gtm_set(GTM_PORT_DMAX, 2, 0, 3);
+  /* k = 100 is ID 4 with N = 8, so offset 7 takes TC 0 to ID 7 at d = 3 */
+  gtm_set(GTM_IF_OFFSET, 6, 2, 7);
+  gtm_set(GTM_IF_BUDGET_BYTES, 6, 2, 9211);
+  gtm_set(GTM_IF_OFFSET, 10, 2, 7);
+  gtm_set(GTM_IF_BUDGET_BYTES, 10, 2, 9212);
+  enable(2);
+  run_to_ns(1004000);
+  int short_one = send(2, 9212, 0, tuser(2, 6, 0, 8));
+  int exact = send(2, 9212, 0, tuser(2, 10, 0, 8));
+  run(20);
+  CHECK(v(short_one, GTM_V_DROP) == GTM_DROP_OVER_BUDGET, "9,212 stream bytes against 9,211 is over budget");
+  CHECK(v(exact, GTM_V_DROP) == 0, "9,212 against 9,212 fits");
+  CHECK(v(exact, GTM_V_TARGET_B) == 4, "d = dmax = 3, count 1 + 3");
+  CHECK(gtm_if_count(6, 2, GTM_DROP_OVER_BUDGET) == 1, "over-budget count on interface 6");
+
+  /* Cells: 9,212 bytes are 144 beats, 36 to 37 cells */
+  CHECK(v(exact, GTM_V_CELLS) == 37, "charged the most cells, 37, got %lld", v(exact, GTM_V_CELLS));
+
+  /* Budgets count the worst placement: 5 beats are ceil(5 / 4) + 1 = 3 cells */
+  gtm_set(GTM_IF_OFFSET, 14, 2, 7);
+  gtm_set(GTM_IF_BUDGET_CELLS, 14, 2, 2);
+  gtm_set(GTM_IF_PIPE, 14, 0, 2);
+  int five_beats = send(2, 300, 0, tuser(2, 14, 0, 8));
+  gtm_set(GTM_IF_OFFSET, 18, 2, 7);
+  gtm_set(GTM_IF_BUDGET_CELLS, 18, 2, 3);
+  gtm_set(GTM_IF_PIPE, 18, 0, 2);
+  int fits = send(2, 300, 0, tuser(2, 18, 0, 8));
+  run(20);
+  CHECK(v(five_beats, GTM_V_DROP) == GTM_DROP_OVER_BUDGET, "5 beats charge 3 cells against a budget of 2");
+  CHECK(v(fits, GTM_V_DROP) == 0, "5 beats fit a budget of 3 cells");
+
+  /* A second frame in the same target cycle sees the first one's charge */
+  int second = send(2, 60, 0, tuser(2, 10, 0, 8));
+  run(20);
+  CHECK(v(second, GTM_V_DROP) == GTM_DROP_OVER_BUDGET, "budget spent by the first frame");
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Regulator: earliest cycle with room */
+static void case_regulator(void) {
+  printf("case: regulator places frames in the earliest cycle with room\n");
+  base_config(4, 10000);
+  gtm_set(GTM_PORT_PE_DMIN, 3, 0, 1);
+  gtm_set(GTM_PORT_PE_LOOKAHEAD, 3, 0, 3);
+  gtm_set(GTM_FLOW_PORT, 1, 77, 3);
+  gtm_set(GTM_FLOW_BYTES, 1, 77, 3000);
+  gtm_set(GTM_FLOW_CELLS, 1, 77, 100);
+  gtm_set(GTM_IF_TAG_MODE, 1, 3, 0);
+  enable(3);
+  run_to_ns(1002000);
+  int id[10];
+  for (int i = 0; i < 10; i++) {
+    id[i] = send(1, 1000, 0, tuser(3, 1, 77, 9));
+    run(1);
+  }
+  run(20);
+  for (int i = 0; i < 9; i++) {
+    CHECK(v(id[i], GTM_V_DROP) == 0 && v(id[i], GTM_V_TARGET_B) == 2 + i / 3, "frame %d in count %d, got %lld", i,
+          2 + i / 3, v(id[i], GTM_V_TARGET_B));
+  }
+  CHECK(v(id[9], GTM_V_DROP) == GTM_DROP_OVER_CONTRACT, "tenth frame over contract");
+  CHECK(gtm_flow_over_contract(1, 77) == 1, "over-contract count of the flow");
+  int wrong = send(1, 100, 0, tuser(2, 1, 77, 9));
+  run(20);
+  CHECK(v(wrong, GTM_V_DROP) == GTM_DROP_FLOW_PORT || v(wrong, GTM_V_DROP) == GTM_DROP_PORT_DISABLED,
+        "flow bound to port 3 sent to port 2 is dropped");
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Same-clock admission in pipe order, with refunds a clock later */
+static void case_admission(void) {
+  printf("case: same-clock reserve checks in pipe order\n");
+  base_config(4, 10000);
+  gtm_set(GTM_RESERVE_CELLS, 0, 0, 10);
+  gtm_set(GTM_CELLS_EXACT, 0, 0, 1);
+  gtm_set(GTM_IF_OFFSET, 0, 0, 1);
+  gtm_set(GTM_IF_OFFSET, 1, 0, 1);
+  gtm_set(GTM_IF_OFFSET, 2, 0, 1);
+  gtm_set(GTM_IF_OFFSET, 3, 0, 1);
+  enable(0);
+  run_to_ns(1002000);
+  while ((clock_now + 2 - 11) % 4 != 0) run(1);
+  /* 700 bytes are 11 beats from position 0: 3 cells each */
+  int id[4];
+  for (int p = 0; p < 4; p++) id[p] = send(p, 700, 0, tuser(0, p, 0, 8));
+  run(1);
+  int next = send(0, 60, 0, tuser(0, 0, 0, 8));
+  run(2);
+  int after = send(1, 60, 0, tuser(0, 1, 0, 8));
+  run(20);
+  CHECK(v(id[0], GTM_V_CELLS) == 3, "700 bytes from position 0 take 3 cells, got %lld", v(id[0], GTM_V_CELLS));
+  CHECK(v(id[0], GTM_V_DROP) == 0 && v(id[1], GTM_V_DROP) == 0 && v(id[2], GTM_V_DROP) == 0, "first three fit");
+  CHECK(v(id[3], GTM_V_DROP) == GTM_DROP_RESERVE_FULL, "fourth: 9 + 3 > 10");
+  CHECK(v(next, GTM_V_DROP) == GTM_DROP_RESERVE_FULL, "next clock still sees the refused 3 cells: 12 + 1 > 10");
+  CHECK(v(after, GTM_V_DROP) == 0, "three clocks on both refunds are back: 9 + 1 <= 10");
+  CHECK(gtm_reserve_used(0) == 10, "reserve holds 10 cells, got %lld", gtm_reserve_used(0));
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Boundary guard: how many 1,500-byte wire frames fit one cycle */
+static void case_fit(void) {
+  printf("case: cycle fit with guard and allowance\n");
+  base_config(3, 2000);
+  /* k = 500 is ID 2, TC 0 is d = 1 */
+  enable(0);
+  run_to_ns(1000100);
+  int id[17];
+  for (int i = 0; i < 17; i++) id[i] = send(0, 1476, 0, tuser(0, 0, 0, 8));
+  run(20);
+  CHECK(v(id[0], GTM_V_FIT) == 2, "fit is open until count 1 begins");
+  run_to_ns(1002100);
+  /* Optimistic end 52.5 + 120 j, pessimistic 190 + 120 j, limit 1,900 ns */
+  for (int i = 0; i < 14; i++) CHECK(v(id[i], GTM_V_FIT) == 1, "frame %d must leave, fit %lld", i, v(id[i], GTM_V_FIT));
+  CHECK(v(id[14], GTM_V_FIT) == 0, "frame 15 may leave, fit %lld", v(id[14], GTM_V_FIT));
+  CHECK(v(id[15], GTM_V_FIT) == -1 && v(id[16], GTM_V_FIT) == -1, "frames 16 and 17 are left");
+
+  /* Nothing leaves: every frame is left at the boundary and counted */
+  run_to_ns(1005000);
+  CHECK(gtm_drops(0, GTM_DROP_BOUNDARY) == 17, "17 left at the boundary, got %lld", gtm_drops(0, GTM_DROP_BOUNDARY));
+  CHECK(gtm_errors() == 14, "the 14 that had to leave are reported, got %d", gtm_errors());
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Parser: MPLS depth and DSCP */
+static void case_parse(void) {
+  printf("case: tag at MPLS depth and in DSCP\n");
+  base_config(8, 10000);
+  gtm_set(GTM_IF_TAG_MODE, 0, 0, 2);
+  gtm_set(GTM_IF_TAG_MODE, 4, 0, 4);
+  gtm_set(GTM_PORT_DSCP_TO_CYCLE, 0, 0 << 8 | 0x13, 8 | 5);
+  gtm_set(GTM_PORT_CYCLE_TO_DSCP, 0, 0 << 8 | 5, 0x17);
+  enable(0);
+  run_to_ns(1001000);
+  int tc3[3] = {1, 2, 5};
+  mpls_frame(100, 3, tc3);
+  int deep = gtm_frame(0, clock_now + 1, clock_now, tuser(0, 0, 0, 8), 0);
+  mpls_frame(100, 2, tc3);
+  int shallow = gtm_frame(0, clock_now + 1, clock_now, tuser(0, 0, 0, 8), 0);
+  ipv4_frame(100, 0x13);
+  int ip = gtm_frame(0, clock_now + 1, clock_now, tuser(0, 4, 0, 8), 0);
+  ipv4_frame(100, 0x14);
+  int unmapped = gtm_frame(0, clock_now + 1, clock_now, tuser(0, 4, 0, 8), 0);
+  mpls_frame(59, 1, tc3);
+  int runt = gtm_frame(0, clock_now + 1, clock_now, tuser(0, 0, 0, 8), 0);
+  mpls_frame(100, 1, tc3);
+  int keep = gtm_frame(0, clock_now + 1, clock_now, tuser(0, 0, 0, 8), 1);
+  mpls_frame(100, 1, tc3);
+  int cls = gtm_frame(0, clock_now + 1, clock_now, tuser(0, 0, 0, 12), 0);
+  run(20);
+  CHECK(v(deep, GTM_V_IN_CYCLE) == 5 && v(deep, GTM_V_DROP) == 0, "depth 2 TC 5 read");
+  CHECK(v(deep, GTM_V_QUEUE) == 5, "offset 0 keeps cycle 5");
+  CHECK(v(shallow, GTM_V_DROP) == GTM_DROP_NO_TAG, "two labels have no depth 2");
+  CHECK(v(ip, GTM_V_IN_CYCLE) == 5 && v(ip, GTM_V_DROP) == 0, "DSCP 0x13 maps to cycle 5");
+  CHECK(v(ip, GTM_V_EXPECT_KIND) == 2 && v(ip, GTM_V_EXPECT_VALUE) == 0x17, "DSCP of cycle 5 written on egress");
+  CHECK(v(unmapped, GTM_V_DROP) == GTM_DROP_NO_TAG, "unmapped DSCP has no tag");
+  CHECK(v(runt, GTM_V_DROP) == GTM_DROP_RUNT, "59 bytes is a runt");
+  CHECK(v(keep, GTM_V_DROP) == GTM_DROP_BAD_KEEP, "bad tkeep");
+  CHECK(v(cls, GTM_V_DROP) == GTM_DROP_BAD_CLASS, "class 12");
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Best-effort class threshold against free shared cells */
+static void case_threshold(void) {
+  printf("case: best-effort class threshold\n");
+  base_config(8, 10000);
+  gtm_set(GTM_SHARED_CELLS, 0, 0, 640);
+  gtm_set(GTM_ALPHA_LOG2, 2, 0, 1); /* alpha 1/32 */
+  enable(0);
+  run_to_ns(1001000);
+  int id[8];
+  /* 1,024 bytes are 16 beats: 4 to 5 cells, charged 5 */
+  for (int i = 0; i < 8; i++) {
+    id[i] = send(0, 1024, 0, tuser(0, 0, 0, 2));
+    run(3);
+  }
+  run(20);
+  /* Used u before each: admit while u + 5 <= floor((640 - u) / 32) */
+  CHECK(v(id[0], GTM_V_DROP) == 0, "0 + 5 <= 20");
+  CHECK(v(id[1], GTM_V_DROP) == 0, "5 + 5 <= 19");
+  CHECK(v(id[2], GTM_V_DROP) == 0, "10 + 5 <= 19");
+  CHECK(v(id[3], GTM_V_DROP) == GTM_DROP_CLASS_THRESHOLD, "15 + 5 > 19");
+  CHECK(gtm_shared_used() == 15, "shared holds 15 cells");
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* PTP steps of half a cycle */
+static void case_step(void) {
+  printf("case: PTP steps of half a cycle\n");
+  base_config(4, 10000);
+  enable(0);
+  run_to_ns(1003000);
+  step(5000);
+  CHECK(gtm_bcount(0) == 1, "forward step inside the cycle keeps count 1");
+  run(10);
+  step(-5000);
+  CHECK(gtm_bcount(0) == 1, "backward step inside the cycle keeps count 1");
+  run_to_ns(1007000);
+  step(5000);
+  CHECK(gtm_bcount(0) == 2 && gtm_cycle_id(0) == 1, "forward step over a boundary issues it");
+  run(10);
+  step(-5000);
+  CHECK(gtm_bcount(0) == 2, "back over the boundary stretches, count stays 2");
+  run_to_ns(1010000);
+  CHECK(gtm_bcount(0) == 2, "stretched cycle does not repeat the boundary at 1,010,000");
+  run_to_ns(1020000);
+  CHECK(gtm_bcount(0) == 3 && gtm_cycle_id(0) == 2, "next boundary at 1,020,000");
+  step(100000);
+  CHECK(gtm_bcount(0) == 4 && gtm_resyncs(0) == 1, "a step of 10 cycles resynchronizes, count + 1");
+  CHECK(gtm_cycle_id(0) == (112 % 4), "ID from the new time");
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* N changed from 4 to 5 at a swap where both sequences restart at 0 */
+static void case_swap(void) {
+  printf("case: N from 4 to 5 at a swap\n");
+  base_config(4, 10000);
+  gtm_set(GTM_PORT_N, 0, 1, 5);
+  enable(0);
+  /* k = 100, ID 0; count 4 is k = 104, ID 0 in both grids only if k mod 5 = 0: 105 */
+  run_to_ns(1001000);
+  CHECK(gtm_cycle_id(0) == 0, "start at ID 0");
+  gtm_set(GTM_SWAP_ARM, 0, 0, 6);
+  run_to_ns(1050500);
+  CHECK(gtm_bcount(0) == 6, "count 6 after five boundaries, got %lld", gtm_bcount(0));
+  CHECK(gtm_cycle_id(0) == 0, "k = 105 is ID 0 in the new grid, got %d", gtm_cycle_id(0));
+  run_to_ns(1060500);
+  CHECK(gtm_cycle_id(0) == 1, "next ID 1");
+  run_to_ns(1100500);
+  CHECK(gtm_cycle_id(0) == 0 && gtm_bcount(0) == 11, "five cycles later ID 0 again, count 11");
+  gtm_reset();
+  printf("  done\n");
+}
+
+int main(void) {
+  case_three_buffers();
+  case_departure();
+  case_window();
+  case_budget();
+  case_regulator();
+  case_admission();
+  case_fit();
+  case_parse();
+  case_threshold();
+  case_step();
+  case_swap();
+  printf("%d passed, %d failed\n", checks - failures, failures);
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,1031 @@
+// Goji-TCQF top-level testbench
+
+`timescale 1ps / 1ps
+
+module tb_top;
+  import gt_tb_pkg::*;
+
+  localparam longint START_NS = 64'd1_000_000_000;
+  localparam int GUARD_NS = 100;
+  localparam int ALLOWANCE_NS = 200;
+  localparam int LEAD_NS = 400;
+  localparam int OVERHEAD = 24;
+  localparam int BYTE_FS = 80000;
+
+  // Clock, reset and time
+  logic clk;
+  logic rst_n;
+  longint clock;
+
+  initial begin
+    clk = 0;
+    forever #(CLOCK_PS / 2) clk = ~clk;
+  end
+
+  gt_tb_axis_if #(.USER_W(22)) s_bus[4] (.clk(clk));
+  gt_tb_axis_if #(.USER_W(1)) m_bus[4] (.clk(clk));
+  gt_tb_axil_if axil_bus (.clk(clk));
+  gt_tb_ptp_if ptp (.clk(clk));
+  logic irq;
+
+  // Handles that loops can index
+  virtual gt_tb_axis_if #(.USER_W(22)) s_vif[4];
+  virtual gt_tb_axis_if #(.USER_W(1)) m_vif[4];
+
+  // Device under test
+`define GT_TB_PIPE(i) \
+      .s``i``_tvalid(s_bus[i].tvalid), \
+      .s``i``_tready(s_bus[i].tready), \
+      .s``i``_tdata(s_bus[i].tdata), \
+      .s``i``_tkeep(s_bus[i].tkeep), \
+      .s``i``_tlast(s_bus[i].tlast), \
+      .s``i``_tuser(s_bus[i].tuser),
+`define GT_TB_PORT(p) \
+      .m``p``_tvalid(m_bus[p].tvalid), \
+      .m``p``_tready(m_bus[p].tready), \
+      .m``p``_tdata(m_bus[p].tdata), \
+      .m``p``_tkeep(m_bus[p].tkeep), \
+      .m``p``_tlast(m_bus[p].tlast), \
+      .m``p``_tuser(m_bus[p].tuser),
+
+  gt_tcqf_top dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      `GT_TB_PIPE(0)
+      `GT_TB_PIPE(1)
+      `GT_TB_PIPE(2)
+      `GT_TB_PIPE(3)
+      `GT_TB_PORT(0)
+      `GT_TB_PORT(1)
+      `GT_TB_PORT(2)
+      `GT_TB_PORT(3)
+      .ptp_ns(ptp.ns),
+      .ptp_frac(ptp.frac),
+      .ptp_step(ptp.step),
+      .s_axil_awvalid(axil_bus.awvalid),
+      .s_axil_awready(axil_bus.awready),
+      .s_axil_awaddr(axil_bus.awaddr),
+      .s_axil_wvalid(axil_bus.wvalid),
+      .s_axil_wready(axil_bus.wready),
+      .s_axil_wdata(axil_bus.wdata),
+      .s_axil_wstrb(axil_bus.wstrb),
+      .s_axil_bvalid(axil_bus.bvalid),
+      .s_axil_bready(axil_bus.bready),
+      .s_axil_bresp(axil_bus.bresp),
+      .s_axil_arvalid(axil_bus.arvalid),
+      .s_axil_arready(axil_bus.arready),
+      .s_axil_araddr(axil_bus.araddr),
+      .s_axil_rvalid(axil_bus.rvalid),
+      .s_axil_rready(axil_bus.rready),
+      .s_axil_rdata(axil_bus.rdata),
+      .s_axil_rresp(axil_bus.rresp),
+      .irq(irq)
+  );
+
+`undef GT_TB_PIPE
+`undef GT_TB_PORT
+
+  // Testbench state
+  tb_axil_master axil;
+  tb_config cfg;
+  tb_npu_driver npu[4];
+  tb_mac_model mac[4];
+  tb_frame_builder builder;
+  tb_rng rng;
+  tb_frame sent[int];
+  int next_tag;
+  int checks;
+  int errors;
+  int model_errors;
+  int expect_fd[4];
+  string test_name;
+  string out_dir;
+  int unsigned seed;
+  bit running;
+  bit check_order_only;
+  longint max_clocks;
+  longint last_progress;
+  longint pending_step_ns;
+  bit bus_quiet_in_reset;
+  int ready_low[4];
+  int reset_clocks;
+  bit count_ready;
+  bit [15:0] used_ifaces[4];
+
+  // Checks
+  function automatic void pass_check();
+    checks++;
+  endfunction
+
+  function automatic void fail_check(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  function automatic void check(bit ok, string message);
+    if (ok) pass_check();
+    else fail_check(message);
+  endfunction
+
+  // Node time: 2.5 ns a clock, and a step when asked for
+  task automatic ptp_jump(longint delta_ns);
+    pending_step_ns = delta_ns;
+    @(posedge clk);
+    @(posedge clk);
+    $display("tb_top: node time stepped by %0d ns at clock %0d, port 0 now in count %0d from %0d ns, time %0d ns",
+             delta_ns, clock, gtm_bcount(0), gtm_boundary_ns(0, gtm_bcount(0)), ptp.ns);
+  endtask
+
+  always @(negedge clk) begin
+    if (pending_step_ns != 0) begin
+      ptp.ns <= ptp.ns + 64'(pending_step_ns);
+      ptp.step <= 1'b1;
+      pending_step_ns = 0;
+    end else begin
+      {ptp.ns, ptp.frac} <= {ptp.ns, ptp.frac} + {64'd2, 16'h8000};
+      ptp.step <= 1'b0;
+    end
+  end
+
+  // Scoreboard of one departure
+  function automatic void score(int port, tb_departure d);
+    int tag;
+    int id;
+    tb_frame f;
+    longint kind;
+    longint offset;
+    longint value;
+    int mismatches = 0;
+    int first_changed = -1;
+    if (d.data.size() < 12) begin
+      fail_check($sformatf("port %0d: frame of %0d bytes has no source address", port, d.data.size()));
+      return;
+    end
+    tag = {d.data[8], d.data[9], d.data[10], d.data[11]};
+    if (!sent.exists(tag)) begin
+      fail_check($sformatf("port %0d: frame with unknown mark 0x%08h left", port, tag));
+      return;
+    end
+    f = sent[tag];
+    id = f.model_id;
+    if (id < 0) begin
+      fail_check($sformatf("port %0d: frame 0x%08h left before its last beat went in", port, tag));
+      return;
+    end
+    if (gtm_depart(id, port, d.first_clock, d.start_ns, d.end_ns, int'(d.abort)) != 0) begin
+      fail_check($sformatf("port %0d: %s", port, gtm_error()));
+      model_errors = gtm_errors();
+      return;
+    end
+    pass_check();
+
+    // Content: unchanged but for the tag and the IPv4 checksum
+    kind = gtm_verdict(id, V_EXPECT_KIND);
+    offset = gtm_verdict(id, V_TAG_OFFSET);
+    value = gtm_verdict(id, V_EXPECT_VALUE);
+    if (d.data.size() != f.data.size()) begin
+      fail_check($sformatf("port %0d: frame %0d left with %0d bytes, sent with %0d", port, id, d.data.size(),
+                           f.data.size()));
+      return;
+    end
+    foreach (d.data[i]) begin
+      bit tag_byte = 0;
+      if (kind == 1 && i == offset + 2) tag_byte = 1;
+      if (kind == 2 && (i == offset + 1 || i == offset + 10 || i == offset + 11)) tag_byte = 1;
+      if (kind == 3 && (i == offset || i == offset + 1)) tag_byte = 1;
+      if (!tag_byte && d.data[i] != f.data[i]) begin
+        if (mismatches == 0) first_changed = i;
+        mismatches++;
+      end
+    end
+    check(mismatches == 0, $sformatf("port %0d: frame %0d has %0d changed bytes outside its tag, first at byte %0d",
+                                     port, id, mismatches, first_changed));
+    if (kind == 1) begin
+      byte unsigned b = d.data[offset+2];
+      check(b[3:1] == value[2:0] && b[0] == f.data[offset+2][0] && b[7:4] == f.data[offset+2][7:4],
+            $sformatf("port %0d: frame %0d (pipe %0d, interface %0d, %0d labels) TC %0d at byte %0d, expected %0d",
+                      port, id, f.pipe, f.iface, f.labels, b[3:1], offset + 2, value));
+    end else if (kind == 2) begin
+      byte unsigned b = d.data[offset+1];
+      int unsigned sum = 0;
+      for (int i = 0; i < 20; i += 2) sum += {d.data[offset+i], d.data[offset+i+1]};
+      while (sum >> 16 != 0) sum = (sum & 16'hFFFF) + (sum >> 16);
+      check(b[7:2] == value[5:0] && b[1:0] == f.data[offset+1][1:0],
+            $sformatf("port %0d: frame %0d DSCP 0x%02h, expected 0x%02h", port, id, b[7:2], value));
+      check(sum == 16'hFFFF, $sformatf("port %0d: frame %0d IPv4 checksum wrong", port, id));
+    end else if (kind == 3) begin
+      int dscp = {d.data[offset][3:0], d.data[offset+1][7:6]};
+      check(dscp == value && d.data[offset][7:4] == f.data[offset][7:4] &&
+            d.data[offset+1][5:0] == f.data[offset+1][5:0],
+            $sformatf("port %0d: frame %0d IPv6 DSCP 0x%02h, expected 0x%02h", port, id, dscp, value));
+    end
+    if (expect_fd[port] != 0 && !d.abort)
+      $fdisplay(expect_fd[port], "%08h %0d %0d %0d", tag, kind, kind == 1 ? (offset - f.mpls_offset) / 4 : 0, value);
+  endfunction
+
+  // Per-clock work, on values sampled at the rising edge
+  always @(posedge clk) begin
+    clock++;
+    if (!rst_n) reset_clocks++;
+    else reset_clocks = 0;
+    if (!rst_n) begin
+      // Outputs are registered, so the first clock of reset may still show traffic
+      if (bus_quiet_in_reset && reset_clocks > 1) begin
+        for (int i = 0; i < 4; i++) begin
+          if (s_vif[i].tready !== 1'b0 || m_vif[i].tvalid !== 1'b0)
+            fail_check($sformatf("pipe or port %0d ready or valid during reset", i));
+        end
+        if (axil_bus.awready !== 1'b0 || axil_bus.wready !== 1'b0 || axil_bus.arready !== 1'b0)
+          fail_check("AXI4-Lite ready during reset");
+      end
+    end else if (running) begin
+      gtm_clock(clock, longint'(ptp.ns), int'(ptp.frac), int'(ptp.step));
+      for (int i = 0; i < 4; i++) begin
+        automatic int sent_before = npu[i].sent;
+        if (count_ready && npu[i].busy() && !s_vif[i].tready) ready_low[i]++;
+        npu[i].tick(clock, longint'(ptp.ns));
+        if (npu[i].sent != sent_before || (s_vif[i].tvalid && s_vif[i].tready)) last_progress = clock;
+      end
+      for (int p = 0; p < 4; p++) begin
+        mac[p].tick(clock, longint'(ptp.ns));
+        if (mac[p].errors != 0) begin
+          fail_check(mac[p].last_error);
+          mac[p].errors = 0;
+        end
+        while (mac[p].done.size() != 0) begin
+          score(p, mac[p].done.pop_front());
+          last_progress = clock;
+        end
+      end
+      if (gtm_errors() != model_errors) begin
+        errors += gtm_errors() - model_errors;
+        $error("model: %s", gtm_error());
+        model_errors = gtm_errors();
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (running && rst_n) begin
+      for (int i = 0; i < 4; i++) npu[i].drive();
+      for (int p = 0; p < 4; p++) mac[p].drive();
+    end
+  end
+
+  // Progress report
+  always @(posedge clk) begin
+    if (running && rst_n && clock % 20000 == 0) begin
+      automatic int frames_in = 0;
+      automatic int frames_out = 0;
+      for (int i = 0; i < 4; i++) frames_in += npu[i].sent;
+      for (int p = 0; p < 4; p++) frames_out += mac[p].frames;
+      $display("tb_top: clock %0d, %0d frames in, %0d out, %0d checks, %0d errors", clock, frames_in, frames_out,
+               checks, errors);
+    end
+  end
+
+  // Watchdog: a bound on the whole test and on clocks without progress
+  always @(posedge clk) begin
+    if (max_clocks != 0 && clock > max_clocks) begin
+      $display("TEST FAILED watchdog: %0d clocks", clock);
+      $fatal(1, "watchdog: test ran past %0d clocks", max_clocks);
+    end
+    if (running && rst_n && clock - last_progress > 200000) begin
+      $display("TEST FAILED watchdog: no frame moved for 200000 clocks");
+      $fatal(1, "watchdog: no progress since clock %0d", last_progress);
+    end
+  end
+
+  // Bus levels before the first falling edge
+  task automatic quiet_buses();
+    for (int i = 0; i < 4; i++) begin
+      s_vif[i].tvalid = 0;
+      s_vif[i].tdata = '0;
+      s_vif[i].tkeep = '0;
+      s_vif[i].tlast = 0;
+      s_vif[i].tuser = '0;
+      m_vif[i].tready = 0;
+    end
+    axil.idle();
+  endtask
+
+  // Reset, and the model with it
+  task automatic reset_dut(int clocks);
+    running = 0;
+    rst_n = 0;
+    for (int i = 0; i < 4; i++) npu[i].flush();
+    sent.delete();
+    quiet_buses();
+    gtm_reset();
+    model_errors = 0;
+    set_model_assumptions();
+    repeat (clocks) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1;
+    set_window_phase();
+  endtask
+
+  // The buffer's clock count starts at 0 on the first clock after reset, and
+  // a frame's head cell starts two slots after its first beat
+  function automatic void set_window_phase();
+    gtm_set(F_CELLS_EXACT, 0, 0, 1);
+    gtm_set(F_WINDOW_OFFSET, 0, 0, ((2 - (clock + 1)) % 4 + 4) % 4);
+  endfunction
+
+  // Timing the model takes as given where the block may answer either way
+  function automatic void set_model_assumptions();
+    int publish_min = 8;
+    int publish_max = 8;
+`ifdef GT_MPLS_ONLY
+    gtm_set(F_BUILD_IP, 0, 0, 0);
+`else
+    gtm_set(F_BUILD_IP, 0, 0, 1);
+`endif
+    gtm_set(F_BUILD_PE, 0, 0, 0);
+    // Boundary due at t, raised at t + 4, taken at once, flushed at t + 5, the
+    // flush done at t + 7 and the new cycle published at t + 8
+    void'($value$plusargs("PUBLISH_MIN=%d", publish_min));
+    void'($value$plusargs("PUBLISH_MAX=%d", publish_max));
+    gtm_set(F_PUBLISH_MIN, 0, 0, publish_min);
+    gtm_set(F_PUBLISH_MAX, 0, 0, publish_max);
+    gtm_set(F_SETTLE, 0, 0, 200);
+    gtm_set(F_RELEASE_SLACK, 0, 0, 32);
+    gtm_set(F_REFUND_LAG, 0, 0, 2);
+  endfunction
+
+  task automatic wait_init();
+    bit [31:0] value;
+    int polls = 0;
+    do begin
+      axil.read_ok(REG_INIT_STATUS, value);
+      polls++;
+    end while (!value[0] && polls < 2000);
+    check(value[0], "initialization did not finish");
+
+    // The regulator is a build option that the block reports
+    axil.read_ok(REG_BUILD, value);
+`ifdef GT_MPLS_ONLY
+    check(value[1:0] == 2'b00, $sformatf("MPLS-only build reports BUILD 0x%08h", value));
+`else
+    check(value[1] == 1'b1, $sformatf("default build reports BUILD 0x%08h without IP", value));
+`endif
+    gtm_set(F_BUILD_PE, 0, 0, value[0]);
+  endtask
+
+  // Tag modes: interfaces 0 to 15 read MPLS depth f / 4, 16 to 23 read DSCP
+  function automatic int mode_of(int f);
+    return f < 16 ? f / 4 : 4;
+  endfunction
+
+  function automatic int offset_of(int f, int port, int n);
+    return (f + port) % n;
+  endfunction
+
+  // Settings shared by every test
+  task automatic base_setup(int n, int tc_ns, int dmin, int dmax, int ifaces);
+    wait_init();
+    for (int p = 0; p < 4; p++) begin
+      grid_n[p] = n;
+      grid_tc[p] = tc_ns;
+      grid_phase[p] = 0;
+      for (int bank = 0; bank < 2; bank++) begin
+        cfg.port_cycle(p, bank, n, tc_ns, 0);
+        cfg.port_window(p, bank, dmin, dmax, dmin, dmax);
+        cfg.port_egress(p, bank, GUARD_NS, ALLOWANCE_NS, LEAD_NS, OVERHEAD, BYTE_FS);
+        cfg.port_boundary(p, bank, 0, 7, 0, 0);
+        for (int c = 0; c < 8; c++) cfg.quantum(p, bank, c, 1536 * (c + 1));
+        for (int k = 0; k < 8; k++) begin
+          grid_dscp[p][k] = k << 2 | 3;
+          cfg.cycle_to_dscp(p, bank, k, k << 2 | 3);
+          cfg.dscp_to_cycle(p, bank, k << 2 | 3, k, 1);
+        end
+      end
+      cfg.reserve(p, 2000);
+    end
+    cfg.shared(6000);
+    for (int c = 0; c < 8; c++) cfg.alpha(c, 8);
+    for (int f = 0; f < ifaces; f++) begin
+      cfg.iface_pipe(f, f % 4);
+      for (int p = 0; p < 4; p++)
+        for (int bank = 0; bank < 2; bank++)
+          cfg.iface(f, p, bank, 1, mode_of(f), offset_of(f, p, n), 24'hFFFFFF, 16383);
+    end
+    cfg.enable_ports(4'hF);
+
+    // The timer starts after one derivation of the grid
+    wait_clocks(200);
+  endtask
+
+  // Hand a frame to its pipe with a fresh mark
+  function automatic void offer(tb_frame f);
+    f.set_tag(next_tag);
+    sent[next_tag] = f;
+    next_tag++;
+    npu[f.pipe].queue.push_back(f);
+  endfunction
+
+  function automatic tb_frame transit(int pipe, int port, int f, int length, int want_d, int n);
+    tb_frame frame;
+    int mode = mode_of(f);
+    frame = mode == 4 ? builder.build(length, builder.rng.below(3), 0, builder.rng.chance(50) ? 4 : 6, 0, 0, 64)
+                      : builder.build(length, builder.rng.below(3), builder.rng.range(mode + 1, 4),
+                                      builder.rng.below(3) * 2 == 2 ? 4 : 6, 0, 0, 64);
+    frame.pipe = pipe;
+    frame.port = port;
+    frame.iface = f;
+    frame.cls = 8;
+    frame.tag_mode = mode;
+    frame.offset = offset_of(f, port, n);
+    frame.want_d = want_d;
+    used_ifaces[port][f] = 1;
+    return frame;
+  endfunction
+
+  function automatic tb_frame best_effort(int pipe, int port, int cls, int length);
+    tb_frame frame = builder.any(length, 0, 0, 0);
+    frame.pipe = pipe;
+    frame.port = port;
+    frame.iface = pipe;
+    frame.cls = cls;
+    return frame;
+  endfunction
+
+  task automatic wait_clocks(longint clocks);
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  task automatic wait_idle(longint bound);
+    longint start = clock;
+    while (clock - start < bound) begin
+      bit busy = 0;
+      for (int i = 0; i < 4; i++) busy |= npu[i].busy();
+      if (!busy) break;
+      @(posedge clk);
+    end
+  endtask
+
+  // Wait for a port's cycle ID, away from its boundaries
+  task automatic wait_cycle(int port, int id);
+    longint start = clock;
+    while (!(gtm_cycle_id(port) == id && gtm_quiet(port, clock + 64, 64)) && clock - start < 400000)
+      @(posedge clk);
+  endtask
+
+  // What the model predicted, per port
+  function automatic void report_model();
+    if ($test$plusargs("DUMP_DROPS")) begin
+      foreach (sent[tag]) begin
+        int id = sent[tag].model_id;
+        if (id >= 0 && gtm_verdict(id, V_DROP) != 0)
+          $display("tb_top: frame %0d pipe %0d interface %0d port %0d dropped, reason %0d, last beat at clock %0d",
+                   id, sent[tag].pipe, sent[tag].iface, sent[tag].port, gtm_verdict(id, V_DROP),
+                   sent[tag].last_clock);
+      end
+    end
+    for (int p = 0; p < 4; p++) begin
+      string line = $sformatf("tb_top: port %0d sent DetNet %0d, demoted %0d, best effort %0d; drops", p,
+                              gtm_sent_frames(p, 0), gtm_sent_frames(p, 1), gtm_sent_frames(p, 2));
+      for (int r = 1; r < NUM_REASONS; r++)
+        if (gtm_drops(p, r) != 0) line = {line, $sformatf(" r%0d=%0d", r, gtm_drops(p, r))};
+      $display("%s", line);
+    end
+  endfunction
+
+  // Counters against the model
+  task automatic compare_counters();
+    longint value;
+    longint decided = 0;
+    for (int p = 0; p < 4; p++) begin
+      for (int r = 1; r < NUM_REASONS; r++) begin
+        longint expected = gtm_drops(p, r);
+        longint open = gtm_drops_open(p, r);
+        axil.read64(REG_DROPS + 20'('h100 * p + 8 * r), value);
+        decided += value;
+        check(value >= expected - open && value <= expected + open,
+              $sformatf("port %0d drop reason %0d: counter %0d, model %0d (open %0d)", p, r, value, expected, open));
+      end
+      for (int k = 0; k < 3; k++) begin
+        axil.read64(REG_SENT + 20'('h40 * p + 'h10 * k), value);
+        decided += value;
+        check(value == gtm_sent_frames(p, k), $sformatf("port %0d kind %0d: %0d frames sent, MAC saw %0d", p, k,
+                                                        value, gtm_sent_frames(p, k)));
+        axil.read64(REG_SENT + 20'('h40 * p + 'h10 * k + 8), value);
+        check(value == gtm_sent_bytes(p, k), $sformatf("port %0d kind %0d: %0d bytes sent, MAC saw %0d", p, k,
+                                                       value, gtm_sent_bytes(p, k)));
+      end
+      axil.read64(REG_RESYNCS + 20'(8 * p), value);
+
+      check(value == gtm_resyncs(p), $sformatf("port %0d: %0d resynchronizations, model %0d", p, value,
+                                               gtm_resyncs(p)));
+      for (int f = 0; f < 16; f++) begin
+        if (!used_ifaces[p][f]) continue;
+        for (int k = 0; k < 3; k++) begin
+          int reason = R_LATE + k;
+          longint expected = gtm_if_count(f, p, reason);
+          longint open = gtm_drops_open(p, reason);
+          axil.read64(REG_IF_COUNTERS + 20'('h80 * f + 'h20 * p + 8 * k), value);
+          check(value >= expected - open && value <= expected + open,
+                $sformatf("interface %0d port %0d reason %0d: counter %0d, model %0d", f, p, reason, value,
+                          expected));
+        end
+      end
+    end
+
+    // Every frame handed over is counted once, as sent or as dropped
+    check(decided == longint'(gtm_frames()), $sformatf("counters account for %0d frames, %0d were sent in",
+                                                       decided, gtm_frames()));
+  endtask
+
+  // End of a test: drain, compare, decode the captures
+  task automatic finish_test(longint drain_clocks);
+    drain(drain_clocks);
+    conclude();
+  endtask
+
+  task automatic drain(longint drain_clocks);
+    wait_idle(2000000);
+    wait_clocks(drain_clocks);
+    void'(gtm_finish(clock));
+    if (gtm_errors() != model_errors) begin
+      errors += gtm_errors() - model_errors;
+      $error("model: %s", gtm_error());
+      model_errors = gtm_errors();
+    end
+    report_model();
+    compare_counters();
+    check(axil.errors == 0, "AXI4-Lite accesses failed");
+  endtask
+
+  task automatic conclude();
+    int status;
+    running = 0;
+    for (int p = 0; p < 4; p++) begin
+      if (mac[p].pcap != null) mac[p].pcap.close();
+      if (expect_fd[p] != 0) $fclose(expect_fd[p]);
+      expect_fd[p] = 0;
+    end
+    for (int i = 0; i < 4; i++)
+      if (npu[i].pcap != null) npu[i].pcap.close();
+
+    // Decode the captures, which counts as one check and fails the test if it cannot run
+    status = $system($sformatf("python3 dv/scripts/check_pcap.py --dir %s", out_dir));
+    check(status == 0, $sformatf("capture check failed with status %0d", status));
+
+    if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
+    else $display("TEST FAILED %0d errors in %0d checks", errors, checks);
+    $finish;
+  endtask
+
+  // Tests
+  task automatic test_transit(int frames, int detnet_percent, bit backpressure);
+    int n = 8;
+    base_setup(n, 4000, 1, 4, 24);
+    if (backpressure) begin
+      for (int p = 0; p < 4; p++) begin
+        mac[p].fifo_limit = 4 * 128;
+        mac[p].stall_percent = 20;
+      end
+    end
+    for (int i = 0; i < 4; i++) npu[i].avoid_boundaries = 1;
+    for (int k = 0; k < frames; k++) begin
+      int pipe = k % 4;
+      int port = rng.below(4);
+      int length = builder.length(2000);
+      tb_frame f;
+      if (rng.chance(detnet_percent)) begin
+        int iface = pipe + 4 * rng.below(backpressure ? 4 : 6);
+        f = transit(pipe, port, iface, length, rng.range(2, 4), n);
+      end else begin
+        f = best_effort(pipe, port, rng.below(8), length);
+      end
+      f.gap_before = rng.range(0, (length + 63) / 64 * 2);
+      offer(f);
+    end
+    finish_test(6 * 4000 * 2 / 5);
+  endtask
+
+  task automatic test_case_file(string name, int n, int tag_mode);
+    tb_frame frames[$];
+    int count = tb_case_reader::read({"dv/tests/cases/", name, ".frames"}, frames);
+    check(count > 0, $sformatf("case file %s read as %0d", name, count));
+    base_setup(n, 4000, 1, n - 2, 24);
+    for (int i = 0; i < 4; i++) npu[i].avoid_boundaries = 1;
+
+    // Interfaces 0 to 3 read the label depth the test names
+    if (tag_mode >= 0 && tag_mode < 4) begin
+      for (int f = 0; f < 4; f++)
+        for (int p = 0; p < 4; p++)
+          for (int bank = 0; bank < 2; bank++)
+            cfg.iface(f, p, bank, 1, tag_mode, offset_of(f, p, n), 24'hFFFFFF, 16383);
+    end
+
+    // Labelled frames arrive on interface = pipe, IP frames on 16 + pipe
+    foreach (frames[k]) begin
+      tb_frame f = frames[k];
+      if (f.cls == 8) begin
+        f.iface = f.mpls_offset >= 0 || (tag_mode >= 0 && tag_mode < 4) ? f.pipe : 16 + f.pipe;
+        f.tag_mode = f.mpls_offset >= 0 ? (tag_mode >= 0 && tag_mode < 4 ? tag_mode : 0) : 4;
+        f.offset = offset_of(f.iface, f.port, n);
+        f.want_d = 2;
+        used_ifaces[f.port][f.iface] = 1;
+      end
+      if (f.cls < 8) f.iface = f.pipe;
+      f.gap_before = 4;
+      offer(f);
+    end
+    finish_test(6 * 4000 * 2 / 5);
+  endtask
+
+  // Sender cycle 1 lands in the receiver's cycle 3 with three buffers
+  task automatic test_reference();
+    tb_frame frames[$];
+    int ids[$];
+    int count = tb_case_reader::read("dv/tests/cases/reference_n3.frames", frames);
+    check(count == 5, $sformatf("reference case read as %0d frames", count));
+    base_setup(3, 4000, 1, 2, 4);
+
+    // Cycles 1, 2, 3 are IDs 1, 2, 0: offset 2 takes TC 1 to ID 0
+    for (int bank = 0; bank < 2; bank++) cfg.iface(0, 0, bank, 1, 0, 2, 24'hFFFFFF, 16383);
+    used_ifaces[0][0] = 1;
+    for (int round = 0; round < 3; round++) begin
+      wait_cycle(0, round == 0 ? 1 : round == 1 ? 2 : 0);
+      foreach (frames[k]) begin
+        tb_frame f = frames[k].copy();
+        f.port = 0;
+        f.iface = 0;
+        f.set_tc(1);
+        offer(f);
+      end
+      wait_idle(4000);
+      wait_clocks(20);
+    end
+    drain(4 * 4000 * 2 / 5);
+
+    // Hand-worked expectation: ten frames in one cycle with ID 0, five late
+    begin
+      longint target = -1;
+      int admitted = 0;
+      int late = 0;
+      foreach (sent[tag]) begin
+        int id = sent[tag].model_id;
+        if (gtm_verdict(id, V_DROP) == 0) begin
+          admitted++;
+          if (target < 0) target = gtm_verdict(id, V_TARGET_B);
+          check(gtm_verdict(id, V_TARGET_B) == target && gtm_verdict(id, V_QUEUE) == 0,
+                "reference frames land in one cycle with ID 0");
+        end else if (gtm_verdict(id, V_DROP) == R_LATE) begin
+          late++;
+        end
+      end
+      check(admitted == 10 && late == 5, $sformatf("reference: %0d admitted, %0d late", admitted, late));
+    end
+    conclude();
+  endtask
+
+  // 64-byte frames on every clock on every pipe, limited by interface budgets
+  task automatic test_line_rate(int clocks);
+    int n = 4;
+    base_setup(n, 4000, 1, 2, 4);
+    for (int f = 0; f < 4; f++)
+      for (int bank = 0; bank < 2; bank++)
+        cfg.iface(f, f, bank, 1, 0, offset_of(f, f, n), 400 * 60, 400);
+    count_ready = 1;
+    for (int k = 0; k < clocks; k++) begin
+      for (int pipe = 0; pipe < 4; pipe++) begin
+        offer(transit(pipe, pipe, pipe, 60, 1 + k % 2, n));
+      end
+    end
+    wait_idle(clocks * 4);
+    count_ready = 0;
+    for (int i = 0; i < 4; i++)
+      check(ready_low[i] <= clocks / 1024 + 1,
+            $sformatf("pipe %0d: tready low on %0d clocks of %0d", i, ready_low[i], clocks));
+    finish_test(4 * 4000 * 2 / 5);
+  endtask
+
+  // Upstream senders seen through a link delay that varies by a share of Tc
+  task automatic test_variation(int variation_percent, int frames);
+    int n = 4;
+    int tc = 4000;
+    base_setup(n, tc, 1, 2, 8);
+    for (int f = 0; f < 8; f++)
+      for (int p = 0; p < 4; p++)
+        for (int bank = 0; bank < 2; bank++) cfg.iface(f, p, bank, 1, 0, 3, 24'hFFFFFF, 16383);
+    for (int k = 0; k < frames; k++) begin
+      int pipe = k % 4;
+      int port = rng.below(4);
+      tb_frame f = transit(pipe, port, pipe + 4 * rng.below(2), rng.range(60, 400), -1, n);
+      f.tag_mode = 0;
+      f.offset = 3;
+      f.want_d = -1;
+      f.sender_delay_ns = longint'(tc) * 3 / 2 + rng.below(tc * variation_percent / 100 + 1);
+      f.gap_before = rng.range(0, 60);
+      offer(f);
+    end
+    wait_idle(2000000);
+    begin
+      longint late = 0;
+      for (int p = 0; p < 4; p++) late += gtm_drops(p, R_LATE);
+      if (variation_percent < 50) check(late == 0, $sformatf("%0d late frames at a variation below Tc / 2", late));
+      else check(late > 0, "a variation of 0.6 Tc gives late frames");
+    end
+    finish_test(4 * tc * 2 / 5);
+  endtask
+
+  // Every port's small frames forced into one bank of one group at line rate.
+  // Pipe w runs 4w clocks behind pipe 0 and sends to port q in window q of
+  // every 16 clocks, so the heads of port q all land on one position of group
+  // m0 + q. Budgets hold DetNet at half of each port.
+  task automatic test_one_group(int periods);
+    int n = 4;
+    base_setup(n, 4000, 1, 2, 4);
+    for (int f = 0; f < 4; f++)
+      for (int p = 0; p < 4; p++)
+        for (int bank = 0; bank < 2; bank++) cfg.iface(f, p, bank, 1, 0, offset_of(f, p, n), 74 * 60, 74);
+    for (int pipe = 0; pipe < 4; pipe++) begin
+      for (int k = 0; k < periods; k++) begin
+        for (int q = 0; q < 4; q++) begin
+          tb_frame f = transit(pipe, q, pipe, 60, 1 + k % 2, n);
+          f.tag_mode = 0;
+          f.gap_before = (k == 0 && q == 0) ? 4 * ((4 - pipe) % 4) : 3;
+          offer(f);
+        end
+      end
+    end
+    finish_test(4 * 4000 * 2 / 5);
+  endtask
+
+  // Burst of 64-byte frames on all pipes, each into its own queue
+  task automatic test_burst(int clocks);
+    int n = 4;
+    base_setup(n, 4000, 1, 2, 4);
+    count_ready = 1;
+    for (int k = 0; k < clocks; k++)
+      for (int pipe = 0; pipe < 4; pipe++) offer(transit(pipe, pipe, pipe, 60, 2, n));
+    wait_idle(clocks * 8);
+    count_ready = 0;
+    for (int i = 0; i < 4; i++)
+      check(ready_low[i] <= clocks / 1024 + 1, $sformatf("pipe %0d: tready low on %0d clocks in a burst of %0d",
+                                                         i, ready_low[i], clocks));
+    finish_test(4 * 4000 * 2 / 5);
+  endtask
+
+  // A 9,216-byte frame at d = dmax whose budget is one byte short
+  task automatic test_budget();
+    int n = 4;
+    tb_frame f;
+    base_setup(n, 4000, 1, 2, 4);
+    for (int bank = 0; bank < 2; bank++) begin
+      cfg.iface(0, 0, bank, 1, 0, offset_of(0, 0, n), 9211, 16383);
+      cfg.iface(4, 0, bank, 1, 0, offset_of(4, 0, n), 9212, 16383);
+    end
+    cfg.iface_pipe(4, 0);
+    f = transit(0, 0, 0, 9212, 2, n);
+    f.tag_mode = 0;
+    offer(f);
+    f = transit(0, 0, 4, 9212, 2, n);
+    f.tag_mode = 0;
+    offer(f);
+    wait_idle(100000);
+    wait_clocks(40);
+    begin
+      int first = sent[next_tag-2].model_id;
+      int second = sent[next_tag-1].model_id;
+      check(gtm_verdict(first, V_DROP) == R_OVER_BUDGET, "9,212 bytes against a 9,211-byte budget is dropped");
+      check(gtm_verdict(second, V_DROP) == 0, "9,212 bytes against a 9,212-byte budget is admitted");
+    end
+    finish_test(4 * 4000 * 2 / 5);
+  endtask
+
+  // Wait until port 0 is a share of the way into its cycle
+  task automatic wait_phase(int percent);
+    longint start = clock;
+    forever begin
+      longint begun = gtm_boundary_ns(0, gtm_bcount(0));
+      longint into = longint'(ptp.ns) - begun;
+      if (begun >= 0 && into * 100 >= longint'(grid_tc[0]) * percent && into * 100 < longint'(grid_tc[0]) * (percent + 5))
+        break;
+      if (clock - start > 100000) begin
+        fail_check("port 0 never reached the asked point of its cycle");
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // DetNet traffic with a backlog in every cycle, for steps and swaps
+  task automatic offer_backlog(int frames, int n, int d_low, int d_high);
+    for (int k = 0; k < frames; k++) begin
+      int pipe = k % 4;
+      tb_frame f = transit(pipe, rng.below(4), pipe + 4 * rng.below(2), rng.range(200, 1514),
+                           rng.range(d_low, d_high), n);
+      f.gap_before = rng.range(4, 40);
+      offer(f);
+    end
+  endtask
+
+  // PTP steps of half a cycle in mid-cycle, forward and back, with a backlog
+  task automatic test_ptp_step(int frames);
+    int n = 4;
+    int tc = 4000;
+    base_setup(n, tc, 1, 2, 8);
+    for (int i = 0; i < 4; i++) npu[i].avoid_boundaries = 1;
+    offer_backlog(frames, n, 1, 2);
+    wait_clocks(3 * tc * 2 / 5);
+
+    // Forward inside the cycle, back inside the cycle, forward over a boundary
+    wait_phase(30);
+    $display("tb_top: step +%0d ns at %0d%% of the cycle", tc / 2, 30);
+    ptp_jump(tc / 2);
+    wait_clocks(2 * tc * 2 / 5);
+    wait_phase(60);
+    $display("tb_top: step -%0d ns at %0d%% of the cycle", tc / 2, 60);
+    ptp_jump(-tc / 2);
+    wait_clocks(2 * tc * 2 / 5);
+    wait_phase(70);
+    $display("tb_top: step +%0d ns at %0d%% of the cycle", tc / 2, 70);
+    ptp_jump(tc / 2);
+    wait_clocks(2 * tc * 2 / 5);
+    wait_phase(40);
+    $display("tb_top: step -%0d ns at %0d%% of the cycle", 10 * tc, 40);
+    ptp_jump(-10 * tc);
+    finish_test(6 * tc * 2 / 5);
+  endtask
+
+  // N from 4 to 5 at a bank swap, with every cycle queue occupied. The swap
+  // falls on a cycle k that is a multiple of 20, where both ID sequences
+  // restart at 0, so no queued frame changes its cycle.
+  task automatic test_swap(int frames);
+    int tc = 4000;
+    longint k_now;
+    longint k_swap;
+    longint target;
+    base_setup(4, tc, 1, 3, 8);
+    for (int p = 0; p < 4; p++) begin
+      cfg.port_cycle(p, 1, 5, tc, 0);
+      cfg.port_window(p, 1, 1, 3, 1, 3);
+      for (int f = 0; f < 8; f++) cfg.iface(f, p, 1, 1, mode_of(f), offset_of(f, p, 5), 24'hFFFFFF, 16383);
+    end
+    for (int i = 0; i < 4; i++) npu[i].avoid_boundaries = 1;
+
+    // Arm every port for the same count
+    k_now = longint'(ptp.ns) / tc;
+    k_swap = (k_now / 20 + 1) * 20;
+    if (k_swap - k_now < 4) k_swap += 20;
+    target = gtm_bcount(0) + (k_swap - k_now);
+    $display("tb_top: swap to N = 5 armed for count %0d (cycle %0d)", target, k_swap);
+    for (int p = 0; p < 4; p++) cfg.swap(p, target);
+
+    // Traffic up to the swap with N = 4, then with N = 5
+    offer_backlog(frames / 2, 4, 1, 3);
+    while (gtm_bcount(0) < target - 1) @(posedge clk);
+    wait_idle(400000);
+    while (gtm_bcount(0) < target) @(posedge clk);
+    wait_clocks(400);
+    for (int p = 0; p < 4; p++) grid_n[p] = 5;
+    offer_backlog(frames / 2, 5, 1, 3);
+    drain(8 * tc * 2 / 5);
+
+    // Every port must show the new bank and N = 5 at the end
+    begin
+      bit [31:0] status;
+      for (int p = 0; p < 4; p++) begin
+        axil.read_ok(REG_SWAP + 20'(32 * p + 8), status);
+        check(status[1] == 1'b1 && status[11:8] == 4'd5,
+              $sformatf("port %0d status 0x%08h after the swap", p, status));
+      end
+    end
+    conclude();
+  endtask
+
+  // Reset in mid-traffic, then an access on the first clock after it
+  task automatic test_reset(int frames);
+    bit [31:0] value;
+    base_setup(8, 4000, 1, 4, 8);
+    for (int k = 0; k < frames; k++) begin
+      tb_frame f = best_effort(k % 4, rng.below(4), rng.below(8), builder.length(1514));
+      offer(f);
+    end
+    wait_clocks(3000);
+    bus_quiet_in_reset = 1;
+    running = 0;
+    rst_n = 0;
+    for (int i = 0; i < 4; i++) npu[i].flush();
+    for (int p = 0; p < 4; p++) mac[p].abandon();
+    quiet_buses();
+    sent.delete();
+    gtm_reset();
+    model_errors = 0;
+    set_model_assumptions();
+    wait_clocks(16);
+
+    // Raise reset and present a read on the same falling edge
+    @(negedge clk);
+    rst_n = 1;
+    set_window_phase();
+    axil_bus.araddr = REG_ID;
+    axil_bus.arvalid = 1;
+    axil_bus.rready = 1;
+    @(posedge clk);
+    check(axil_bus.arready === 1'b1 || axil_bus.arready === 1'b0, "AXI4-Lite ready known after reset");
+    while (!axil_bus.arready) @(posedge clk);
+    @(negedge clk);
+    axil_bus.arvalid = 0;
+    while (!axil_bus.rvalid) @(posedge clk);
+    check(axil_bus.rdata == ID_VALUE && axil_bus.rresp == 0, $sformatf("ID read after reset gave 0x%08h",
+                                                                        axil_bus.rdata));
+    @(negedge clk);
+    axil_bus.rready = 0;
+    bus_quiet_in_reset = 0;
+    axil.write_ok(REG_IRQ_MASK, 32'h0000_0F0F);
+    axil.read_ok(REG_IRQ_MASK, value);
+    check(value == 32'h0000_0F0F, "plain register written on the first clocks after reset");
+    axil.read_ok(REG_PORT_ENABLE, value);
+    check(value == 0, "ports disabled after reset");
+
+    // Traffic again, against a fresh model
+    for (int i = 0; i < 4; i++) used_ifaces[i] = 0;
+    running = 1;
+    base_setup(8, 4000, 1, 4, 8);
+    for (int k = 0; k < frames; k++) begin
+      int pipe = k % 4;
+      int port = rng.below(4);
+      tb_frame f = rng.chance(50) ? transit(pipe, port, pipe, builder.length(1514), rng.range(2, 4), 8)
+                                  : best_effort(pipe, port, rng.below(8), builder.length(1514));
+      offer(f);
+    end
+    for (int i = 0; i < 4; i++) npu[i].avoid_boundaries = 1;
+    finish_test(6 * 4000 * 2 / 5);
+  endtask
+
+  // Test selection
+  initial begin
+    int frames;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "transit";
+    if (!$value$plusargs("OUT=%s", out_dir)) out_dir = {"build/top_tb/", test_name};
+    if (!$value$plusargs("FRAMES=%d", frames)) frames = 2000;
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    $display("tb_top: test %s, seed %0d, captures in %s", test_name, seed, out_dir);
+    if (gtm_abi() != F_NUM * 100 + V_NUM) $fatal(1, "model numbering 0x%0h does not match the testbench", gtm_abi());
+
+    s_vif[0] = s_bus[0];
+    s_vif[1] = s_bus[1];
+    s_vif[2] = s_bus[2];
+    s_vif[3] = s_bus[3];
+    m_vif[0] = m_bus[0];
+    m_vif[1] = m_bus[1];
+    m_vif[2] = m_bus[2];
+    m_vif[3] = m_bus[3];
+    max_clocks = 20_000_000;
+    ptp.ns = START_NS;
+    ptp.frac = 0;
+    ptp.step = 0;
+    pending_step_ns = 0;
+    clock = 0;
+    rng = new(seed);
+    builder = new(seed + 1);
+    axil = new(axil_bus);
+    cfg = new(axil);
+    for (int i = 0; i < 4; i++) begin
+      npu[i] = new(s_vif[i], i, seed + 10 + i);
+      mac[i] = new(m_vif[i], i, seed + 20 + i);
+    end
+    void'($system($sformatf("mkdir -p %s", out_dir)));
+    for (int i = 0; i < 4; i++) begin
+      npu[i].pcap = new($sformatf("%s/ingress_%0d.pcap", out_dir, i));
+      mac[i].pcap = new($sformatf("%s/egress_%0d.pcap", out_dir, i));
+      expect_fd[i] = $fopen($sformatf("%s/expect_%0d.txt", out_dir, i), "w");
+    end
+
+    rst_n = 0;
+    quiet_buses();
+    bus_quiet_in_reset = 1;
+    reset_dut(16);
+    bus_quiet_in_reset = 0;
+    running = 1;
+    last_progress = clock;
+
+    case (test_name)
+      "transit": test_transit(frames, 40, 0);
+      "backpressure": test_transit(frames, 40, 1);
+      "transit_mix": test_case_file("transit_mix", 8, -1);
+      "dscp_mix": test_case_file("dscp_mix", 8, 4);
+      "parse_errors": test_case_file("parse_errors", 8, 3);
+      "reference": test_reference();
+      "line_rate": test_line_rate(frames);
+      "variation_045": test_variation(45, frames);
+      "variation_060": test_variation(60, frames);
+      "one_group": test_one_group(frames);
+      "burst": test_burst(frames);
+      "budget": test_budget();
+      "reset": test_reset(frames);
+      "ptp_step": test_ptp_step(frames);
+      "swap": test_swap(frames);
+      default: begin
+        $display("TEST FAILED unknown test %s", test_name);
+        $fatal(1, "unknown test %s", test_name);
+      end
+    endcase
+  end
+
+endmodule
