@@ -71,7 +71,22 @@ Ports
      - One-clock pulses for uncorrectable pointers: bits 0 to 3 links of group
        0 to 3, bits 4 to 7 free-list entries of group 0 to 3.
 
-A data beat with errors in several 64-bit lanes gives one pulse. A beat with
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``POOL_DEPTH``
+     - 8
+     - Cells each write lane holds for each group.
+   * - ``INIT_CLOCKS``
+     - 32
+     - Clocks from the end of reset to ``init_done``.
+
+Each pulse comes one clock after its event. A data beat with errors in
+several 64-bit lanes gives one pulse. A beat with
 both a corrected lane and an uncorrectable lane pulses only
 ``ecc_uncorrectable``.
 
@@ -223,7 +238,7 @@ every write of the frame has been done.
 Fetch and reorder
 ~~~~~~~~~~~~~~~~~
 
-Up to eight frames of a port are fetched at once, each in a context taken in
+Up to sixteen frames of a port are fetched at once, each in a context taken in
 commit order. A commit with ``discard`` set takes no context and goes to the
 reclaim walker. On every clock the lane reads the three positions it may read
 in its group. Each position goes to the oldest context whose current cell is
@@ -287,10 +302,11 @@ no write-side rotation keeps one cycle queue's frames apart.
 The guaranteed rate of a port is therefore line rate for frames of four beats
 or more at any placement, and for smaller frames three beats per bank per 16
 clocks. With frames spread over the banks, as the write lanes place them in
-ordinary traffic, the lane reads well above line rate: about 0.5 frames a
-clock for 64-byte frames and 0.8 beats a clock for frames of one and two
-beats. When a port's small frames sit in one bank, the lane reads them
-slower than the scheduler's transmit model assumes, and a frame can start
+ordinary traffic, the lane reads well above line rate: about 0.8 frames a
+clock for 64-byte frames and 0.95 beats a clock for two-beat frames.
+
+When a port's small frames sit in one bank, the lane reads them slower than
+the scheduler's transmit model assumes, and a frame can start
 later than the model says. A DetNet load of 50 % of a port in 64-byte frames
 (0.186 frames a clock) stays just within the single-bank bound, so the
 reserved DetNet rate holds, but best effort in the same bank at line rate
@@ -308,10 +324,13 @@ Free lists and reclaim
 ----------------------
 
 Each group has a free list of row numbers. Rows that have never been used
-come from a counter, so nothing has to be written at reset. Freed rows go to
-a RAM FIFO of ``BUF_CELLS / 4`` entries with SECDED, or straight to an
-eight-entry flop buffer in front of it while that has room. The flop buffer
-refills the write lanes' pools.
+come from a counter, so nothing has to be written at reset. Freed rows go
+straight to an eight-entry flop buffer while it has room, and otherwise to a
+RAM FIFO with SECDED. The RAM FIFO is split into two halves of
+``BUF_CELLS / 8`` entries, each written by at most one free a clock. A single
+free goes to the emptier half and the refill reads the fuller one, so the
+halves never differ by more than one entry and never overflow. The flop
+buffer refills the write lanes' pools.
 
 Every free source hands in at most one cell a clock. The sources are the read
 lanes (0 to 3), the write-lane releases (4 to 7) and the reclaim walker (8).
@@ -347,7 +366,9 @@ the unused rows, the free list and the cells in the four write-lane pools. On
 every clock after initialization, the sum of ``group_free`` plus the cells
 reported allocated minus the cells reported free, counting every report up to
 and including that clock, equals ``BUF_CELLS``. Only an uncorrectable pointer
-breaks this, because the cells behind it are lost until reset.
+breaks this, because the cells behind it are lost until reset. Its
+``ecc_fatal`` pulse comes no later than the change it makes to
+``group_free``.
 
 The reclaim walker takes dropped frames from ``reclaim`` and discarded frames
 from the read lanes, one a clock, and frees their cells. It follows the links
@@ -364,7 +385,7 @@ Reset clears all control state and holds ``tready``, ``commit.ready``,
 ``reclaim.ready`` and ``egress.valid`` low. A frame in flight is abandoned.
 After reset the write-lane pools fill from the free lists for 32 clocks, then
 ``init_done`` rises and stays high until the next reset. No RAM content is
-assumed: every row is written before it is read.
+assumed, because every row is written before it is read.
 
 ECC and error injection
 -----------------------
@@ -384,11 +405,13 @@ are corrected and pulse ``ecc_corrected``.
   dropped.
 
 A clock with ``cfg.inject_valid`` high arms an injection into ``inject_mem``
-(``MEM_DATA``, ``MEM_LINK`` or ``MEM_FREE``; other values are ignored here).
+when it is ``MEM_DATA``, ``MEM_LINK`` or ``MEM_FREE``. The other memories are
+not in this unit.
 The next write to that memory, in any group, flips code bit 0, and bit 1 as
 well when ``inject_double`` was set. On a clock with several such writes the
-lowest group index takes it. For data, the bits are those of the first
-64-bit lane. A new request replaces an armed one.
+lowest group index takes it, and in a free list the first half before the
+second. For data, the bits are those of the first 64-bit lane. A new request
+replaces an armed one.
 
 Requests that meet
 ------------------
@@ -405,6 +428,9 @@ Requests that meet
      - The older context (in commit order) reads first.
    * - Read lane and reclaim walker on a group's link read port
      - The read lane reads, the walker waits.
+   * - A dropped frame and discarded frames at the reclaim walker
+     - One is taken a clock. Top priority rotates over the reclaim port and
+       the four read lanes every clock.
    * - More than two frees into one free list
      - Two are taken by rotating priority. The others wait, unreported.
    * - Refill of a pool and a frame taking from it

@@ -424,14 +424,22 @@ module gt_buffer_manager
     end
   end
 
-  // Error events
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_ecc
-    assign ecc_corrected[4+g] = bank_link_read_q[g] && bank_link_single[g];
-    assign ecc_corrected[8+g] = list_corrected[g];
-    assign ecc_fatal[g] = bank_link_read_q[g] && bank_link_double[g];
-    assign ecc_fatal[4+g] = list_fatal[g];
+  // Register the error events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_corrected     <= '0;
+      ecc_uncorrectable <= '0;
+      ecc_fatal         <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        ecc_corrected[4+g] <= bank_link_read_q[g] && bank_link_single[g];
+        ecc_corrected[8+g] <= list_corrected[g];
+        ecc_fatal[g]       <= bank_link_read_q[g] && bank_link_double[g];
+        ecc_fatal[4+g]     <= list_fatal[g];
+      end
+      ecc_corrected[3:0] <= rd_ecc_corrected;
+      ecc_uncorrectable  <= rd_ecc_uncorrectable;
+    end
   end
-  assign ecc_corrected[3:0] = rd_ecc_corrected;
-  assign ecc_uncorrectable  = rd_ecc_uncorrectable;
 
 endmodule

@@ -36,61 +36,71 @@ module gt_free_list
   localparam logic [COUNT_W-1:0] ALL_ROWS = COUNT_W'(GROUP_ROWS);
   localparam logic [SRC_W-1:0] LAST_SRC = SRC_W'(NUM_SRC - 1);
   localparam int PAD_SRC = 1 << SRC_W;
+  localparam int HALF_DEPTH = GROUP_ROWS / 2;
+  localparam int HALF_W = ROW_W - 1;
 
   // Rows never handed out yet
-  logic [  COUNT_W-1:0]            fresh_left;
-  logic [    ROW_W-1:0]            fresh_row;
+  logic [  COUNT_W-1:0]             fresh_left;
+  logic [    ROW_W-1:0]             fresh_row;
 
-  // RAM FIFO
-  logic [    ROW_W-1:0]            ram_wr_ptr;
-  logic [    ROW_W-1:0]            ram_rd_ptr;
-  logic [  COUNT_W-1:0]            ram_count;
-  logic [   CODE_W-1:0]            ram_wr_code;
-  logic [   CODE_W-1:0]            ram_rd_code;
-  logic                            ram_read;
+  // RAM FIFO in two halves, so two frees can be written on one clock
+  logic [          1:0][HALF_W-1:0] half_wr_ptr;
+  logic [          1:0][HALF_W-1:0] half_rd_ptr;
+  logic [          1:0][  HALF_W:0] half_count;
+  logic [          1:0]             half_write;
+  logic [          1:0]             half_read;
+  logic [          1:0][ ROW_W-1:0] half_push_row;
+  logic [          1:0][CODE_W-1:0] half_wr_code;
+  logic [          1:0][CODE_W-1:0] half_rd_code;
+  logic [          1:0][       1:0] half_flip;
+  logic                             read_half;
+  logic                             refill_half;
+  logic [   CODE_W-1:0]             ram_rd_code;
+  logic [  COUNT_W-1:0]             ram_count;
+  logic                             ram_read;
 
   // Output buffer
-  logic [    ROW_W-1:0]            out_row          [OUT_DEPTH];
-  logic [OUT_PTR_W-1:0]            out_head;
-  logic [OUT_PTR_W-1:0]            out_tail;
-  logic [OUT_CNT_W-1:0]            out_count;
-  logic [OUT_CNT_W-1:0]            out_room;
+  logic [    ROW_W-1:0]             out_row          [OUT_DEPTH];
+  logic [OUT_PTR_W-1:0]             out_head;
+  logic [OUT_PTR_W-1:0]             out_tail;
+  logic [OUT_CNT_W-1:0]             out_count;
+  logic [OUT_CNT_W-1:0]             out_room;
 
   // Refill in flight, landing next clock
-  logic                            refill_pending;
-  logic                            refill_fresh;
-  logic [    ROW_W-1:0]            refill_fresh_row;
-  logic                            refill_issue;
-  logic                            issue_fresh;
+  logic                             refill_pending;
+  logic                             refill_fresh;
+  logic [    ROW_W-1:0]             refill_fresh_row;
+  logic                             refill_issue;
+  logic                             issue_fresh;
 
   // Frees taken this clock
   // Padding entries are never granted
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  PAD_SRC-1:0]            grant;
+  logic [  PAD_SRC-1:0]             grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            grant_first;
-  logic                            grant_second;
-  logic [    SRC_W-1:0]            first_src;
-  logic [    SRC_W-1:0]            second_src;
-  logic [    SRC_W-1:0]            priority_src;
-  logic                            direct_ok;
-  logic                            direct_push;
-  logic [    ROW_W-1:0]            direct_row;
-  logic [    ROW_W-1:0]            ram_push_row;
+  logic                             grant_first;
+  logic                             grant_second;
+  logic [    SRC_W-1:0]             first_src;
+  logic [    SRC_W-1:0]             second_src;
+  logic [    SRC_W-1:0]             priority_src;
+  logic                             direct_ok;
+  logic                             direct_push;
+  logic [    ROW_W-1:0]             direct_row;
 
   // Decoded refill
-  logic [    ROW_W-1:0]            ram_row;
-  logic                            ram_single;
-  logic                            ram_double;
-  logic                            land_valid;
-  logic [    ROW_W-1:0]            land_row;
+  logic [    ROW_W-1:0]             ram_row;
+  logic                             ram_single;
+  logic                             ram_double;
+  logic                             land_valid;
+  logic [    ROW_W-1:0]             land_row;
 
-  logic                            pop_fire;
+  logic                             pop_fire;
+  logic                             lost_q;
 
   // Requests padded to a power of two, so a rotated index never leaves the array
-  logic [  PAD_SRC-1:0]            valid_pad;
-  logic [  PAD_SRC-1:0][ROW_W-1:0] row_pad;
-  logic [          1:0]            out_writes;
+  logic [  PAD_SRC-1:0]             valid_pad;
+  logic [  PAD_SRC-1:0][ ROW_W-1:0] row_pad;
+  logic [          1:0]             out_writes;
 
   assign pop_fire = pop_valid && pop_ready;
 
@@ -102,6 +112,11 @@ module gt_free_list
   assign refill_issue = ((fresh_left != '0) || (ram_count != '0)) &&
       (out_room >= OUT_CNT_W'(1 + 32'(direct_push)));
   assign ram_read = refill_issue && !issue_fresh;
+  assign ram_count = COUNT_W'(half_count[0]) + COUNT_W'(half_count[1]);
+
+  // Read the fuller half, which keeps the halves within one entry of each other
+  assign read_half = (half_count[1] > half_count[0]);
+  assign half_read = ram_read ? (read_half ? 2'b10 : 2'b01) : 2'b00;
 
   assign valid_pad = PAD_SRC'(push_valid);
   assign row_pad = (PAD_SRC * ROW_W)'(push_row);
@@ -128,50 +143,65 @@ module gt_free_list
     end
   end
 
-  // Send the first free to the buffer when it has room, the other to the RAM
+  // Send the first free to the buffer when it has room and the rest to the RAM halves
+  // A single RAM write goes to the emptier half, so neither half outgrows GROUP_ROWS / 2.
   always_comb begin
-    grant = '0;
-    direct_push = 1'b0;
-    direct_row = row_pad[first_src];
-    ram_write = 1'b0;
-    ram_push_row = row_pad[first_src];
+    logic emptier;
+    grant         = '0;
+    direct_push   = 1'b0;
+    direct_row    = row_pad[first_src];
+    half_write    = '0;
+    half_push_row = {row_pad[second_src], row_pad[first_src]};
+    emptier       = (half_count[1] < half_count[0]);
     if (grant_first) begin
       grant[first_src] = 1'b1;
+      if (grant_second) begin
+        grant[second_src] = 1'b1;
+      end
       if (direct_ok) begin
         direct_push = 1'b1;
         if (grant_second) begin
-          grant[second_src] = 1'b1;
-          ram_write = 1'b1;
-          ram_push_row = row_pad[second_src];
+          half_write[emptier]    = 1'b1;
+          half_push_row[emptier] = row_pad[second_src];
         end
+      end else if (grant_second) begin
+        half_write = 2'b11;
       end else begin
-        ram_write = 1'b1;
+        half_write[emptier]    = 1'b1;
+        half_push_row[emptier] = row_pad[first_src];
       end
     end
   end
 
   assign push_ready = grant[NUM_SRC-1:0];
+  assign ram_write = |half_write;
+  assign half_flip[0] = half_write[0] ? inject_flip : '0;
+  assign half_flip[1] = half_write[0] ? '0 : inject_flip;
 
-  // Encode and inject
-  gt_secded_enc #(
-      .DATA_W(ROW_W)
-  ) u_enc (
-      .data(ram_push_row),
-      .code(ram_wr_code)
-  );
+  // Encode, inject and store each half
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    gt_secded_enc #(
+        .DATA_W(ROW_W)
+    ) u_enc (
+        .data(half_push_row[h]),
+        .code(half_wr_code[h])
+    );
 
-  gt_ram_1r1w #(
-      .DEPTH(GROUP_ROWS),
-      .WIDTH(CODE_W)
-  ) u_ram (
-      .clk(clk),
-      .wr_en(ram_write),
-      .wr_addr(ram_wr_ptr),
-      .wr_data(ram_wr_code ^ CODE_W'(inject_flip)),
-      .rd_en(ram_read),
-      .rd_addr(ram_rd_ptr),
-      .rd_data(ram_rd_code)
-  );
+    gt_ram_1r1w #(
+        .DEPTH(HALF_DEPTH),
+        .WIDTH(CODE_W)
+    ) u_ram (
+        .clk(clk),
+        .wr_en(half_write[h]),
+        .wr_addr(half_wr_ptr[h]),
+        .wr_data(half_wr_code[h] ^ CODE_W'(half_flip[h])),
+        .rd_en(half_read[h]),
+        .rd_addr(half_rd_ptr[h]),
+        .rd_data(half_rd_code[h])
+    );
+  end
+
+  assign ram_rd_code = half_rd_code[refill_half];
 
   gt_secded_dec #(
       .DATA_W(ROW_W)
@@ -195,9 +225,10 @@ module gt_free_list
     if (!rst_n) begin
       fresh_left       <= ALL_ROWS;
       fresh_row        <= '0;
-      ram_wr_ptr       <= '0;
-      ram_rd_ptr       <= '0;
-      ram_count        <= '0;
+      half_wr_ptr      <= '0;
+      half_rd_ptr      <= '0;
+      half_count       <= '0;
+      refill_half      <= 1'b0;
       out_head         <= '0;
       out_tail         <= '0;
       out_count        <= '0;
@@ -214,15 +245,16 @@ module gt_free_list
       refill_fresh     <= issue_fresh;
       refill_fresh_row <= fresh_row;
 
-      if (ram_write) begin
-        ram_wr_ptr <= ram_wr_ptr + 1'b1;
+      for (int h = 0; h < 2; h++) begin
+        if (half_write[h]) begin
+          half_wr_ptr[h] <= half_wr_ptr[h] + 1'b1;
+        end
+        if (half_read[h]) begin
+          half_rd_ptr[h] <= half_rd_ptr[h] + 1'b1;
+        end
+        half_count[h] <= half_count[h] + (HALF_W + 1)'(half_write[h]) - (HALF_W + 1)'(half_read[h]);
       end
-      if (ram_read) begin
-        ram_rd_ptr <= ram_rd_ptr + 1'b1;
-      end
-      if (ram_write != ram_read) begin
-        ram_count <= ram_write ? ram_count + 1'b1 : ram_count - 1'b1;
-      end
+      refill_half <= read_half;
 
       if (pop_fire) begin
         out_head <= out_head + 1'b1;
@@ -247,8 +279,18 @@ module gt_free_list
   end
 
   assign pop_valid = rst_n && (out_count != '0);
-  assign pop_row = out_row[out_head];
+  assign pop_row   = out_row[out_head];
 
-  assign free_count = fresh_left + ram_count + COUNT_W'(refill_pending) + COUNT_W'(out_count);
+  // Count a dropped entry for one more clock, so its fatal pulse leads the change of the count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_q <= 1'b0;
+    end else begin
+      lost_q <= ecc_fatal;
+    end
+  end
+
+  assign free_count = fresh_left + ram_count + COUNT_W'(refill_pending) + COUNT_W'(out_count) +
+      COUNT_W'(lost_q);
 
 endmodule

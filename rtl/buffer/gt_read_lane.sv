@@ -114,6 +114,13 @@ module gt_read_lane
   logic [BEATS_PER_CELL-1:0][CTX_W-1:0] read_ctx;
   logic link_grant;
   logic [CTX_W-1:0] link_ctx;
+  logic [BEATS_PER_CELL-1:0][NUM_CTX-1:0] read_request;
+  logic [NUM_CTX-1:0] link_request;
+  logic [NUM_CTX-1:0] advance_request;
+  logic link_issue_valid;
+  logic [CTX_W-1:0] link_issue_ctx;
+  logic [ROW_W-1:0] link_issue_row;
+  logic [GROUP_W-1:0] owned_group_next;
   logic advance;
   logic [CTX_W-1:0] advance_ctx;
 
@@ -151,23 +158,28 @@ module gt_read_lane
   logic issue_ready;
   logic issue_fire;
   logic issue_last;
-  logic [KEEP_W-1:0] issue_keep;
+  logic [5:0] issue_tail;
+  logic [NUM_CTX-1:0] landed_q;
   logic start_now;
   logic cell_end;
 
   // Frees
-  logic free_push_ready;
+  logic free_room;
+  logic free_stage_valid;
   free_entry_t free_push_entry;
-  // The free queue's fill level is not used
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(FREE_DEPTH + 1)-1:0] free_fill;
+
+  // The free queue always has room for the staged cell, and the commit queue's fill is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic free_push_ready;
   logic [1:0] commit_fill;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [$bits(free_entry_t)-1:0] free_pop_data;
   free_entry_t free_pop_entry;
 
   assign owned_group = LANE_GROUP + phase[3:2];
-  assign write_pos   = phase[POS_W-1:0];
+  assign owned_group_next = LANE_GROUP + GROUP_W'((phase + 1'b1) >> 2);
+  assign write_pos = phase[POS_W-1:0];
 
   // Positions of a cell holding beats from first to first + count - 1
   function automatic logic [BEATS_PER_CELL-1:0] position_mask(input logic [POS_W-1:0] first,
@@ -218,21 +230,42 @@ module gt_read_lane
     end
   end
 
+  // Return the oldest requester, counting from the oldest context
+  function automatic logic [CTX_W:0] pick_oldest(input logic [NUM_CTX-1:0] request,
+                                                 input logic [CTX_W-1:0] oldest);
+    logic [NUM_CTX-1:0] rotated;
+    logic [CTX_W:0] picked;
+    rotated = (request >> oldest) | (request << (NUM_CTX - 32'(oldest)));
+    picked  = '0;
+    for (int k = NUM_CTX - 1; k >= 0; k--) begin
+      if (rotated[k]) begin
+        picked = {1'b1, oldest + CTX_W'(k)};
+      end
+    end
+    return picked;
+  endfunction
+
+  // Collect each context's requests without selecting through the age order
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic in_owned;
+      in_owned = ctx[c].valid && (ctx[c].cell_id[CELL_W-1-:GROUP_W] == owned_group);
+      for (int pos = 0; pos < BEATS_PER_CELL; pos++) begin
+        read_request[pos][c] = in_owned && ctx[c].need[pos] && ring_ok[c] &&
+            (POS_W'(pos) != write_pos);
+      end
+      link_request[c] = ctx[c].valid && !ctx[c].garbage && !ctx[c].link_req &&
+          (ctx[c].index != ctx[c].cells - 1'b1) &&
+          (ctx[c].cell_id[CELL_W-1-:GROUP_W] == owned_group_next);
+      advance_request[c] = ctx[c].valid && !ctx[c].fetch_done && (ctx[c].need == '0) &&
+          ((ctx[c].index == ctx[c].cells - 1'b1) || ctx[c].link_ok || ctx[c].garbage);
+    end
+  end
+
   // Give each readable position to the oldest frame that needs it
   always_comb begin
-    logic [CTX_W-1:0] c;
-    read_grant = '0;
-    read_ctx   = '0;
     for (int pos = 0; pos < BEATS_PER_CELL; pos++) begin
-      for (int k = NUM_CTX - 1; k >= 0; k--) begin
-        c = head + CTX_W'(k);
-        if (ctx[c].valid && ctx[c].need[pos] &&
-            (ctx[c].cell_id[CELL_W-1-:GROUP_W] == owned_group) && ring_ok[c] &&
-            (POS_W'(pos) != write_pos)) begin
-          read_grant[pos] = 1'b1;
-          read_ctx[pos]   = c;
-        end
-      end
+      {read_grant[pos], read_ctx[pos]} = pick_oldest(read_request[pos], head);
     end
   end
 
@@ -241,44 +274,50 @@ module gt_read_lane
     assign read_row[pos]   = ctx[read_ctx[pos]].cell_id[ROW_W-1:0];
   end
 
-  // Give the link port to the oldest frame that needs a link here
-  always_comb begin
-    logic [CTX_W-1:0] c;
-    link_grant = 1'b0;
-    link_ctx   = '0;
-    for (int k = NUM_CTX - 1; k >= 0; k--) begin
-      c = head + CTX_W'(k);
-      if (ctx[c].valid && !ctx[c].garbage && !ctx[c].link_req &&
-          (ctx[c].index != ctx[c].cells - 1'b1) &&
-          (ctx[c].cell_id[CELL_W-1-:GROUP_W] == owned_group)) begin
-        link_grant = 1'b1;
-        link_ctx   = c;
-      end
+  // Pick the link read of next clock for the oldest frame that needs one in that group
+  // The pick is registered so the port sees no arbitration. A frame waiting for its link cannot
+  // move to another cell meanwhile.
+  assign {link_grant, link_ctx} = pick_oldest(link_request, head);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_issue_valid <= 1'b0;
+    end else begin
+      link_issue_valid <= link_grant;
     end
   end
 
-  assign link_read_valid = link_grant;
-  assign link_read_row   = ctx[link_ctx].cell_id[ROW_W-1:0];
+  always_ff @(posedge clk) begin
+    link_issue_ctx <= link_ctx;
+    link_issue_row <= ctx[link_ctx].cell_id[ROW_W-1:0];
+  end
+
+  assign link_read_valid = link_issue_valid;
+  assign link_read_row   = link_issue_row;
 
   // Move the oldest frame whose cell is done to its next cell
   always_comb begin
-    logic [CTX_W-1:0] c;
-    logic last_cell;
-    advance     = 1'b0;
-    advance_ctx = '0;
-    for (int k = NUM_CTX - 1; k >= 0; k--) begin
-      c = head + CTX_W'(k);
-      last_cell = (ctx[c].index == ctx[c].cells - 1'b1);
-      if (ctx[c].valid && !ctx[c].fetch_done && (ctx[c].need == '0) &&
-          (last_cell || ctx[c].link_ok || ctx[c].garbage) && free_push_ready) begin
-        advance     = 1'b1;
-        advance_ctx = c;
-      end
-    end
+    logic [CTX_W:0] picked;
+    picked = pick_oldest(advance_request, head);
+    advance = picked[CTX_W] && free_room;
+    advance_ctx = picked[CTX_W-1:0];
   end
 
   // Free the cell left behind, unless it came from a broken chain
-  assign free_push_entry = '{cell_id: ctx[advance_ctx].cell_id, acct: ctx[advance_ctx].acct};
+  // Stage the freed cell for a clock before its queue, counting it against the queue's room
+  assign free_room = (32'(free_fill) + 32'(free_stage_valid)) < FREE_DEPTH;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_stage_valid <= 1'b0;
+    end else begin
+      free_stage_valid <= advance && !ctx[advance_ctx].garbage;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    free_push_entry <= '{cell_id: ctx[advance_ctx].cell_id, acct: ctx[advance_ctx].acct};
+  end
 
   gt_fifo #(
       .WIDTH($bits(free_entry_t)),
@@ -286,7 +325,7 @@ module gt_read_lane
   ) u_free_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(advance && !ctx[advance_ctx].garbage),
+      .push_valid(free_stage_valid),
       .push_ready(free_push_ready),
       .push_data(free_push_entry),
       .pop_valid(free_valid),
@@ -323,7 +362,7 @@ module gt_read_lane
     end else begin
       read_q_valid <= read_grant;
       code_q_valid <= read_q_valid;
-      link_q_valid <= link_grant;
+      link_q_valid <= link_issue_valid;
       store_valid  <= code_q_valid;
     end
   end
@@ -342,7 +381,7 @@ module gt_read_lane
       store_double[pos]    <= lane_double[pos];
       store_garbage[pos]   <= ctx[code_q_ctx[pos]].garbage;
     end
-    link_q_ctx <= link_ctx;
+    link_q_ctx <= link_issue_ctx;
   end
 
   for (genvar pos = 0; pos < BEATS_PER_CELL; pos++) begin : g_store_addr
@@ -353,14 +392,15 @@ module gt_read_lane
   assign out_slot = SLOT_W'(out_cell);
   assign out_pos = ((out_cell == '0) ? ctx[out_ctx].start_pos : '0) + out_step;
   assign out_available = slot_arrived[out_ctx][out_slot][out_pos];
-  assign issue_valid = ctx[out_ctx].valid && !ctx[out_ctx].sent && (out_started || start_now) &&
+  // A frame whose beats have all landed starts at once, any other one clock after its start rule
+  assign issue_valid = ctx[out_ctx].valid && !ctx[out_ctx].sent &&
+      (out_started || landed_q[out_ctx]) &&
       out_available;
   assign issue_fire = issue_valid && issue_ready;
   assign issue_last = (out_beat == ctx[out_ctx].beats - 1'b1);
   assign cell_end = issue_last ||
       ((out_cell == '0) ? (out_step == ctx[out_ctx].first_beats_m1) : (out_step == POS_W'(3)));
-  assign issue_keep = (issue_last && (ctx[out_ctx].length[5:0] != '0)) ?
-      KEEP_W'((65'b1 << ctx[out_ctx].length[5:0]) - 1'b1) : '1;
+  assign issue_tail = issue_last ? ctx[out_ctx].length[5:0] : '0;
 
   // Start a frame once the beats ahead of its current cell cover the wait for that cell
   // The frame being sent has every read and link first, so its current cell lands at most
@@ -413,7 +453,7 @@ module gt_read_lane
       .issue_valid(issue_valid),
       .issue_pos(out_pos),
       .issue_addr({out_ctx, out_slot}),
-      .issue_keep(issue_keep),
+      .issue_tail(issue_tail),
       .issue_last(issue_last),
       .issue_meta(ctx[out_ctx].meta),
       .egress(egress),
@@ -552,6 +592,17 @@ module gt_read_lane
         for (int s = 0; s < RING_CELLS; s++) begin
           slot_arrived[tail][s] <= '0;
         end
+      end
+    end
+  end
+
+  // Note frames whose beats have all landed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      landed_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        landed_q[c] <= ctx[c].valid && ctx[c].fetch_done && (ctx[c].arrived == ctx[c].beats);
       end
     end
   end

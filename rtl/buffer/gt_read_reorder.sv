@@ -18,13 +18,13 @@ module gt_read_reorder
     input logic [BEATS_PER_CELL-1:0]                 store_garbage,
 
     // Beats to send, in order
-    output logic                      issue_ready,
-    input  logic                      issue_valid,
-    input  logic         [ POS_W-1:0] issue_pos,
-    input  logic         [ ROB_W-1:0] issue_addr,
-    input  logic         [KEEP_W-1:0] issue_keep,
-    input  logic                      issue_last,
-    input  egress_meta_t              issue_meta,
+    output logic                     issue_ready,
+    input  logic                     issue_valid,
+    input  logic         [POS_W-1:0] issue_pos,
+    input  logic         [ROB_W-1:0] issue_addr,
+    input  logic         [      5:0] issue_tail,
+    input  logic                     issue_last,
+    input  egress_meta_t             issue_meta,
 
     gt_egress_if.buffer egress,
 
@@ -56,6 +56,7 @@ module gt_read_reorder
   // Issued beat, landing next clock
   logic                                              land_valid;
   logic         [         POS_W-1:0]                 land_pos;
+  logic         [               5:0]                 land_tail;
   logic         [        KEEP_W-1:0]                 land_keep;
   logic                                              land_last;
   egress_meta_t                                      land_meta;
@@ -66,6 +67,9 @@ module gt_read_reorder
   logic         [    FIFO_PTR_W-1:0]                 fifo_tail;
   logic         [    FIFO_CNT_W-1:0]                 fifo_count;
   logic                                              pop;
+  logic                                              fifo_pop;
+  logic                                              out_valid;
+  out_beat_t                                         out_beat;
 
   // One bank per beat position, so the three reads of a clock land without conflict
   for (genvar pos = 0; pos < BEATS_PER_CELL; pos++) begin : g_bank
@@ -99,11 +103,14 @@ module gt_read_reorder
   always_ff @(posedge clk) begin
     if (issue_valid && issue_ready) begin
       land_pos  <= issue_pos;
-      land_keep <= issue_keep;
+      land_tail <= issue_tail;
       land_last <= issue_last;
       land_meta <= issue_meta;
     end
   end
+
+  // Keep all bytes but the tail of a last beat whose length is not a multiple of 64
+  assign land_keep = (land_tail == '0) ? '1 : KEEP_W'((65'b1 << land_tail) - 1'b1);
 
   assign land_beat = '{
           data: rob_rd_word[land_pos][DATA_W-1:0],
@@ -131,10 +138,10 @@ module gt_read_reorder
       if (land_valid) begin
         fifo_tail <= fifo_tail + 1'b1;
       end
-      if (pop) begin
+      if (fifo_pop) begin
         fifo_head <= fifo_head + 1'b1;
       end
-      fifo_count <= fifo_count + FIFO_CNT_W'(land_valid) - FIFO_CNT_W'(pop);
+      fifo_count <= fifo_count + FIFO_CNT_W'(land_valid) - FIFO_CNT_W'(fifo_pop);
     end
   end
 
@@ -144,15 +151,34 @@ module gt_read_reorder
     end
   end
 
-  assign egress.valid = rst_n && (fifo_count != '0);
-  assign egress.data = fifo_beat[fifo_head].data;
-  assign egress.keep = fifo_beat[fifo_head].keep;
-  assign egress.last = fifo_beat[fifo_head].last;
-  assign egress.error = fifo_beat[fifo_head].error;
-  assign egress.meta = fifo_beat[fifo_head].meta;
+  // Present each beat from a register of its own
+  assign fifo_pop = (fifo_count != '0) && (!out_valid || pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else if (fifo_pop) begin
+      out_valid <= 1'b1;
+    end else if (pop) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_pop) begin
+      out_beat <= fifo_beat[fifo_head];
+    end
+  end
+
+  assign egress.valid = rst_n && out_valid;
+  assign egress.data = out_beat.data;
+  assign egress.keep = out_beat.keep;
+  assign egress.last = out_beat.last;
+  assign egress.error = out_beat.error;
+  assign egress.meta = out_beat.meta;
 
   // Count errors as the beats leave
-  assign ecc_corrected = pop && fifo_beat[fifo_head].corrected && !fifo_beat[fifo_head].uncorrectable;
-  assign ecc_uncorrectable = pop && fifo_beat[fifo_head].uncorrectable;
+  assign ecc_corrected = pop && out_beat.corrected && !out_beat.uncorrectable;
+  assign ecc_uncorrectable = pop && out_beat.uncorrectable;
 
 endmodule

@@ -64,6 +64,7 @@ module gt_reclaim_walker
   desc_t [PAD_REQ-1:0] req_desc;
   acct_t [PAD_REQ-1:0] req_acct;
   logic req_grant;
+  logic discard_waiting;
   logic [REQ_W-1:0] req_pick;
   logic [REQ_W-1:0] req_priority;
   logic [NUM_GROUPS-1:0][WALK_W-1:0] read_walk;
@@ -114,10 +115,19 @@ module gt_reclaim_walker
   end
 
   // Serve one request a clock, top priority rotating every clock
-  // Ready towards the queue manager never depends on its valid: the reclaim port wins on its
-  // turn or when no read lane has a discard waiting.
+  // Ready towards the queue manager never depends on its valid. The reclaim port wins on its
+  // turn or when no read lane had a discard waiting last clock.
   assign reclaim.ready = rst_n && init_done && take &&
-      ((req_priority == REQ_W'(REQ_RECLAIM)) || (discard_valid == '0));
+      ((req_priority == REQ_W'(REQ_RECLAIM)) || !discard_waiting);
+
+  // Judge waiting discards a clock late, so reclaim.ready comes from registers only
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discard_waiting <= 1'b0;
+    end else begin
+      discard_waiting <= (discard_valid != '0);
+    end
+  end
 
   always_comb begin
     logic [REQ_W-1:0] index;

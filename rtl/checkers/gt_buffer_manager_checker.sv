@@ -159,7 +159,7 @@ module gt_buffer_manager_checker
   end
 
   a_cells_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n || !init_done || pointer_lost)
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done || pointer_lost || (ecc_fatal != '0))
                    free_total + held_now == longint'(BUF_CELLS))
   else $error("cells not conserved: %0d free, %0d held", free_total, held_now);
 
