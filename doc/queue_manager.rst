@@ -18,17 +18,17 @@ one dequeue per port on every clock without stalling.
 Ports
 -----
 
-==================  ============================  ====================================
-Port                Kind                          Use
-==================  ============================  ====================================
-``clk``, ``rst_n``  input                         Clock, synchronous active-low reset
-``enq``             ``gt_enq_if.queue``           Four enqueue lanes from admission
-``port_if[4]``      ``gt_queue_port_if.queue``    Heads, dequeue and flush of each port
-``acct_move``       ``gt_acct_move_if.queue``     Account moves of detached lists
-``reclaim``         ``gt_reclaim_if.queue``       Dropped frames to the buffer manager
-``cycle``           ``gt_cycle_if.user``          Bank of each port (demote class)
-``cfg``             ``gt_cfg_if.unit``            Demote class, error injection
-==================  ============================  ====================================
+==================  ==========================  =====================================
+Port                Kind                        Use
+==================  ==========================  =====================================
+``clk``, ``rst_n``  input                       Clock, synchronous active-low reset
+``enq``             ``gt_enq_if.queue``         Four enqueue lanes from admission
+``port_if[4]``      ``gt_queue_port_if.queue``  Heads, dequeue and flush of each port
+``acct_move``       ``gt_acct_move_if.queue``   Account moves of detached lists
+``reclaim``         ``gt_reclaim_if.queue``     Dropped frames to the buffer manager
+``cycle``           ``gt_cycle_if.user``        Bank of each port (demote class)
+``cfg``             ``gt_cfg_if.unit``          Demote class, error injection
+==================  ==========================  =====================================
 
 The status outputs below are plain ports. Event outputs are high for one
 clock per event.
@@ -57,7 +57,7 @@ Output                   Width              Meaning
 ``reclaim_port``         2                  Its port
 ``reclaim_bytes``        14                 Its length
 ``blocks_used``          13                 Blocks not in the free supply
-``tail_overflow``        1                  Event: a descriptor found no tail slot (lost)
+``tail_overflow``        1                  Event, a clock late: a descriptor was lost
 ``ecc_single``           1                  Event: corrected error in a block or free entry
 ``ecc_double``           1                  Event: uncorrectable error in a block or entry
 ``fatal``                1                  Sticky after ``ecc_double`` until reset
@@ -93,8 +93,8 @@ other descriptors are in its waiting block, the waiting block moves to the
 head and is not written. The waiting blocks of all queues serve as the
 write-back buffer (72 blocks). A descriptor that meets a full active block
 and a waiting block in the same queue is lost and raises
-``tail_overflow``. No traffic drawn so far has caused it, and the checker
-asserts that it never happens (see Limits).
+``tail_overflow``. Traffic that follows the arbiter's choices can cause it
+(see Limits), and the checker flags it.
 
 Dequeue and heads
 -----------------
@@ -134,17 +134,21 @@ Flush, detach and demotion
 The scheduler asserts ``flush_valid`` for one clock with ``flush_mask`` (the
 cycle queues to detach), ``flush_demote`` and ``flush_class``. Each port has
 one detach slot, a list holder of the same shape as a queue. A queue in the
-mask is detached by moving its whole state into the slot in one clock. The
-queue is empty from the next clock, and it takes the slot's spare block as
-its next write address, so no block is allocated. ``flush_done`` is high for
-one clock after the last queue in the mask has been detached.
+mask is detached in two steps. On one clock the queue manager picks it, once
+the slot is idle and the queue has no prefetch read in flight, and on the next
+clock it moves the queue's whole registered state into the slot. The queue
+starts that clock empty, so lanes placed in it on that clock already belong
+to the emptied queue, and it takes the slot's spare block as its next write
+address, so no block is allocated. ``flush_done`` is high for one clock after
+the last queue in the mask has moved.
 
 ===============================  =======================================
 Event                            Clocks after ``flush_valid`` on clock t
 ===============================  =======================================
-First queue detached             t + 1 at the earliest
-``flush_done``, slot idle        t + 2
-``flush_done``, slot busy        t + 2 plus the time to empty the slot
+First queue picked               t + 1 at the earliest
+First queue moved                t + 2 at the earliest
+``flush_done``, slot idle        t + 3
+``flush_done``, slot busy        t + 3 plus the time to empty the slot
 Each further queue in the mask   the time to empty the slot again
 Queue with a prefetch in flight  up to 3 clocks later
 ===============================  =======================================
@@ -152,11 +156,11 @@ Queue with a prefetch in flight  up to 3 clocks later
 The slot is emptied by merging its descriptors, in order, into the tail of
 its target queue. This is the same path that an enqueue takes, so a demoted
 list fills the class queue's blocks completely and no part-filled block ever
-reaches the block RAM. The merge moves up to four descriptors a clock. It
-pauses while its target queue has a waiting block or more than four
-descriptors in its active block, and while more than one queue had a waiting
-block on the clock before, so that it uses only block RAM writes that
-enqueues leave free. Slots share one merge lane in round-robin order over
+reaches the block RAM. The merge moves up to four descriptors a clock, and
+never more than the room left in the target's active block, so a block that
+it fills leaves the next one short. It pauses while its target queue has a
+waiting block and while more than one queue had a waiting block on the clock
+before, so that it uses only block RAM writes that enqueues leave free. Slots share one merge lane in round-robin order over
 ports.
 
 A slot's target depends on its list.
@@ -225,8 +229,8 @@ Flush while the port's slot is busy                Waits for the slot, ``flush_d
 Second ``flush_valid`` before ``flush_done``       Not allowed (asserted)
 Demotion denied by a full shared pool              List goes to the drop queue, cells move from
                                                    the reserve to reclaim
-Head empties while its waiting block is chosen     The block moves to the head and is not
-for writing                                        written, the write slot is lost
+Head empties as its waiting block is written       The block moves to the head and is not
+                                                   written, the write slot is lost
 =================================================  ==============================================
 
 Blocks

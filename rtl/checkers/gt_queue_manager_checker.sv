@@ -33,8 +33,8 @@ module gt_queue_manager_checker
     input logic        [NUM_LISTS-1:0]                 wr_give,
     input logic        [NUM_LISTS-1:0][LANE_CNT_W-1:0] lost,
     input logic                                        fresh_valid,
-    input logic        [NUM_PORTS-1:0]                 detach_flush,
-    input logic        [NUM_PORTS-1:0]                 detach_stale,
+    input logic        [NUM_LISTS-1:0]                 detach,
+    input logic        [NUM_LISTS-1:0][     POP_W-1:0] pop_count,
     input logic        [NUM_PORTS-1:0]                 merge_grant,
     input logic        [    BLOCK_W:0]                 blocks_used,
     input logic                                        free_overrun
@@ -102,6 +102,10 @@ module gt_queue_manager_checker
         (state[l].active_cnt == FILL_W'(BLOCK_DESCS)) |-> state[l].waiting)
     else $error("full active block not waiting in list %0d", l);
 
+    a_no_pop_at_detach :
+    assert property (@(posedge clk) disable iff (!rst_n) detach[l] |-> (pop_count[l] == '0))
+    else $error("list %0d popped while it is detached", l);
+
     a_empty_count :
     assert property (@(posedge clk) disable iff (!rst_n)
         (state[l].frames == '0) |-> ((state[l].head_cnt == state[l].head_rd) && !state[l].waiting &&
@@ -159,9 +163,6 @@ module gt_queue_manager_checker
     assert property (@(posedge clk) disable iff (!rst_n) flush_done[p] |-> flushing_q)
     else $error("port %0d flush_done without a flush", p);
 
-    a_detach_one :
-    assert property (@(posedge clk) disable iff (!rst_n) !(detach_flush[p] && detach_stale[p]))
-    else $error("port %0d detached two lists at once", p);
   end
 
   a_merge_one :
@@ -232,8 +233,8 @@ bind gt_queue_manager gt_queue_manager_checker u_queue_manager_checker (
     .wr_give(wr_give),
     .lost(lost),
     .fresh_valid(fresh_valid),
-    .detach_flush(detach_flush),
-    .detach_stale(detach_stale),
+    .detach(detach),
+    .pop_count(pop_count),
     .merge_grant(merge_grant),
     .blocks_used(blocks_used),
     .free_overrun(free_overrun)

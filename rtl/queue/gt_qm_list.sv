@@ -44,7 +44,6 @@ module gt_qm_list
     input  logic        [BLOCK_W-1:0] spare_block,
     input  logic                      load,
     input  list_state_t               load_state,
-    output list_state_t               state_next,
     output list_state_t               state,
 
     output logic [LANE_CNT_W-1:0] lost
@@ -59,6 +58,7 @@ module gt_qm_list
   list_state_t                              st;
   list_state_t                              nx;
   list_state_t                              final_state;
+  list_state_t                              start;
   logic                                     busy_q;
   logic                                     busy_nx;
   logic                                     head_empty;
@@ -97,9 +97,27 @@ module gt_qm_list
     end
   end
 
+  // Start this clock from an empty list at a detach, the old contents go to the slot
+  always_comb begin
+    start = st;
+    if (detach) begin
+      start.head_rd = '0;
+      start.head_cnt = '0;
+      start.next_valid = 1'b0;
+      start.chain_head = spare_block;
+      start.chain_tail = spare_block;
+      start.chain_len = '0;
+      start.active_cnt = '0;
+      start.waiting = 1'b0;
+      start.frames = '0;
+      start.cells = '0;
+      start.bytes = '0;
+    end
+  end
+
   // Next state
   always_comb begin
-    nx = st;
+    nx = start;
     busy_nx = busy_q;
     give = 1'b0;
     lane_pos = '0;
@@ -122,14 +140,8 @@ module gt_qm_list
       end
     end
 
-    // Count a granted read
-    if (rd_grant) begin
-      nx.chain_len = nx.chain_len - 1'b1;
-      busy_nx = 1'b1;
-    end
-
     // Remove popped descriptors
-    nx.head_rd = st.head_rd + FILL_W'(pop_count);
+    nx.head_rd = start.head_rd + FILL_W'(pop_count);
     nx.frames  = nx.frames - COUNT_W'(pop_count);
     nx.cells   = nx.cells - pop_cells;
     nx.bytes   = nx.bytes - pop_bytes;
@@ -139,9 +151,11 @@ module gt_qm_list
       nx.head_cnt = '0;
     end
 
-    // Hand the waiting block to the writer unless the head needs it now
-    give = wr_take && st.waiting && fresh_valid &&
-        !(head_empty && !nx.next_valid && (nx.chain_len == '0) && !busy_nx);
+    // Hand the waiting block to the writer unless the head needs it now, judged on registered
+    // state so that a read result does not reach the lanes; after a chain cut the block is
+    // written and read back rather than moved
+    give = wr_take && start.waiting && fresh_valid &&
+        !(head_empty && !start.next_valid && (start.chain_len == '0) && !busy_q);
     if (give) begin
       nx.waiting = 1'b0;
       nx.chain_len = nx.chain_len + 1'b1;
@@ -149,8 +163,8 @@ module gt_qm_list
     end
 
     // Place lanes after the last descriptor, in the head block while nothing follows it
-    append_head = !nx.next_valid && (nx.chain_len == '0) && !busy_nx && !nx.waiting &&
-        (nx.active_cnt == '0);
+    append_head = !start.next_valid && (start.chain_len == '0) && !busy_q && !start.waiting &&
+        (start.active_cnt == '0);
     base = append_head ? VPOS_W'(nx.head_cnt) : ACTIVE_BASE + VPOS_W'(nx.active_cnt);
     end_pos = base;
     for (int k = 0; k < NUM_LANES; k++) begin
@@ -238,26 +252,17 @@ module gt_qm_list
       nx.active = !nx.active;
       nx.active_cnt = '0;
     end
+
+    // Count a granted read last, it only moves the chain count
+    if (rd_grant) begin
+      nx.chain_len = nx.chain_len - 1'b1;
+      busy_nx = 1'b1;
+    end
   end
 
-  assign state_next = nx;
-
-  // Empty the list at a detach, or take a detached list
+  // Take a detached list
   always_comb begin
     final_state = nx;
-    if (detach) begin
-      final_state.head_rd = '0;
-      final_state.head_cnt = '0;
-      final_state.next_valid = 1'b0;
-      final_state.chain_head = spare_block;
-      final_state.chain_tail = spare_block;
-      final_state.chain_len = '0;
-      final_state.active_cnt = '0;
-      final_state.waiting = 1'b0;
-      final_state.frames = '0;
-      final_state.cells = '0;
-      final_state.bytes = '0;
-    end
     if (load) begin
       final_state = load_state;
     end

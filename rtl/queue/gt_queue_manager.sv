@@ -50,13 +50,15 @@ module gt_queue_manager
 
   localparam int SLOT_LIST0 = NUM_QUEUE_LISTS;
   localparam int WAIT_CNT_W = $clog2(NUM_QUEUE_LISTS + 1);
+  localparam int RECLAIM_W = PORT_W + DESC_W;
 
   typedef enum logic [2:0] {
     SLOT_IDLE  = 3'd0,
     SLOT_ASK   = 3'd1,
     SLOT_WAIT  = 3'd2,
     SLOT_MOVE  = 3'd3,
-    SLOT_MERGE = 3'd4
+    SLOT_MERGE = 3'd4,
+    SLOT_LOAD  = 3'd5
   } slot_state_e;
 
   // List wiring
@@ -81,7 +83,6 @@ module gt_queue_manager
   logic        [      NUM_LISTS-1:0][   BLOCK_W-1:0]              spare_block;
   logic        [      NUM_LISTS-1:0]                              load;
   list_state_t [      NUM_LISTS-1:0]                              load_state;
-  list_state_t [      NUM_LISTS-1:0]                              state_next;
   list_state_t [      NUM_LISTS-1:0]                              state;
   logic        [      NUM_LISTS-1:0][LANE_CNT_W-1:0]              lost;
 
@@ -107,12 +108,17 @@ module gt_queue_manager
   logic        [      NUM_PORTS-1:0]                              flush_done_q;
   slot_state_e [      NUM_PORTS-1:0]                              slot_state_q;
   logic        [      NUM_PORTS-1:0]                              slot_stale_q;
+  logic        [      NUM_PORTS-1:0]                              slot_demote_q;
   logic        [      NUM_PORTS-1:0][BE_CLASS_W-1:0]              slot_class_q;
   logic        [      NUM_PORTS-1:0][    LIST_W-1:0]              slot_target_q;
   logic        [      NUM_PORTS-1:0]                              detach_flush;
-  logic        [      NUM_PORTS-1:0]                              detach_stale;
   logic        [      NUM_PORTS-1:0][   CYCLE_W-1:0]              detach_index;
   logic        [      NUM_PORTS-1:0][   COUNT_W-1:0]              detached_frames;
+  logic        [      NUM_PORTS-1:0]                              decide_flush;
+  logic        [      NUM_PORTS-1:0]                              decide_stale;
+  logic        [      NUM_PORTS-1:0]                              detach_q;
+  logic        [      NUM_PORTS-1:0]                              detach_stale_q;
+  logic        [      NUM_PORTS-1:0][      QIDX_W:0]              detach_local_q;
   logic        [      NUM_PORTS-1:0][     MAX_N-1:0][COUNT_W-1:0] peak_q;
 
   // Account requests
@@ -151,10 +157,14 @@ module gt_queue_manager
   logic        [      NUM_PORTS-1:0]                              reclaim_grant;
   logic                                                           reclaim_any;
   logic        [         PORT_W-1:0]                              reclaim_pick;
-  logic                                                           reclaim_free;
-  logic                                                           out_valid_q;
-  desc_t                                                          out_desc_q;
-  logic        [         PORT_W-1:0]                              out_port_q;
+  logic                                                           reclaim_room;
+  logic        [      RECLAIM_W-1:0]                              reclaim_in;
+  logic        [      RECLAIM_W-1:0]                              reclaim_out;
+  // The buffer's ready gives its room, so its count is left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [                1:0]                              reclaim_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  desc_t                                                          reclaim_desc;
 
   // Block store
   logic                                                           fresh_valid;
@@ -310,7 +320,6 @@ module gt_queue_manager
         .spare_block(spare_block[l]),
         .load(load[l]),
         .load_state(load_state[l]),
-        .state_next(state_next[l]),
         .state(state[l]),
         .lost(lost[l])
     );
@@ -329,17 +338,16 @@ module gt_queue_manager
     assign port_if[p].flush_done = flush_done_q[p];
   end
 
-  // Pick the queue each port detaches next
+  // Pick the queue each port detaches next, and move it on the following clock
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_detach
     localparam int LIST0 = p * LISTS_PER_PORT;
     localparam int SLOT = SLOT_LIST0 + p;
-    logic                      flush_pick;
-    logic        [CYCLE_W-1:0] flush_index;
-    logic                      stale_pick;
-    logic        [ LIST_W-1:0] candidate;
-    logic                      candidate_valid;
-    list_state_t               candidate_state;
-    logic                      candidate_busy;
+    logic               flush_pick;
+    logic [CYCLE_W-1:0] flush_index;
+    logic               stale_pick;
+    logic [   QIDX_W:0] candidate;
+    logic               candidate_valid;
+    logic               candidate_busy;
 
     always_comb begin
       flush_index = '0;
@@ -352,45 +360,64 @@ module gt_queue_manager
 
     assign flush_pick = (slot_state_q[p] == SLOT_IDLE) && (flush_left_q[p] != '0);
     assign stale_pick = (slot_state_q[p] == SLOT_IDLE) && !flush_active_q[p] &&
-        !port_if[p].flush_valid &&
-        (state[LIST0+STALE_INDEX].frames != '0);
-    assign candidate = flush_pick ? LIST_W'(LIST0 + int'(flush_index)) :
-        LIST_W'(LIST0 + STALE_INDEX);
+        !port_if[p].flush_valid && (state[LIST0+STALE_INDEX].frames != '0);
+    assign candidate = flush_pick ? (QIDX_W + 1)'(flush_index) : (QIDX_W + 1)'(STALE_INDEX);
     assign candidate_valid = flush_pick || stale_pick;
-    assign candidate_state = flush_pick ? state_next[LIST0+int'(flush_index)] :
-        state_next[LIST0+STALE_INDEX];
     assign candidate_busy = flush_pick ? rd_busy[LIST0+int'(flush_index)] :
         rd_busy[LIST0+STALE_INDEX];
 
-    // Detach once the candidate has no read in flight, holding off new reads meanwhile
-    assign detach_flush[p] = flush_pick && !candidate_busy;
-    assign detach_stale[p] = stale_pick && !candidate_busy;
+    // Decide once the candidate has no read in flight, holding off new reads until the move
+    assign decide_flush[p] = flush_pick && !candidate_busy;
+    assign decide_stale[p] = stale_pick && !candidate_busy;
     assign detach_index[p] = flush_index;
 
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        detach_q[p] <= 1'b0;
+        detach_stale_q[p] <= 1'b0;
+        detach_local_q[p] <= '0;
+      end else begin
+        detach_q[p] <= decide_flush[p] || decide_stale[p];
+        detach_stale_q[p] <= decide_stale[p];
+        detach_local_q[p] <= candidate;
+      end
+    end
+
+    assign detach_flush[p] = detach_q[p] && !detach_stale_q[p];
+
     for (genvar i = 0; i < LISTS_PER_PORT; i++) begin : g_hold
-      assign rd_hold[LIST0+i] = candidate_valid && (candidate == LIST_W'(LIST0 + i));
-      assign detach[LIST0+i] = (detach_flush[p] || detach_stale[p]) &&
-          (candidate == LIST_W'(LIST0 + i));
+      assign rd_hold[LIST0+i] = (candidate_valid && (candidate == (QIDX_W + 1)'(i))) ||
+          (detach_q[p] && (detach_local_q[p] == (QIDX_W + 1)'(i)));
+      assign detach[LIST0+i] = detach_q[p] && (detach_local_q[p] == (QIDX_W + 1)'(i));
       assign spare_block[LIST0+i] = state[SLOT].chain_tail;
       assign load[LIST0+i] = 1'b0;
       assign load_state[LIST0+i] = '0;
     end
 
+    // Move the registered list into the slot
+    always_comb begin
+      load_state[SLOT] = state[LIST0+STALE_INDEX];
+      for (int i = 0; i < MAX_N; i++) begin
+        if (detach_local_q[p] == (QIDX_W + 1)'(i)) begin
+          load_state[SLOT] = state[LIST0+i];
+        end
+      end
+    end
+
     assign rd_hold[SLOT] = 1'b0;
     assign detach[SLOT] = 1'b0;
     assign spare_block[SLOT] = '0;
-    assign load[SLOT] = detach_flush[p] || detach_stale[p];
-    assign load_state[SLOT] = candidate_state;
-    assign detached_frames[p] = candidate_state.frames;
+    assign load[SLOT] = detach_q[p];
+    assign detached_frames[p] = load_state[SLOT].frames;
 
     // Report the peak cells of a detached cycle queue
     for (genvar i = 0; i < MAX_N; i++) begin : g_peak
       logic [COUNT_W-1:0] current;
-      assign current = state_next[LIST0+i].cells;
+      assign current = state[LIST0+i].cells;
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           peak_q[p][i] <= '0;
-        end else if (detach_flush[p] && (flush_index == CYCLE_W'(i))) begin
+        end else if (detach_flush[p] && (detach_local_q[p] == (QIDX_W + 1)'(i))) begin
           peak_q[p][i] <= '0;
         end else if (current > peak_q[p][i]) begin
           peak_q[p][i] <= current;
@@ -399,13 +426,13 @@ module gt_queue_manager
     end
 
     always_comb begin
-      peak_cells[p] = peak_q[p][flush_index];
-      if (state_next[LIST0+int'(flush_index)].cells > peak_cells[p]) begin
-        peak_cells[p] = state_next[LIST0+int'(flush_index)].cells;
+      peak_cells[p] = peak_q[p][detach_local_q[p][CYCLE_W-1:0]];
+      if (load_state[SLOT].cells > peak_cells[p]) begin
+        peak_cells[p] = load_state[SLOT].cells;
       end
     end
     assign peak_valid[p] = detach_flush[p];
-    assign peak_cycle[p] = flush_index;
+    assign peak_cycle[p] = detach_local_q[p][CYCLE_W-1:0];
   end
 
   // Track flushes and slots
@@ -413,15 +440,20 @@ module gt_queue_manager
     localparam int SLOT = SLOT_LIST0 + p;
     localparam int LIST0 = p * LISTS_PER_PORT;
     logic [     MAX_N-1:0] left_next;
+    logic                  flush_done_next;
     logic                  detached_empty;
     logic [BE_CLASS_W-1:0] stale_class;
 
     assign stale_class = cfg.port_cfg[p][cycle.bank[p]].demote_class;
     assign detached_empty = (detached_frames[p] == '0);
 
+    // Signal done once the last decided detach has moved
+    assign flush_done_next = flush_active_q[p] && (left_next == '0) && !decide_flush[p] &&
+        !port_if[p].flush_valid;
+
     always_comb begin
       left_next = flush_left_q[p];
-      if (detach_flush[p]) begin
+      if (decide_flush[p]) begin
         left_next[detach_index[p]] = 1'b0;
       end
       if (port_if[p].flush_valid) begin
@@ -438,12 +470,12 @@ module gt_queue_manager
         flush_done_q[p]   <= 1'b0;
       end else begin
         flush_left_q[p] <= left_next;
-        flush_done_q[p] <= flush_active_q[p] && (left_next == '0) && !port_if[p].flush_valid;
+        flush_done_q[p] <= flush_done_next;
         if (port_if[p].flush_valid) begin
           flush_active_q[p] <= 1'b1;
           flush_demote_q[p] <= port_if[p].flush_demote;
           flush_class_q[p]  <= port_if[p].flush_class;
-        end else if (left_next == '0) begin
+        end else if (flush_done_next) begin
           flush_active_q[p] <= 1'b0;
         end
       end
@@ -454,21 +486,26 @@ module gt_queue_manager
       if (!rst_n) begin
         slot_state_q[p]  <= SLOT_IDLE;
         slot_stale_q[p]  <= 1'b0;
+        slot_demote_q[p] <= 1'b0;
         slot_class_q[p]  <= '0;
         slot_target_q[p] <= '0;
       end else begin
         case (slot_state_q[p])
           SLOT_IDLE: begin
-            if (detach_flush[p] || detach_stale[p]) begin
-              slot_stale_q[p] <= detach_stale[p];
-              slot_class_q[p] <= detach_stale[p] ? stale_class : flush_class_q[p];
-              if (detached_empty) begin
-                slot_state_q[p] <= SLOT_IDLE;
-              end else if (detach_stale[p] || flush_demote_q[p]) begin
-                slot_state_q[p] <= SLOT_ASK;
-              end else begin
-                slot_state_q[p] <= SLOT_MOVE;
-              end
+            if (decide_flush[p] || decide_stale[p]) begin
+              slot_state_q[p]  <= SLOT_LOAD;
+              slot_stale_q[p]  <= decide_stale[p];
+              slot_class_q[p]  <= decide_stale[p] ? stale_class : flush_class_q[p];
+              slot_demote_q[p] <= decide_stale[p] || flush_demote_q[p];
+            end
+          end
+          SLOT_LOAD: begin
+            if (detached_empty) begin
+              slot_state_q[p] <= SLOT_IDLE;
+            end else if (slot_demote_q[p]) begin
+              slot_state_q[p] <= SLOT_ASK;
+            end else begin
+              slot_state_q[p] <= SLOT_MOVE;
             end
           end
           SLOT_ASK: begin
@@ -493,7 +530,7 @@ module gt_queue_manager
             end
           end
           SLOT_MERGE: begin
-            if (state_next[SLOT].frames == '0) begin
+            if (state[SLOT].frames == '0) begin
               slot_state_q[p] <= SLOT_IDLE;
             end
           end
@@ -661,10 +698,10 @@ module gt_queue_manager
     end
   end
 
-  // Hand drop queue heads to the buffer manager
-  assign reclaim_free = !out_valid_q || reclaim.ready;
+  // Hand drop queue heads to the buffer manager through a two-entry buffer, so ready
+  // reaches no list
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_reclaim_req
-    assign reclaim_req[p] = (head_avail[p*LISTS_PER_PORT+DROP_INDEX] != '0) && reclaim_free;
+    assign reclaim_req[p] = (head_avail[p*LISTS_PER_PORT+DROP_INDEX] != '0) && reclaim_room;
   end
 
   gt_qm_rr_arbiter #(
@@ -679,29 +716,28 @@ module gt_queue_manager
       .grant_index(reclaim_pick)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (reclaim_any) begin
-      out_valid_q <= 1'b1;
-    end else if (reclaim.ready) begin
-      out_valid_q <= 1'b0;
-    end
-  end
+  assign reclaim_in = {reclaim_pick, head_desc[int'(reclaim_pick)*LISTS_PER_PORT+DROP_INDEX][0]};
 
-  always_ff @(posedge clk) begin
-    if (reclaim_any) begin
-      out_desc_q <= head_desc[int'(reclaim_pick)*LISTS_PER_PORT+DROP_INDEX][0];
-      out_port_q <= reclaim_pick;
-    end
-  end
+  gt_fifo #(
+      .WIDTH(RECLAIM_W),
+      .DEPTH(2)
+  ) u_reclaim_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(reclaim_any),
+      .push_ready(reclaim_room),
+      .push_data(reclaim_in),
+      .pop_valid(reclaim.valid),
+      .pop_ready(reclaim.ready),
+      .pop_data(reclaim_out),
+      .count(reclaim_count)
+  );
 
-  assign reclaim.valid = out_valid_q;
-  assign reclaim.desc  = out_desc_q;
-  assign reclaim.port  = out_port_q;
-  assign reclaim_valid = out_valid_q && reclaim.ready;
-  assign reclaim_port  = out_port_q;
-  assign reclaim_bytes = out_desc_q.length;
+  assign {reclaim_port, reclaim_desc} = reclaim_out;
+  assign reclaim.port = reclaim_port;
+  assign reclaim.desc = reclaim_desc;
+  assign reclaim_valid = reclaim.valid && reclaim.ready;
+  assign reclaim_bytes = reclaim_desc.length;
 
   // Choose block writes, fullest active block first
   gt_qm_write_arbiter u_write_arbiter (
@@ -781,10 +817,12 @@ module gt_queue_manager
     end
   end
 
-  always_comb begin
-    tail_overflow = 1'b0;
-    for (int l = 0; l < NUM_LISTS; l++) begin
-      tail_overflow = tail_overflow || (lost[l] != '0);
+  // Report a lost descriptor on the clock after it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_overflow <= 1'b0;
+    end else begin
+      tail_overflow <= |lost;
     end
   end
 
