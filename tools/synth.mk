@@ -27,9 +27,12 @@ synth:
 	@grep -E '^(cells|registers|area|worst slack|total negative slack) ' $(OUT)/synth.log
 	@awk -F'slack ' '/^Path from/ {print $$2 "\t" $$0}' $(OUT)/synth_estimate.txt | sort -g | head -n 1 | cut -f 2
 	@echo "synthesis done: netlist $(OUT)/$(DESIGN_NAME).v"
-	@# Fail on a negative slack or a missing timing summary
-	@awk '/^worst slack / {found = 1; if ($$3 + 0 < 0) bad = 1} \
-	  END {if (!found) {print "no timing summary in the log"; exit 1} \
+	@# Report the ideal-clock slack, which is taken before any buffering, and gate on the
+	@# layout estimate of FLOW-040, which counts wires, the clock tree and port buffers
+	@awk '/^worst slack / {ideal = $$3} \
+	  /\[FLOW-040\]/ {found = 1; if ($$0 ~ /is missed by/) bad = 1; sub(/.*the clock/, "the clock"); est = $$0} \
+	  END {print "ideal-clock worst slack " ideal " ps; layout estimate: " est; \
+	  if (!found) {print "no layout estimate in the log"; exit 1} \
 	  if (bad) {print "timing is not met"; exit 1}}' $(OUT)/synth.log
 
 # Libraries of the synthesis corner, for other scripts
