@@ -65,9 +65,16 @@ Reference model
 The model is written from the requirements, the architecture and the unit
 pages of this specification. It is called once a clock with the node time,
 and once per frame with the frame's bytes, its sideband and the clocks of its
-first and last beats. It takes each frame's verdict at the decision point,
-``LAT_DECISION`` clocks after the last beat, with the port's cycle at that
-clock, and takes the four pipes of one clock in pipe order.
+first and last beats. The parser and mapper part of a verdict is taken at the
+decision point, two clocks after the last beat, with the port's cycle as the
+mapper sees it then. The admission part is taken ``LAT_DECISION`` clocks after
+the last beat. Both take the four pipes of one clock in pipe order.
+
+The mapper sees a new cycle a fixed number of clocks after its boundary falls
+due, which is the first clock whose node time is at or past the boundary. The
+testbench takes 8 clocks from the cycle timer and egress pages. You can change
+it with ``+PUBLISH_MIN`` and ``+PUBLISH_MAX``, and a decision between the two
+is accepted either way.
 
 .. list-table::
    :header-rows: 1
@@ -84,9 +91,10 @@ clock, and takes the four pipes of one clock in pipe order.
        with the start boundary, PTP steps (stretch, skipped boundaries,
        resynchronization) and bank swaps.
    * - Mapper
-     - Outgoing cycle, distance ``d``, late and early against the window,
-       target count, and the byte and cell budget of each (interface, port,
-       cycle), charged when the mapper passes the frame.
+     - Wrong pipe, disabled interface, stopped port, outgoing cycle, distance
+       ``d``, late and early against the window, target count, and the byte
+       and cell budget of each (interface, port, cycle), charged with the
+       cells of the worst placement when the mapper passes the frame.
    * - Regulator
      - Earliest cycle from PE dmin to the look-ahead with room in the flow's
        byte and cell contract, over contract, and flow bound to another port.
@@ -99,7 +107,9 @@ clock, and takes the four pipes of one clock in pipe order.
      - Per port and cycle, the DetNet frames of the cycle in queue order, and
        for each whether it must leave, may leave or cannot fit, from the
        guard, allowance, overhead and byte time. Best-effort and demoted
-       frames in order within their class queue.
+       frames in decision order within their class queue. The wire start and
+       the end of the FCS of every DetNet frame lie inside its cycle in node
+       time.
    * - Marking
      - Outgoing TC, or the port's DSCP for the cycle, and the demotion marks.
    * - Counters
@@ -111,14 +121,17 @@ Some outcomes depend on clocks that the specification leaves free. The model
 then gives the frame both possible verdicts and accepts either, and the
 counters are compared within the number of such frames. This happens for:
 
-- a decision within 64 clocks after a boundary, or 160 clocks after a PTP
-  step, when the new cycle may or may not have been published;
+- a decision between ``+PUBLISH_MIN`` and ``+PUBLISH_MAX`` clocks after a
+  boundary, or within 160 clocks after a PTP step;
 - an admission check near an account limit, because frees are seen by the
   model only when the frame has left the MAC (up to 32 cells a port are
   taken as possibly freed earlier), and the group floor is estimated from
   the totals;
 - a DetNet frame whose end in its cycle lies between the earliest and the
-  latest start the scheduler can give it.
+  latest start the scheduler can give it;
+- every best-effort admission in ``top_dwrr_share``, where each class sits at
+  its threshold and the clock on which the buffer reports a free is not
+  specified.
 
 The model does not predict the time at which a frame leaves, only the cycle
 it must leave in and its order, nor DWRR order within a cycle. It predicts
@@ -211,6 +224,23 @@ Tc is 4 µs unless stated.
      - Two 9,216-byte frames at ``d = dmax``, one against a budget one byte
        short.
      - The first is over budget, the second leaves.
+   * - ``top_ptp_step``
+     - DetNet backlog on every port, N = 4. Steps of half a cycle forward and
+       back in mid-cycle, forward over a boundary, and ten cycles back.
+     - Cycle grid after each step, resynchronization count, no DetNet frame
+       outside its cycle in node time. Frames of a stepped cycle may leave or
+       be dropped, as boundary or PTP-step drops.
+   * - ``top_dwrr_share``
+     - Best effort of all eight classes on port 0 at about four times line
+       rate, 60 to 1,514 bytes, Tc = 10 µs, measured over 50 cycles.
+     - Each class within 2 % of quantum over the sum of quanta, best effort
+       on the wire at least 95 % of the time, order within each class.
+   * - ``top_swap_n4_n5``
+     - N from 4 to 5 at a bank swap on every port, at a cycle where both ID
+       sequences restart at 0, with every cycle queue occupied (window
+       [1, 3]).
+     - Departures and tags under both N, no loss at the swap, new bank and
+       N in ``PORT_STATUS``.
 
 The MPLS-only build runs ``top_mpls_transit``, ``top_mpls_parse_errors``,
 ``top_mpls_reference_n3``, ``top_mpls_line_rate_64``, ``top_mpls_reset_mid``
@@ -263,7 +293,7 @@ expected is read from the design.
    * - Rewriters
      - Take egress beats with random ``ready``. Every beat is compared with
        the model: data on the kept bytes, ``keep``, ``last``, ``error`` and
-       ``meta``. A started frame must not pause while ``ready`` is high, an
+       ``meta``. A started frame must not pause, whatever ``ready`` does, an
        offered beat must stay until taken, and the first beat after a commit
        to an idle lane must come within 40 clocks.
    * - Cell accounts
@@ -286,10 +316,10 @@ that ``group_free`` adds up to ``BUF_CELLS``. Each test prints its progress,
 and the rate tests print each port's beats a clock and the wire time of its
 frames at 100 Gb/s with 24 bytes of overhead.
 
-You run one test with ``make test TESTS=bm_random``, or directly with
-``poppy sim -f dv/buffer/tb_buffer_manager.f --top tb_buffer_manager --seed 1
-+test=random``. The plusarg ``+frames`` scales a test, and ``+verbose`` prints
-every commit. The testbench also builds with
+You run one test with ``make test TESTS=bm_random``. The test is chosen by
+``+test``, and the plusarg ``+frames`` scales it. ``+lengths=small``,
+``+ready_pct`` and ``+discard_pct`` change the random profile, and
+``+verbose`` prints every commit. The testbench also builds with
 ``verilator --binary --timing --assert``.
 
 .. list-table:: Buffer manager tests
@@ -300,13 +330,17 @@ every commit. The testbench also builds with
      - Stimulus
      - Checks
    * - ``bm_random``
-     - 10,000 frames of 60 to 9,212 bytes on random pipes and ports, gaps in
+     - 20,000 frames of 60 to 9,212 bytes on random pipes and ports, gaps in
        and between frames, egress ``ready`` at 70 %, 20 % released, 5 %
        discarded, 5 % reclaimed, and 1 % giants of up to 12,000 bytes,
        released.
      - Every beat of every frame, every stored-frame record (a giant keeps
        ``MAX_FRAME_CELLS`` cells), cell conservation on every clock, every
        cell free after the drain.
+   * - ``bm_random_small``
+     - As ``bm_random`` with 20,000 frames of 60 to 256 bytes and egress
+       ``ready`` at 50 %.
+     - As ``bm_random``.
    * - ``bm_one_group``
      - Frame heads aimed at group 0 with commits held, then committed at
        once with ``ready`` high. Three phases: 60-byte frames between
@@ -353,6 +387,11 @@ every commit. The testbench also builds with
        on all pipes, 85 % released, ``ready`` high.
      - No pipe sees ``tready`` low while it offers a beat, so each takes one
        beat a clock, and one frame a clock at 60 bytes.
+   * - ``bm_egress_rate``
+     - For each size of ``bm_line_rate``, back-to-back frames from all pipes
+       to all ports, stored with commits held (up to 240 a port), then
+       committed at once with ``ready`` high.
+     - Each port sends its frames within their wire time at 100 Gb/s.
 
 Cycle timer unit testbench
 --------------------------
@@ -395,6 +434,10 @@ is compared with the model on these points:
    * - ``stat.resync``, ``resync_event``, ``swap_event``, ``swap_break``
      - On the same clock as each other where paired, counted against the
        model's jumps, swaps and broken swaps.
+   * - ``remain_ns``
+     - 0 while ``boundary`` is high or ``running`` is low. Otherwise within
+       12 ns of the model, away from boundaries, steps and derivation
+       outcomes, because the unit's pipeline delay is not specified.
 
 Steps are placed in mid-cycle, at least several hundred nanoseconds from a
 boundary in both time bases, so that the outcome does not depend on clocks
@@ -438,10 +481,22 @@ that the specification leaves free.
      - Resets in mid-cycle and during a step derivation, with the port left
        enabled. The timer is idle and ``b`` is 0 on the first clock after
        reset, and it starts again when enabled.
+   * - ``timer_swap_refused``
+     - Swaps armed to a bank with N = 2 or Tc = 1,999 ns, and a swap
+       disarmed in the cycle before its target. None is made and the bank
+       does not flip. A valid swap afterwards is made.
+   * - ``timer_disable_step``
+     - ``port_enable`` cleared 10 to 60 clocks after a step. The derivation
+       is abandoned, no boundary follows, and the next enable starts cleanly.
+   * - ``timer_step_skips``
+     - ``boundary_ready`` held low while the three skipped boundaries of a
+       step wait, and a second step of 2 cycles (more skips, behind the
+       pending ones) or of 9 cycles (pending skips dropped, one jump).
 
-The testbench does not check ``remain_ns`` or ``next_boundary_ns``, a step
-during skipped boundaries, a swap reached by a skipped boundary or jump, or a
-swap to an out-of-range bank.
+Skips added behind pending ones may rise up to 6 clocks after the previous
+one was taken, because the specification does not say when they follow. The
+testbench does not check ``next_boundary_ns``, a swap reached by a skipped
+boundary or a jump, or a step during a swap derivation.
 
 Queue manager unit testbench
 ----------------------------
@@ -470,7 +525,9 @@ The checks are:
   passes 2,124 or 76 plus one block per eight descriptors held (plus 8 for
   reads in flight), and is 76 once everything has left;
 * a flush is done within 400 clocks, half the shortest cycle;
-* when traffic stops, ``queue_frames`` matches the model after 400 clocks;
+* when traffic stops, ``queue_frames``, ``queue_cells`` and ``queue_bytes``
+  match the model after 400 clocks (modulo their widths, because the
+  testbench's descriptors are not bounded by a real buffer);
 * the cells moved to reclaim per port equal the cells of every frame
   dropped, the demote events equal the lists granted, and the stale drop
   events equal the heads dropped.
@@ -507,8 +564,8 @@ The checks are:
      - Four resets in mid-traffic, each followed by enqueues on the first
        clock after reset.
 
-The testbench does not check the peak occupancy events, the byte and cell
-counts, error injection or the exact clocks of merges.
+The testbench does not check the peak occupancy events, error injection or
+the exact clocks of merges.
 
 Admission unit testbench
 ------------------------
@@ -566,7 +623,13 @@ free, so the floor never refuses.
      - Reserves filling and draining while every group's free count moves
        within 40 cells of the group floor. Passes only if some best-effort
        frames were refused by the floor alone.
+   * - ``adm_align``
+     - One frame in 20 loses its decision and one in 20 its record. A record
+       alone is released, a decision alone gives no verdict, and
+       ``align_error`` pulses once on each clock with such a frame.
 
-Each unit test runs in a few seconds. You run one with
+The three unit testbenches compile the default build with its bound
+checkers, so each unit's own assertions run in every test. Each unit test
+runs in a few seconds under the simulator. You run one with
 ``make test TESTS=timer_step_half``, or every test of a unit with
 ``make test TESTS="$(grep -o '^adm_[a-z_]*' dv/tests.list)"``.

@@ -8,34 +8,42 @@ module tb_admission;
   localparam int NUM_FREE_SRC = 2 * NUM_PIPES + 1;
   localparam int MAX_CLOCKS = 400_000;
   localparam int STALL_CLOCKS = 2_000;
+  localparam int ALIGN_WINDOW = 4;
 
   // One frame as the mapper and the write lane see it
+  // part: both halves, the record alone, or the decision alone
   typedef struct {
     int        decide;
     decision_t decision;
     wframe_t   record;
+    int        part;
   } frame_t;
 
+  localparam int PART_BOTH = 0;
+  localparam int PART_RECORD = 1;
+  localparam int PART_DECISION = 2;
+
   typedef struct {
-    int           src;
-    acct_kind_e   kind;
-    int           port;
-    int           cls;
-    int           cells;
+    int         src;
+    acct_kind_e kind;
+    int         port;
+    int         cls;
+    int         cells;
   } free_t;
 
   typedef struct {
-    bit        valid;
-    bit        to_reclaim;
-    int        port;
-    int        cls;
-    bit        from_shared;
-    int        cells;
+    bit valid;
+    bit to_reclaim;
+    int port;
+    int cls;
+    bit from_shared;
+    int cells;
   } move_t;
 
   // Verdict expected on the output clock of a check
   typedef struct {
     bit           valid;
+    bit           release_only;
     bit           admit;
     drop_reason_e reason;
     frame_t       frame;
@@ -76,18 +84,18 @@ module tb_admission;
       .rst_n(rst_n)
   );
 
-  logic         [NUM_PIPES-1:0]                                 drop_valid;
-  logic         [NUM_PIPES-1:0][PORT_W-1:0]                     drop_port;
-  drop_reason_e [NUM_PIPES-1:0]                                 drop_reason;
-  logic         [NUM_PIPES-1:0][LEN_W-1:0]                      drop_bytes;
-  logic         [NUM_PIPES-1:0]                                 admit_valid;
-  logic signed  [ACCT_W-1:0]                                    inflight_cells;
-  logic         [NUM_PORTS-1:0][ACCT_W-1:0]                     reserve_used;
-  logic signed  [ACCT_W-1:0]                                    shared_used;
-  logic         [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][ACCT_W-1:0] class_used;
-  logic         [NUM_PORTS-1:0][ACCT_W-1:0]                     reclaim_cells;
-  logic         [CELL_CNT_W-1:0]                                group_floor;
-  logic                                                         align_error;
+  logic         [ NUM_PIPES-1:0]                                 drop_valid;
+  logic         [ NUM_PIPES-1:0][        PORT_W-1:0]             drop_port;
+  drop_reason_e [ NUM_PIPES-1:0]                                 drop_reason;
+  logic         [ NUM_PIPES-1:0][         LEN_W-1:0]             drop_bytes;
+  logic         [ NUM_PIPES-1:0]                                 admit_valid;
+  logic signed  [    ACCT_W-1:0]                                 inflight_cells;
+  logic         [ NUM_PORTS-1:0][        ACCT_W-1:0]             reserve_used;
+  logic signed  [    ACCT_W-1:0]                                 shared_used;
+  logic         [ NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][ACCT_W-1:0] class_used;
+  logic         [ NUM_PORTS-1:0][        ACCT_W-1:0]             reclaim_cells;
+  logic         [CELL_CNT_W-1:0]                                 group_floor;
+  logic                                                          align_error;
 
   gt_admission u_dut (
       .clk           (clk),
@@ -130,40 +138,43 @@ module tb_admission;
   int       errors;
   int       last_progress;
   int       verdicts;
+  int       align_expected;
+  int       align_seen;
+  int       last_misalign;
 
   // Planned stimulus
-  frame_t   plans[NUM_PIPES][$];
-  free_t    free_plans[int][$];
-  move_t    move_plans[int];
-  int       alloc_pct;
+  frame_t   plans              [       NUM_PIPES] [             $];
+  free_t    free_plans         [int]              [             $];
+  move_t    move_plans         [int];
+  int       alloc_debt         [       NUM_PIPES];
   int       group_free_low;
 
   // Model accounts, as they stand at the start of the clock
   longint   m_inflight;
-  longint   m_reserve[NUM_PORTS];
+  longint   m_reserve          [       NUM_PORTS];
   longint   m_shared;
-  longint   m_class[NUM_PORTS][NUM_BE_CLASSES];
-  longint   m_reclaim[NUM_PORTS];
-  longint   m_reserve_before[NUM_PORTS];
-  longint   m_reserve_before2[NUM_PORTS];
-  longint   m_reserve_floor[NUM_PORTS];
-  int       m_group_free_before[NUM_GROUPS];
+  longint   m_class            [       NUM_PORTS] [NUM_BE_CLASSES];
+  longint   m_reclaim          [       NUM_PORTS];
+  longint   m_reserve_before   [       NUM_PORTS];
+  longint   m_reserve_before2  [       NUM_PORTS];
+  longint   m_reserve_floor    [       NUM_PORTS];
+  int       m_group_free_before[      NUM_GROUPS];
 
   // Model pipeline
-  frame_t   m_records[NUM_PIPES][$];
-  frame_t   m_checking[NUM_PIPES];
-  bit       m_checking_valid[NUM_PIPES];
-  verdict_t m_out[NUM_PIPES];
-  refund_t  m_refunds[$];
+  frame_t   m_records          [       NUM_PIPES] [             $];
+  frame_t   m_checking         [       NUM_PIPES];
+  bit       m_checking_valid   [       NUM_PIPES];
+  verdict_t m_out              [       NUM_PIPES];
+  refund_t  m_refunds          [               $];
   longint   m_alloc_prev;
-  free_t    m_frees_prev[$];
+  free_t    m_frees_prev       [               $];
   move_t    m_move_prev;
   bit       m_move_prev_grant;
   bit       m_expect_answer;
   bit       m_expect_grant;
 
   // Coverage of the rules
-  int       cov_reason[NUM_DROP_REASONS];
+  int       cov_reason         [NUM_DROP_REASONS];
   int       cov_prefix_refusal;
   int       cov_charge_refusal;
   int       cov_refund_seen;
@@ -199,7 +210,7 @@ module tb_admission;
   function automatic longint floor_of(longint reserve[NUM_PORTS]);
     longint unused;
     longint headroom;
-    unused = 0;
+    unused   = 0;
     headroom = BUF_CELLS - longint'(cfg.global_cfg.shared_cells);
     for (int port = 0; port < NUM_PORTS; port++) begin
       headroom -= longint'(cfg.global_cfg.reserve_cells[port]);
@@ -231,22 +242,28 @@ module tb_admission;
     qid_t qid;
     for (int lane = 0; lane < NUM_PIPES; lane++) begin
       out = m_out[lane];
-      check(dut_verdict_valid[lane] == out.valid,
-            $sformatf("lane %0d verdict_valid %0b, expected %0b", lane, dut_verdict_valid[lane],
-                      out.valid));
-      check(enq.valid[lane] == (out.valid && out.admit),
-            $sformatf("lane %0d enq.valid %0b, expected %0b", lane, enq.valid[lane],
-                      out.valid && out.admit));
-      check(admit_valid[lane] == (out.valid && out.admit),
-            $sformatf("lane %0d admit_valid %0b", lane, admit_valid[lane]));
-      check(drop_valid[lane] == (out.valid && !out.admit),
-            $sformatf("lane %0d drop_valid %0b, expected %0b (reason %s)", lane, drop_valid[lane],
-                      out.valid && !out.admit, out.reason.name()));
+      check(dut_verdict_valid[lane] == out.valid, $sformatf(
+            "lane %0d verdict_valid %0b, expected %0b", lane, dut_verdict_valid[lane], out.valid));
+      check(enq.valid[lane] == (out.valid && out.admit), $sformatf(
+            "lane %0d enq.valid %0b, expected %0b", lane, enq.valid[lane], out.valid && out.admit));
+      check(admit_valid[lane] == (out.valid && out.admit), $sformatf(
+            "lane %0d admit_valid %0b", lane, admit_valid[lane]));
+      check(out.release_only || drop_valid[lane] == (out.valid && !out.admit), $sformatf(
+            "lane %0d drop_valid %0b, expected %0b (reason %s)",
+            lane,
+            drop_valid[lane],
+            out.valid && !out.admit,
+            out.reason.name()
+            ));
       if (!out.valid) continue;
       verdicts++;
+      if (out.release_only) begin
+        check(dut_release[lane], $sformatf("lane %0d record without decision not released", lane));
+        continue;
+      end
       last_progress = clock;
-      check(dut_release[lane] == !out.admit,
-            $sformatf("lane %0d release_frame %0b, expected %0b", lane, dut_release[lane], !out.admit));
+      check(dut_release[lane] == !out.admit, $sformatf(
+            "lane %0d release_frame %0b, expected %0b", lane, dut_release[lane], !out.admit));
       if (out.admit) begin
         want.head_cell = out.frame.record.head_cell;
         want.start_pos = out.frame.record.start_pos;
@@ -259,46 +276,56 @@ module tb_admission;
         qid.port = out.frame.decision.port;
         qid.best_effort = !out.frame.decision.detnet;
         qid.index = out.frame.decision.index;
-        check(enq.desc[lane] == want, $sformatf("lane %0d descriptor %h, expected %h", lane,
-                                                enq.desc[lane], want));
-        check(enq.qid[lane] == qid, $sformatf("lane %0d queue %h, expected %h", lane, enq.qid[lane],
-                                              qid));
+        check(enq.desc[lane] == want, $sformatf(
+              "lane %0d descriptor %h, expected %h", lane, enq.desc[lane], want));
+        check(enq.qid[lane] == qid, $sformatf(
+              "lane %0d queue %h, expected %h", lane, enq.qid[lane], qid));
       end else begin
-        check(drop_reason[lane] == out.reason,
-              $sformatf("lane %0d drop reason %s, expected %s", lane, drop_reason[lane].name(),
-                        out.reason.name()));
-        check(drop_port[lane] == out.frame.decision.port,
-              $sformatf("lane %0d drop port %0d", lane, drop_port[lane]));
-        check(drop_bytes[lane] == out.frame.decision.length,
-              $sformatf("lane %0d drop bytes %0d", lane, drop_bytes[lane]));
+        check(drop_reason[lane] == out.reason, $sformatf(
+              "lane %0d drop reason %s, expected %s",
+              lane,
+              drop_reason[lane].name(),
+              out.reason.name()
+              ));
+        check(drop_port[lane] == out.frame.decision.port, $sformatf(
+              "lane %0d drop port %0d", lane, drop_port[lane]));
+        check(drop_bytes[lane] == out.frame.decision.length, $sformatf(
+              "lane %0d drop bytes %0d", lane, drop_bytes[lane]));
       end
     end
 
     // Answer to a demotion
-    check(acct_move.grant == (m_expect_answer && m_expect_grant),
-          $sformatf("grant %0b, expected %0b", acct_move.grant, m_expect_answer && m_expect_grant));
-    check(acct_move.deny == (m_expect_answer && !m_expect_grant),
-          $sformatf("deny %0b, expected %0b", acct_move.deny, m_expect_answer && !m_expect_grant));
+    check(acct_move.grant == (m_expect_answer && m_expect_grant), $sformatf(
+          "grant %0b, expected %0b", acct_move.grant, m_expect_answer && m_expect_grant));
+    check(acct_move.deny == (m_expect_answer && !m_expect_grant), $sformatf(
+          "deny %0b, expected %0b", acct_move.deny, m_expect_answer && !m_expect_grant));
 
     // Accounts
-    check(same_acct(m_inflight, inflight_cells),
-          $sformatf("inflight_cells %0d, expected %0d", inflight_cells, m_inflight));
-    check(same_acct(m_shared, shared_used),
-          $sformatf("shared_used %0d, expected %0d", shared_used, m_shared));
+    check(same_acct(m_inflight, inflight_cells), $sformatf(
+          "inflight_cells %0d, expected %0d", inflight_cells, m_inflight));
+    check(same_acct(m_shared, shared_used), $sformatf(
+          "shared_used %0d, expected %0d", shared_used, m_shared));
     for (int port = 0; port < NUM_PORTS; port++) begin
-      check(same_acct(m_reserve[port], reserve_used[port]),
-            $sformatf("reserve_used[%0d] %0d, expected %0d", port, reserve_used[port],
-                      m_reserve[port]));
-      check(same_acct(m_reclaim[port], reclaim_cells[port]),
-            $sformatf("reclaim_cells[%0d] %0d, expected %0d", port, $signed(reclaim_cells[port]),
-                      m_reclaim[port]));
+      check(same_acct(m_reserve[port], reserve_used[port]), $sformatf(
+            "reserve_used[%0d] %0d, expected %0d", port, reserve_used[port], m_reserve[port]));
+      check(same_acct(m_reclaim[port], reclaim_cells[port]), $sformatf(
+            "reclaim_cells[%0d] %0d, expected %0d",
+            port,
+            $signed(
+                reclaim_cells[port]
+            ),
+            m_reclaim[port]
+            ));
       for (int cls = 0; cls < NUM_BE_CLASSES; cls++) begin
-        check(same_acct(m_class[port][cls], class_used[port][cls]),
-              $sformatf("class_used[%0d][%0d] %0d, expected %0d", port, cls,
-                        class_used[port][cls], m_class[port][cls]));
+        check(same_acct(m_class[port][cls], class_used[port][cls]), $sformatf(
+              "class_used[%0d][%0d] %0d, expected %0d",
+              port,
+              cls,
+              class_used[port][cls],
+              m_class[port][cls]
+              ));
       end
     end
-    check(!align_error, "align_error with every decision paired");
   endfunction
 
   // Check the requests of one clock, charge them and queue their verdicts
@@ -364,7 +391,8 @@ module tb_admission;
       end
     end
     foreach (m_frees_prev[i]) begin
-      if (m_frees_prev[i].kind == ACCT_RESERVE) free_reserve[m_frees_prev[i].port] += m_frees_prev[i].cells;
+      if (m_frees_prev[i].kind == ACCT_RESERVE)
+        free_reserve[m_frees_prev[i].port] += m_frees_prev[i].cells;
       if (m_frees_prev[i].kind == ACCT_SHARED) begin
         free_shared += m_frees_prev[i].cells;
         free_class[m_frees_prev[i].port][m_frees_prev[i].cls] += m_frees_prev[i].cells;
@@ -373,8 +401,8 @@ module tb_admission;
     floor_ok = group_floor_holds();
 
     for (int lane = 0; lane < NUM_PIPES; lane++) begin
-      out.valid = m_checking_valid[lane];
-      out.admit = 1'b0;
+      out.valid  = m_checking_valid[lane];
+      out.admit  = 1'b0;
       out.reason = DROP_NONE;
       if (!m_checking_valid[lane]) begin
         m_out[lane] = out;
@@ -382,8 +410,13 @@ module tb_admission;
       end
       frame = m_checking[lane];
       out.frame = frame;
-      port = int'(frame.decision.port);
-      cls = int'(frame.decision.index);
+      out.release_only = frame.part == PART_RECORD;
+      if (out.release_only) begin
+        m_out[lane] = out;
+        continue;
+      end
+      port  = int'(frame.decision.port);
+      cls   = int'(frame.decision.index);
       cells = longint'(frame.record.cells);
       if (frame.decision.drop != DROP_NONE) begin
         out.reason = frame.decision.drop;
@@ -408,12 +441,13 @@ module tb_admission;
         limit = longint'(cfg.global_cfg.shared_cells);
         pass_pool = m_shared + prefix_shared + cells <= limit && floor_ok;
         if (!floor_ok && m_shared + prefix_shared + cells <= limit) cov_floor++;
-        pass_class = m_class[port][cls] + prefix_class[port][cls] + cells
-            <= class_threshold(cls, limit - m_shared - prefix_shared);
+        pass_class = m_class[port][cls] + prefix_class[port][cls] + cells <=
+            class_threshold(cls, limit - m_shared - prefix_shared);
         out.admit = pass_pool && pass_class;
         out.reason = !pass_pool ? DROP_POOL_FULL : !pass_class ? DROP_CLASS_THRESHOLD : DROP_NONE;
         ideal = m_shared + granted_shared + cells <= limit && m_class[port][cls]
-            + granted_class[port][cls] + cells <= class_threshold(cls, limit - m_shared - granted_shared);
+            + granted_class[port][cls] + cells <= class_threshold(
+            cls, limit - m_shared - granted_shared);
         no_refund = m_shared - refund_shared + prefix_shared + cells <= limit && m_class[port][cls]
             - refund_class[port][cls] + prefix_class[port][cls] + cells
             <= class_threshold(cls, limit - m_shared + refund_shared - prefix_shared);
@@ -461,9 +495,9 @@ module tb_admission;
     m_inflight += m_alloc_prev - charge_inflight;
     m_shared += charge_shared;
     foreach (m_reserve[p]) begin
-      m_reserve_floor[p] = m_reserve_before2[p];
+      m_reserve_floor[p]   = m_reserve_before2[p];
       m_reserve_before2[p] = m_reserve_before[p];
-      m_reserve_before[p] = m_reserve[p];
+      m_reserve_before[p]  = m_reserve[p];
       m_reserve[p] += charge_reserve[p];
       for (int c = 0; c < NUM_BE_CLASSES; c++) m_class[p][c] += charge_class[p][c];
     end
@@ -510,8 +544,8 @@ module tb_admission;
   // Sample the inputs of this clock and advance the model
   always @(posedge clk) begin
     frame_t frame;
-    free_t free;
-    move_t move;
+    free_t  free;
+    move_t  move;
     clock <= clock + 1;
     if (!rst_n) begin
       model_reset();
@@ -537,14 +571,31 @@ module tb_admission;
         end
         if (dec_valid[lane]) begin
           if (m_records[lane].size() == 0 || m_records[lane][0].decide != clock) begin
-            fail($sformatf("testbench: lane %0d decision without its record", lane));
+            // A decision alone gives no verdict
             m_checking_valid[lane] = 1'b0;
+            if (last_misalign != clock) align_expected++;
+            last_misalign = clock;
           end else begin
             frame = m_records[lane].pop_front();
             frame.decision = dec_value[lane];
+            frame.part = PART_BOTH;
             m_checking[lane] = frame;
           end
+        end else if (m_records[lane].size() > 0 && m_records[lane][0].decide == clock) begin
+          // A record alone is released
+          frame = m_records[lane].pop_front();
+          frame.part = PART_RECORD;
+          m_checking[lane] = frame;
+          m_checking_valid[lane] = 1'b1;
+          if (last_misalign != clock) align_expected++;
+          last_misalign = clock;
         end
+      end
+
+      // Misalignment reported within a few clocks
+      if (align_error) begin
+        align_seen++;
+        check(clock - last_misalign <= ALIGN_WINDOW, "align_error with every decision paired");
       end
 
       // Cell events of this clock land at the end of the next
@@ -553,10 +604,10 @@ module tb_admission;
       m_frees_prev.delete();
       for (int src = 0; src < NUM_FREE_SRC; src++) begin
         if (cell_event.free_valid[src]) begin
-          free.src = src;
-          free.kind = cell_event.free_acct[src].kind;
-          free.port = int'(cell_event.free_acct[src].port);
-          free.cls = int'(cell_event.free_acct[src].cls);
+          free.src   = src;
+          free.kind  = cell_event.free_acct[src].kind;
+          free.port  = int'(cell_event.free_acct[src].port);
+          free.cls   = int'(cell_event.free_acct[src].cls);
           free.cells = int'(cell_event.free_cells[src]);
           m_frees_prev.push_back(free);
         end
@@ -569,7 +620,7 @@ module tb_admission;
 
   function automatic void model_reset();
     m_inflight = 0;
-    m_shared = 0;
+    m_shared   = 0;
     foreach (m_reserve[p]) begin
       m_reserve[p] = 0;
       m_reserve_before[p] = 0;
@@ -595,38 +646,43 @@ module tb_admission;
   // Drive the planned stimulus of the coming clock
   always @(negedge clk) begin
     frame_t frame;
+    int alloc_now;
     for (int lane = 0; lane < NUM_PIPES; lane++) begin
       store.frame_valid[lane] <= 1'b0;
       dec_valid[lane] <= 1'b0;
       store.frame[lane] <= wframe_t'($urandom());
       dec_value[lane] <= decision_t'({$urandom(), $urandom(), $urandom()});
       foreach (plans[lane][i]) begin
-        if (plans[lane][i].decide == clock + PAIR_DELAY) begin
+        if (plans[lane][i].decide == clock + PAIR_DELAY && plans[lane][i].part != PART_DECISION) begin
           store.frame_valid[lane] <= 1'b1;
           store.frame[lane] <= plans[lane][i].record;
         end
-        if (plans[lane][i].decide == clock) begin
+        if (plans[lane][i].decide == clock && plans[lane][i].part != PART_RECORD) begin
           dec_valid[lane] <= 1'b1;
           dec_value[lane] <= plans[lane][i].decision;
         end
       end
-      while (plans[lane].size() > 0 && plans[lane][0].decide <= clock) void'(plans[lane].pop_front());
+      while (plans[lane].size() > 0 && plans[lane][0].decide <= clock)
+      void'(plans[lane].pop_front());
     end
 
     // Group free counts near the floor when asked
     if (group_free_low > 0) begin
       for (int group = 0; group < NUM_GROUPS; group++) begin
-        cell_event.group_free[group] <= (ROW_W + 1)'(floor_of(m_reserve) - group_free_low
-                                                      + $urandom_range(2 * group_free_low));
+        cell_event.group_free[group] <=
+            (ROW_W + 1)'(floor_of(m_reserve) - group_free_low + $urandom_range(2 * group_free_low));
       end
     end
 
     // Allocations, frees and moves
     for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
-      cell_event.alloc_cells[pipe] <= ($urandom_range(99) < alloc_pct) ? 2'($urandom_range(3)) : 2'd0;
+      // Allocate each planned frame's cells, up to three a clock
+      alloc_now = alloc_debt[pipe] > 3 ? 3 : alloc_debt[pipe];
+      cell_event.alloc_cells[pipe] <= 2'(alloc_now);
+      alloc_debt[pipe] -= alloc_now;
     end
     cell_event.free_valid <= '0;
-    cell_event.free_acct <= '0;
+    cell_event.free_acct  <= '0;
     cell_event.free_cells <= '0;
     if (free_plans.exists(clock)) begin
       foreach (free_plans[clock][i]) begin
@@ -667,9 +723,11 @@ module tb_admission;
 
   // Plan one frame whose decision is presented on the clock given
   function automatic void plan(int pipe, int decide, bit detnet, int port, int index, int cells,
-                               drop_reason_e drop = DROP_NONE);
+                               drop_reason_e drop = DROP_NONE, int part = PART_BOTH);
     frame_t frame;
     frame.decide = decide;
+    frame.part   = part;
+    if (part != PART_DECISION) alloc_debt[pipe] += cells;
     frame.record.head_cell = CELL_W'($urandom());
     frame.record.start_pos = POS_W'($urandom());
     frame.record.first_beats_m1 = POS_W'($urandom());
@@ -680,18 +738,21 @@ module tb_admission;
     frame.decision.detnet = detnet;
     frame.decision.index = 3'(index);
     frame.decision.tag = TAG_W'($urandom());
-    frame.decision.length = LEN_W'(MIN_FRAME_BYTES + $urandom_range(MAX_FRAME_BYTES - MIN_FRAME_BYTES));
+    frame.decision.length =
+        LEN_W'(MIN_FRAME_BYTES + $urandom_range(MAX_FRAME_BYTES - MIN_FRAME_BYTES));
     frame.decision.tag_loc = tag_loc_t'($urandom());
     frame.decision.drop = drop;
     plans[pipe].push_back(frame);
   endfunction
 
-  function automatic void plan_free(int at, int src, acct_kind_e kind, int port, int cls, int cells);
+  function automatic void plan_free(int at, int src, acct_kind_e kind, int port, int cls,
+                                    int cells);
     free_plans[at].push_back('{src, kind, port, cls, cells});
   endfunction
 
   // Free only from an account that the model shows well filled
-  function automatic void free_some(int at, int src, acct_kind_e kind, int port, int cls, int cells);
+  function automatic void free_some(int at, int src, acct_kind_e kind, int port, int cls,
+                                    int cells);
     longint have;
     case (kind)
       ACCT_INFLIGHT: have = m_inflight;
@@ -713,9 +774,9 @@ module tb_admission;
     int cells;
     acct_kind_e kind;
     for (int src = 0; src < NUM_FREE_SRC && src < count; src++) begin
-      kind = acct_kind_e'($urandom_range(3));
-      port = $urandom_range(NUM_PORTS - 1);
-      cls = $urandom_range(NUM_BE_CLASSES - 1);
+      kind  = acct_kind_e'($urandom_range(3));
+      port  = $urandom_range(NUM_PORTS - 1);
+      cls   = $urandom_range(NUM_BE_CLASSES - 1);
       cells = 1 + $urandom_range(6);
       free_some(at, src, kind, port, cls, cells);
     end
@@ -728,7 +789,7 @@ module tb_admission;
   function automatic void set_accounts(int reserve, int shared, int alpha);
     for (int port = 0; port < NUM_PORTS; port++) begin
       cfg.global_cfg.reserve_cells[port] = RESERVE_W'(reserve);
-      cfg.global_cfg.port_enable[port] = 1'b1;
+      cfg.global_cfg.port_enable[port]   = 1'b1;
     end
     cfg.global_cfg.shared_cells = RESERVE_W'(shared);
     for (int cls = 0; cls < NUM_BE_CLASSES; cls++) cfg.global_cfg.alpha_log2[cls] = ALPHA_W'(alpha);
@@ -752,9 +813,12 @@ module tb_admission;
       @(negedge clk);
     end
     settle(20);
-    check(cov_prefix_refusal > 0 && cov_charge_refusal > 0 && cov_admit > 0,
-          $sformatf("coverage: prefix refusals %0d, refused on refunded charges %0d, admits %0d",
-                    cov_prefix_refusal, cov_charge_refusal, cov_admit));
+    check(cov_prefix_refusal > 0 && cov_charge_refusal > 0 && cov_admit > 0, $sformatf(
+          "coverage: prefix refusals %0d, refused on refunded charges %0d, admits %0d",
+          cov_prefix_refusal,
+          cov_charge_refusal,
+          cov_admit
+          ));
   endtask
 
   // A refused request is seen for one more clock, then refunded
@@ -764,7 +828,7 @@ module tb_admission;
     for (int round = 0; round < 200; round++) begin
       at = clock + PAIR_DELAY + 2;
 
-      // Fill the reserve to 60, then refuse 50 and probe 40 on the next three clocks
+      // Fill the reserve to 60, refuse 45 and then 6, and probe 5 on the next three clocks
       plan(0, at, 1'b1, 0, 0, 30);
       plan(1, at, 1'b1, 0, 0, 30);
       plan(0, at + 1, 1'b1, 0, 0, 45);
@@ -783,13 +847,16 @@ module tb_admission;
 
       // Empty both accounts again
       for (int step = 0; step < 20; step++) begin
-        if (m_reserve[0] > 0) plan_free(clock + 1, 4, ACCT_RESERVE, 0, 0, m_reserve[0] > 7 ? 7 : int'(m_reserve[0]));
-        if (m_shared > 0) plan_free(clock + 1, 5, ACCT_SHARED, 3, 4, m_shared > 7 ? 7 : int'(m_shared));
+        if (m_reserve[0] > 0)
+          plan_free(clock + 1, 4, ACCT_RESERVE, 0, 0, m_reserve[0] > 7 ? 7 : int'(m_reserve[0]));
+        if (m_shared > 0)
+          plan_free(clock + 1, 5, ACCT_SHARED, 3, 4, m_shared > 7 ? 7 : int'(m_shared));
         @(negedge clk);
       end
       settle(4);
     end
-    check(cov_refund_seen > 0, $sformatf("coverage: refusals on cells refunded later %0d", cov_refund_seen));
+    check(cov_refund_seen > 0, $sformatf(
+          "coverage: refusals on cells refunded later %0d", cov_refund_seen));
   endtask
 
   // A free is seen two clocks after it is reported
@@ -808,14 +875,16 @@ module tb_admission;
       plan(0, at + 4, round % 2 == 1, round % 2 == 1 ? 2 : 0, round % 2 == 1 ? 1 : 6, 5);
       settle(14);
       for (int step = 0; step < 16; step++) begin
-        if (m_reserve[2] > 0) plan_free(clock + 1, 4, ACCT_RESERVE, 2, 0, m_reserve[2] > 7 ? 7 : int'(m_reserve[2]));
-        if (m_shared > 0) plan_free(clock + 1, 5, ACCT_SHARED, 0, 6, m_shared > 7 ? 7 : int'(m_shared));
+        if (m_reserve[2] > 0)
+          plan_free(clock + 1, 4, ACCT_RESERVE, 2, 0, m_reserve[2] > 7 ? 7 : int'(m_reserve[2]));
+        if (m_shared > 0)
+          plan_free(clock + 1, 5, ACCT_SHARED, 0, 6, m_shared > 7 ? 7 : int'(m_shared));
         @(negedge clk);
       end
       settle(4);
     end
-    check(cov_free_late > 0 && cov_admit > 0,
-          $sformatf("coverage: refusals on cells freed a clock earlier %0d", cov_free_late));
+    check(cov_free_late > 0 && cov_admit > 0, $sformatf(
+          "coverage: refusals on cells freed a clock earlier %0d", cov_free_late));
   endtask
 
   // Best effort fills the shared pool and never takes reserve
@@ -835,7 +904,8 @@ module tb_admission;
     end
     settle(20);
     check(cov_reason[DROP_POOL_FULL] > 0, "coverage: no pool refusal");
-    foreach (m_reserve[p]) check(m_reserve[p] == 0, $sformatf("reserve %0d charged by best effort", p));
+    foreach (m_reserve[p])
+      check(m_reserve[p] == 0, $sformatf("reserve %0d charged by best effort", p));
   endtask
 
   // Class thresholds at alpha 1/64 and 8
@@ -853,14 +923,18 @@ module tb_admission;
         plan(pipe, at, 1'b0, $urandom_range(1), 1 + $urandom_range(4), 1 + $urandom_range(10));
       end
       for (int src = 0; src < 3; src++) begin
-        free_some(at, src, ACCT_SHARED, $urandom_range(1), 1 + $urandom_range(4), 1 + $urandom_range(6));
+        free_some(at, src, ACCT_SHARED, $urandom_range(1), 1 + $urandom_range(4),
+                  1 + $urandom_range(6));
       end
-      if (round % 500 == 0) $display("progress: round %0d, class 1 uses %0d, shared %0d", round,
-                                     m_class[0][1], m_shared);
+      if (round % 500 == 0)
+        $display(
+            "progress: round %0d, class 1 uses %0d, shared %0d", round, m_class[0][1], m_shared
+        );
       @(negedge clk);
     end
     settle(20);
-    check(cov_reason[DROP_CLASS_THRESHOLD] > 0 && cov_admit > 0, "coverage: no class threshold refusal");
+    check(cov_reason[DROP_CLASS_THRESHOLD] > 0 && cov_admit > 0,
+          "coverage: no class threshold refusal");
   endtask
 
   // DetNet over its reserve is refused with its reason
@@ -875,7 +949,8 @@ module tb_admission;
       end
       free_some(at, 0, ACCT_RESERVE, $urandom_range(3), 0, 1 + $urandom_range(6));
       free_some(at, 1, ACCT_RESERVE, $urandom_range(3), 0, 1 + $urandom_range(6));
-      if (round % 500 == 0) $display("progress: round %0d, reserve 0 at %0d of 200", round, m_reserve[0]);
+      if (round % 500 == 0)
+        $display("progress: round %0d, reserve 0 at %0d of 200", round, m_reserve[0]);
       @(negedge clk);
     end
     settle(20);
@@ -899,8 +974,33 @@ module tb_admission;
       @(negedge clk);
     end
     settle(20);
-    check(cov_floor > 0 && cov_admit > 0, $sformatf("coverage: %0d refusals by the group floor", cov_floor));
+    check(cov_floor > 0 && cov_admit > 0, $sformatf(
+          "coverage: %0d refusals by the group floor", cov_floor));
     $display("progress: %0d refusals by the group floor", cov_floor);
+  endtask
+
+  // Records without decisions and decisions without records, among paired frames
+  task automatic test_align();
+    int at;
+    int part;
+    set_accounts(300, 800, 7);
+    for (int round = 0; round < 3000; round++) begin
+      at = clock + PAIR_DELAY + 2;
+      for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
+        if ($urandom_range(99) < 60) begin
+          part = $urandom_range(19) == 0 ? PART_RECORD :
+              $urandom_range(19) == 0 ? PART_DECISION : PART_BOTH;
+          plan(pipe, at, 1'($urandom()), $urandom_range(3), $urandom_range(7), 1 + $urandom_range(20
+               ), DROP_NONE, part);
+        end
+      end
+      plan_random_frees(at, 4);
+      if (round % 1000 == 0)
+        $display("progress: round %0d, %0d misaligned so far", round, align_expected);
+      @(negedge clk);
+    end
+    settle(20);
+    check(align_expected > 0, "coverage: no misaligned frame");
   endtask
 
   // Everything at once, with drops from the mapper, disabled ports and moves
@@ -910,27 +1010,32 @@ module tb_admission;
     int cells;
     set_accounts(300, 800, 6);
     cfg.global_cfg.port_enable[3] = 1'b0;
-    foreach (cfg.global_cfg.alpha_log2[c]) cfg.global_cfg.alpha_log2[c] = ALPHA_W'($urandom_range(15));
+    foreach (cfg.global_cfg.alpha_log2[c])
+      cfg.global_cfg.alpha_log2[c] = ALPHA_W'($urandom_range(15));
     for (int round = 0; round < 20000; round++) begin
       at = clock + PAIR_DELAY + 2;
       for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
         if ($urandom_range(99) < 70) begin
-          plan(pipe, at, 1'($urandom()), $urandom_range(3), $urandom_range(7), 1 + $urandom_range(MAX_FRAME_CELLS - 1),
+          // Mostly small frames, so that a pipe's cells arrive at its allocation rate
+          plan(pipe, at, 1'($urandom()), $urandom_range(3), $urandom_range(7), $urandom_range(19
+               ) == 0 ? 1 + $urandom_range(MAX_FRAME_CELLS - 1) : 1 + $urandom_range(3),
                $urandom_range(9) == 0 ? drop_reason_e'(1 + $urandom_range(13)) : DROP_NONE);
         end
       end
       plan_random_frees(at, $urandom_range(NUM_FREE_SRC));
       // Move only cells that the reserve holds, as the queue manager does
       if ($urandom_range(9) == 0) begin
-        port = $urandom_range(3);
+        port  = $urandom_range(3);
         cells = 1 + $urandom_range(60);
-        if (m_reserve[port] >= cells + 64) plan_move(at, 1'($urandom()), port, $urandom_range(7), cells);
+        if (m_reserve[port] >= cells + 64)
+          plan_move(at, 1'($urandom()), port, $urandom_range(7), cells);
       end
       if (round % 5000 == 0) $display("progress: round %0d, %0d verdicts", round, verdicts);
       @(negedge clk);
     end
     settle(20);
-    check(cov_grant > 0 && cov_deny > 0, $sformatf("coverage: grants %0d, denies %0d", cov_grant, cov_deny));
+    check(cov_grant > 0 && cov_deny > 0, $sformatf(
+          "coverage: grants %0d, denies %0d", cov_grant, cov_deny));
     check(cov_reason[DROP_PORT_DISABLED] > 0, "coverage: no disabled-port refusal");
   endtask
 
@@ -943,7 +1048,8 @@ module tb_admission;
       for (int step = 0; step < 500; step++) begin
         at = clock + PAIR_DELAY + 2;
         for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
-          plan(pipe, at, 1'($urandom()), $urandom_range(3), $urandom_range(7), 1 + $urandom_range(20));
+          plan(pipe, at, 1'($urandom()), $urandom_range(3), $urandom_range(7), 1 + $urandom_range(20
+               ));
         end
         plan_random_frees(at, 3);
         @(negedge clk);
@@ -973,8 +1079,11 @@ module tb_admission;
     checks = 0;
     errors = 0;
     verdicts = 0;
+    align_expected = 0;
+    align_seen = 0;
+    last_misalign = -100;
     last_progress = -1;
-    alloc_pct = 30;
+    foreach (alloc_debt[pipe]) alloc_debt[pipe] = 0;
     group_free_low = 0;
     cov_prefix_refusal = 0;
     cov_charge_refusal = 0;
@@ -995,7 +1104,8 @@ module tb_admission;
     cfg.inject_valid = 1'b0;
     cfg.inject_mem = MEM_DATA;
     cfg.inject_double = 1'b0;
-    for (int group = 0; group < NUM_GROUPS; group++) cell_event.group_free[group] = (ROW_W + 1)'(GROUP_ROWS);
+    for (int group = 0; group < NUM_GROUPS; group++)
+    cell_event.group_free[group] = (ROW_W + 1)'(GROUP_ROWS);
     dec_valid = '0;
     store.frame_valid = '0;
     cell_event.alloc_cells = '0;
@@ -1018,6 +1128,7 @@ module tb_admission;
       "random": test_random();
       "reset": test_reset();
       "group_floor": test_group_floor();
+      "align": test_align();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     settle(20);
@@ -1026,6 +1137,8 @@ module tb_admission;
              verdicts, cov_admit, cov_reason[DROP_RESERVE_FULL], cov_reason[DROP_POOL_FULL],
              cov_reason[DROP_CLASS_THRESHOLD]);
     check(verdicts > 0, "no verdict was checked");
+    check(align_seen == align_expected, $sformatf(
+          "%0d align_error pulses, %0d misaligned frames", align_seen, align_expected));
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin

@@ -16,13 +16,13 @@ module tb_queue_manager;
 
   // A detached list on its way through the port's slot
   typedef struct {
-    int  port;
-    int  queue;
-    bit  demote;
-    int  cls;
-    int  ids[$];
-    int  racing[$];
-    bit  open;
+    int port;
+    int queue;
+    bit demote;
+    int cls;
+    int ids[$];
+    int racing[$];
+    bit open;
   } list_t;
 
   typedef struct {
@@ -70,24 +70,24 @@ module tb_queue_manager;
   logic         [NUM_QUEUES-1:0][COUNT_W-1:0] queue_frames;
   logic         [NUM_QUEUES-1:0][COUNT_W-1:0] queue_cells;
   logic         [NUM_QUEUES-1:0][BYTES_W-1:0] queue_bytes;
-  logic         [NUM_PORTS-1:0]               peak_valid;
-  logic         [NUM_PORTS-1:0][CYCLE_W-1:0]  peak_cycle;
-  logic         [NUM_PORTS-1:0][COUNT_W-1:0]  peak_cells;
-  logic         [NUM_PORTS-1:0]               stale_drop_valid;
-  logic         [NUM_PORTS-1:0][LEN_W-1:0]    stale_drop_bytes;
+  logic         [ NUM_PORTS-1:0]              peak_valid;
+  logic         [ NUM_PORTS-1:0][CYCLE_W-1:0] peak_cycle;
+  logic         [ NUM_PORTS-1:0][COUNT_W-1:0] peak_cells;
+  logic         [ NUM_PORTS-1:0]              stale_drop_valid;
+  logic         [ NUM_PORTS-1:0][  LEN_W-1:0] stale_drop_bytes;
   logic                                       list_drop_valid;
-  logic         [PORT_W-1:0]                  list_drop_port;
+  logic         [    PORT_W-1:0]              list_drop_port;
   drop_reason_e                               list_drop_reason;
-  logic         [COUNT_W-1:0]                 list_drop_frames;
-  logic         [BYTES_W-1:0]                 list_drop_bytes;
+  logic         [   COUNT_W-1:0]              list_drop_frames;
+  logic         [   BYTES_W-1:0]              list_drop_bytes;
   logic                                       demote_valid;
-  logic         [PORT_W-1:0]                  demote_port;
-  logic         [COUNT_W-1:0]                 demote_frames;
-  logic         [BYTES_W-1:0]                 demote_bytes;
+  logic         [    PORT_W-1:0]              demote_port;
+  logic         [   COUNT_W-1:0]              demote_frames;
+  logic         [   BYTES_W-1:0]              demote_bytes;
   logic                                       reclaim_valid;
-  logic         [PORT_W-1:0]                  reclaim_port;
-  logic         [LEN_W-1:0]                   reclaim_bytes;
-  logic         [BLOCK_W:0]                   blocks_used;
+  logic         [    PORT_W-1:0]              reclaim_port;
+  logic         [     LEN_W-1:0]              reclaim_bytes;
+  logic         [     BLOCK_W:0]              blocks_used;
   logic                                       tail_overflow;
   logic                                       ecc_single;
   logic                                       ecc_double;
@@ -130,16 +130,16 @@ module tb_queue_manager;
   );
 
   // Port lanes driven from flat arrays
-  logic  [NUM_PORTS-1:0][QUEUES_PER_PORT-1:0] dut_nonempty;
-  desc_t [NUM_PORTS-1:0][QUEUES_PER_PORT-1:0] dut_head;
-  logic  [NUM_PORTS-1:0]                      dut_flush_done;
-  logic  [NUM_PORTS-1:0]                      drv_deq_valid;
-  logic  [NUM_PORTS-1:0][QIDX_W-1:0]          drv_deq_queue;
-  deq_op_e [NUM_PORTS-1:0]                    drv_deq_op;
-  logic  [NUM_PORTS-1:0]                      drv_flush_valid;
-  logic  [NUM_PORTS-1:0][MAX_N-1:0]           drv_flush_mask;
-  logic  [NUM_PORTS-1:0]                      drv_flush_demote;
-  logic  [NUM_PORTS-1:0][BE_CLASS_W-1:0]      drv_flush_class;
+  logic    [NUM_PORTS-1:0][QUEUES_PER_PORT-1:0] dut_nonempty;
+  desc_t   [NUM_PORTS-1:0][QUEUES_PER_PORT-1:0] dut_head;
+  logic    [NUM_PORTS-1:0]                      dut_flush_done;
+  logic    [NUM_PORTS-1:0]                      drv_deq_valid;
+  logic    [NUM_PORTS-1:0][         QIDX_W-1:0] drv_deq_queue;
+  deq_op_e [NUM_PORTS-1:0]                      drv_deq_op;
+  logic    [NUM_PORTS-1:0]                      drv_flush_valid;
+  logic    [NUM_PORTS-1:0][          MAX_N-1:0] drv_flush_mask;
+  logic    [NUM_PORTS-1:0]                      drv_flush_demote;
+  logic    [NUM_PORTS-1:0][     BE_CLASS_W-1:0] drv_flush_class;
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign dut_nonempty[port] = port_if[port].nonempty;
     assign dut_head[port] = port_if[port].head;
@@ -153,42 +153,42 @@ module tb_queue_manager;
     assign port_if[port].flush_class = drv_flush_class[port];
   end
 
-  string  test_name;
-  int     clock;
-  int     checks;
-  int     errors;
-  int     last_progress;
-  int     next_id;
+  string                  test_name;
+  int                     clock;
+  int                     checks;
+  int                     errors;
+  int                     last_progress;
+  int                     next_id;
 
   // Descriptors by id, and ids by head cell
-  desc_t  desc_of[int];
-  int     id_of_cell[int];
-  int     outstanding;
+  desc_t                  desc_of           [int];
+  int                     id_of_cell        [int];
+  int                     outstanding;
 
   // Model queues: direct enqueues and merged lists of each visible queue
-  int     direct[NUM_QUEUES][$];
-  int     merged[NUM_QUEUES][$];
-  int     hidden_for[NUM_QUEUES];
-  int     strict_id[NUM_QUEUES];
+  int                     direct            [NUM_QUEUES] [$];
+  int                     merged            [NUM_QUEUES] [$];
+  int                     hidden_for        [NUM_QUEUES];
+  int                     strict_id         [NUM_QUEUES];
 
   // Per port: dropped heads, lists bound for the drop queue, stale heads, open lists
-  int     drop_heads[NUM_PORTS][$];
-  list_t  drop_lists[NUM_PORTS][$];
-  int     stale[NUM_PORTS][$];
-  list_t  lists[NUM_PORTS][$];
-  longint drop_cells[NUM_PORTS];
-  longint reclaim_moved[NUM_PORTS];
-  int     granted_lists;
-  int     denied_lists;
-  int     dropped_lists;
-  int     demote_events;
-  int     list_drop_events;
-  int     stale_drop_events;
-  int     deq_drops;
-  int     sent;
-  int     reclaimed;
-  int     race_joined;
-  int     race_stayed;
+  int                     drop_heads        [ NUM_PORTS] [$];
+  list_t                  drop_lists        [ NUM_PORTS] [$];
+  int                     stale             [ NUM_PORTS] [$];
+  list_t                  lists             [ NUM_PORTS] [$];
+  longint                 drop_cells        [ NUM_PORTS];
+  longint                 reclaim_moved     [ NUM_PORTS];
+  int                     granted_lists;
+  int                     denied_lists;
+  int                     dropped_lists;
+  int                     demote_events;
+  int                     list_drop_events;
+  int                     stale_drop_events;
+  int                     deq_drops;
+  int                     sent;
+  int                     reclaimed;
+  int                     race_joined;
+  int                     race_stayed;
 
   // Stimulus of the current clock and of the last one
   logic   [NUM_PIPES-1:0] cur_enq_valid;
@@ -196,34 +196,34 @@ module tb_queue_manager;
   logic   [NUM_PIPES-1:0] prev_enq_racing;
   qid_t   [NUM_PIPES-1:0] cur_enq_qid;
   desc_t  [NUM_PIPES-1:0] cur_enq_desc;
-  deq_t   cur_deq[NUM_PORTS];
-  flush_t cur_flush[NUM_PORTS];
+  deq_t                   cur_deq           [ NUM_PORTS];
+  flush_t                 cur_flush         [ NUM_PORTS];
   logic   [NUM_PIPES-1:0] prev_enq_valid;
   qid_t   [NUM_PIPES-1:0] prev_enq_qid;
   desc_t  [NUM_PIPES-1:0] prev_enq_desc;
-  deq_t   prev_deq[NUM_PORTS];
-  flush_t prev_flush[NUM_PORTS];
+  deq_t                   prev_deq          [ NUM_PORTS];
+  flush_t                 prev_flush        [ NUM_PORTS];
 
   // Scheduler and buffer side state
-  bit     flush_busy[NUM_PORTS];
-  int     flush_start[NUM_PORTS];
-  int     flush_worst;
-  bit     [7:0] flush_mask_busy[NUM_PORTS];
-  int     last_deq_clock[NUM_QUEUES];
-  bit     answer_pending;
-  bit     answer_grant;
-  int     grant_pct;
-  int     ready_pct;
+  bit                     flush_busy        [ NUM_PORTS];
+  int                     flush_start       [ NUM_PORTS];
+  int                     flush_worst;
+  bit     [          7:0] flush_mask_busy   [ NUM_PORTS];
+  int                     last_deq_clock    [NUM_QUEUES];
+  bit                     answer_pending;
+  bit                     answer_grant;
+  int                     grant_pct;
+  int                     ready_pct;
 
   // Knobs of the traffic
-  int     enq_pct;
-  int     deq_pct;
-  int     be_enq_pct;
-  int     drop_pct;
-  int     demote_pct;
-  bit     race_flush;
-  bit     allow_deq;
-  int     deq_only_queue;
+  int                     enq_pct;
+  int                     deq_pct;
+  int                     be_enq_pct;
+  int                     drop_pct;
+  int                     demote_pct;
+  bit                     race_flush;
+  bit                     allow_deq;
+  int                     deq_only_queue;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -240,6 +240,13 @@ module tb_queue_manager;
 
   function automatic int qnum(int port, int index);
     return port * QUEUES_PER_PORT + index;
+  endfunction
+
+  function automatic int list_bytes(int ids[$]);
+    int total;
+    total = 0;
+    foreach (ids[i]) total += int'(desc_of[ids[i]].length);
+    return total;
   endfunction
 
   function automatic int list_cells(int ids[$]);
@@ -276,7 +283,7 @@ module tb_queue_manager;
   function automatic bit masked(int q);
     int port;
     int index;
-    port = q / QUEUES_PER_PORT;
+    port  = q / QUEUES_PER_PORT;
     index = q % QUEUES_PER_PORT;
     if (index >= MAX_N) return 1'b0;
     foreach (lists[port][i]) begin
@@ -291,29 +298,39 @@ module tb_queue_manager;
     int index;
     int id;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      port = q / QUEUES_PER_PORT;
+      port  = q / QUEUES_PER_PORT;
       index = q % QUEUES_PER_PORT;
       if (strict_id[q] >= 0) begin
         check(dut_nonempty[port][index] && dut_head[port][index] == desc_of[strict_id[q]],
-              $sformatf("queue %0d: descriptor %0d enqueued into an empty queue is not the head two clocks later",
-                        q, strict_id[q]));
+              $sformatf(
+              "queue %0d: descriptor %0d enqueued into an empty queue is not the head two clocks later",
+              q,
+              strict_id[q]
+              ));
         strict_id[q] = -1;
       end
       if (masked(q)) continue;
       if (dut_nonempty[port][index]) begin
         hidden_for[q] = 0;
-        id = id_of_cell.exists(int'(dut_head[port][index].head_cell))
-            ? id_of_cell[int'(dut_head[port][index].head_cell)] : -1;
-        check(id >= 0 && is_front(q, id) && dut_head[port][index] == desc_of[id],
-              $sformatf("queue %0d: head %0d (cell %0d) is not the next of the queue (direct %0d, merged %0d)",
-                        q, id, dut_head[port][index].head_cell,
-                        direct[q].size() > 0 ? direct[q][0] : -1,
-                        merged[q].size() > 0 ? merged[q][0] : -1));
+        id = id_of_cell.exists(int'(dut_head[port][index].head_cell)) ?
+            id_of_cell[int'(dut_head[port][index].head_cell)] : -1;
+        check(id >= 0 && is_front(q, id) && dut_head[port][index] == desc_of[id], $sformatf(
+              "queue %0d: head %0d (cell %0d) is not the next of the queue (direct %0d, merged %0d)",
+              q,
+              id,
+              dut_head[port][index].head_cell,
+              direct[q].size() > 0 ? direct[q][0] : -1,
+              merged[q].size() > 0 ? merged[q][0] : -1
+              ));
       end else if (direct[q].size() > 0) begin
         hidden_for[q]++;
         if (hidden_for[q] == HIDDEN_LIMIT) begin
-          fail($sformatf("queue %0d: %0d descriptors held but nonempty low for %0d clocks", q,
-                         direct[q].size(), HIDDEN_LIMIT));
+          fail($sformatf(
+               "queue %0d: %0d descriptors held but nonempty low for %0d clocks",
+               q,
+               direct[q].size(),
+               HIDDEN_LIMIT
+               ));
         end
       end else begin
         hidden_for[q] = 0;
@@ -328,7 +345,7 @@ module tb_queue_manager;
     list_t list;
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (prev_deq[port].valid) begin
-        q = qnum(port, prev_deq[port].queue);
+        q  = qnum(port, prev_deq[port].queue);
         id = prev_deq[port].id;
         if (!take_front(q, id)) begin
           fail($sformatf("queue %0d: dequeued descriptor %0d is not at its front", q, id));
@@ -353,10 +370,13 @@ module tb_queue_manager;
     // Enqueues in lane order
     for (int lane = 0; lane < NUM_PIPES; lane++) begin
       if (!prev_enq_valid[lane]) continue;
-      q = int'(prev_enq_qid[lane]);
+      q  = int'(prev_enq_qid[lane]);
       id = id_of_cell[int'(prev_enq_desc[lane].head_cell)];
-      if (direct[q].size() == 0 && merged[q].size() == 0 && strict_id[q] < 0 && !masked(q)
-          && !prev_enq_racing[lane] && !pending_merge(q)) begin
+      if (direct[q].size() == 0 && merged[q].size() == 0 && strict_id[q] < 0 && !masked(
+              q
+          ) && !prev_enq_racing[lane] && !pending_merge(
+              q
+          )) begin
         strict_id[q] = id;
       end
       direct[q].push_back(id);
@@ -420,8 +440,8 @@ module tb_queue_manager;
     list_t list;
     answer_pending = 1'b0;
     if (!acct_move.req) return;
-    port = int'(acct_move.port);
-    cls = int'(acct_move.cls);
+    port  = int'(acct_move.port);
+    cls   = int'(acct_move.cls);
     cells = int'(acct_move.cells);
     check(!acct_move.from_shared, "account move from the shared pool");
     if (acct_move.to_reclaim) begin
@@ -433,7 +453,7 @@ module tb_queue_manager;
     found = -1;
     foreach (lists[port][i]) begin
       if (found < 0 && lists[port][i].cls == cls) begin
-        need = cells - list_cells(lists[port][i].ids);
+        need  = cells - list_cells(lists[port][i].ids);
         taken = 0;
         while (need > 0 && taken < lists[port][i].racing.size()) begin
           need -= int'(desc_of[lists[port][i].racing[taken]].cells);
@@ -441,14 +461,17 @@ module tb_queue_manager;
         end
         if (need == 0) begin
           found = i;
-          list = lists[port][i];
+          list  = lists[port][i];
           race_joined += taken;
           race_stayed += list.racing.size() - taken;
           for (int r = 0; r < taken; r++) begin
             list.ids.push_back(list.racing[r]);
             if (!take_front(qnum(port, list.queue), list.racing[r])) begin
-              fail($sformatf("racing descriptor %0d is not at the front of queue %0d",
-                             list.racing[r], list.queue));
+              fail($sformatf(
+                   "racing descriptor %0d is not at the front of queue %0d",
+                   list.racing[r],
+                   list.queue
+                   ));
             end
           end
         end
@@ -460,21 +483,26 @@ module tb_queue_manager;
       // Otherwise the stale heads, a prefix of them
       need = cells;
       list.ids.delete();
-      list.port = port;
-      list.cls = cls;
+      list.port  = port;
+      list.cls   = cls;
       list.queue = -1;
       while (need > 0 && stale[port].size() > 0) begin
         need -= int'(desc_of[stale[port][0]].cells);
         list.ids.push_back(stale[port].pop_front());
       end
-      if (need != 0) fail($sformatf("demotion of %0d cells on port %0d matches no stale prefix", cells, port));
+      if (need != 0)
+        fail($sformatf("demotion of %0d cells on port %0d matches no stale prefix", cells, port));
     end else begin
-      fail($sformatf("demotion of %0d cells to class %0d on port %0d matches no detached list", cells,
-                     cls, port));
+      fail($sformatf(
+           "demotion of %0d cells to class %0d on port %0d matches no detached list",
+           cells,
+           cls,
+           port
+           ));
       foreach (lists[port][i]) begin
         $display("  open list of queue %0d class %0d: %0d descriptors, %0d cells, %0d racing",
-                 lists[port][i].queue, lists[port][i].cls, lists[port][i].ids.size(),
-                 list_cells(lists[port][i].ids), lists[port][i].racing.size());
+                 lists[port][i].queue, lists[port][i].cls, lists[port][i].ids.size(), list_cells(
+                 lists[port][i].ids), lists[port][i].racing.size());
         foreach (lists[port][i].racing[r]) $write(" %0d", desc_of[lists[port][i].racing[r]].cells);
         $display("");
       end
@@ -483,10 +511,10 @@ module tb_queue_manager;
 
     // Grant or deny, and route the list
     answer_pending = 1'b1;
-    answer_grant = $urandom_range(99) < grant_pct;
+    answer_grant   = $urandom_range(99) < grant_pct;
     if (answer_grant) begin
       granted_lists++;
-      foreach (list.ids[i]) merged[qnum(port, 8 + cls)].push_back(list.ids[i]);
+      foreach (list.ids[i]) merged[qnum(port, 8+cls)].push_back(list.ids[i]);
     end else begin
       denied_lists++;
       drop_lists[port].push_back(list);
@@ -499,12 +527,14 @@ module tb_queue_manager;
     int port;
     int id;
     bit found;
-    check(reclaim_valid == (reclaim.valid && reclaim.ready), "reclaim_valid does not match the handshake");
+    check(reclaim_valid == (reclaim.valid && reclaim.ready),
+          "reclaim_valid does not match the handshake");
     if (!(reclaim.valid && reclaim.ready)) return;
     port = int'(reclaim.port);
     check(reclaim_port == reclaim.port && reclaim_bytes == reclaim.desc.length,
           "reclaim_port or reclaim_bytes differ from the frame");
-    id = id_of_cell.exists(int'(reclaim.desc.head_cell)) ? id_of_cell[int'(reclaim.desc.head_cell)] : -1;
+    id = id_of_cell.exists(int'(reclaim.desc.head_cell)) ?
+        id_of_cell[int'(reclaim.desc.head_cell)] : -1;
     found = 1'b0;
     if (id >= 0 && reclaim.desc == desc_of[id]) begin
       if (drop_heads[port].size() > 0 && drop_heads[port][0] == id) begin
@@ -518,8 +548,12 @@ module tb_queue_manager;
         end
       end
     end
-    check(found, $sformatf("reclaimed frame %0d (cell %0d) of port %0d is not next in a drop list", id,
-                           reclaim.desc.head_cell, port));
+    check(found, $sformatf(
+          "reclaimed frame %0d (cell %0d) of port %0d is not next in a drop list",
+          id,
+          reclaim.desc.head_cell,
+          port
+          ));
     if (found) begin
       reclaimed++;
       outstanding--;
@@ -539,11 +573,13 @@ module tb_queue_manager;
       serve_reclaim();
       check(!tail_overflow, "tail_overflow: a descriptor was lost");
       check(!ecc_single && !ecc_double && !fatal, "ECC event without injection");
-      check(int'(blocks_used) <= MAX_BLOCKS_USED, $sformatf("blocks_used %0d over %0d", blocks_used,
-                                                            MAX_BLOCKS_USED));
-      check(int'(blocks_used) <= OWNED_BLOCKS + outstanding / 8 + BLOCK_SLACK,
-            $sformatf("blocks_used %0d with %0d descriptors held (more than one block per eight)",
-                      blocks_used, outstanding));
+      check(int'(blocks_used) <= MAX_BLOCKS_USED, $sformatf(
+            "blocks_used %0d over %0d", blocks_used, MAX_BLOCKS_USED));
+      check(int'(blocks_used) <= OWNED_BLOCKS + outstanding / 8 + BLOCK_SLACK, $sformatf(
+            "blocks_used %0d with %0d descriptors held (more than one block per eight)",
+            blocks_used,
+            outstanding
+            ));
       if (demote_valid) demote_events++;
       if (list_drop_valid) list_drop_events++;
       stale_drop_events += $countones(stale_drop_valid);
@@ -613,22 +649,26 @@ module tb_queue_manager;
 
   // Clear this clock's stimulus and pick up flush_done
   function automatic void begin_clock();
-    cur_enq_valid = '0;
+    cur_enq_valid  = '0;
     cur_enq_racing = '0;
     for (int lane = 0; lane < NUM_PIPES; lane++) begin
-      cur_enq_qid[lane] = qid_t'($urandom());
+      cur_enq_qid[lane]  = qid_t'($urandom());
       cur_enq_desc[lane] = desc_t'({$urandom(), $urandom()});
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      cur_deq[port] = '{1'b0, 0, DEQ_SEND, -1};
+      cur_deq[port]   = '{1'b0, 0, DEQ_SEND, -1};
       cur_flush[port] = '{1'b0, 8'h00, 1'b0, 0};
       if (dut_flush_done[port] && flush_busy[port]) begin
         flush_busy[port] = 1'b0;
         if (clock - flush_start[port] > flush_worst) flush_worst = clock - flush_start[port];
       end
       if (flush_busy[port] && clock - flush_start[port] == FLUSH_BOUND) begin
-        fail($sformatf("port %0d: flush of clock %0d not done after %0d clocks", port,
-                       flush_start[port], FLUSH_BOUND));
+        fail($sformatf(
+             "port %0d: flush of clock %0d not done after %0d clocks",
+             port,
+             flush_start[port],
+             FLUSH_BOUND
+             ));
       end
     end
   endfunction
@@ -643,7 +683,7 @@ module tb_queue_manager;
       index = pick_dequeue(port);
       if (index < 0) continue;
       if (!id_of_cell.exists(int'(dut_head[port][index].head_cell))) continue;
-      op = DEQ_SEND;
+      op   = DEQ_SEND;
       roll = $urandom_range(99);
       if (index < MAX_N && roll < drop_pct) op = DEQ_DROP;
       else if (index < MAX_N && roll < drop_pct + demote_pct) op = DEQ_DEMOTE;
@@ -670,8 +710,8 @@ module tb_queue_manager;
   // Drive the stimulus of this clock
   function automatic void drive();
     enq.valid <= cur_enq_valid;
-    enq.qid <= cur_enq_qid;
-    enq.desc <= cur_enq_desc;
+    enq.qid   <= cur_enq_qid;
+    enq.desc  <= cur_enq_desc;
     for (int port = 0; port < NUM_PORTS; port++) begin
       drv_deq_valid[port] <= cur_deq[port].valid;
       drv_deq_queue[port] <= QIDX_W'(cur_deq[port].queue);
@@ -682,8 +722,8 @@ module tb_queue_manager;
       drv_flush_class[port] <= BE_CLASS_W'(cur_flush[port].cls);
     end
     acct_move.grant <= answer_pending && answer_grant;
-    acct_move.deny <= answer_pending && !answer_grant;
-    reclaim.ready <= $urandom_range(99) < ready_pct;
+    acct_move.deny  <= answer_pending && !answer_grant;
+    reclaim.ready   <= $urandom_range(99) < ready_pct;
   endfunction
 
   // Stop a run that hangs or runs away
@@ -719,8 +759,8 @@ module tb_queue_manager;
         if (period > 0 && (step + port * 7) % period == 0 && !flush_busy[port]) begin
           mask = 8'(1) << current[port];
           if (multi_mask && $urandom_range(3) == 0) mask = 8'($urandom()) | mask;
-          flush(port, mask, $urandom_range(99) < demote_pct_flush && !multi_mask,
-                $urandom_range(DEMOTE_CLASS - 1));
+          flush(port, mask, $urandom_range(99) < demote_pct_flush && !multi_mask, $urandom_range(
+                DEMOTE_CLASS - 1));
           current[port] = (current[port] + 1) % MAX_N;
         end
       end
@@ -751,9 +791,25 @@ module tb_queue_manager;
 
     // Counts of the visible queues once quiet
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      check(int'(queue_frames[q]) == direct[q].size() + merged[q].size(),
-            $sformatf("queue %0d: queue_frames %0d, model %0d", q, queue_frames[q],
-                      direct[q].size() + merged[q].size()));
+      check(int'(queue_frames[q]) == direct[q].size() + merged[q].size(), $sformatf(
+            "queue %0d: queue_frames %0d, model %0d",
+            q,
+            queue_frames[q],
+            direct[q].size() + merged[q].size()
+            ));
+      // Compare modulo the counter widths, because the testbench's cell counts are not bounded by a real buffer
+      check(queue_cells[q] == COUNT_W'(list_cells(direct[q]) + list_cells(merged[q])), $sformatf(
+            "queue %0d: queue_cells %0d, model %0d",
+            q,
+            queue_cells[q],
+            list_cells(direct[q]) + list_cells(merged[q])
+            ));
+      check(queue_bytes[q] == BYTES_W'(list_bytes(direct[q]) + list_bytes(merged[q])), $sformatf(
+            "queue %0d: queue_bytes %0d, model %0d",
+            q,
+            queue_bytes[q],
+            list_bytes(direct[q]) + list_bytes(merged[q])
+            ));
     end
     allow_deq = 1'b1;
     idle = 0;
@@ -764,32 +820,34 @@ module tb_queue_manager;
       if (outstanding == 0) idle++;
       if (clock - last_progress > 5000) break;
     end
-    $display("progress: drained at clock %0d, %0d descriptors left, blocks %0d", clock, outstanding,
-             blocks_used);
+    $display("progress: drained at clock %0d, %0d descriptors left, blocks %0d", clock,
+             outstanding, blocks_used);
     check(outstanding == 0, $sformatf("%0d descriptors never left the queue manager", outstanding));
-    check(int'(blocks_used) == OWNED_BLOCKS, $sformatf("blocks_used %0d when empty, expected %0d",
-                                                        blocks_used, OWNED_BLOCKS));
-    foreach (lists[p]) check(lists[p].size() == 0, $sformatf("port %0d: %0d demotions never asked", p,
-                                                              lists[p].size()));
-    foreach (stale[p]) check(stale[p].size() == 0, $sformatf("port %0d: %0d stale heads never demoted", p,
-                                                              stale[p].size()));
+    check(int'(blocks_used) == OWNED_BLOCKS, $sformatf(
+          "blocks_used %0d when empty, expected %0d", blocks_used, OWNED_BLOCKS));
+    foreach (lists[p])
+      check(lists[p].size() == 0, $sformatf(
+            "port %0d: %0d demotions never asked", p, lists[p].size()));
+    foreach (stale[p])
+      check(stale[p].size() == 0, $sformatf(
+            "port %0d: %0d stale heads never demoted", p, stale[p].size()));
     foreach (drop_cells[p]) begin
-      check(reclaim_moved[p] == drop_cells[p],
-            $sformatf("port %0d: %0d cells moved to reclaim, %0d dropped", p, reclaim_moved[p],
-                      drop_cells[p]));
+      check(reclaim_moved[p] == drop_cells[p], $sformatf(
+            "port %0d: %0d cells moved to reclaim, %0d dropped", p, reclaim_moved[p], drop_cells[p]
+            ));
     end
-    check(demote_events == granted_lists, $sformatf("%0d demote events, %0d lists granted", demote_events,
-                                                    granted_lists));
-    check(stale_drop_events == deq_drops, $sformatf("%0d stale drop events, %0d dropped heads",
-                                                    stale_drop_events, deq_drops));
+    check(demote_events == granted_lists, $sformatf(
+          "%0d demote events, %0d lists granted", demote_events, granted_lists));
+    check(stale_drop_events == deq_drops, $sformatf(
+          "%0d stale drop events, %0d dropped heads", stale_drop_events, deq_drops));
   endtask
 
-  // Finding 7: four lanes fill four tail blocks on the same clock, again and again
+  // Design review case 7: four lanes fill four tail blocks on the same clock, again and again
   task automatic test_aligned_bursts();
     for (int layout = 0; layout < 2; layout++) begin
       $display("progress: aligned bursts, %s", layout == 0 ? "four ports" : "one port");
       allow_deq = 1'b1;
-      deq_pct = 100;
+      deq_pct   = 100;
       for (int step = 0; step < 3000; step++) begin
         run_clock();
         random_dequeues();
@@ -812,19 +870,22 @@ module tb_queue_manager;
     deq_pct = 100;
     race_flush = 1'b1;
     for (int round = 0; round < 300; round++) begin
-      target = $urandom_range(7);
+      target  = $urandom_range(7);
       flushed = 1'b0;
       for (int step = 0; step < 40; step++) begin
         run_clock();
         // Detach only a queue that holds frames, so that the list is asked for
-        if (step >= 10 && !flush_busy[round % NUM_PORTS] && !flushed
-            && direct[qnum(round % NUM_PORTS, target)].size() > 2) begin
+        if (step >= 10 && !flush_busy[round%NUM_PORTS] && !flushed && direct[qnum(
+                round%NUM_PORTS, target
+            )].size() > 2) begin
           flush(round % NUM_PORTS, 8'(1) << target, 1'b1, $urandom_range(DEMOTE_CLASS - 1));
           flushed = 1'b1;
         end
-        if (!masked(qnum(round % NUM_PORTS, target)) || !pending_race(round % NUM_PORTS)) random_dequeues();
+        if (!masked(qnum(round % NUM_PORTS, target)) || !pending_race(round % NUM_PORTS))
+          random_dequeues();
         for (int lane = 0; lane < NUM_PIPES; lane++) begin
-          if ($urandom_range(99) < 25 && outstanding < HELD_LIMIT) enqueue(lane, round % NUM_PORTS, 1'b0, target);
+          if ($urandom_range(99) < 25 && outstanding < HELD_LIMIT)
+            enqueue(lane, round % NUM_PORTS, 1'b0, target);
         end
         finish_clock();
       end
@@ -857,7 +918,7 @@ module tb_queue_manager;
     drain();
   endtask
 
-  // Second review case 6: one frame a cycle and one demoted frame a boundary into a slow class
+  // Design review case 15: one frame a cycle and one demoted frame a boundary into a slow class
   task automatic test_demote_blocks();
     int period;
     int cycle_id;

@@ -13,6 +13,8 @@ module tb_cycle_timer;
   localparam int BOUNDARY_LATENCY = 4;
   localparam int DERIVED_SLACK = 8;
   localparam int DERIVED_EARLY = 2;
+  localparam longint REMAIN_SLACK = 12;
+  localparam int CHAIN_SLACK = 6;
   localparam int MAX_CLOCKS = 2_000_000;
   localparam int STALL_CLOCKS = 60_000;
 
@@ -21,6 +23,7 @@ module tb_cycle_timer;
     int          low;
     int          high;
     bit          chain;
+    int          slack;
     int          id;
     int unsigned bcount;
     bit [7:0]    mask;
@@ -104,8 +107,8 @@ module tb_cycle_timer;
   int          m_jumps;
   int          m_swaps;
   int          m_breaks;
-  expect_t     expected[$];
-  step_t       steps[$];
+  expect_t     expected        [$];
+  step_t       steps           [$];
 
   // Observation state
   bit          seen_high;
@@ -117,6 +120,9 @@ module tb_cycle_timer;
   int          swap_pulses;
   int          break_pulses;
   int          enable_fall;
+  int          m_last_change;
+  int          remain_checks;
+  longint      remain_model;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -156,8 +162,8 @@ module tb_cycle_timer;
   endfunction
 
   function automatic bit bank_valid(bit bank);
-    return bank_n(bank) >= MIN_N && bank_n(bank) <= MAX_N && cfg.port_cfg[0][bank].tc_ns >= MIN_TC_NS
-        && cfg.port_cfg[0][bank].tc_ns <= MAX_TC_NS;
+    return bank_n(bank) >= MIN_N && bank_n(bank) <= MAX_N &&
+        cfg.port_cfg[0][bank].tc_ns >= MIN_TC_NS && cfg.port_cfg[0][bank].tc_ns <= MAX_TC_NS;
   endfunction
 
   // Queue one expected boundary
@@ -169,6 +175,7 @@ module tb_cycle_timer;
     entry.low = low;
     entry.high = high;
     entry.chain = chain;
+    entry.slack = 0;
     entry.id = id;
     entry.bcount = m_b;
     entry.mask = mask;
@@ -198,6 +205,7 @@ module tb_cycle_timer;
         new_id = int'(floor_mod(new_k, new_n));
         continuous = new_id == (m_id + 1) % m_n;
         m_swaps++;
+        m_last_change = clock;
         if (!continuous) m_breaks++;
         m_bank = !m_bank;
         m_n = new_n;
@@ -220,33 +228,47 @@ module tb_cycle_timer;
   // Classify a finished step derivation
   function automatic void model_classify();
     longint k_new;
-    longint skips;
+    longint k_now;
+    int pending;
+    bit held;
     bit [7:0] mask;
+    m_last_change = clock;
     k_new = floor_div(m_derive_time - m_phase, m_tc);
     m_deriving = 1'b0;
     m_offset = 0;
+
+    // Skipped boundaries not yet raised still count in k
+    held = tmr.boundary && expected.size() > 0;
+    pending = expected.size() - (held ? 1 : 0);
+    k_now = m_k - pending;
     if (k_new == m_k || k_new == m_k - 1) begin
       m_next = m_phase + (m_k + 1) * m_tc;
     end else if (k_new > m_k && k_new <= m_k + m_n - 1) begin
-      skips = k_new - m_k;
-      for (int skip = 0; skip < skips; skip++) begin
+      for (longint skip = m_k; skip < k_new; skip++) begin
         mask = 8'(1) << m_id;
         m_id = (m_id + 1) % m_n;
-        push("skip", clock + STEP_BOUNDARY - STEP_EFFECT, clock + STEP_BOUNDARY - STEP_EFFECT, skip > 0, m_id, mask, 1'b0);
+        push("skip", clock + STEP_BOUNDARY - STEP_EFFECT, clock + STEP_BOUNDARY - STEP_EFFECT,
+             skip > m_k || pending > 0 || held, m_id, mask, 1'b0);
+        if (skip == m_k && (pending > 0 || held)) expected[$].slack = CHAIN_SLACK;
       end
       m_k = k_new;
       m_next = m_phase + (m_k + 1) * m_tc;
     end else begin
+      // Drop the pending skips and jump
+      repeat (pending) void'(expected.pop_back());
+      m_b -= pending;
       m_k = k_new;
       m_id = int'(floor_mod(k_new, m_n));
       m_next = m_phase + (m_k + 1) * m_tc;
       m_jumps++;
-      push("jump", clock + STEP_BOUNDARY - STEP_EFFECT, clock + STEP_BOUNDARY - STEP_EFFECT, 1'b0, m_id, 8'hff, 1'b1);
+      push("jump", clock + STEP_BOUNDARY - STEP_EFFECT, clock + STEP_BOUNDARY - STEP_EFFECT, held,
+           m_id, 8'hff, 1'b1);
     end
   endfunction
 
   // Start the grid at enable
   function automatic void model_start();
+    m_last_change = clock;
     m_starting = 1'b0;
     m_running = 1'b1;
     m_tc = bank_tc(m_bank);
@@ -257,47 +279,69 @@ module tb_cycle_timer;
     m_next = m_phase + (m_k + 1) * m_tc;
     m_offset = 0;
     push("start", m_start_clock + DERIVE_CLOCKS - DERIVED_EARLY,
-         m_start_clock + DERIVE_CLOCKS + DERIVED_SLACK,
-         1'b0, m_id, 8'hff, 1'b1);
+         m_start_clock + DERIVE_CLOCKS + DERIVED_SLACK, 1'b0, m_id, 8'hff, 1'b1);
   endfunction
 
   // Compare one taken boundary with the model
   function automatic void check_take(int rise);
     expect_t entry;
     if (expected.size() == 0) begin
-      fail($sformatf("unexpected boundary id=%0d b=%0d mask=%02h resync=%0b", tmr.cycle_id,
-                     tmr.bcount, tmr.flush_mask, tmr.resync));
+      fail($sformatf(
+           "unexpected boundary id=%0d b=%0d mask=%02h resync=%0b",
+           tmr.cycle_id,
+           tmr.bcount,
+           tmr.flush_mask,
+           tmr.resync
+           ));
 
       // Follow the unit's count and ID so that later boundaries are still judged
-      m_b = tmr.bcount;
+      m_b  = tmr.bcount;
       m_id = int'(tmr.cycle_id);
       return;
     end
     entry = expected.pop_front();
     if (entry.chain) begin
-      check(rise == last_take + 1, $sformatf("%s boundary b=%0d rose at %0d, previous taken at %0d",
-                                             entry.kind, entry.bcount, rise, last_take));
+      check(rise >= last_take + 1 && rise <= last_take + 1 + entry.slack, $sformatf(
+            "%s boundary b=%0d rose at %0d, previous taken at %0d",
+            entry.kind,
+            entry.bcount,
+            rise,
+            last_take
+            ));
     end else begin
-      check(rise >= entry.low && rise <= entry.high,
-            $sformatf("%s boundary b=%0d rose at %0d, expected %0d..%0d", entry.kind, entry.bcount,
-                      rise, entry.low, entry.high));
+      check(rise >= entry.low && rise <= entry.high, $sformatf(
+            "%s boundary b=%0d rose at %0d, expected %0d..%0d",
+            entry.kind,
+            entry.bcount,
+            rise,
+            entry.low,
+            entry.high
+            ));
     end
-    check(int'(tmr.cycle_id) == entry.id,
-          $sformatf("%s boundary b=%0d id %0d, expected %0d", entry.kind, entry.bcount, tmr.cycle_id,
-                    entry.id));
-    check(tmr.bcount == entry.bcount,
-          $sformatf("%s boundary bcount %0d, expected %0d", entry.kind, tmr.bcount, entry.bcount));
-    check(tmr.flush_mask == entry.mask,
-          $sformatf("%s boundary b=%0d flush_mask %02h, expected %02h", entry.kind, entry.bcount,
-                    tmr.flush_mask, entry.mask));
-    check(tmr.resync == entry.resync,
-          $sformatf("%s boundary b=%0d resync %0b, expected %0b", entry.kind, entry.bcount,
-                    tmr.resync, entry.resync));
-    check(int'(tmr.n) == entry.n,
-          $sformatf("%s boundary b=%0d n %0d, expected %0d", entry.kind, entry.bcount, tmr.n, entry.n));
-    check(tmr.bank == entry.bank,
-          $sformatf("%s boundary b=%0d bank %0b, expected %0b", entry.kind, entry.bcount, tmr.bank,
-                    entry.bank));
+    check(int'(tmr.cycle_id) == entry.id, $sformatf(
+          "%s boundary b=%0d id %0d, expected %0d", entry.kind, entry.bcount, tmr.cycle_id, entry.id
+          ));
+    check(tmr.bcount == entry.bcount, $sformatf(
+          "%s boundary bcount %0d, expected %0d", entry.kind, tmr.bcount, entry.bcount));
+    check(tmr.flush_mask == entry.mask, $sformatf(
+          "%s boundary b=%0d flush_mask %02h, expected %02h",
+          entry.kind,
+          entry.bcount,
+          tmr.flush_mask,
+          entry.mask
+          ));
+    check(tmr.resync == entry.resync, $sformatf(
+          "%s boundary b=%0d resync %0b, expected %0b",
+          entry.kind,
+          entry.bcount,
+          tmr.resync,
+          entry.resync
+          ));
+    check(int'(tmr.n) == entry.n, $sformatf(
+          "%s boundary b=%0d n %0d, expected %0d", entry.kind, entry.bcount, tmr.n, entry.n));
+    check(tmr.bank == entry.bank, $sformatf(
+          "%s boundary b=%0d bank %0b, expected %0b", entry.kind, entry.bcount, tmr.bank, entry.bank
+          ));
     taken++;
     last_progress = clock;
     if (taken % 20 == 0) begin
@@ -326,8 +370,12 @@ module tb_cycle_timer;
       seen_high <= tmr.boundary;
       seen_take <= take;
       if (!tmr.boundary && expected.size() > 0 && expected[0].high < clock && !expected[0].chain) begin
-        fail($sformatf("%s boundary b=%0d missing, due by %0d", expected[0].kind,
-                       expected[0].bcount, expected[0].high));
+        fail($sformatf(
+             "%s boundary b=%0d missing, due by %0d",
+             expected[0].kind,
+             expected[0].bcount,
+             expected[0].high
+             ));
         void'(expected.pop_front());
       end
 
@@ -341,15 +389,29 @@ module tb_cycle_timer;
           fail("step reported without a PTP step");
         end else begin
           step = steps.pop_front();
-          check(clock == step.clock + STEP_REPORT,
-                $sformatf("step of PTP clock %0d reported at %0d", step.clock, clock));
-          check(tmr.step_delta_ns == step.delta_ns,
-                $sformatf("step_delta_ns %0d, expected %0d", tmr.step_delta_ns, step.delta_ns));
+          check(clock == step.clock + STEP_REPORT, $sformatf(
+                "step of PTP clock %0d reported at %0d", step.clock, clock));
+          check(tmr.step_delta_ns == step.delta_ns, $sformatf(
+                "step_delta_ns %0d, expected %0d", tmr.step_delta_ns, step.delta_ns));
         end
       end
       if (steps.size() > 0 && steps[0].clock + STEP_REPORT < clock) begin
         fail($sformatf("step of clock %0d not reported", steps[0].clock));
         void'(steps.pop_front());
+      end
+
+      // Time left, within a few clocks of the model since the unit's pipeline is not specified
+      if (tmr.boundary || !tmr.running) begin
+        check(tmr.remain_ns == 0, $sformatf(
+              "remain_ns %0d while no boundary can be used", tmr.remain_ns));
+      end else if (!ptp_step && m_running && !m_starting && expected.size() == 0 && clock - last_take > 8
+                   && clock - m_last_change > 8 && m_next - (now_u - m_offset) > 16 * UNIT) begin
+        remain_model = (m_next - (now_u - m_offset)) / UNIT;
+        remain_checks++;
+        check(
+            longint'(tmr.remain_ns) <= remain_model + REMAIN_SLACK
+              && longint'(tmr.remain_ns) + REMAIN_SLACK >= remain_model,
+            $sformatf("remain_ns %0d, model %0d", tmr.remain_ns, remain_model));
       end
 
       // Events
@@ -392,7 +454,7 @@ module tb_cycle_timer;
       now_u = now_u + advance;
       last_advance = advance;
     end
-    ptp_ns   <= TIME_W'(now_u >>> 16);
+    ptp_ns <= TIME_W'(now_u >>> 16);
     ptp_frac <= FRAC_W'(now_u);
     tmr.boundary_ready <= ($urandom_range(99) >= ready_stall_pct);
   end
@@ -460,7 +522,7 @@ module tb_cycle_timer;
     cfg.global_cfg.port_enable[0] = 1'b0;
     @(posedge clk);
     enable_fall = clock + 1;
-    m_running = 1'b0;
+    m_running   = 1'b0;
     repeat (4) @(negedge clk);
     check(!tmr.running, "running high with the port disabled");
   endtask
@@ -473,17 +535,17 @@ module tb_cycle_timer;
   endtask
 
   function automatic longint random_time();
-    return (longint'($urandom_range(1_000_000)) + 64'd1_000) * 64'd1_000_000 * UNIT
-        + longint'($urandom());
+    return (longint'($urandom_range(1_000_000)) + 64'd1_000) * 64'd1_000_000 * UNIT +
+        longint'($urandom());
   endfunction
 
   // Tests
   task automatic test_enable();
     for (int round = 0; round < 4; round++) begin
-      set_bank(m_bank, 3 + $urandom_range(5), 2000 + $urandom_range(8000),
-               longint'($urandom_range(1_000_000)));
-      $display("progress: enable round %0d, N %0d, Tc %0d ns", round, bank_n(m_bank),
-               bank_tc(m_bank) / UNIT);
+      set_bank(m_bank, 3 + $urandom_range(5), 2000 + $urandom_range(8000), longint'($urandom_range(
+               1_000_000)));
+      $display("progress: enable round %0d, N %0d, Tc %0d ns", round, bank_n(m_bank), bank_tc(
+               m_bank) / UNIT);
       enable_port();
       wait_boundaries(4 + $urandom_range(4));
       disable_port();
@@ -493,7 +555,7 @@ module tb_cycle_timer;
 
   task automatic test_extremes();
     int tcs[2] = '{2000, 20000};
-    int ns[2] = '{3, 8};
+    int ns [2] = '{3, 8};
     foreach (tcs[i]) begin
       foreach (ns[j]) begin
         $display("progress: Tc %0d ns, N %0d", tcs[i], ns[j]);
@@ -535,12 +597,17 @@ module tb_cycle_timer;
 
   task automatic test_step_resync();
     longint sizes[5];
-    set_bank(m_bank, 3 + $urandom_range(5), 2000 + $urandom_range(8000),
-             longint'($urandom_range(1_000_000)));
+    set_bank(m_bank, 3 + $urandom_range(5), 2000 + $urandom_range(8000), longint'($urandom_range(
+             1_000_000)));
     enable_port();
     wait_boundaries(2);
-    sizes = '{m_n * m_tc + m_tc / 4, -3 * m_tc, 100 * m_tc + m_tc / 5, -m_n * m_tc - m_tc / 5,
-              (m_n + 5) * m_tc};
+    sizes = '{
+        m_n * m_tc + m_tc / 4,
+        -3 * m_tc,
+        100 * m_tc + m_tc / 5,
+        -m_n * m_tc - m_tc / 5,
+        (m_n + 5) * m_tc
+    };
     foreach (sizes[i]) begin
       $display("progress: step of %0d ns", sizes[i] / UNIT);
       wait_in_cycle(40);
@@ -590,8 +657,8 @@ module tb_cycle_timer;
       wait_boundaries(3);
     end
     check(swap_pulses == m_swaps, $sformatf("%0d swap events, expected %0d", swap_pulses, m_swaps));
-    check(break_pulses == m_breaks,
-          $sformatf("%0d swap breaks, expected %0d", break_pulses, m_breaks));
+    check(break_pulses == m_breaks, $sformatf(
+          "%0d swap breaks, expected %0d", break_pulses, m_breaks));
   endtask
 
   // Swap N at a boundary where both ID sequences restart at 0
@@ -604,15 +671,90 @@ module tb_cycle_timer;
     wait_boundaries(2);
     next = !m_bank;
     set_bank(next, new_n, int'(m_tc / UNIT), m_phase / UNIT);
-    period = old_n * new_n;
+    period   = old_n * new_n;
     k_target = m_k + 2;
     while (floor_mod(k_target, period) != 0) k_target++;
     $display("progress: swap N %0d to %0d at grid cycle %0d", old_n, new_n, k_target);
     swap_at(m_b + int'(k_target - m_k));
     check(m_id == 0, "model: the swap cycle does not restart at 0");
     wait_boundaries(2 * new_n + 1);
-    check(swap_pulses == 1 && break_pulses == 0,
-          $sformatf("swap events %0d, breaks %0d, expected 1 and 0", swap_pulses, break_pulses));
+    check(swap_pulses == 1 && break_pulses == 0, $sformatf(
+          "swap events %0d, breaks %0d, expected 1 and 0", swap_pulses, break_pulses));
+  endtask
+
+  // Swaps to a bank out of range, and a swap disarmed before its boundary, are not made
+  task automatic test_swap_refused();
+    int unsigned target;
+    set_bank(m_bank, 5, 3000 + $urandom_range(3000), longint'($urandom_range(1_000_000)));
+    enable_port();
+    wait_boundaries(2);
+    for (int round = 0; round < 4; round++) begin
+      $display("progress: refused swap %0d", round);
+      if (round % 2 == 0) set_bank(!m_bank, 2, 4000, 0);
+      else set_bank(!m_bank, 6, 1999, 0);
+      swap_at(m_b + 2);
+      check(cfg.port_cfg[0][m_bank].n == 5, "model: bank flipped on a refused swap");
+      wait_boundaries(1);
+    end
+
+    // Arm, then disarm in mid-cycle of the cycle before the target
+    set_bank(!m_bank, 4, 5000, 1000);
+    target = m_b + 3;
+    cfg.swap_bcount[0] = target;
+    cfg.swap_arm[0] = 1'b1;
+    while (m_b < target - 1) @(negedge clk);
+    wait_in_cycle(50);
+    cfg.swap_arm[0] = 1'b0;
+    $display("progress: swap disarmed before boundary %0d", target);
+    wait_boundaries(3);
+
+    // A valid swap still works afterwards
+    swap_at(m_b + 2);
+    wait_boundaries(2);
+    check(swap_pulses == 1 && m_swaps == 1, $sformatf(
+          "swap events %0d, model swaps %0d, expected 1", swap_pulses, m_swaps));
+  endtask
+
+  // Disable the port while a step derivation runs, then enable it again
+  task automatic test_disable_step();
+    set_bank(m_bank, 4, 4000 + $urandom_range(4000), longint'($urandom_range(1_000_000)));
+    for (int round = 0; round < 3; round++) begin
+      $display("progress: disable during a derivation, round %0d", round);
+      enable_port();
+      wait_boundaries(2);
+      wait_in_cycle(30);
+      step_time(round == 1 ? 3 * m_tc : m_tc / 4);
+      repeat (10 + $urandom_range(50)) @(negedge clk);
+      cfg.global_cfg.port_enable[0] = 1'b0;
+      @(posedge clk);
+      enable_fall = clock + 1;
+      m_running = 1'b0;
+      m_deriving = 1'b0;
+      m_offset = 0;
+      repeat (200) @(negedge clk);
+      check(!tmr.running, "running high after a disable during a derivation");
+    end
+    enable_port();
+    wait_boundaries(3);
+  endtask
+
+  // A step while skipped boundaries wait for the scheduler
+  task automatic test_step_skips();
+    set_bank(m_bank, 8, 4000 + $urandom_range(2000), longint'($urandom_range(1_000_000)));
+    enable_port();
+    wait_boundaries(2);
+    for (int round = 0; round < 4; round++) begin
+      $display("progress: step during skipped boundaries, round %0d", round);
+      wait_in_cycle(20);
+      ready_stall_pct = 100;
+      step_time(3 * m_tc + m_tc / 5);
+      repeat (STEP_BOUNDARY + 4) @(negedge clk);
+      step_time(round % 2 == 0 ? 2 * m_tc : 9 * m_tc);
+      repeat (STEP_BOUNDARY + 20) @(negedge clk);
+      ready_stall_pct = 20;
+      wait_quiet();
+      wait_boundaries(2);
+    end
   endtask
 
   task automatic test_reset();
@@ -659,6 +801,8 @@ module tb_cycle_timer;
     errors = 0;
     last_progress = -1;
     taken = 0;
+    remain_checks = 0;
+    m_last_change = 0;
     jitter = 1'b1;
     ready_stall_pct = 20;
     enable_fall = -1;
@@ -710,16 +854,20 @@ module tb_cycle_timer;
       "swap_n4_n5": swap_n(4, 5);
       "swap_n8_n4": swap_n(8, 4);
       "reset": test_reset();
+      "swap_refused": test_swap_refused();
+      "disable_step": test_disable_step();
+      "step_skips": test_step_skips();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_quiet();
     repeat (20) @(negedge clk);
 
     // Close the counts
-    check(resync_pulses == m_jumps,
-          $sformatf("%0d resynchronizations counted, expected %0d", resync_pulses, m_jumps));
+    check(resync_pulses == m_jumps, $sformatf(
+          "%0d resynchronizations counted, expected %0d", resync_pulses, m_jumps));
     check(expected.size() == 0, $sformatf("%0d boundaries never issued", expected.size()));
     check(taken > 0, "no boundary was checked");
+    $display("progress: %0d boundaries and %0d remain_ns values checked", taken, remain_checks);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin
