@@ -41,7 +41,7 @@
     return int'(frame.wframe.head_cell >> ROW_W);
   endfunction
 
-  // Line rate of each port over the frames timed since the last clear
+  // Clear the egress timing of every port
   function automatic void clear_port_timing();
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_frames_out[p] = 0;
@@ -105,6 +105,7 @@
     verdict_max = 24;
     void'($value$plusargs("discard_pct=%d", discard_pct));
     void'($value$plusargs("reclaim_pct=%d", reclaim_pct));
+    void'($value$plusargs("ready_pct=%d", out_ready_pct));
     for (int i = 0; i < frames; i++) begin
       int w;
       w = $urandom_range(NUM_PIPES - 1);
@@ -120,7 +121,7 @@
 
   bit bank_rate_phase;
 
-  // Test 2: every frame head in one group, short_frame frames between longer ones
+  // Test 2: every frame head in one group, 64-byte frames between longer ones
   task automatic test_one_group();
     int pairs;
     int per_port;
@@ -196,8 +197,9 @@
       end
     end
     $display("[%0d] %s: %0d frames stored, %0d with the head in group 0", cycle, phase, total, placed);
-    check(placed * 100 >= total * 95,
-          $sformatf("%s: only %0d of %0d heads landed in the aimed group", phase, placed, total));
+    if (aim_enable)
+      check(placed * 100 >= total * 95,
+            $sformatf("%s: only %0d of %0d heads landed in the aimed group", phase, placed, total));
     clear_port_timing();
     drain(phase, 200_000);
     if (bank_rate_phase) check_bank_rate(phase, 64);
@@ -696,6 +698,27 @@
     end
   endtask
 
+  // Test 9: egress line rate at every size, with heads placed as back-to-back writes place them
+  task automatic test_egress_rate();
+    out_ready_pct = 100;
+    foreach (line_sizes[s]) begin
+      int size;
+      int beats;
+      int per_port;
+      size = line_sizes[s];
+      beats = (size + BEAT_BYTES - 1) / BEAT_BYTES;
+      per_port = (num_frames > 0 ? num_frames : 3000) / (beats / BEATS_PER_CELL + 2);
+      if (per_port > 240) per_port = 240;
+      if (per_port < 8) per_port = 8;
+      hold_commits = 1;
+      for (int i = 0; i < per_port; i++)
+        for (int w = 0; w < NUM_PIPES; w++)
+          gen_q[w].push_back(make_frame(w, (w + i) % NUM_PORTS, size, ROUTE_SEND));
+      traffic_enable = 1;
+      fill_and_release($sformatf("egress rate %0d bytes", size), per_port * NUM_PIPES);
+    end
+  endtask
+
   function automatic bit current_busy();
     for (int w = 0; w < NUM_PIPES; w++) if (current[w] != null) return 1;
     return 0;
@@ -716,6 +739,7 @@
       "errors":     test_errors();
       "reset":      test_reset();
       "line_rate":  test_line_rate();
+      "egress_rate": test_egress_rate();
       default: begin
         $display("TEST FAILED unknown test %s", name);
         $fatal(1, "unknown test %s", name);

@@ -104,6 +104,7 @@ module tb_buffer_manager;
   int     stall_limit;
   int     free_count_lag;
   bit     verbose;
+  string  length_profile;
   longint unsigned data_seed;
 
   int     in_gap_pct;
@@ -344,8 +345,7 @@ module tb_buffer_manager;
     verdict_q[w].push_back(frame);
   endfunction
 
-  // Head cells of frames the testbench still holds, to catch a cell given out twice
-  // A head cell may be given out again only once its frame was handed to a reader or released
+  // Catch a head cell given out again before its frame was handed to a reader or released
   function automatic void check_head_unique(bm_frame frame);
     int head;
     head = int'(frame.wframe.head_cell);
@@ -520,10 +520,11 @@ module tb_buffer_manager;
         out_held_keep[p] <= out_keep[p];
         out_held_last[p] <= out_last[p];
 
-        // A started frame never pauses while ready is high
+        // A started frame never pauses
         if (egress_beat[p] > 0)
-          check(!(out_ready[p] && !out_valid[p]),
-                $sformatf("port %0d valid low inside a frame while ready is high", p));
+          check(out_valid[p] === 1'b1,
+                $sformatf("port %0d valid low inside %s before beat %0d", p, expect_q[p][0].name(),
+                          egress_beat[p]));
 
         // First beat within the latency bound after a commit to an idle lane
         if (idle_commit_clk[p] >= 0 && out_valid[p] && out_ready[p]) begin
@@ -567,7 +568,9 @@ module tb_buffer_manager;
                       frame.name(), egress_beat[p]));
     end else if (!frame.error_tolerant) begin
       check(out_error[p] === 1'b0,
-            $sformatf("port %0d %s beat %0d flagged as an error", p, frame.name(), egress_beat[p]));
+            $sformatf("port %0d %s beat %0d flagged as an error (head cell %0d from position %0d holds %0d beats)",
+                      p, frame.name(), egress_beat[p], frame.wframe.head_cell, frame.wframe.start_pos,
+                      int'(frame.wframe.first_beats_m1) + 1));
       check(data_ok, $sformatf("port %0d %s beat %0d data differs: seen %h expected %h", p,
                                frame.name(), egress_beat[p], out_data[p], data));
     end
@@ -588,7 +591,7 @@ module tb_buffer_manager;
     end
   endfunction
 
-  // Hook for tests that time frames at egress
+  // Time frames and count bank reads at egress
   longint port_first_beat_clk[NUM_PORTS];
   longint port_last_beat_clk[NUM_PORTS];
   longint port_wire_milli[NUM_PORTS];
@@ -750,6 +753,7 @@ module tb_buffer_manager;
 
   function automatic int random_length();
     int draw;
+    if (length_profile == "small") return $urandom_range(MIN_FRAME_BYTES, 4 * BEAT_BYTES);
     draw = $urandom_range(99);
     if (draw < 40) return $urandom_range(MIN_FRAME_BYTES, 256);
     if (draw < 75) return $urandom_range(257, 1518);
@@ -907,6 +911,7 @@ module tb_buffer_manager;
     if (!$value$plusargs("stall_limit=%d", stall_limit)) stall_limit = 20_000;
     if (!$value$plusargs("free_count_lag=%d", free_count_lag)) free_count_lag = 0;
     verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("lengths=%s", length_profile)) length_profile = "mixed";
     data_seed = {$urandom, $urandom};
     in_gap_pct = 0;
     out_ready_pct = 100;
