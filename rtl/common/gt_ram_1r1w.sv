@@ -77,6 +77,7 @@ module gt_ram_1r1w #(
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int ROW_SLOTS = 1 << ROW_W;
     localparam int PAD_W = COLS * MACRO_WIDTH;
 
     logic [MACRO_ADDR_W-1:0]            macro_wr_addr;
@@ -85,7 +86,7 @@ module gt_ram_1r1w #(
     logic [       ROW_W-1:0]            rd_row;
     logic [       ROW_W-1:0]            read_row;
     logic [       PAD_W-1:0]            wr_data_padded;
-    logic [        ROWS-1:0][PAD_W-1:0] row_rd_data;
+    logic [   ROW_SLOTS-1:0][PAD_W-1:0] row_rd_data;
 
     // Split the addresses into tile row and macro address
     assign macro_wr_addr = MACRO_ADDR_W'(wr_addr);
@@ -107,6 +108,11 @@ module gt_ram_1r1w #(
     end
 
     assign rd_data = row_rd_data[read_row][WIDTH-1:0];
+
+    // Read unused row slots as zero, so a row index past the last row is defined
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_unused_rows
+      assign row_rd_data[r] = '0;
+    end
 
     // Tile the macros
     for (genvar r = 0; r < ROWS; r++) begin : g_rows

@@ -89,13 +89,14 @@ module gt_ram_sp #(
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int ROW_SLOTS = 1 << ROW_W;
     localparam int PAD_W = COLS * MACRO_WIDTH;
 
     logic [MACRO_ADDR_W-1:0]            macro_addr;
     logic [       ROW_W-1:0]            row;
     logic [       ROW_W-1:0]            read_row;
     logic [       PAD_W-1:0]            wdata_padded;
-    logic [        ROWS-1:0][PAD_W-1:0] row_rdata;
+    logic [   ROW_SLOTS-1:0][PAD_W-1:0] row_rdata;
 
     // Split the address into tile row and macro address
     assign macro_addr = MACRO_ADDR_W'(addr);
@@ -114,6 +115,11 @@ module gt_ram_sp #(
     end
 
     assign rdata = row_rdata[read_row][WIDTH-1:0];
+
+    // Read unused row slots as zero, so a row index past the last row is defined
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_unused_rows
+      assign row_rdata[r] = '0;
+    end
 
     // Tile the macros
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
