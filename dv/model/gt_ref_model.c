@@ -12,6 +12,7 @@
 #define SLOTS 16
 #define HEADER_KEEP 128
 #define NO_TIME (-1LL)
+#define RECENT 256
 
 /* Fates of an admitted frame */
 enum { FATE_QUEUED = 0, FATE_DEPARTED, FATE_LEFT, FATE_DEMOTED, FATE_DROPPED };
@@ -42,7 +43,7 @@ typedef struct {
 
 typedef struct {
   int used;
-  int pipe, tuser, port, iface, flow, cls, length, keep_error;
+  int pipe, tuser, port, iface, flow, cls, length, keep_error, stalls;
   long long first_clock, last_clock, decide_clock;
   unsigned char head[HEADER_KEEP];
   int head_len;
@@ -55,6 +56,7 @@ typedef struct {
   int next;      /* next frame in its queue list, -1 at the tail */
   int depart_seen;
   int in_seq;
+  int in_be;
   int step_hit;
   long long alt_target;
 } frame_t;
@@ -85,6 +87,10 @@ typedef struct {
   long long opt_end, pess_end; /* in 1/65536 ns */
   int seq_state;              /* 1 all must so far, 0 open, -1 held */
   long long resyncs;
+  /* Last departures, for the order checks */
+  long long last_b;
+  int last_id;
+  int last_be[GTM_CLASSES][2];
 } port_t;
 
 typedef struct {
@@ -119,6 +125,10 @@ static struct {
   long long class_used[GTM_PORTS][GTM_CLASSES];
   refund_t refunds[64];
   int nrefunds;
+  refund_t recent[RECENT];
+  int nrecent;
+  int release_delay;
+  int be_open;
 
   long long clock;
   long long now; /* 1/65536 ns */
@@ -257,6 +267,7 @@ void gtm_reset(void) {
   m.settle = 200;
   m.release_slack = 32;
   m.refund_lag = 2;
+  m.release_delay = 16;
   m.cells_exact = 0;
   m.bcount_start = 1;
   m.clock = -1;
@@ -315,6 +326,8 @@ void gtm_set(int field, int a, int b, long long value) {
     case GTM_WINDOW_OFFSET: m.window_offset = (int)value; break;
     case GTM_BUDGET_EXTRA: m.budget_extra = (int)value; break;
     case GTM_SETTLE: m.settle = (int)value; break;
+    case GTM_RELEASE_DELAY: m.release_delay = (int)value; break;
+    case GTM_BE_OPEN: m.be_open = (int)value; break;
     default: fail("unknown field %d", field); break;
   }
 }
@@ -534,9 +547,17 @@ static void start_cycle(int p) {
   leave_list(p, stale, nstale, GTM_DROP_STALE);
 }
 
-/* Release of a frame's cells from its account */
+/* Release of a frame's cells from its account. The buffer reports a free at
+   some point before the frame reaches the MAC, so the model keeps the cells
+   of recent departures as possibly still held. */
 static void release(frame_t *f) {
   int p = f->port;
+  refund_t *late = &m.recent[m.nrecent++ % RECENT];
+  late->visible_clock = m.clock + m.release_delay;
+  late->kind = f->v[GTM_V_DETNET] && !f->be_origin ? 0 : 1;
+  late->port = p;
+  late->cls = (int)f->v[GTM_V_QUEUE];
+  late->cells = (int)f->v[GTM_V_CELLS];
   m.queued_cells[p] -= f->v[GTM_V_CELLS];
   if (f->v[GTM_V_DETNET] && !f->be_origin) {
     m.reserve_used[p] -= f->v[GTM_V_CELLS];
@@ -572,6 +593,7 @@ static void leave_list(int p, int *ids, int count, int reason) {
       m.shared_used += f->v[GTM_V_CELLS];
       m.class_used[p][c] += f->v[GTM_V_CELLS];
       list_push(&m.port[p].be[c], ids[i]);
+      f->in_be = 1;
       if (f->tag_kind == 1) {
         f->v[GTM_V_EXPECT_VALUE] = bk->demote_tc;
       } else if (f->tag_kind >= 2) {
@@ -685,6 +707,9 @@ static void frame_cells(frame_t *f) {
     int first = GTM_BEATS_PER_CELL - pos;
     int rest = beats > first ? beats - first : 0;
     f->cells_min = f->cells_max = 1 + (rest + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL;
+    /* Every pause inside the frame can end a cell early */
+    f->cells_max += f->stalls;
+    if (f->stalls) f->cells_min = (beats + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL;
   } else {
     f->cells_min = (beats + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL;
     f->cells_max = 1 + (beats - 1 + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL;
@@ -715,6 +740,20 @@ static long long refund_pending(int kind, int port, int cls) {
 
 static long long pending_cells(int p) { return m.queued_cells[p]; }
 
+/* Cells of recent departures that the accounts may still hold */
+static long long recent_cells(int kind, int port, int cls) {
+  long long cells = 0;
+  int count = m.nrecent < RECENT ? m.nrecent : RECENT;
+  for (int i = 0; i < count; i++) {
+    refund_t *r = &m.recent[i];
+    if (r->visible_clock <= m.clock || r->kind != kind) continue;
+    if (kind == 0 && r->port == port) cells += r->cells;
+    if (kind == 1 && port < 0) cells += r->cells;
+    if (kind == 1 && port >= 0 && r->port == port && r->cls == cls) cells += r->cells;
+  }
+  return cells;
+}
+
 static void add_refund(int kind, int port, int cls, int cells) {
   if (m.nrefunds < 64) {
     refund_t *r = &m.refunds[m.nrefunds++];
@@ -738,8 +777,9 @@ static int group_floor_ok(long long shared, int optimistic) {
   long long headroom = GTM_BUF_CELLS - reserved - m.shared_cells;
   if (headroom < 0) headroom = 0;
   long long floor = (unused + headroom) / 4;
-  /* Cells in flight and an uneven spread over the groups are not known here */
-  long long spread = optimistic ? 0 : 4 * 38 + 32;
+  /* Cells in flight and how unevenly frees spread over the groups are not
+     known here, so up to 200 cells a group are left open */
+  long long spread = optimistic ? 0 : 4 * 200;
   long long group_free = (GTM_BUF_CELLS - used - spread) / 4;
   return group_free >= floor;
 }
@@ -753,7 +793,7 @@ static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
     long long pend = pending_cells(p);
     long long lo = used - (pend < slack ? pend : slack);
     sc->reserve[p] += cells;
-    int hi_ok = used + cells <= m.reserve_cells[p];
+    int hi_ok = used + recent_cells(0, p, 0) + cells <= m.reserve_cells[p];
     int lo_ok = lo + f->cells_min <= m.reserve_cells[p];
     *ambiguous = hi_ok != lo_ok;
     if (!hi_ok) add_refund(0, p, 0, cells);
@@ -768,14 +808,17 @@ static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
   sc->cls[p][c] += cells;
   long long free_hi = m.shared_cells - shared;
   long long free_lo = free_hi + give;
-  int pool_hi = shared + cells <= m.shared_cells;
+  long long shared_late = recent_cells(1, -1, 0);
+  long long used_late = recent_cells(1, p, c);
+  free_hi -= shared_late;
+  int pool_hi = shared + shared_late + cells <= m.shared_cells;
   int pool_lo = shared - give + f->cells_min <= m.shared_cells;
-  int floor_hi = group_floor_ok(shared, 0);
+  int floor_hi = group_floor_ok(shared + shared_late, 0);
   int floor_lo = group_floor_ok(shared - give, 1);
-  int thr_hi = used + cells <= ((free_hi < 0 ? 0 : free_hi) << alpha_code(c)) >> 6;
+  int thr_hi = used + used_late + cells <= ((free_hi < 0 ? 0 : free_hi) << alpha_code(c)) >> 6;
   int thr_lo = used - give + f->cells_min <= (free_lo << alpha_code(c)) >> 6;
   int reason = !(pool_hi && floor_hi) ? GTM_DROP_POOL_FULL : !thr_hi ? GTM_DROP_CLASS_THRESHOLD : GTM_DROP_NONE;
-  *ambiguous = (pool_hi && floor_hi && thr_hi) != (pool_lo && floor_lo && thr_lo);
+  *ambiguous = (pool_hi && floor_hi && thr_hi) != (pool_lo && floor_lo && thr_lo) || m.be_open;
   if (reason != GTM_DROP_NONE) add_refund(1, p, c, cells);
   return reason;
 }
@@ -934,6 +977,7 @@ static void enqueue(int id) {
     m.shared_used += f->v[GTM_V_CELLS];
     m.class_used[f->port][f->cls] += f->v[GTM_V_CELLS];
     list_push(&pt->be[f->cls], id);
+    f->in_be = 1;
     return;
   }
   m.reserve_used[f->port] += f->v[GTM_V_CELLS];
@@ -978,7 +1022,11 @@ static void decide_clock(void) {
       int reason = admit(f, &sc, &amb);
       if (amb) {
         f->v[GTM_V_AMBIGUOUS] = 1;
-        f->v[GTM_V_ALT_DROP] = reason == GTM_DROP_NONE ? GTM_DROP_RESERVE_FULL : GTM_DROP_NONE;
+        int refusal = f->v[GTM_V_DETNET] ? GTM_DROP_RESERVE_FULL : GTM_DROP_POOL_FULL;
+        f->v[GTM_V_ALT_DROP] = reason == GTM_DROP_NONE ? refusal : GTM_DROP_NONE;
+        if (reason == GTM_DROP_NONE && !f->v[GTM_V_DETNET]) m.drops_open[f->port][GTM_DROP_CLASS_THRESHOLD]++;
+        if (reason != GTM_DROP_NONE && !f->v[GTM_V_DETNET])
+          m.drops_open[f->port][reason == GTM_DROP_POOL_FULL ? GTM_DROP_CLASS_THRESHOLD : GTM_DROP_POOL_FULL]++;
         f->v[GTM_V_ALT_QUEUE] = f->v[GTM_V_QUEUE];
         f->v[GTM_V_ALT_TAG] = f->v[GTM_V_TAG];
         f->alt_target = target_of(f);
@@ -1043,7 +1091,7 @@ void gtm_byte(int value) {
   m.nbytes++;
 }
 
-int gtm_frame(int pipe, long long last_clock, long long first_clock, int tuser, int keep_error) {
+int gtm_frame(int pipe, long long last_clock, long long first_clock, int tuser, int flags) {
   if (m.nframes == m.cap) {
     m.cap = m.cap ? m.cap * 2 : 4096;
     m.frames = (frame_t *)realloc(m.frames, (size_t)m.cap * sizeof(frame_t));
@@ -1059,7 +1107,8 @@ int gtm_frame(int pipe, long long last_clock, long long first_clock, int tuser, 
   f->flow = (tuser >> 8) & 1023;
   f->cls = (tuser >> 18) & 15;
   f->length = m.nbytes;
-  f->keep_error = keep_error;
+  f->keep_error = flags & 1;
+  f->stalls = flags >> 1;
   f->first_clock = first_clock;
   f->last_clock = last_clock;
   f->decide_clock = last_clock + GTM_DECISION_POINT;
@@ -1205,19 +1254,31 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     }
     if (f->in_seq) list_remove(&pt->seq, id);
     f->in_seq = 0;
-  } else {
-    /* Best effort or demoted: order within the class queue */
-    list_t *q = &pt->be[f->v[GTM_V_QUEUE]];
-    int i = q->head;
-    while (i != -1 && i != id) {
-      if (m.frames[i].be_origin == f->be_origin && !m.frames[i].depart_seen) {
-        fail("frame %d on port %d class %lld left ahead of frame %d", id, port, f->v[GTM_V_QUEUE], i);
-        result = 1;
-        break;
-      }
-      i = m.frames[i].next;
+
+    /* Frames of one cycle leave in the order they were decided */
+    if (b == pt->last_b && id < pt->last_id) {
+      fail("DetNet frame %d on port %d left after frame %d of the same cycle b=%lld, which came later", id, port,
+           pt->last_id, b);
+      result = 1;
     }
-    list_remove(q, id);
+    if (b >= pt->last_b) {
+      pt->last_b = b;
+      pt->last_id = id;
+    }
+  } else {
+    /* Best effort or demoted: frames of one class queue leave in the order
+       they were decided, demoted ones among themselves */
+    int cls = (int)f->v[GTM_V_QUEUE];
+    int *last = &pt->last_be[cls][f->be_origin];
+    if (id < *last) {
+      fail("frame %d on port %d class %d left after frame %d, which came later", id, port, cls, *last);
+      result = 1;
+    } else {
+      *last = id;
+    }
+    list_t *q = &pt->be[cls];
+    if (f->in_be) list_remove(q, id);
+    f->in_be = 0;
     m.be_bytes[port][f->v[GTM_V_QUEUE]] += f->length;
   }
 
@@ -1262,6 +1323,7 @@ long long gtm_be_share_ppm(int port, int cls) {
 
 long long gtm_reserve_used(int port) { return m.reserve_used[port]; }
 long long gtm_shared_used(void) { return m.shared_used; }
+long long gtm_class_used(int port, int cls) { return m.class_used[port][cls]; }
 
 int gtm_finish(long long clock) {
   int missing = 0;
@@ -1274,7 +1336,7 @@ int gtm_finish(long long clock) {
       continue;
     }
     if (f->v[GTM_V_DROP] != GTM_DROP_NONE || f->v[GTM_V_FATE] != FATE_QUEUED || f->depart_seen) continue;
-    if (f->v[GTM_V_AMBIGUOUS] && f->v[GTM_V_DETNET]) continue;
+    if (f->v[GTM_V_AMBIGUOUS]) continue;
     if (f->v[GTM_V_DETNET] && !f->be_origin && f->v[GTM_V_FIT] != FIT_MUST) continue;
     fail("frame %d (pipe %d, port %d, class %d, %d bytes) was admitted and never left", i, f->pipe, f->port, f->cls,
          f->length);

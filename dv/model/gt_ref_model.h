@@ -106,6 +106,8 @@ enum gtm_field {
   GTM_WINDOW_OFFSET,    /* write position of a first beat is (clock + offset) mod 4 */
   GTM_BUDGET_EXTRA,     /* bytes added to a frame's length when budgets and contracts count it */
   GTM_SETTLE,           /* clocks after a boundary before the model closes the old cycle */
+  GTM_RELEASE_DELAY,    /* clocks after a frame leaves the MAC during which its cells may still be held */
+  GTM_BE_OPEN,          /* 1: every best-effort admission may go either way */
   GTM_NUM_FIELDS
 };
 
@@ -144,9 +146,10 @@ long long gtm_get(int field, int a, int b);
 /* Time, once a clock: clock index, node time and step strobe */
 void gtm_clock(long long clock, long long ns, int frac, int step);
 
-/* Frame arrival: bytes first, then the frame with its last-beat clock; returns its id */
+/* Frame arrival: bytes first, then the frame with its last-beat clock; returns its id.
+   flags bit 0 is a broken tkeep, bits 31:1 count the pauses inside the frame. */
 void gtm_byte(int value);
-int gtm_frame(int pipe, long long last_clock, long long first_clock, int tuser, int keep_error);
+int gtm_frame(int pipe, long long last_clock, long long first_clock, int tuser, int flags);
 
 /* Results */
 long long gtm_verdict(int id, int field);
@@ -183,6 +186,7 @@ long long gtm_be_share_ppm(int port, int cls);
 /* Accounts as the model holds them */
 long long gtm_reserve_used(int port);
 long long gtm_shared_used(void);
+long long gtm_class_used(int port, int cls);
 
 /* End of traffic: frames still open, and a check that nothing predicted certain is missing */
 int gtm_finish(long long clock);

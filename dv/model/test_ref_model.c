@@ -375,23 +375,23 @@ static void case_parse(void) {
 static void case_threshold(void) {
   printf("case: best-effort class threshold\n");
   base_config(8, 10000);
-  gtm_set(GTM_SHARED_CELLS, 0, 0, 640);
+  gtm_set(GTM_SHARED_CELLS, 0, 0, 4000);
   gtm_set(GTM_ALPHA_LOG2, 2, 0, 1); /* alpha 1/32 */
   enable(0);
   run_to_ns(1001000);
   int id[8];
-  /* 1,024 bytes are 16 beats: 4 to 5 cells, charged 5 */
-  for (int i = 0; i < 8; i++) {
-    id[i] = send(0, 1024, 0, tuser(0, 0, 0, 2));
+  /* 9,212 bytes are 144 beats: 36 to 37 cells, charged 37 */
+  for (int i = 0; i < 4; i++) {
+    id[i] = send(0, 9212, 0, tuser(0, 0, 0, 2));
     run(3);
   }
   run(20);
-  /* Used u before each: admit while u + 5 <= floor((640 - u) / 32) */
-  CHECK(v(id[0], GTM_V_DROP) == 0, "0 + 5 <= 20");
-  CHECK(v(id[1], GTM_V_DROP) == 0, "5 + 5 <= 19");
-  CHECK(v(id[2], GTM_V_DROP) == 0, "10 + 5 <= 19");
-  CHECK(v(id[3], GTM_V_DROP) == GTM_DROP_CLASS_THRESHOLD, "15 + 5 > 19");
-  CHECK(gtm_shared_used() == 15, "shared holds 15 cells");
+  /* Used u before each: admit while u + 37 <= floor((4000 - u) / 32) */
+  CHECK(v(id[0], GTM_V_DROP) == 0, "0 + 37 <= 125");
+  CHECK(v(id[1], GTM_V_DROP) == 0, "37 + 37 <= 123");
+  CHECK(v(id[2], GTM_V_DROP) == 0, "74 + 37 <= 122");
+  CHECK(v(id[3], GTM_V_DROP) == GTM_DROP_CLASS_THRESHOLD, "111 + 37 > 121");
+  CHECK(gtm_shared_used() == 111, "shared holds 111 cells");
   gtm_reset();
   printf("  done\n");
 }

@@ -78,7 +78,9 @@ package gt_tb_pkg;
   localparam int F_WINDOW_OFFSET = 42;
   localparam int F_BUDGET_EXTRA = 43;
   localparam int F_SETTLE = 44;
-  localparam int F_NUM = 45;
+  localparam int F_RELEASE_DELAY = 45;
+  localparam int F_BE_OPEN = 46;
+  localparam int F_NUM = 47;
 
   localparam int V_STATE = 0;
   localparam int V_DROP = 1;
@@ -754,6 +756,8 @@ package gt_tb_pkg;
     longint first_clock;
     int idle_left;
     int pause_percent;
+    int stalls;
+    bit stalled_now;
     bit avoid_boundaries;
     int sent;
     tb_rng rng;
@@ -801,11 +805,23 @@ package gt_tb_pkg;
 
     function void tick(longint clock, longint node_ns);
       bit accepted = vif.tvalid && vif.tready;
+
+      // A pause inside a frame, ours or the lane's, can cost the frame a cell
+      if (current != null && beat > 0 && !accepted) begin
+        if (!stalled_now) stalls++;
+        stalled_now = 1;
+      end else begin
+        stalled_now = 0;
+      end
       if (accepted && current != null) begin
-        if (beat == 0) first_clock = clock;
+        if (beat == 0) begin
+          first_clock = clock;
+          stalls = 0;
+        end
         if (next_last) begin
           foreach (current.data[i]) gtm_byte(current.data[i]);
-          current.model_id = gtm_frame(pipe, clock, first_clock, current.tuser(), current.keep_error);
+          current.model_id = gtm_frame(pipe, clock, first_clock, current.tuser(),
+                                       int'(current.keep_error) | stalls << 1);
           current.last_clock = clock;
           if (pcap != null) pcap.write(clock * CLOCK_PS / 1000, current.data);
           sent++;
@@ -885,6 +901,7 @@ package gt_tb_pkg;
     longint fifo_limit = 4 * 2048;
     int stall_percent;
     longint wire_free_ps;
+    longint wire_busy_ps;
     bit next_ready;
     int frames;
     int errors;
@@ -938,6 +955,7 @@ package gt_tb_pkg;
           longint start_ns = first_node_ns + (start_ps - real_ps) / 1000;
           longint end_ns = start_ns + ((8 + length + 4) * 80 + 999) / 1000;
           wire_free_ps = start_ps + (length + 24) * 80;
+          wire_busy_ps += (length + 24) * 80;
           fifo_quarters += 4 * 24;
           begin
             tb_departure d = new();

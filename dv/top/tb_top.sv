@@ -110,7 +110,7 @@ module tb_top;
   int ready_low[4];
   int reset_clocks;
   bit count_ready;
-  bit [15:0] used_ifaces[4];
+  bit [63:0] used_ifaces[4];
 
   // Checks
   function automatic void pass_check();
@@ -328,8 +328,10 @@ module tb_top;
   // The buffer's clock count starts at 0 on the first clock after reset, and
   // a frame's head cell starts two slots after its first beat
   function automatic void set_window_phase();
+    int shift = 0;
+    void'($value$plusargs("WINDOW_SHIFT=%d", shift));
     gtm_set(F_CELLS_EXACT, 0, 0, 1);
-    gtm_set(F_WINDOW_OFFSET, 0, 0, ((2 - (clock + 1)) % 4 + 4) % 4);
+    gtm_set(F_WINDOW_OFFSET, 0, 0, ((2 + shift - (clock + 1)) % 4 + 4) % 4);
   endfunction
 
   // Timing the model takes as given where the block may answer either way
@@ -351,6 +353,11 @@ module tb_top;
     gtm_set(F_SETTLE, 0, 0, 200);
     gtm_set(F_RELEASE_SLACK, 0, 0, 32);
     gtm_set(F_REFUND_LAG, 0, 0, 2);
+    begin
+      int release_delay = 16;
+      void'($value$plusargs("RELEASE_DELAY=%d", release_delay));
+      gtm_set(F_RELEASE_DELAY, 0, 0, release_delay);
+    end
   endfunction
 
   task automatic wait_init();
@@ -464,10 +471,11 @@ module tb_top;
     end
   endtask
 
-  // Wait for a port's cycle ID, away from its boundaries
+  // Wait for a port's cycle ID, 200 clocks clear of its boundaries, so that
+  // the test does not depend on when the mapper sees a new cycle
   task automatic wait_cycle(int port, int id);
     longint start = clock;
-    while (!(gtm_cycle_id(port) == id && gtm_quiet(port, clock + 64, 64)) && clock - start < 400000)
+    while (!(gtm_cycle_id(port) == id && gtm_quiet(port, clock + 200, 200)) && clock - start < 400000)
       @(posedge clk);
   endtask
 
@@ -514,10 +522,9 @@ module tb_top;
                                                        value, gtm_sent_bytes(p, k)));
       end
       axil.read64(REG_RESYNCS + 20'(8 * p), value);
-
       check(value == gtm_resyncs(p), $sformatf("port %0d: %0d resynchronizations, model %0d", p, value,
                                                gtm_resyncs(p)));
-      for (int f = 0; f < 16; f++) begin
+      for (int f = 0; f < 64; f++) begin
         if (!used_ifaces[p][f]) continue;
         for (int k = 0; k < 3; k++) begin
           int reason = R_LATE + k;
@@ -898,6 +905,69 @@ module tb_top;
     conclude();
   endtask
 
+  // Best effort at saturation on port 0: DWRR shares over 50 cycles and the
+  // share of the time that best effort fills
+  task automatic test_dwrr(int cycles);
+    int tc = 10000;
+    longint bytes_start[8];
+    longint bytes_end[8];
+    longint busy_start;
+    longint clock_start;
+    longint total = 0;
+    longint quanta = 0;
+    bit feeding = 1;
+    base_setup(4, tc, 1, 2, 4);
+    for (int c = 0; c < 8; c++) cfg.alpha(c, 3);
+
+    // At saturation every class sits at its threshold, and when the buffer
+    // reports a free is not specified, so admission is left open
+    gtm_set(F_BE_OPEN, 0, 0, 1);
+
+    // Allowance for the read lane's 40 clocks and the rewriter's 5, guard of 50 ns
+    for (int bank = 0; bank < 2; bank++) cfg.port_egress(0, bank, 50, 120, LEAD_NS, OVERHEAD, BYTE_FS);
+    fork
+      while (feeding) begin
+        for (int pipe = 0; pipe < 4; pipe++) begin
+          if (npu[pipe].queue.size() < 4) begin
+            tb_frame f = best_effort(pipe, 0, rng.below(8), rng.range(60, 1514));
+            offer(f);
+          end
+        end
+        @(posedge clk);
+      end
+    join_none
+    wait_clocks(2 * tc * 2 / 5);
+    for (int c = 0; c < 8; c++) bytes_start[c] = gtm_be_bytes(0, c);
+    busy_start = mac[0].wire_busy_ps;
+    clock_start = clock;
+    $display("tb_top: measuring best effort on port 0 over %0d cycles", cycles);
+    wait_clocks(longint'(cycles) * tc * 2 / 5);
+    for (int c = 0; c < 8; c++) begin
+      bytes_end[c] = gtm_be_bytes(0, c) - bytes_start[c];
+      total += bytes_end[c];
+    end
+    feeding = 0;
+
+    // Shares against the quanta, within 2 % of each share
+    for (int c = 0; c < 8; c++) begin
+      longint share_ppm = gtm_be_share_ppm(0, c);
+      longint seen_ppm = total > 0 ? bytes_end[c] * 1000000 / total : 0;
+      longint error_ppm = seen_ppm > share_ppm ? seen_ppm - share_ppm : share_ppm - seen_ppm;
+      $display("tb_top: class %0d got %0d ppm of the bytes, share %0d ppm", c, seen_ppm, share_ppm);
+      check(error_ppm * 100 <= share_ppm * 2, $sformatf("class %0d got %0d ppm against a share of %0d ppm", c,
+                                                        seen_ppm, share_ppm));
+    end
+
+    // With no DetNet, best effort fills at least 95 % of the wire time
+    begin
+      longint busy = mac[0].wire_busy_ps - busy_start;
+      longint span = (clock - clock_start) * CLOCK_PS;
+      $display("tb_top: port 0 wire busy %0d ppm of the time", busy * 1000000 / span);
+      check(busy * 100 >= span * 95, $sformatf("best effort filled %0d ppm of the wire time", busy * 1000000 / span));
+    end
+    finish_test(40000);
+  endtask
+
   // Reset in mid-traffic, then an access on the first clock after it
   task automatic test_reset(int frames);
     bit [31:0] value;
@@ -1021,6 +1091,7 @@ module tb_top;
       "reset": test_reset(frames);
       "ptp_step": test_ptp_step(frames);
       "swap": test_swap(frames);
+      "dwrr": test_dwrr(frames);
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
