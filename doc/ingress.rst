@@ -9,6 +9,12 @@ charges the interface budget. The two give exactly one decision per frame to
 admission, a fixed number of clocks after the frame's last beat is accepted.
 Neither unit ever holds the pipe back.
 
+In the default build the PE regulator of the pipe (see the regulator guide)
+watches the same parse results and decides every DetNet-PE frame on the clock
+of the mapper's decision. The mapper passes the regulator's decision on in
+place of its own whenever the regulator gives one, so admission still sees one
+decision per frame at ``LAT_DECISION``.
+
 Timing
 ------
 
@@ -184,9 +190,10 @@ gives the first reason that applies, in this order.
      - Best-effort class 0 to 7: forwarded with ``index`` = class and
        ``detnet`` = 0.
    * - 3
-     - PE not built
-     - DetNet-PE class. The regulator is not yet part of the default build,
-       so these frames are dropped with this reason in both builds.
+     - (regulator)
+     - DetNet-PE class. The regulator's decision replaces the mapper's. In
+       the MPLS-only build the parser has already dropped the frame as PE not
+       built.
    * - 4
      - interface disabled
      - The entry's enable bit is 0.

@@ -201,7 +201,11 @@ high, with the beat unchanged, until ``s<i>_tready`` takes it. A frame is a run
 of beats closed by ``tlast``. Every beat but the last must have all 64
 ``tkeep`` bits set, and the last beat must have ``tkeep`` set contiguously from
 bit 0. A frame may pause between beats. ``s<i>_tready`` is low during reset,
-until initialization ends, and while the pipe's write lane has no room.
+until initialization ends, and while the pipe's write lane has no room. In the
+default build it is also low for one clock when the pipe's PE regulator needs
+a table slot for its scrubber or a flow table access. That happens only after
+1,019 clocks in a row on which a DetNet-PE frame took the slot, so at most
+once in every 1,024 clocks, and never with lighter PE traffic.
 
 Every frame produces exactly one decision inside the subsystem, whether it is
 forwarded or dropped. Its decision point is the second clock after the clock
@@ -226,7 +230,7 @@ empty. The block holds one write and one read at a time: ``s_axil_awready``
 and ``s_axil_wready`` stay low from the clock after their transfer until the
 write response has been taken, and ``s_axil_arready`` stays low until the
 read data has been taken. When a whole write and a read are both waiting, the
-write is served first, unless it is a table write waiting for initialization.
+write is served first, unless it is a table access waiting for initialization.
 
 Latency is counted from the clock on which the last of the access's address
 and data is transferred.
@@ -246,6 +250,10 @@ and data is transferred.
      - 3 clocks
    * - Interface table write (word 1)
      - 4 clocks, counted from the end of initialization if later
+   * - Flow table read, contract write (word 1) or binding write
+     - 5 or 6 clocks while the pipe carries no DetNet-PE frame, and at most
+       2,053 clocks with one on every clock. Counted from the end of
+       initialization if later.
    * - Counter read, per port and global
      - 5 clocks
    * - Counter read, per interface
@@ -264,8 +272,8 @@ written as if every strobe were set.
      - OKAY (``2'b00``)
    * - Write to a read-only register or counter
      - OKAY, the write is ignored
-   * - Any address not listed, including the flow-table range while the PE
-       regulator is not built
+   * - Any address not listed, including the whole flow-table range in the
+       MPLS-only build
      - SLVERR (``2'b10``). A read returns 0 and a write is ignored.
 
 A register write takes effect on the clock ``s_axil_bvalid`` rises, and the
@@ -292,8 +300,7 @@ egress port, ``b`` a table bank, ``f`` an interface and ``r`` a drop reason.
    * - ``0x20000`` to ``0x21FFF``
      - Interface table, ``0x1000`` per bank
    * - ``0x40000`` to ``0x7FFFF``
-     - Reserved for the flow tables of the PE regulator. Every access
-       answers SLVERR while the regulator is not built.
+     - Flow tables of the PE regulators, ``0x10000`` per pipe
    * - ``0x80000`` to ``0x806FF``
      - Counters per port, global counters and queue peaks
    * - ``0x90000`` to ``0x91FFF``
@@ -520,6 +527,51 @@ tag mode 0, and its offset and budgets read as unknown until written.
      - [23:0]
      - byte budget per cycle
 
+Flow tables
+~~~~~~~~~~~
+
+In the default build the PE regulator of each pipe holds a byte and a cell
+contract per cycle for every flow in each bank, and the egress port that the
+flow is bound to. The tables of pipe ``q`` start at ``0x40000 + 0x10000q``.
+``f`` runs from 0 to the number of flows per pipe less one (``BUILD``
+[31:16]), and the address of a higher flow, or any other address of the
+range, answers SLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 12 44
+
+   * - Address
+     - Word
+     - Bits
+     - Field
+   * - ``0x40000 + 0x10000q + 0x2000b + 8f``
+     - 0
+     - [13:0]
+     - cell contract per cycle
+   * - ``0x40004 + 0x10000q + 0x2000b + 8f``
+     - 1
+     - [23:0]
+     - byte contract per cycle
+   * - ``0x44000 + 0x10000q + 4f``
+     -
+     - [1:0]
+     - egress port of the flow
+
+A contract is written like an interface entry. A write to word 0 is held in a
+staging register of its own, shared by every flow of every pipe, and a write
+to word 1 writes both contracts of the flow in bank ``b``. A read of either
+word, and a binding read, return the value held in the regulator. A binding
+write also clears the flow's counters.
+
+After initialization every flow has contracts of 0 in both banks and is bound
+to port 0, so the frames of a flow that you have not programmed are dropped
+as over contract or flow port. A flow uses the bank that its port shows. You
+change contracts in the inactive bank and swap, and you change a binding
+only while the flow carries no traffic. A flow table access is served by the
+regulator in a table slot, so its response waits for a slot that no PE frame
+takes (see the access latency above).
+
 Counters
 ~~~~~~~~
 
@@ -636,11 +688,13 @@ never wrap in practice.
      - its port is disabled or its timer is not running
 
 Interface counters are kept per pipe and summed when read, so they stay exact
-when an interface is bound to another pipe. Drops per port and reason count
-admission's final verdicts, the frames of lists dropped at a boundary, and the
-scheduler's and rewriter's drops and aborts. Sent frames and bytes are counted
-when the last beat of a frame that is not aborted is taken by the MAC. A
-counter includes an event at most four clocks after it.
+when an interface is bound to another pipe. Over-contract drops of DetNet-PE
+flows are counted per port and reason only, with no counter per flow. Drops
+per port and reason count admission's final verdicts, the frames of lists
+dropped at a boundary, and the scheduler's and rewriter's drops and aborts.
+Sent frames and bytes are counted when the last beat of a frame that is not
+aborted is taken by the MAC. A counter includes an event at most four clocks
+after it.
 
 Reset and initialization
 ------------------------
@@ -649,10 +703,12 @@ Reset clears every register and counter to its reset value, clears the
 interface enable bits and tag modes of both banks, and abandons frames and
 accesses in flight. RAM contents are not cleared. Budget counter words and
 interface counter words read as zero until written after reset, so no sweep
-is needed. After reset the buffer fills its free lists. ``INIT_STATUS`` bit 0
-and interrupt bit 11 show when that is done. Until then the ingress pipes are
-held off, and interface table writes wait, while every other access completes
-at once. Every port starts disabled, and you program a port's settings and
+is needed. After reset the buffer fills its free lists, and in the default
+build every PE regulator writes the reset value of each flow (1,024 clocks,
+128 in the layout build). ``INIT_STATUS`` bit 0 and interrupt bit 11 show when
+both are done. Until then the ingress pipes are held off, and interface table
+writes and flow table accesses wait, while every other access completes at
+once. Every port starts disabled, and you program a port's settings and
 interface entries before you enable it.
 
 Where requests meet
@@ -666,8 +722,8 @@ Where requests meet
      - Outcome
    * - A write and a read waiting on the same clock
      - The write is served first, then the read, which sees the written
-       value. A table write still waiting for initialization lets the read go
-       first.
+       value. A table access still waiting for initialization lets the other
+       access go first.
    * - An interrupt event and a write of 1 to the same ``IRQ_STATUS`` bit on
        one clock
      - The bit stays set.
@@ -683,6 +739,13 @@ Where requests meet
        interface carries traffic
      - A frame decided within the write's four clocks may see the old or the
        new entry. Write the inactive bank and swap instead.
+   * - A flow table write and frames of the same flow
+     - A frame whose last beat is accepted before ``s_axil_bvalid`` rises
+       may see the old or the new entry, and every later frame sees the new
+       one. A binding write clears the counters that the later frames see.
+   * - Word 0 writes of two flows before a word 1 write
+     - The flow staging register is shared, so the contract written gets
+       the last word 0, as for interface entries.
    * - Word 0 writes to two different entries before a word 1 write
      - The staging register is shared, so the entry written gets the last
        word 0. Write word 0 and word 1 of one entry back to back.

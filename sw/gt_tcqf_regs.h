@@ -77,6 +77,12 @@
 #define GT_IFACE_OFFSET_SHIFT    8
 #define GT_IFACE_CELLS_SHIFT     16
 
+/* Flow tables of the PE regulators (default build), word 1 of a contract writes it */
+#define GT_FLOW_CONTRACT(q, b, f) (0x40000u + 0x10000u * (uint32_t)(q) + 0x2000u * (uint32_t)(b) + 8u * (uint32_t)(f))
+#define GT_FLOW_CELLS_WORD        0x0u
+#define GT_FLOW_BYTES_WORD        0x4u
+#define GT_FLOW_PORT(q, f)        (0x44000u + 0x10000u * (uint32_t)(q) + 4u * (uint32_t)(f))
+
 /* Counters, 64 bits, read the low word first */
 #define GT_CNT_DROP(p, r)        (0x80000u + 0x100u * (uint32_t)(p) + 8u * (uint32_t)(r))
 #define GT_CNT_SENT_FRAMES(p, k) (0x80400u + 0x40u * (uint32_t)(p) + 0x10u * (uint32_t)(k))

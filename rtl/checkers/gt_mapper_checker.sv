@@ -15,7 +15,8 @@ module gt_mapper_checker
     input logic          counter_wr_valid,
     input drop_reason_e  drop,
     input logic          table_req,
-    input logic          table_ack
+    input logic          table_ack,
+    input logic          pe_valid
 );
 
   localparam int MAP_CLOCKS = LAT_DECISION - LAT_PARSE;
@@ -92,6 +93,18 @@ module gt_mapper_checker
   else $error("transit frame forwarded without a charge");
 
   // Table access
+  // The regulator decides PE frames, and only them, on the mapper's clock
+  a_pe_decision_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) pe_valid |-> decision_valid)
+  else $error("regulator decision without a mapper decision");
+
+  a_pe_decision_class :
+  assert property (@(posedge clk) disable iff (!rst_n) parse_valid |-> ##MAP_CLOCKS
+      (pe_valid == (PE_EN && ($past(
+      parse_result.cls, MAP_CLOCKS
+  ) == CLASS_PE))))
+  else $error("regulator decision missing or given for another class");
+
   a_table_ack_requested :
   assert property (@(posedge clk) disable iff (!rst_n) table_ack |-> table_req)
   else $error("table acknowledge without a request");
@@ -111,5 +124,6 @@ bind gt_mapper gt_mapper_checker u_mapper_checker (
     .counter_wr_valid (counter_wr_valid),
     .drop             (m4_drop),
     .table_req        (iface_table.req),
-    .table_ack        (iface_table.ack)
+    .table_ack        (iface_table.ack),
+    .pe_valid         (pe_outcome.valid)
 );

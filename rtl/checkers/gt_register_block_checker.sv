@@ -25,10 +25,28 @@ module gt_register_block_checker
     input logic                   irq,
     input logic [           11:0] irq_status,
     input logic [           11:0] irq_mask,
+    input logic                   init_done,
     input logic                   counter_req,
     input logic                   counter_ack,
-    input logic [AXIL_ADDR_W-1:2] counter_addr
+    input logic [AXIL_ADDR_W-1:2] counter_addr,
+    input logic                   flow_req,
+    input logic [  NUM_PIPES-1:0] flow_reqs,
+    input logic [  NUM_PIPES-1:0] flow_acks,
+    input logic [           15:0] flow_addr
 );
+
+  // A flow table access waits for a table slot, which the regulator grants within 2,050 clocks
+  localparam int FLOW_WAIT_MAX = 2050;
+
+  logic [11:0] flow_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !flow_req || (flow_acks != '0)) begin
+      flow_wait <= '0;
+    end else begin
+      flow_wait <= flow_wait + 1'b1;
+    end
+  end
 
   // Requests taken and not yet answered
   logic [1:0] writes_addr;
@@ -123,6 +141,32 @@ module gt_register_block_checker
   assert property (@(posedge clk) disable iff (!rst_n) counter_ack |-> counter_req)
   else $error("counter acknowledge without a read");
 
+  // Flow table accesses
+  a_flow_one_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      flow_reqs
+  ) && (flow_req == (flow_reqs != '0)))
+  else $error("flow table access sent to more than one pipe");
+
+  a_flow_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_req && ((flow_acks & flow_reqs) == '0) |=>
+      flow_req && $stable(
+      {flow_reqs, flow_addr}
+  ))
+  else $error("flow table access dropped before its acknowledge");
+
+  a_flow_ack_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (flow_acks & ~flow_reqs) == '0)
+  else $error("flow table acknowledge from a pipe without an access");
+
+  a_flow_ack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_wait <= 12'(FLOW_WAIT_MAX))
+  else $error("flow table access waited past its bound");
+
+  a_flow_waits_init :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_req |-> init_done)
+  else $error("flow table access sent before initialization ended");
+
 endmodule
 
 bind gt_register_block gt_register_block_checker u_register_block_checker (
@@ -150,5 +194,10 @@ bind gt_register_block gt_register_block_checker u_register_block_checker (
     .irq_mask    (irq_mask),
     .counter_req (counters.req),
     .counter_ack (counters.ack),
-    .counter_addr(counters.addr)
+    .counter_addr(counters.addr),
+    .init_done   (cfg.init_done),
+    .flow_req    (flow_req),
+    .flow_reqs   ({flow_table[3].req, flow_table[2].req, flow_table[1].req, flow_table[0].req}),
+    .flow_acks   (flow_acks),
+    .flow_addr   (flow_table[0].addr)
 );

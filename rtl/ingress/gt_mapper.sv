@@ -11,6 +11,7 @@ module gt_mapper
           gt_cfg_if.unit          cfg,
           gt_cycle_if.user        cycle,
           gt_table_if.table_owner iface_table,
+          gt_decision_if.mon      pe_outcome,
           gt_decision_if.mapper   outcome
 );
 
@@ -430,24 +431,31 @@ module gt_mapper
   end
 
   // Register the decision
+  logic      map_valid;
+  decision_t map_decision;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      outcome.valid <= 1'b0;
+      map_valid <= 1'b0;
     end else begin
-      outcome.valid <= m4_valid;
+      map_valid <= m4_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    outcome.decision.port    <= m4.port;
-    outcome.decision.iface   <= m4.iface;
-    outcome.decision.flow    <= m4.flow;
-    outcome.decision.detnet  <= m4.transit || (m4.cls == CLASS_PE);
-    outcome.decision.index   <= m4.transit ? m4_out_cycle : m4.cls[BE_CLASS_W-1:0];
-    outcome.decision.tag     <= m4.transit ? m4_target[TAG_W-1:0] : '0;
-    outcome.decision.length  <= m4.length;
-    outcome.decision.tag_loc <= m4.tag_loc;
-    outcome.decision.drop    <= m4_drop;
+    map_decision.port    <= m4.port;
+    map_decision.iface   <= m4.iface;
+    map_decision.flow    <= m4.flow;
+    map_decision.detnet  <= m4.transit || (m4.cls == CLASS_PE);
+    map_decision.index   <= m4.transit ? m4_out_cycle : m4.cls[BE_CLASS_W-1:0];
+    map_decision.tag     <= m4.transit ? m4_target[TAG_W-1:0] : '0;
+    map_decision.length  <= m4.length;
+    map_decision.tag_loc <= m4.tag_loc;
+    map_decision.drop    <= m4_drop;
   end
+
+  // Take the regulator's decision for PE frames, given on the same clock
+  assign outcome.valid    = map_valid;
+  assign outcome.decision = pe_outcome.valid ? pe_outcome.decision : map_decision;
 
 endmodule

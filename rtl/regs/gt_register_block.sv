@@ -29,6 +29,7 @@ module gt_register_block
     gt_cfg_if.regs     cfg,
     gt_cycle_if.user   cycle,
     gt_table_if.regs   iface_table[NUM_PIPES],
+    gt_table_if.regs   flow_table [NUM_PIPES],
     gt_counter_if.regs counters,
 
     // Timer events
@@ -83,13 +84,22 @@ module gt_register_block
   localparam int IRQ_INIT_DONE = 11;
   localparam int IRQ_W = 12;
 
+  // Flow tables of pipe q at 0x40000 + 0x10000q: contracts at 0x2000 per bank and
+  // 8 per flow, bindings at 0x4000 + 4 per flow
+  localparam int FLOW_FIELD_W = 10;
+  localparam logic [FLOW_FIELD_W:0] FLOW_LIMIT = (FLOW_FIELD_W + 1)'(FLOWS_PER_PIPE);
+  localparam int CONTRACT_CELLS_LSB = 0;
+  localparam int CONTRACT_BYTES_LSB = BUDGET_CELLS_W;
+  localparam int CONTRACT_W = BUDGET_CELLS_W + BUDGET_BYTES_W;
+
   localparam int ENTRY_ADDR_W = 1 + IF_W + PORT_W;
   localparam int NUM_SHADOW = 2 * NUM_IFS * NUM_PORTS;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     REGION_NONE,
     REGION_PLAIN,
     REGION_IFACE,
+    REGION_FLOW,
     REGION_COUNTER
   } region_e;
 
@@ -98,6 +108,7 @@ module gt_register_block
     ST_APPLY,
     ST_TABLE,
     ST_SHADOW,
+    ST_FLOW,
     ST_COUNTER
   } state_e;
 
@@ -129,69 +140,91 @@ module gt_register_block
   } plain_read_t;
 
   // Held AXI4-Lite requests
-  logic                                                        aw_held;
-  logic          [   AXIL_ADDR_W-1:0]                          aw_addr;
-  logic                                                        w_held;
-  logic          [   AXIL_DATA_W-1:0]                          w_data;
-  logic          [   AXIL_STRB_W-1:0]                          w_strb;
-  logic                                                        ar_held;
-  logic          [   AXIL_ADDR_W-1:0]                          ar_addr;
+  logic                                                         aw_held;
+  logic          [   AXIL_ADDR_W-1:0]                           aw_addr;
+  logic                                                         w_held;
+  logic          [   AXIL_DATA_W-1:0]                           w_data;
+  logic          [   AXIL_STRB_W-1:0]                           w_strb;
+  logic                                                         ar_held;
+  logic          [   AXIL_ADDR_W-1:0]                           ar_addr;
 
   // Access engine
-  state_e                                                      state;
-  logic                                                        serving_write;
-  logic                                                        write_ready;
-  logic                                                        read_ready;
-  logic                                                        start_write;
-  logic                                                        start_read;
-  region_e                                                     write_region;
-  region_e                                                     read_region;
-  logic                                                        write_table_word;
-  plain_read_t                                                 write_old;
-  plain_read_t                                                 read_plain;
-  status_t                                                     status;
-  logic          [   AXIL_DATA_W-1:0]                          write_merged;
-  logic          [   AXIL_DATA_W-1:0]                          strobe_mask;
-  logic                                                        plain_write;
-  logic                                                        apply_write;
-  logic          [   AXIL_DATA_W-1:0]                          apply_data;
-  logic          [   AXIL_DATA_W-1:0]                          high_latch;
+  state_e                                                       state;
+  logic                                                         serving_write;
+  logic                                                         write_ready;
+  logic                                                         read_ready;
+  logic                                                         start_write;
+  logic                                                         start_read;
+  region_e                                                      write_region;
+  region_e                                                      read_region;
+  logic                                                         write_table_word;
+  logic                                                         write_contract;
+  logic                                                         write_binding;
+  logic                                                         read_contract;
+  logic                                                         read_binding;
+  logic                                                         write_flow_access;
+  logic                                                         write_flow_stage;
+  logic                                                         read_flow_access;
+  plain_read_t                                                  write_old;
+  plain_read_t                                                  read_plain;
+  status_t                                                      status;
+  logic          [   AXIL_DATA_W-1:0]                           write_merged;
+  logic          [   AXIL_DATA_W-1:0]                           strobe_mask;
+  logic                                                         plain_write;
+  logic                                                         apply_write;
+  logic          [   AXIL_DATA_W-1:0]                           apply_data;
+  logic          [   AXIL_DATA_W-1:0]                           high_latch;
 
   // Settings
-  port_cfg_t     [     NUM_PORTS-1:0][          1:0]           port_cfg;
-  global_cfg_t                                                 global_cfg;
-  logic          [     NUM_PORTS-1:0]                          swap_arm;
-  logic          [     NUM_PORTS-1:0][ BCOUNT_W-1:0]           swap_bcount;
-  logic          [       NUM_IFS-1:0][NUM_PORTS-1:0][1:0]      iface_enable;
-  logic          [       NUM_IFS-1:0][NUM_PORTS-1:0][1:0][2:0] iface_tag_mode;
-  logic                                                        inject_valid;
-  mem_sel_e                                                    inject_mem;
-  logic                                                        inject_double;
+  port_cfg_t     [     NUM_PORTS-1:0][           1:0]           port_cfg;
+  global_cfg_t                                                  global_cfg;
+  logic          [     NUM_PORTS-1:0]                           swap_arm;
+  logic          [     NUM_PORTS-1:0][  BCOUNT_W-1:0]           swap_bcount;
+  logic          [       NUM_IFS-1:0][ NUM_PORTS-1:0][1:0]      iface_enable;
+  logic          [       NUM_IFS-1:0][ NUM_PORTS-1:0][1:0][2:0] iface_tag_mode;
+  logic                                                         inject_valid;
+  mem_sel_e                                                     inject_mem;
+  logic                                                         inject_double;
 
   // Interface table writes
-  logic                                                        staged_enable;
-  logic          [               2:0]                          staged_tag_mode;
-  logic          [       CYCLE_W-1:0]                          staged_offset;
-  logic          [BUDGET_CELLS_W-1:0]                          staged_cells;
-  iface_entry_t                                                table_entry;
-  logic                                                        table_bank;
-  logic          [          IF_W-1:0]                          table_iface;
-  logic          [        PORT_W-1:0]                          table_port;
-  logic          [     NUM_PIPES-1:0]                          table_pending;
-  logic          [     NUM_PIPES-1:0]                          table_ack;
-  logic                                                        shadow_write;
-  shadow_entry_t                                               shadow_wr_data;
-  logic                                                        shadow_read;
-  shadow_entry_t                                               shadow_rd_data;
-  logic          [  ENTRY_ADDR_W-1:0]                          shadow_rd_addr;
-  logic          [  ENTRY_ADDR_W-1:0]                          shadow_rd_addr_q;
+  logic                                                         staged_enable;
+  logic          [               2:0]                           staged_tag_mode;
+  logic          [       CYCLE_W-1:0]                           staged_offset;
+  logic          [BUDGET_CELLS_W-1:0]                           staged_cells;
+  iface_entry_t                                                 table_entry;
+  logic                                                         table_bank;
+  logic          [          IF_W-1:0]                           table_iface;
+  logic          [        PORT_W-1:0]                           table_port;
+  logic          [     NUM_PIPES-1:0]                           table_pending;
+  logic          [     NUM_PIPES-1:0]                           table_ack;
+  logic                                                         shadow_write;
+  shadow_entry_t                                                shadow_wr_data;
+  logic                                                         shadow_read;
+  shadow_entry_t                                                shadow_rd_data;
+  logic          [  ENTRY_ADDR_W-1:0]                           shadow_rd_addr;
+  logic          [  ENTRY_ADDR_W-1:0]                           shadow_rd_addr_q;
+
+  // Flow table accesses
+  logic          [BUDGET_CELLS_W-1:0]                           staged_contract_cells;
+  logic                                                         flow_req;
+  logic                                                         flow_write;
+  table_e                                                       flow_sel;
+  logic                                                         flow_bank;
+  logic          [    FLOW_IDX_W-1:0]                           flow_index;
+  logic          [        PIPE_W-1:0]                           flow_pipe;
+  logic          [              63:0]                           flow_wdata;
+  logic                                                         flow_high;
+  logic          [     NUM_PIPES-1:0]                           flow_acks;
+  logic          [     NUM_PIPES-1:0][CONTRACT_W-1:0]           flow_rdatas;
+  logic                                                         flow_ack;
+  logic          [    CONTRACT_W-1:0]                           flow_rdata;
 
   // Interrupts
-  logic          [         IRQ_W-1:0]                          irq_status;
-  logic          [         IRQ_W-1:0]                          irq_mask;
-  logic          [         IRQ_W-1:0]                          irq_set;
-  logic          [         IRQ_W-1:0]                          irq_clear;
-  logic                                                        init_seen;
+  logic          [         IRQ_W-1:0]                           irq_status;
+  logic          [         IRQ_W-1:0]                           irq_mask;
+  logic          [         IRQ_W-1:0]                           irq_set;
+  logic          [         IRQ_W-1:0]                           irq_clear;
+  logic                                                         init_seen;
 
   // Find the region of an address
   function automatic region_e region_of(input logic [AXIL_ADDR_W-1:7] address);
@@ -203,10 +236,23 @@ module gt_register_block
       return REGION_PLAIN;
     end else if ((address[19:13] == 7'h10) && !address[11]) begin
       return REGION_IFACE;
+    end else if (PE_EN && (address[19:18] == 2'b01)) begin
+      return REGION_FLOW;
     end else if (address[19]) begin
       return REGION_COUNTER;
     end
     return REGION_NONE;
+  endfunction
+
+  // Find whether a flow-table address names a contract word or a binding of a built flow
+  function automatic logic flow_contract_of(input logic [1:0] page,
+                                            input logic [FLOW_FIELD_W-1:0] flow);
+    return (page == 2'b00) && ((FLOW_FIELD_W + 1)'(flow) < FLOW_LIMIT);
+  endfunction
+
+  function automatic logic flow_binding_of(input logic [3:0] page,
+                                           input logic [FLOW_FIELD_W-1:0] flow);
+    return (page == 4'b0100) && ((FLOW_FIELD_W + 1)'(flow) < FLOW_LIMIT);
   endfunction
 
   // Read one word of a port's banked settings
@@ -405,8 +451,17 @@ module gt_register_block
   assign write_region = region_of(aw_addr[AXIL_ADDR_W-1:7]);
   assign read_region = region_of(ar_addr[AXIL_ADDR_W-1:7]);
   assign write_table_word = (write_region == REGION_IFACE) && aw_addr[2];
-  assign write_ready = aw_held && w_held && !s_axil_bvalid && (!write_table_word || cfg.init_done);
-  assign read_ready = ar_held && !s_axil_rvalid;
+  assign write_contract = flow_contract_of(aw_addr[15:14], aw_addr[12:3]);
+  assign write_binding = flow_binding_of(aw_addr[15:12], aw_addr[11:2]);
+  assign read_contract = flow_contract_of(ar_addr[15:14], ar_addr[12:3]);
+  assign read_binding = flow_binding_of(ar_addr[15:12], ar_addr[11:2]);
+  assign write_flow_access = (write_region == REGION_FLOW)
+                           && ((write_contract && aw_addr[2]) || write_binding);
+  assign write_flow_stage = (write_region == REGION_FLOW) && write_contract && !aw_addr[2];
+  assign read_flow_access = (read_region == REGION_FLOW) && (read_contract || read_binding);
+  assign write_ready = aw_held && w_held && !s_axil_bvalid
+                     && (!(write_table_word || write_flow_access) || cfg.init_done);
+  assign read_ready = ar_held && !s_axil_rvalid && (!read_flow_access || cfg.init_done);
   assign start_write = (state == ST_IDLE) && write_ready;
   assign start_read = (state == ST_IDLE) && !write_ready && read_ready;
 
@@ -468,6 +523,8 @@ module gt_register_block
             serving_write <= 1'b1;
             if ((write_region == REGION_IFACE) && aw_addr[2]) begin
               state <= ST_TABLE;
+            end else if (write_flow_access) begin
+              state <= ST_FLOW;
             end else if (write_region == REGION_COUNTER) begin
               state <= ST_COUNTER;
             end else begin
@@ -477,6 +534,8 @@ module gt_register_block
             serving_write <= 1'b0;
             if (read_region == REGION_IFACE) begin
               state <= ST_SHADOW;
+            end else if (read_flow_access) begin
+              state <= ST_FLOW;
             end else if (read_region == REGION_COUNTER) begin
               state <= ST_COUNTER;
             end else begin
@@ -497,6 +556,16 @@ module gt_register_block
         ST_SHADOW: begin
           state         <= ST_IDLE;
           s_axil_rvalid <= 1'b1;
+        end
+        ST_FLOW: begin
+          if (flow_ack) begin
+            state <= ST_IDLE;
+            if (serving_write) begin
+              s_axil_bvalid <= 1'b1;
+            end else begin
+              s_axil_rvalid <= 1'b1;
+            end
+          end
         end
         ST_COUNTER: begin
           if (counters.ack) begin
@@ -519,6 +588,8 @@ module gt_register_block
       case (write_region)
         REGION_PLAIN: s_axil_bresp <= write_old.hit ? RESP_OKAY : RESP_SLVERR;
         REGION_IFACE: s_axil_bresp <= RESP_OKAY;
+        REGION_FLOW:
+        s_axil_bresp <= (write_flow_access || write_flow_stage) ? RESP_OKAY : RESP_SLVERR;
         default: s_axil_bresp <= RESP_SLVERR;
       endcase
     end else if ((state == ST_COUNTER) && counters.ack && serving_write) begin
@@ -531,7 +602,7 @@ module gt_register_block
     if (start_read) begin
       s_axil_rdata <= read_plain.data;
       s_axil_rresp <= ((read_region == REGION_PLAIN) && read_plain.hit) || (read_region == REGION_IFACE)
-                    ? RESP_OKAY : RESP_SLVERR;
+                    || read_flow_access ? RESP_OKAY : RESP_SLVERR;
     end else if (state == ST_SHADOW) begin
       if (ar_addr[2]) begin
         s_axil_rdata <= AXIL_DATA_W'(shadow_rd_data.budget_bytes);
@@ -543,6 +614,15 @@ module gt_register_block
                                            [shadow_rd_addr_q[PORT_W-1:0]][shadow_rd_addr_q[ENTRY_ADDR_W-1]];
         s_axil_rdata[10:8] <= shadow_rd_data.offset;
         s_axil_rdata[29:16] <= shadow_rd_data.budget_cells;
+      end
+    end else if ((state == ST_FLOW) && flow_ack && !serving_write) begin
+      s_axil_rdata <= '0;
+      if (flow_sel == TBL_FLOW_PORT) begin
+        s_axil_rdata[PORT_W-1:0] <= flow_rdata[PORT_W-1:0];
+      end else if (flow_high) begin
+        s_axil_rdata[BUDGET_BYTES_W-1:0] <= flow_rdata[CONTRACT_BYTES_LSB+:BUDGET_BYTES_W];
+      end else begin
+        s_axil_rdata[BUDGET_CELLS_W-1:0] <= flow_rdata[CONTRACT_CELLS_LSB+:BUDGET_CELLS_W];
       end
     end else if ((state == ST_COUNTER) && counters.ack && !serving_write) begin
       s_axil_rdata <= ar_addr[2] ? high_latch : counters.data[AXIL_DATA_W-1:0];
@@ -681,6 +761,65 @@ module gt_register_block
     assign iface_table[pipe].wdata     = 64'(table_entry);
     assign table_ack[pipe]             = iface_table[pipe].ack;
   end
+
+  // Stage word 0 of a flow contract, shared by every flow
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_contract_cells <= '0;
+    end else if (start_write && write_flow_stage) begin
+      staged_contract_cells <= w_data[BUDGET_CELLS_W-1:0];
+    end
+  end
+
+  // Send a flow table access to its pipe's regulator and hold it until the acknowledge
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flow_req <= 1'b0;
+    end else if ((start_write && write_flow_access) || (start_read && read_flow_access)) begin
+      flow_req <= 1'b1;
+    end else if (flow_ack) begin
+      flow_req <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_write && write_flow_access) begin
+      flow_write <= 1'b1;
+      flow_sel   <= write_binding ? TBL_FLOW_PORT : TBL_FLOW;
+      flow_bank  <= aw_addr[13];
+      flow_index <= write_binding ? aw_addr[2+:FLOW_IDX_W] : aw_addr[3+:FLOW_IDX_W];
+      flow_pipe  <= aw_addr[16+:PIPE_W];
+      flow_high  <= aw_addr[2];
+      flow_wdata <= '0;
+      if (write_binding) begin
+        flow_wdata[PORT_W-1:0] <= w_data[PORT_W-1:0];
+      end else begin
+        flow_wdata[CONTRACT_CELLS_LSB+:BUDGET_CELLS_W] <= staged_contract_cells;
+        flow_wdata[CONTRACT_BYTES_LSB+:BUDGET_BYTES_W] <= w_data[BUDGET_BYTES_W-1:0];
+      end
+    end else if (start_read && read_flow_access) begin
+      flow_write <= 1'b0;
+      flow_sel   <= read_binding ? TBL_FLOW_PORT : TBL_FLOW;
+      flow_bank  <= ar_addr[13];
+      flow_index <= read_binding ? ar_addr[2+:FLOW_IDX_W] : ar_addr[3+:FLOW_IDX_W];
+      flow_pipe  <= ar_addr[16+:PIPE_W];
+      flow_high  <= ar_addr[2];
+    end
+  end
+
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_flow
+    assign flow_table[pipe].req       = flow_req && (flow_pipe == PIPE_W'(pipe));
+    assign flow_table[pipe].write     = flow_write;
+    assign flow_table[pipe].table_sel = flow_sel;
+    assign flow_table[pipe].bank      = flow_bank;
+    assign flow_table[pipe].addr      = 16'(flow_index);
+    assign flow_table[pipe].wdata     = flow_wdata;
+    assign flow_acks[pipe]            = flow_table[pipe].ack;
+    assign flow_rdatas[pipe]          = flow_table[pipe].rdata[CONTRACT_W-1:0];
+  end
+
+  assign flow_ack   = flow_req && flow_acks[flow_pipe];
+  assign flow_rdata = flow_rdatas[flow_pipe];
 
   // Keep enable and tag mode in flops, since every parser and mapper reads them each clock
   always_ff @(posedge clk) begin

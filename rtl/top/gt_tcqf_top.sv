@@ -119,6 +119,16 @@ module gt_tcqf_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  gt_table_if flow_table[NUM_PIPES] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_decision_if pe_decision[NUM_PIPES] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  logic [NUM_PIPES-1:0] pe_hold;
+  logic [NUM_PIPES-1:0] pe_init_done;
   gt_egress_if egress[NUM_PORTS] (
       .clk  (clk),
       .rst_n(rst_n)
@@ -200,37 +210,38 @@ module gt_tcqf_top
   logic         [ NUM_PORTS-1:0]                 swap_break;
   logic         [ NUM_PORTS-1:0]                 resync_event;
 
-  // Pipe 0 ports
-  assign ingress[0].tvalid = s0_tvalid;
+  // Pipe 0 ports; the regulator's hold stalls a pipe for one clock, so it gates both
+  // tready and the tvalid that the write lane and parser see
+  assign ingress[0].tvalid = s0_tvalid && !pe_hold[0];
   assign ingress[0].tdata  = s0_tdata;
   assign ingress[0].tkeep  = s0_tkeep;
   assign ingress[0].tlast  = s0_tlast;
   assign ingress[0].tuser  = s0_tuser;
-  assign s0_tready         = ingress[0].tready;
+  assign s0_tready         = ingress[0].tready && !pe_hold[0];
 
   // Pipe 1 ports
-  assign ingress[1].tvalid = s1_tvalid;
+  assign ingress[1].tvalid = s1_tvalid && !pe_hold[1];
   assign ingress[1].tdata  = s1_tdata;
   assign ingress[1].tkeep  = s1_tkeep;
   assign ingress[1].tlast  = s1_tlast;
   assign ingress[1].tuser  = s1_tuser;
-  assign s1_tready         = ingress[1].tready;
+  assign s1_tready         = ingress[1].tready && !pe_hold[1];
 
   // Pipe 2 ports
-  assign ingress[2].tvalid = s2_tvalid;
+  assign ingress[2].tvalid = s2_tvalid && !pe_hold[2];
   assign ingress[2].tdata  = s2_tdata;
   assign ingress[2].tkeep  = s2_tkeep;
   assign ingress[2].tlast  = s2_tlast;
   assign ingress[2].tuser  = s2_tuser;
-  assign s2_tready         = ingress[2].tready;
+  assign s2_tready         = ingress[2].tready && !pe_hold[2];
 
   // Pipe 3 ports
-  assign ingress[3].tvalid = s3_tvalid;
+  assign ingress[3].tvalid = s3_tvalid && !pe_hold[3];
   assign ingress[3].tdata  = s3_tdata;
   assign ingress[3].tkeep  = s3_tkeep;
   assign ingress[3].tlast  = s3_tlast;
   assign ingress[3].tuser  = s3_tuser;
-  assign s3_tready         = ingress[3].tready;
+  assign s3_tready         = ingress[3].tready && !pe_hold[3];
 
   // Port 0 ports
   assign m0_tvalid         = mac[0].tvalid;
@@ -264,8 +275,8 @@ module gt_tcqf_top
   assign m3_tuser          = mac[3].tuser;
   assign mac[3].tready     = m3_tready;
 
-  // Initialization ends when the free lists are full
-  assign cfg.init_done     = buffer_init_done;
+  // Initialization ends when the free lists are full and the flow tables are swept
+  assign cfg.init_done     = buffer_init_done && (&pe_init_done);
 
   // Ingress path, one parser and mapper per pipe
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
@@ -287,8 +298,34 @@ module gt_tcqf_top
         .cfg        (cfg),
         .cycle      (cycle),
         .iface_table(iface_table[pipe]),
+        .pe_outcome (pe_decision[pipe]),
         .outcome    (decisions[pipe])
     );
+
+    // Regulate DetNet-PE frames in the default build
+`ifndef GT_MPLS_ONLY
+    gt_pe_regulator #(
+        .PIPE(pipe)
+    ) u_pe_regulator (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .parse     (parse[pipe]),
+        .cfg       (cfg),
+        .cycle     (cycle),
+        .flow_table(flow_table[pipe]),
+        .outcome   (pe_decision[pipe]),
+        .hold      (pe_hold[pipe]),
+        .init_done (pe_init_done[pipe])
+    );
+`else
+    // Tie off the regulator in the MPLS-only build
+    assign pe_decision[pipe].valid    = 1'b0;
+    assign pe_decision[pipe].decision = '0;
+    assign pe_hold[pipe]              = 1'b0;
+    assign pe_init_done[pipe]         = 1'b1;
+    assign flow_table[pipe].ack       = 1'b0;
+    assign flow_table[pipe].rdata     = '0;
+`endif
   end
 
   // Shared buffer
@@ -465,6 +502,7 @@ module gt_tcqf_top
       .cfg           (cfg),
       .cycle         (cycle),
       .iface_table   (iface_table),
+      .flow_table    (flow_table),
       .counters      (counters),
       .swap_event    (swap_event),
       .swap_break    (swap_break),
