@@ -20,7 +20,7 @@ include tools/tools.mk
 
 TEST_OUT ?= build/test$(if $(filter-out $(DEFAULT_SIM),$(SIM)),/$(SIM))
 
-.PHONY: all ci lint elab test mutants synth pnr clean lint-checkers $(addprefix lint-,$(BUILDS))
+.PHONY: all ci lint elab test coverage mutants synth pnr clean lint-checkers $(addprefix lint-,$(BUILDS)) model-check formal
 
 all: lint elab test
 
@@ -60,10 +60,26 @@ test:
 	  --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS) \
 	  | tee $(TEST_OUT)/summary.txt
 
+# Build the reference model's own cases and run them
+MODEL_CHECK_OUT ?= build/model-check
+model-check:
+	@mkdir -p $(MODEL_CHECK_OUT)
+	gcc -O2 -Wall -Idv/model -o $(MODEL_CHECK_OUT)/test_ref_model dv/model/test_ref_model.c dv/model/gt_ref_model.c
+	$(MODEL_CHECK_OUT)/test_ref_model
+
+# Measure line, branch and cover-point coverage of the RTL under Verilator
+coverage:
+	@python3 dv/scripts/coverage.py --out build/coverage --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) $(TESTS)
+
 # Apply each mutant of the table to a copy and run its test
 mutants:
 	@SIM=$(SIM) SIM_HOOK=$(SIM_HOOK) JOBS=$(JOBS) MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) \
 	  bash dv/scripts/mutants_run.sh dv/mutants/mutants.tsv $(MUTANTS)
+
+# Prove the FIFO, the read-modify-write pipeline and SECDED at small sizes
+formal:
+	@bash formal/run_proofs.sh
 
 clean:
 	rm -rf build

@@ -1,0 +1,466 @@
+#!/usr/bin/env python3
+"""RTL line, branch and cover-point coverage under Verilator
+
+  coverage.py [--out DIR] [--jobs N] [--timeout S] [TEST..]
+
+Builds each file list and top module of the test list once with coverage,
+runs the tests through the regression runner, merges their data and reports
+the line and branch coverage of rtl/ (checkers left out) per unit folder and
+in total. Exits 1 when a total is under the minimum, or when a test does not
+build, run or pass.
+"""
+
+import argparse
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from run_tests import read_table  # noqa: E402
+
+MINIMUM = 90.0
+HERE = os.path.dirname(os.path.abspath(__file__))
+FLIST = [sys.executable, os.path.join(HERE, "flist.py")]
+HOOK = os.path.join(HERE, "coverage_hook.sh")
+SHIPPED_LISTS = ["rtl/gt_tcqf.f", "rtl/gt_tcqf_mpls.f"]
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+             "--x-assign", "unique", "--x-initial", "unique",
+             "--coverage-line", "--coverage-user", "-j", "1"]
+POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+UNCOVERED_SHOWN = 20
+
+
+def say(text=""):
+    print(text)
+    sys.stdout.flush()
+
+
+def is_rtl(path):
+    return path.startswith("rtl/") and not path.startswith("rtl/checkers/")
+
+
+def build_key(filelist, top):
+    return filelist.replace("/", "_").replace(".", "_") + "__" + top
+
+
+def build_one(filelist, top, duts, directory):
+    """Verilate one file list and top module with coverage"""
+    os.makedirs(directory, exist_ok=True)
+    log_path = os.path.join(directory, "build.log")
+    binary = os.path.join(directory, "obj", "V" + top)
+    if os.path.exists(binary):
+        os.remove(binary)
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        def step(command):
+            log.write("$ " + " ".join(command) + "\n")
+            log.flush()
+            return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+
+        # Check the list and that it defines every unit under test
+        if not step(FLIST + ["check", filelist]):
+            return False, "file list incomplete", time.monotonic() - start
+        modules = subprocess.run(FLIST + ["modules", filelist], capture_output=True,
+                                 text=True).stdout.split()
+        missing = sorted(set(duts + [top]) - set(modules))
+        if missing:
+            log.write(f"no module {' '.join(missing)} in {filelist}\n")
+            return False, f"no module {' '.join(missing)}", time.monotonic() - start
+
+        # Compile C models apart so that they keep C linkage
+        models = subprocess.run(FLIST + ["models", filelist], capture_output=True,
+                                text=True).stdout.split()
+        objects = []
+        for model in models:
+            obj = os.path.abspath(os.path.join(directory, os.path.basename(model) + ".o"))
+            if not step(["gcc", "-O2", "-c", model, "-o", obj]):
+                return False, f"C model {model} does not compile", time.monotonic() - start
+            objects.append(obj)
+
+        # Verilate and build the binary
+        sources = os.path.join(directory, "sources.f")
+        if not step(FLIST + ["split", filelist, sources]):
+            return False, "file list split failed", time.monotonic() - start
+        command = VERILATOR + ["-f", sources] + objects + [
+            "--top-module", top, "-Mdir", os.path.join(directory, "obj")]
+        if not step(command) or not os.path.exists(binary):
+            return False, "Verilator build failed", time.monotonic() - start
+    return True, "built", time.monotonic() - start
+
+
+def parse_points(path):
+    """Read a coverage data file into (fields, count) pairs"""
+    points = []
+    with open(path, errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            match = POINT.match(line)
+            if not match:
+                raise ValueError(f"{path}:{number}: cannot parse coverage line")
+            fields = {}
+            for part in match.group(1).split("\x01"):
+                if "\x02" in part:
+                    name, value = part.split("\x02", 1)
+                    fields[name] = value
+            if "f" not in fields or "l" not in fields:
+                raise ValueError(f"{path}:{number}: coverage point without file or line")
+            fields["f"] = os.path.relpath(fields["f"]) if os.path.isabs(fields["f"]) else \
+                os.path.normpath(fields["f"])
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def span_lines(fields):
+    """Source lines a point stands for"""
+    lines = set()
+    for item in fields.get("S", fields["l"]).split(","):
+        if "-" in item:
+            first, last = item.split("-", 1)
+            lines.update(range(int(first), int(last) + 1))
+        elif item:
+            lines.add(int(item))
+    return lines or {int(fields["l"])}
+
+
+def function_span(path, name):
+    """First and last line of a function or task body"""
+    first = None
+    with open(path, errors="replace") as handle:
+        for number, text in enumerate(handle, 1):
+            code = text.split("//")[0]
+            if first is None and re.search(rf"\b(function|task)\b.*\b{re.escape(name)}\s*[(;]",
+                                           code):
+                first = number
+            elif first is not None and re.search(r"\bend(function|task)\b", code):
+                return first, number
+    return None
+
+
+def read_exclusions(path):
+    """Read '<file>:<first>[-<last>]', '<file>:<function>()' or '<glob>' and a reason"""
+    entries = []
+    errors = []
+    if not os.path.exists(path):
+        return entries, [f"exclusion file {path} is missing"]
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            where = f"{path}:{number}"
+            fields = line.split(None, 1)
+            match = re.fullmatch(r"([^:]+)(?::(?:(\d+)(?:-(\d+))?|(\w+)\(\)))?", fields[0])
+            if not match or len(fields) < 2:
+                errors.append(f"{where}: needs '<file>[:<first>[-<last>] or :<function>()] "
+                              "<reason>'")
+                continue
+            glob, first, last, function = match.groups()
+            if first:
+                first, last = int(first), int(last or first)
+            if function:
+                span = function_span(glob, function) if os.path.isfile(glob) else None
+                if not span:
+                    errors.append(f"{where}: no function or task {function} in {glob}")
+                    continue
+                first, last = span
+            entries.append({"where": where, "glob": glob, "first": first, "last": last,
+                            "label": fields[0], "reason": fields[1], "points": set(), "hit": set()})
+    return entries, errors
+
+
+def excluded_by(entries, path, line):
+    for entry in entries:
+        if not fnmatch.fnmatch(path, entry["glob"]):
+            continue
+        if entry["first"] is None or entry["first"] <= line <= entry["last"]:
+            return entry
+    return None
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def source_line(path, line):
+    try:
+        with open(path, errors="replace") as handle:
+            for number, text in enumerate(handle, 1):
+                if number == line:
+                    return " ".join(text.split())[:70]
+    except OSError:
+        pass
+    return ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=float, default=900)
+    parser.add_argument("tests", nargs="*")
+    args = parser.parse_args()
+    started = time.monotonic()
+    failures = []
+    out = os.path.abspath(args.out)
+    os.makedirs(out, exist_ok=True)
+
+    # Read the test list and the exclusions
+    tests = read_table(args.list, 5)
+    unknown = sorted(set(args.tests) - {t[0] for t in tests})
+    if unknown:
+        say(f"ERROR not in {args.list}: {' '.join(unknown)}")
+        return 1
+    selected = [t for t in tests if not args.tests or t[0] in args.tests]
+    exclusions, errors = read_exclusions(args.exclusions)
+    for message in errors:
+        say(f"ERROR {message}")
+    if errors or not selected:
+        say("ERROR no test to run" if not selected else "ERROR exclusions unreadable")
+        return 1
+
+    # Build each file list and top module once, largest lists first
+    builds = {}
+    for name, filelist, top, dut, *_ in selected:
+        builds.setdefault((filelist, top), []).append(dut)
+    order = sorted(builds, key=lambda b: -len(subprocess.run(
+        FLIST + ["sources", b[0]], capture_output=True, text=True).stdout.split()))
+    say(f"Building {len(order)} coverage builds for {len(selected)} tests, "
+        f"{args.jobs} at a time")
+    build_root = os.path.join(out, "builds")
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(build_one, b[0], b[1], sorted(set(builds[b])),
+                               os.path.join(build_root, build_key(*b))): b for b in order}
+        for future in as_completed(futures):
+            filelist, top = futures[future]
+            ok, reason, seconds = future.result()
+            say(f"  {'built' if ok else 'NOBUILD':8s} {top} from {filelist} ({seconds:.0f} s)"
+                + ("" if ok else f": {reason}, log "
+                   f"{os.path.join(build_root, build_key(filelist, top), 'build.log')}"))
+            if not ok:
+                failures.append(f"{top} from {filelist} does not build with coverage")
+
+    # Run the tests through the regression runner
+    test_out = os.path.join(out, "tests")
+    results_path = os.path.join(test_out, "results.tsv")
+    if os.path.exists(results_path):
+        os.remove(results_path)
+    say("Running the tests with coverage")
+    runner = subprocess.run(
+        [sys.executable, os.path.join(HERE, "run_tests.py"), "--hook", HOOK,
+         "--sim", "verilator", "--list", args.list, "--out", test_out,
+         "--jobs", str(args.jobs), "--timeout", str(args.timeout)] + args.tests,
+        env=dict(os.environ, COVERAGE_BUILDS=build_root))
+    if runner.returncode != 0:
+        failures.append("the regression runner reported failures under Verilator")
+    results = {}
+    if os.path.exists(results_path):
+        for row in read_table(results_path, 2):
+            results[row[0]] = row[1]
+    data_files = []
+    for name, *_ in selected:
+        status = results.get(name, "MISSING")
+        data = os.path.join(test_out, name, "coverage.dat")
+        if status in ("NOBUILD", "TIMEOUT", "MISSING"):
+            failures.append(f"{name} did not run ({status})")
+        elif os.path.exists(data):
+            data_files.append(data)
+        elif status == "PASS":
+            failures.append(f"{name} passed but wrote no coverage data")
+        else:
+            say(f"note: {name} failed ({status}) and wrote no coverage data")
+
+    # Merge the data of every test
+    merged = os.path.join(out, "merged.dat")
+    if os.path.exists(merged):
+        os.remove(merged)
+    if not data_files:
+        say("ERROR no coverage data to merge")
+        say("coverage FAILED")
+        return 1
+    say(f"Merging {len(data_files)} coverage files")
+    merge = subprocess.run(["verilator_coverage", "--write", merged] + data_files,
+                           capture_output=True, text=True)
+    if merge.returncode != 0 or not os.path.exists(merged):
+        say(merge.stdout + merge.stderr)
+        say("ERROR verilator_coverage could not merge the data")
+        say("coverage FAILED")
+        return 1
+    try:
+        points = parse_points(merged)
+    except ValueError as error:
+        say(f"ERROR {error}")
+        say("coverage FAILED")
+        return 1
+
+    # Sum each point over instances and split by kind
+    line_count = {}
+    branches = {}
+    user = {}
+    for fields, count in points:
+        path, kind = fields["f"], fields.get("t", "")
+        key = (path, int(fields["l"]), fields.get("n", ""), kind, fields.get("o", ""),
+               fields.get("S", ""))
+        if kind in ("line", "branch") and is_rtl(path):
+            entry = excluded_by(exclusions, path, int(fields["l"]))
+            if entry:
+                entry["points"].add(key)
+                if count > 0:
+                    entry["hit"].add(key)
+                continue
+            for line in span_lines(fields):
+                if excluded_by(exclusions, path, line):
+                    continue
+                line_count[(path, line)] = max(line_count.get((path, line), 0), count)
+            if kind == "branch":
+                branches[key] = branches.get(key, 0) + count
+        elif kind not in ("line", "branch", "toggle", "expr"):
+            label = fields.get("o", "") or fields.get("page", "")
+            user_key = (path, int(fields["l"]), label)
+            user[user_key] = user.get(user_key, 0) + count
+    for entry in exclusions:
+        if not entry["points"] and not args.tests:
+            failures.append(f"{entry['where']}: exclusion matches no coverage point")
+        if entry["hit"]:
+            failures.append(f"{entry['where']}: {len(entry['hit'])} excluded points were hit, "
+                            "so the code is reachable")
+
+    # Sum per unit folder, per file and in total
+    per_file = {}
+    for (path, _), count in line_count.items():
+        row = per_file.setdefault(path, [0, 0, 0, 0])
+        row[0] += 1
+        row[1] += count > 0
+    for (path, *_), count in branches.items():
+        row = per_file.setdefault(path, [0, 0, 0, 0])
+        row[2] += 1
+        row[3] += count > 0
+    per_unit = {}
+    for path, row in per_file.items():
+        unit = os.path.dirname(path)[len("rtl/"):] or "."
+        total = per_unit.setdefault(unit, [0, 0, 0, 0])
+        for index in range(4):
+            total[index] += row[index]
+    total = [sum(r[i] for r in per_unit.values()) for i in range(4)]
+
+    # Group uncovered lines into ranges
+    groups = []
+    for path in sorted(per_file):
+        measured = sorted(line for (p, line) in line_count if p == path)
+        run = []
+        for line in measured + [None]:
+            if line is not None and line_count[(path, line)] == 0:
+                run.append(line)
+                continue
+            if run:
+                groups.append((len(run), path, run[0], run[-1]))
+            run = []
+    groups.sort(key=lambda g: (-g[0], g[1], g[2]))
+
+    # Find shipped RTL files that no test measured
+    shipped = subprocess.run(FLIST + ["sources"] + SHIPPED_LISTS, capture_output=True,
+                             text=True).stdout.split()
+    unmeasured = sorted({os.path.normpath(p) for p in shipped if is_rtl(os.path.normpath(p))}
+                        - set(per_file))
+
+    # Annotate the RTL sources with their counts
+    rtl_only = os.path.join(out, "rtl.dat")
+    with open(merged, errors="replace") as source, open(rtl_only, "w") as target:
+        for line in source:
+            match = POINT.match(line)
+            if match:
+                path = re.search(r"(?:^|\x01)f\x02([^\x01]*)", match.group(1))
+                number = re.search(r"(?:^|\x01)l\x02(\d+)", match.group(1))
+                path = os.path.normpath(path.group(1)) if path else ""
+                if not is_rtl(path) or excluded_by(exclusions, path, int(number.group(1))):
+                    continue
+            target.write(line)
+    annotated = os.path.join(out, "annotated")
+    subprocess.run(["rm", "-rf", annotated])
+    annotate = subprocess.run(["verilator_coverage", "--annotate", annotated,
+                               "--annotate-min", "1", "--annotate-all", rtl_only],
+                              capture_output=True, text=True)
+    if annotate.returncode != 0:
+        say(annotate.stdout + annotate.stderr)
+        failures.append("verilator_coverage could not annotate the sources")
+
+    # Write the summary
+    report = []
+    report.append(f"RTL coverage under Verilator, {len(data_files)} of {len(selected)} tests "
+                  f"merged, minimum {MINIMUM:.0f} % of lines and of branches")
+    report.append("")
+    report.append(f"{'Unit':16s} {'Lines':>15s} {'%':>6s} {'Branches':>15s} {'%':>6s}")
+    for unit in sorted(per_unit):
+        r = per_unit[unit]
+        report.append(f"{unit:16s} {r[1]:7d}/{r[0]:<7d} {percent(r[1], r[0]):6.1f} "
+                      f"{r[3]:7d}/{r[2]:<7d} {percent(r[3], r[2]):6.1f}")
+    report.append(f"{'total':16s} {total[1]:7d}/{total[0]:<7d} {percent(total[1], total[0]):6.1f} "
+                  f"{total[3]:7d}/{total[2]:<7d} {percent(total[3], total[2]):6.1f}")
+    report.append("")
+    report.append(f"{'File':44s} {'Lines %':>8s} {'Branches %':>11s}")
+    for path in sorted(per_file):
+        r = per_file[path]
+        report.append(f"{path:44s} {percent(r[1], r[0]):8.1f} "
+                      + (f"{percent(r[3], r[2]):11.1f}" if r[2] else f"{'-':>11s}"))
+    if unmeasured:
+        report.append("")
+        report.append("Shipped RTL files without a measured line or branch (packages, "
+                      "interfaces and continuous assignments have none):")
+        report += [f"  {path}" for path in unmeasured]
+    report.append("")
+    report.append(f"Largest groups of uncovered lines ({min(len(groups), UNCOVERED_SHOWN)} "
+                  f"of {len(groups)}):")
+    for size, path, first, last in groups[:UNCOVERED_SHOWN]:
+        where = f"{path}:{first}" + (f"-{last}" if last != first else "")
+        report.append(f"  {size:4d} {where:44s} {source_line(path, first)}")
+    report.append("")
+    if exclusions:
+        report.append("Exclusions:")
+        for entry in exclusions:
+            span = f" (lines {entry['first']}-{entry['last']})" if entry["first"] else ""
+            report.append(f"  {entry['label']}{span}: {len(entry['points'])} points, "
+                          f"{len(entry['hit'])} hit. {entry['reason']}")
+    else:
+        report.append("Exclusions: none")
+    report.append("")
+    never = sorted(k for k, count in user.items() if count == 0)
+    report.append(f"Cover points (cover properties and covergroup bins): {len(user)}, "
+                  f"never hit: {len(never)}")
+    for key in sorted(user):
+        path, line, label = key
+        report.append(f"  {'NEVER' if user[key] == 0 else 'hit':5s} {user[key]:10d} "
+                      f"{path}:{line} {label}")
+
+    # Judge the totals
+    report.append("")
+    for metric, hit, count in (("lines", total[1], total[0]), ("branches", total[3], total[2])):
+        if count == 0:
+            failures.append(f"no RTL {metric} were measured")
+        elif percent(hit, count) < MINIMUM:
+            failures.append(f"RTL {metric} at {percent(hit, count):.1f} %, "
+                            f"under the minimum of {MINIMUM:.0f} %")
+    for message in failures:
+        report.append(f"FAILED {message}")
+    report.append(f"coverage {'FAILED' if failures else 'PASSED'}: lines "
+                  f"{percent(total[1], total[0]):.1f} %, branches "
+                  f"{percent(total[3], total[2]):.1f} %, "
+                  f"{time.monotonic() - started:.0f} s")
+    with open(os.path.join(out, "summary.txt"), "w") as handle:
+        handle.write("\n".join(report) + "\n")
+
+    say("")
+    say("\n".join(report))
+    say(f"Summary in {os.path.join(args.out, 'summary.txt')}, annotated sources in "
+        f"{os.path.join(args.out, 'annotated')}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
