@@ -101,9 +101,16 @@ Timer interface
    * - ``resync``
      - The boundary is a start, a jump or a broken swap.
    * - ``remain_ns``
-     - Whole nanoseconds left to the next boundary, 16 bits, saturating at
-       65,535. It reads 0 while the timer is not running, while a boundary is
-       held and while skipped boundaries are being issued.
+     - Whole nanoseconds left to the next boundary of the schedule in force,
+       16 bits, saturating at 65,535. It reads 0 while the timer is not
+       running or ``port_enable`` is low, while a boundary is held and while
+       skipped boundaries are being issued.
+   * - ``remain_now_ns``
+     - The same, less the forward steps whose derivation has not yet taken
+       effect, and 0 when that is negative. It is the time left to the end of
+       the running cycle in the present node time, because a step that keeps
+       the cycle ends it exactly there and one that crosses a boundary leaves
+       it none. It follows a step from ``t+5`` (see PTP steps).
    * - ``next_boundary_ns``
      - Node time of the next boundary, whole nanoseconds. Information only.
    * - ``step``, ``step_delta_ns``
@@ -118,17 +125,21 @@ registered, the advance ``T(t) - T(t-1)`` is taken from the low 32 bits of
 the nanoseconds and the fraction, and the time left is lowered by it. All
 arithmetic is exact in units of 2^-16 ns. A boundary falls due on the first
 clock ``t`` for which ``T(t)`` is at or past the boundary time, and
-``boundary`` rises 4 clocks later. When the scheduler takes it, ``b``
-advances by one, the ID advances by one modulo N, and Tc is added to the time
-left.
+``boundary`` rises at ``t+4``. When the scheduler takes it, ``b`` advances by
+one, the ID advances by one modulo N, and Tc is added to the time left. The
+egress page (Boundary latency) gives the clock from which ingress sees the
+new cycle.
 
 Starting a port
 ---------------
 
 A port starts when ``port_enable`` is set and its active bank holds N from 3
 to 8 and Tc from 2,000 to 20,000 ns. The timer then runs one derivation on
-the current time and issues a start boundary: ``b`` advances by one, the ID is
-the grid's ``k mod N``, every cycle queue is flushed and ``running`` rises.
+the current time and raises a start boundary 72 clocks after the first clock
+on which ``port_enable`` is seen high (later only in the first 3 clocks after
+reset, while the time pipeline fills). With that boundary ``b`` advances by
+one, the ID is the grid's ``k mod N``, every cycle queue is flushed and
+``running`` rises.
 Settings out of range keep the port stopped. Clearing ``port_enable`` stops
 the timer at once, and queued frames stay where they are. ``b`` keeps its
 value across a stop and is cleared only by reset. The start boundary is never
@@ -138,9 +149,11 @@ Derivation
 ----------
 
 The divider takes a snapshot time ``Ts`` and computes
-``D = Ts - phase`` (64-bit, whole nanoseconds), ``k' = D div Tc`` one
-quotient bit a clock, ``k' mod N`` alongside it, and the time from ``Ts`` to
-grid boundary ``k'+1``. You must keep ``phase`` at or below the node time.
+``D = Ts - phase``, ``k' = D div Tc`` one quotient bit a clock over the whole
+nanoseconds of ``D``, ``k' mod N`` alongside it, and the time from ``Ts`` to
+grid boundary ``k'+1``. That time keeps the fraction of ``Ts``, so the time
+left after a derivation is exact in units of 2^-16 ns like every other. You
+must keep ``phase`` at or below the node time.
 
 A derivation takes 74 clocks from the clock that starts it to the clock its
 result takes effect: 4 clocks to form ``D``, 64 quotient clocks, and 6 clocks
@@ -158,7 +171,9 @@ reports it on ``tmr.step`` at ``t+4`` with
 seen on a clock without a step, and starts a derivation at ``t+3`` with
 ``Ts = T(t)``. The outcome takes effect at ``t+77``, and a skipped or jump
 boundary is raised at ``t+78``. The old schedule keeps counting on the
-advance alone, as if no step had been made. When the derivation ends, the
+advance alone, as if no step had been made, and ``remain_ns`` follows it.
+``remain_now_ns`` instead drops by every forward step from ``t+5`` until the
+outcome takes effect. When the derivation ends, the
 timer compares the new grid position ``k'`` with the cycle ``k`` it is in
 (``k`` counts the skipped boundaries still to be issued):
 
@@ -173,7 +188,8 @@ timer compares the new grid position ``k'`` with the cycle ``k`` it is in
        so it is stretched, never repeated. ``b`` and the ID do not change.
    * - ``k + 1`` to ``k + N - 1``
      - The ``k' - k`` skipped boundaries are issued one after another, each
-       on the clock after the scheduler took the previous one, each a normal
+       on the clock after the scheduler took the previous one (5 clocks
+       after, when another step's outcome waits to be classified), each a normal
        boundary that flushes the queue of the cycle that ends. The time left
        is then that to grid boundary ``k' + 1``.
    * - anything else
@@ -183,7 +199,9 @@ timer compares the new grid position ``k'`` with the cycle ``k`` it is in
 
 The transmit model of the scheduler is kept relative to the current time, so
 a step moves the boundary and leaves the model's own busy time alone, which
-is the same as moving the model by the size of the step.
+is the same as moving the model by the size of the step. The scheduler takes
+its time left from ``remain_now_ns``, so it sees a forward step 5 clocks after
+it happened rather than when the derivation ends.
 
 Bank swap
 ---------
@@ -228,9 +246,12 @@ Where requests meet
      - The boundary of the old schedule is issued as usual. The step is
        classified against the state after it.
    * - Step while skipped boundaries are issued
-     - The remaining skips stay pending and count in ``k``. If the total
-       would pass ``k + N - 1``, the pending skips are dropped and a jump is
-       issued.
+     - The remaining skips stay pending and count in ``k``, and a skip held
+       when the outcome is ready is issued as usual. The next skip waits
+       until the outcome is classified and rises 5 clocks after the held one
+       was taken. If ``k'`` passes ``k + N - 1`` with ``k`` counting the
+       pending skips, those are dropped and the jump comes next. Otherwise
+       the new skips are added behind them.
    * - Step while a swap derivation runs or its result waits
      - The swap result is discarded and the step derivation runs. The swap
        derivation is run again afterwards, so a swap boundary may be held for

@@ -121,7 +121,7 @@ Settings in ns are converted with this rate:
    * - lead time ``P``
      - ``floor(lead_ns * rate / 256)``
    * - time to the boundary ``R``
-     - ``floor(remain_ns * rate / 256) - 14r``, not below 0
+     - ``floor(remain_now_ns * rate / 256) - 14r``, not below 0
    * - frame ``W``
      - ``(L + overhead) * 16``, ``L`` the frame's stream bytes
 
@@ -143,7 +143,8 @@ only if ``S + W <= R - G`` and ``S < P``. On a commit, ``B`` becomes
 ``Q`` grows by ``W``. The decision reads ``E`` up to five clocks old and adds
 the ``W`` of every frame committed since, so it never sees less busy time
 than there is. Because the model is relative to now, a PTP step changes
-``R`` and leaves ``B``, which is the same as moving the model by the step.
+``R`` and leaves ``B``, which is the same as moving the model by the step
+(see PTP steps below).
 
 Service rules
 -------------
@@ -153,9 +154,9 @@ changes the queue heads two clocks later. A decision is made on a clock when
 the port's timer runs, no boundary is held or being ordered, the rate is
 known, the commit buffer holds at most two entries, the commit log holds at
 most 58 and the oldest commit is not a discard. Decisions also pause for 8
-clocks after a boundary is taken and after ``remain_ns`` jumps (rises, or
-falls by more than 8 ns in one clock, as when a step takes effect), so that no
-decision uses a limit from before the jump. The dequeue is driven in the
+clocks after a boundary is taken, after a forward PTP step is reported and
+after ``remain_now_ns`` jumps (rises, or falls by more than 8 ns in one
+clock), so that no decision uses a limit from before the jump. The dequeue is driven in the
 clock of the decision, from the heads shown in that clock. It goes in this
 order:
 
@@ -164,7 +165,7 @@ order:
    - A head whose tag is not ``b mod 16`` is stale. It is removed by
      ``DEQ_DROP``, or by ``DEQ_DEMOTE`` when the port demotes at boundaries,
      and a drop is reported with reason stale. Stale heads are removed one a
-     decision, so one every two clocks.
+     decision, so one every two clocks (see Stale heads below).
    - A current head that fits is sent (``DEQ_SEND``).
    - A current head that does not fit before the guard, while ``S < P``,
      holds queue ``c`` for the rest of the cycle. The hold is cleared at the
@@ -190,6 +191,27 @@ DWRR keeps a pointer ``p``, a turn flag and a deficit per class, in bytes of
 Quanta of at least the largest frame give one frame a decision. Smaller
 quanta cost decisions without a send.
 
+Stale heads
+~~~~~~~~~~~
+
+A stale head is a frame decided with the old cycle for ``d = 0`` that reached
+the queue manager after its queue was detached at the boundary. Such frames
+are enqueued from the clock the queue moves (``m = t0+2``) and were decided
+no later than the clock before the new cycle is shown (``m+1``). The decision
+to enqueue latency is 8 clocks, so they come from at most 10 decision clocks,
+and with one frame a clock on each of the four pipes there are at most 40 of
+them. They sit ahead of every frame decided with the new cycle, whose enqueue
+comes at ``m+10`` or later, and wait until their queue is current again, at
+least N - 1 cycles later.
+
+Removing one every two clocks therefore delays the service of that cycle by
+at most 80 clocks (200 ns), against 40 clocks (100 ns) at one a clock. You
+must leave this time out of the cycle's DetNet budgets together with the
+guard. With the shortest cycle of 2 µs and a 50 % reserve, 200 ns is 10 % of
+the cycle and still leaves 40 % for best effort. A window with ``dmin`` of 1
+or more produces no stale heads at all. A resynchronization flushes every
+queue and can leave more, but it drops the port's DetNet queues anyway.
+
 Orphaned cycle queues
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -203,8 +225,9 @@ Boundary ordering
 -----------------
 
 The scheduler takes a held boundary on any clock where it is not ordering
-another boundary or an orphan flush (``boundary_ready`` high). With ``t0`` the
-clock on which ``boundary`` and ``boundary_ready`` are both high:
+another boundary or an orphan flush (``boundary_ready`` high), and flushes the
+ending queue on that same clock. With ``t0`` the clock on which ``boundary``
+and ``boundary_ready`` are both high:
 
 .. list-table::
    :header-rows: 1
@@ -213,20 +236,46 @@ clock on which ``boundary`` and ``boundary_ready`` are both high:
    * - Clock
      - Action
    * - ``t0``
-     - No decision. The new ID, ``b``, N and bank are latched. The hold is
-       cleared.
-   * - ``t0+1``
-     - The last dequeue, made at ``t0-1`` at the latest, has reached the heads.
-       ``flush_valid`` is high for this clock with the timer's
-       ``flush_mask`` plus every orphaned queue of the new N, and with the
-       port's boundary action and demotion class from the new bank.
+     - No decision. ``flush_valid`` is high for this clock with the timer's
+       ``flush_mask`` plus every orphaned queue of the new N that was not
+       empty on the clock before, and with the port's boundary action and
+       demotion class from the new bank. The queue manager applies the last dequeue, made at ``t0-1``
+       at the latest, before the detach. The new ID, ``b``, N and bank are
+       latched and the hold is cleared.
    * - ``td``
-     - The queue manager pulses ``flush_done``.
+     - The queue manager pulses ``flush_done``, at ``t0+3`` when its detach
+       slot is idle and the mask holds one queue.
    * - ``td+1``
      - ``cycle.boundary[PORT]`` pulses and ``cycle_id``, ``bcount``, ``n``,
        ``bank`` show the new cycle from this clock on.
    * - ``td+2``
-     - Decisions resume with the new cycle.
+     - Decisions may resume with the new cycle, once the 8-clock pause after
+       the take has ended (from ``t0+9``).
+
+Boundary latency
+~~~~~~~~~~~~~~~~
+
+Let ``u`` be the first clock on which the node time at ``ptp_ns`` and
+``ptp_frac`` is at or past the boundary. The timer raises the boundary at
+``u+4`` (see the cycle timer page), the scheduler takes it and flushes at
+``t0 = u+4``, the queue manager answers at ``td = u+7``, and ``cycle_id``,
+``bcount``, ``n`` and ``bank`` show the new cycle from ``u+8``. A frame whose
+decision point (ingress page) falls on clock ``u+8`` or later is therefore
+mapped with the new cycle, and one whose decision point falls on ``u+7`` or
+earlier with the old one. This holds exactly when all of the following are
+true at the boundary:
+
+* the scheduler is not ordering another boundary or an orphan flush at
+  ``u+4``,
+* the queue manager's detach slot of the port is idle and the ending queue
+  has no prefetch read in flight at ``t0``, so ``td = t0+3``,
+* the mask holds the ending queue only (no start, resynchronization, broken
+  swap or orphaned queue that is not empty).
+
+Otherwise the new cycle is shown on the clock after ``flush_done``, whenever
+that comes. Skipped boundaries after a PTP step are taken one every 5 clocks
+(``td+2`` of one is the ``t0`` of the next), so the ``j``-th skip is shown at
+``u'+4+5j`` with ``u'`` the clock its timer raised the first.
 
 Every enqueue decided with the new cycle therefore reaches the queue manager
 after the flush. A frame decided with the old cycle for ``d = 0`` that
@@ -295,6 +344,50 @@ pause while a frame is presented) closes this case.
 An aborted frame counts as a drop of reason PTP step or boundary when the
 time check aborted it, and is not counted as sent.
 
+PTP steps
+---------
+
+The timer's derivation after a step takes about 75 clocks, but the scheduler
+and rewriter do not wait for it. The timer shows on ``remain_now_ns`` the time
+left in the present node time from the clock after it reports the step, so a
+forward step of ``x`` ns lowers ``R`` by ``x`` at once, and to 0 when the
+step crosses the boundary. A backward step leaves ``R`` as it was until the
+derivation lands, which errs on the safe side. With ``s`` the clock on which
+``ptp_step`` is high and the step is forward:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Clock
+     - Action
+   * - ``s+4``
+     - ``tmr.step`` is high. No decision is made from ``s+5`` until 8 clocks
+       after ``remain_now_ns`` has settled.
+   * - ``s+5``
+     - ``remain_now_ns`` shows the time left in the new time base. The
+       departure limits read 0 from ``s+5`` to ``s+9``: a ``REWRITE_CYCLE``
+       frame whose last beat enters the last stage meanwhile is aborted
+       unless ``K`` is 0, and so is a one-beat frame. A first beat that
+       enters at ``s+5`` is still checked against the old limit.
+   * - ``s+6``
+     - A ``REWRITE_CYCLE`` frame whose first beat is next to enter the last
+       stage is held there until ``s+11``.
+   * - ``s+10``
+     - The limits follow the new ``R``, for the abort check at once.
+   * - ``s+11``
+     - Held frames are checked against the new limits and dropped if they no
+       longer fit.
+
+The hold stops the four stages in front of the last one, never a frame that
+has started, so the MAC still sees every frame on consecutive clocks. A
+``REWRITE_CYCLE`` frame whose last beat entered the last stage by ``s+4`` is
+not recalled, because nothing can be withdrawn from the MAC. Such a frame
+ends at most ``K`` after ``s+5``, and ``K`` stays below the lead time ``P``
+plus one frame. Every other DetNet frame of the old cycle leaves before the
+boundary in the new time base, or is dropped or aborted and counted with
+reason PTP step.
+
 Header rewrite
 --------------
 
@@ -339,7 +432,9 @@ nothing but the buffer. A beat taken from the read lane reaches
 ``mac.tvalid`` 6 clocks later. The read lane must present a frame's beats on
 consecutive clocks once its first beat is valid, and the rewriter then
 presents them to the MAC on consecutive clocks as long as ``mac.tready`` is
-high.
+high. After a forward PTP step the four stages in front of the last one stop
+for up to 5 clocks while a DetNet frame waits to enter the last stage (see PTP
+steps), and ``rd.ready`` is low meanwhile.
 
 Statistics
 ----------
@@ -372,7 +467,8 @@ Where requests meet
    * - Case
      - Outcome
    * - Boundary while a dequeue is in flight
-     - The flush waits until the dequeue has reached the heads (``t0+1``).
+     - The flush goes out at ``t0`` with no dequeue on that clock. The queue
+       manager applies a dequeue of ``t0-1`` before the detach.
    * - Boundary while a commit waits for ``ready``
      - A DetNet commit is turned into a discard. A best-effort commit goes
        out.
@@ -380,8 +476,10 @@ Where requests meet
      - No decision is made while the oldest commit is a discard, so the two
        drop events never share a clock.
    * - PTP step with committed DetNet frames
-     - Nothing is recalled. Each is checked at departure, dropped if it no
-       longer fits, or aborted if it overruns after it started.
+     - Nothing is recalled from the MAC. A forward step closes the departure
+       limits from ``s+5`` to ``s+10`` (see PTP steps). After that each frame
+       is checked against the new ``R``, dropped if it no longer fits, or
+       aborted if it overruns after it started.
    * - MAC holds ``tready`` low near a boundary
      - ``Q`` stops draining, so ``E`` stays up and the scheduler commits
        nothing that would end late. Frames already committed are checked

@@ -19,7 +19,9 @@ module gt_cycle_timer_checker
     input logic [     N_W-1:0] oth_n,
     input logic [         3:0] div_state,
     input logic                step_start,
-    input logic                step_seen
+    input logic                step_seen,
+    input logic [REMAIN_W-1:0] remain_ns,
+    input logic [REMAIN_W-1:0] remain_now_ns
 );
 
   localparam logic [3:0] DIV_FIRST = 4'd1;
@@ -74,6 +76,11 @@ module gt_cycle_timer_checker
       (div_state == DIV_FIRST) |-> ##[1:DIVIDE_MAX_CLOCKS] (div_state == DIV_RESULT))
   else $error("derivation took more than %0d clocks", DIVIDE_MAX_CLOCKS);
 
+  // A step only ever shortens the time left shown to the scheduler
+  a_remain_now :
+  assert property (@(posedge clk) disable iff (!rst_n) remain_now_ns <= remain_ns)
+  else $error("remain_now_ns %0d above remain_ns %0d", remain_now_ns, remain_ns);
+
   c_divide_done :
   cover property (@(posedge clk) disable iff (!rst_n) div_state == DIV_RESULT);
 
@@ -87,21 +94,23 @@ module gt_cycle_timer_checker
 endmodule
 
 bind gt_cycle_timer gt_cycle_timer_checker u_gt_cycle_timer_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .enabled   (enabled),
-    .running   (running),
-    .bnd_valid (bnd_valid),
-    .accept    (accept),
-    .bcount    (bcount),
-    .cur_id    (cur_id),
-    .bnd_id    (bnd_id),
-    .bnd_mask  (bnd_mask),
-    .bnd_resync(bnd_resync),
-    .bnd_swap  (bnd_swap),
-    .act_n     (act_n),
-    .oth_n     (oth_n),
-    .div_state (div_state),
-    .step_start(step_start),
-    .step_seen (step_seen)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .enabled      (enabled),
+    .running      (running),
+    .bnd_valid    (bnd_valid),
+    .accept       (accept),
+    .bcount       (bcount),
+    .cur_id       (cur_id),
+    .bnd_id       (bnd_id),
+    .bnd_mask     (bnd_mask),
+    .bnd_resync   (bnd_resync),
+    .bnd_swap     (bnd_swap),
+    .act_n        (act_n),
+    .oth_n        (oth_n),
+    .div_state    (div_state),
+    .step_start   (step_start),
+    .step_seen    (step_seen),
+    .remain_ns    (tmr.remain_ns),
+    .remain_now_ns(tmr.remain_now_ns)
 );

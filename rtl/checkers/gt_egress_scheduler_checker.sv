@@ -26,7 +26,9 @@ module gt_egress_scheduler_checker
     input logic                  log_push_valid,
     input logic                  log_push_ready,
     input logic                  push_valid,
-    input logic                  commit_push_ready
+    input logic                  commit_push_ready,
+    input logic                  step_forward,
+    input logic                  check_hold
 );
 
   localparam logic [2:0] ST_STOP = 3'd0;
@@ -54,17 +56,13 @@ module gt_egress_scheduler_checker
       deq_valid && deq_queue[QIDX_W-1] |-> (deq_op == DEQ_SEND))
   else $error("best-effort queue dequeued with a drop or demote");
 
-  // The flush follows the boundary with no dequeue in flight
-  a_flush_after_accept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept |=> flush_valid && !deq_valid && !$past(
-      deq_valid
-  ))
-  else $error("flush not issued on the clock after the boundary");
-
+  // The flush goes out with the boundary, never with a dequeue
+  a_flush_with_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> flush_valid && !deq_valid)
+  else $error("flush not issued on the clock the boundary was taken");
   a_flush_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> !$past(deq_valid))
-  else $error("flush issued with a dequeue in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> !deq_valid)
+  else $error("flush issued with a dequeue on the same clock");
 
   // Publish only after the flush is done
   a_publish_after_done :
@@ -82,6 +80,14 @@ module gt_egress_scheduler_checker
       sent_q && !sent_queue_q[QIDX_W-1] |-> ##2
       (33'(busy) <= 33'(bound_u) - 33'(guard_u) + 33'(drain) * SLACK_CLOCKS))
   else $error("DetNet commit ends %0d past boundary less guard", busy - (bound_u - guard_u));
+
+  // A forward PTP step pauses decisions and closes the departure limits at once
+  a_step_pause :
+  assert property (@(posedge clk) disable iff (!rst_n) step_forward |=> !deq_valid [* 8])
+  else $error("decision within 8 clocks of a forward PTP step");
+  a_step_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) step_forward |=> check_hold [* 5])
+  else $error("departure limits not closed after a forward PTP step");
 
   // Commit handshake
   a_commit_held :
@@ -141,5 +147,7 @@ bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_check
     .log_push_valid   (log_push_valid),
     .log_push_ready   (log_push_ready),
     .push_valid       (push_valid),
-    .commit_push_ready(commit_push_ready)
+    .commit_push_ready(commit_push_ready),
+    .step_forward     (step_forward),
+    .check_hold       (depart.check_hold)
 );

@@ -17,7 +17,9 @@ module gt_header_rewriter_checker
     input logic     [DATA_W-1:0] mac_tdata,
     input logic     [KEEP_W-1:0] mac_tkeep,
     input logic                  mac_tlast,
-    input logic                  mac_abort
+    input logic                  mac_abort,
+    input logic                  check_hold,
+    input logic                  enter_check
 );
 
   logic rd_take;
@@ -70,6 +72,14 @@ module gt_header_rewriter_checker
   assert property (@(posedge clk) !rst_n |-> !rd_ready)
   else $error("read lane taken in reset");
 
+  // No DetNet frame is checked while the limits lag a forward PTP step
+  a_hold_check :
+  assert property (@(posedge clk) disable iff (!rst_n) check_hold |-> !enter_check)
+  else $error("DetNet frame checked against limits from before a PTP step");
+
+  c_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) check_hold && !rd_ready);
+
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) mac_take && mac_abort);
 
@@ -90,5 +100,7 @@ bind gt_header_rewriter gt_header_rewriter_checker u_gt_header_rewriter_checker 
     .mac_tdata  (mac.tdata),
     .mac_tkeep  (mac.tkeep),
     .mac_tlast  (mac.tlast),
-    .mac_abort  (mac.tuser[0])
+    .mac_abort  (mac.tuser[0]),
+    .check_hold (check_hold_q),
+    .enter_check(enter_first && stage[LAST-1].entry.check)
 );

@@ -2,7 +2,8 @@
 
 // The commit log holds one entry per frame committed without discard, in commit order.
 // Model values are in sixteenths of a byte time. taken returns a frame's wire time once the
-// MAC has taken its first beat or the frame was dropped at departure.
+// MAC has taken its first beat or the frame was dropped at departure. check_hold holds DetNet
+// departures while the limits do not yet follow a forward PTP step.
 interface gt_depart_if (
     input logic clk,
     input logic rst_n
@@ -18,6 +19,7 @@ interface gt_depart_if (
   logic        [MODEL_W-1:0] drain;
   logic        [MODEL_W-1:0] bound;
   logic        [MODEL_W-1:0] limit;
+  logic                      check_hold;
 
   logic        [MODEL_W-1:0] mac_backlog;
   logic                      taken_valid;
@@ -32,6 +34,7 @@ interface gt_depart_if (
       output drain,
       output bound,
       output limit,
+      output check_hold,
       input mac_backlog,
       input taken_valid,
       input taken_wire
@@ -45,6 +48,7 @@ interface gt_depart_if (
       input drain,
       input bound,
       input limit,
+      input check_hold,
       output mac_backlog,
       output taken_valid,
       output taken_wire
@@ -58,6 +62,7 @@ interface gt_depart_if (
       input drain,
       input bound,
       input limit,
+      input check_hold,
       input mac_backlog,
       input taken_valid,
       input taken_wire

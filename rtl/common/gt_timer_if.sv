@@ -2,6 +2,7 @@
 
 // A boundary is held until boundary_ready. resync asks for a flush of every cycle queue.
 // remain_ns is the time left to the next boundary, 0 while none can be used.
+// remain_now_ns is the same, less any forward PTP step whose derivation has not yet landed.
 // step pulses with the signed size of a PTP step, so the transmit model can follow it.
 interface gt_timer_if (
     input logic clk,
@@ -20,15 +21,16 @@ interface gt_timer_if (
   logic [MAX_N-1:0]           flush_mask;
   logic [TIME_W-1:0]          next_boundary_ns;
   logic [REMAIN_W-1:0]        remain_ns;
+  logic [REMAIN_W-1:0]        remain_now_ns;
   logic                       step;
   logic signed [TIME_W-1:0]   step_delta_ns;
 
   modport timer(
       output running, output boundary, input boundary_ready, output cycle_id, output bcount, output n,
-      output bank, output resync, output flush_mask, output next_boundary_ns, output remain_ns, output step, output step_delta_ns
+      output bank, output resync, output flush_mask, output next_boundary_ns, output remain_ns, output remain_now_ns, output step, output step_delta_ns
   );
   modport sched(
       input running, input boundary, output boundary_ready, input cycle_id, input bcount, input n,
-      input bank, input resync, input flush_mask, input next_boundary_ns, input remain_ns, input step, input step_delta_ns
+      input bank, input resync, input flush_mask, input next_boundary_ns, input remain_ns, input remain_now_ns, input step, input step_delta_ns
   );
 endinterface

@@ -32,6 +32,8 @@ module gt_egress_scheduler
   localparam int SETTLE_CLOCKS = 8;
   localparam int SETTLE_W = $clog2(SETTLE_CLOCKS + 1);
   localparam int REMAIN_STEP_NS = 8;
+  localparam int STEP_BLOCK_CLOCKS = 4;
+  localparam int STEP_BLOCK_W = $clog2(STEP_BLOCK_CLOCKS + 1);
   localparam int PROD_W = 16 + RATE_W;
   localparam int LEN_S_W = MODEL_W - 2;
   localparam int DEF_W = QUANTUM_W + 2;
@@ -82,6 +84,13 @@ module gt_egress_scheduler
   logic        [      REMAIN_W-1:0]                remain_last;
   logic                                            remain_jump;
   logic                                            accept;
+  logic                                            orphan_valid;
+  logic        [         MAX_N-1:0]                cycle_nonempty_q;
+  logic        [         MAX_N-1:0]                orphan_mask;
+  logic                                            orphan_demote;
+  logic        [    BE_CLASS_W-1:0]                orphan_class;
+  logic                                            step_forward;
+  logic        [  STEP_BLOCK_W-1:0]                step_block;
 
   // Settings of the bank in force
   logic        [              15:0]                guard_ns;
@@ -111,6 +120,7 @@ module gt_egress_scheduler
   logic        [       MODEL_W-1:0]                drain;
   logic        [       MODEL_W-1:0]                margin;
   logic        [       MODEL_W-1:0]                guard_u;
+  logic        [       MODEL_W-1:0]                guard_wide;
   logic        [       MODEL_W-1:0]                allow_u;
   logic        [       MODEL_W-1:0]                lead_u;
   logic        [       MODEL_W-1:0]                bound_u;
@@ -153,6 +163,8 @@ module gt_egress_scheduler
   logic        [NUM_BE_CLASSES-1:0][    DEF_W-1:0] deficit;
   logic        [NUM_BE_CLASSES-1:0][    DEF_W-1:0] deficit_plus;
   logic                                            turn_send;
+  logic        [NUM_BE_CLASSES-1:0]                within_deficit;
+  logic        [NUM_BE_CLASSES-1:0]                within_deficit_plus;
   logic                                            next_found;
   logic        [    BE_CLASS_W-1:0]                next_class;
   be_action_e                                      be_action;
@@ -262,7 +274,7 @@ module gt_egress_scheduler
   logic [NUM_CONV-1:0][SLICES-1:0][PART_W-1:0] conv_part;
   logic [NUM_CONV-1:0][PROD_W-1:0] conv_sum;
 
-  assign conv_in[CONV_REMAIN] = tmr.remain_ns;
+  assign conv_in[CONV_REMAIN] = tmr.remain_now_ns;
   assign conv_in[CONV_GUARD]  = guard_ns;
   assign conv_in[CONV_ALLOW]  = allowance_ns;
   assign conv_in[CONV_LEAD]   = lead_ns;
@@ -277,13 +289,26 @@ module gt_egress_scheduler
       for (int i = 0; i < NUM_CONV; i++) begin
         rate_copy[i] <= (SLICES * SLICE_W)'(rate);
         for (int j = 0; j < SLICES; j++) begin
-          conv_part[i][j] <= PART_W'(conv_in[i]) * PART_W'(rate_copy[i][j]);
+          conv_part[i][j] <= slice_product(conv_in[i], rate_copy[i][j]);
         end
         conv_sum[i] <= PROD_W'(conv_part[i][0]) + (PROD_W'(conv_part[i][1]) << SLICE_W) +
             (PROD_W'(conv_part[i][2]) << (2 * SLICE_W));
       end
     end
   end
+
+  // Multiply 16 bits by 6, as six shifted partial products
+  function automatic logic [PART_W-1:0] slice_product(input logic [15:0] value,
+                                                      input logic [SLICE_W-1:0] slice);
+    logic [PART_W-1:0] sum;
+    sum = '0;
+    for (int k = 0; k < SLICE_W; k++) begin
+      if (slice[k]) begin
+        sum = sum + (PART_W'(value) << k);
+      end
+    end
+    return sum;
+  endfunction
 
   // Convert times in ns into model units
   always_ff @(posedge clk) begin
@@ -298,6 +323,7 @@ module gt_egress_scheduler
       allow_u     <= '0;
       lead_u      <= '0;
       bound_u     <= '0;
+      guard_wide  <= '0;
     end else begin
       remain_prod <= conv_sum[CONV_REMAIN];
       guard_prod <= conv_sum[CONV_GUARD];
@@ -306,6 +332,7 @@ module gt_egress_scheduler
       drain <= MODEL_W'((PROD_W'(rate) * 5) >> 9);
       margin <= MODEL_W'(drain * MARGIN_CLOCKS);
       guard_u <= MODEL_W'((guard_prod + 255) >> 8);
+      guard_wide <= guard_u + {drain[MODEL_W-3:0], 2'b00};
       allow_u <= MODEL_W'((allow_prod + 255) >> 8);
       lead_u <= MODEL_W'(lead_prod >> 8);
       bound_u     <= ((remain_prod >> 8) > PROD_W'(margin)) ?
@@ -332,7 +359,7 @@ module gt_egress_scheduler
     end else begin
       // A commit lands in two clocks: the start first, then the frame's wire time
       floor_u <= (held_back > allow_u) ? held_back : allow_u;
-      busy_start <= ((busy > floor_u) ? busy : floor_u) - drain;
+      busy_start <= (busy > floor_u) ? busy - drain : floor_u - drain;
       commit_land <= sent_q;
       commit_wire <= sent_q ? pending_wire(sent_len_q, overhead) : '0;
       if (commit_land) begin
@@ -417,16 +444,16 @@ module gt_egress_scheduler
   assign be_open = !nonempty_c || held || cycle_hold;
 
   // Wait for the limit to settle after the time left jumps (a boundary or a step taking effect)
-  assign remain_jump = (tmr.remain_ns > remain_last) ||
-      ((remain_last - tmr.remain_ns) > REMAIN_W'(REMAIN_STEP_NS));
+  assign remain_jump = (tmr.remain_now_ns > remain_last) ||
+      ((remain_last - tmr.remain_now_ns) > REMAIN_W'(REMAIN_STEP_NS));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settle      <= SETTLE_W'(SETTLE_CLOCKS);
       remain_last <= '0;
     end else begin
-      remain_last <= tmr.remain_ns;
-      if (remain_jump || accept) begin
+      remain_last <= tmr.remain_now_ns;
+      if (remain_jump || accept || step_forward) begin
         settle <= SETTLE_W'(SETTLE_CLOCKS);
       end else if (settle != '0) begin
         settle <= settle - 1'b1;
@@ -434,12 +461,14 @@ module gt_egress_scheduler
     end
   end
 
-  // Best-effort eligibility
+  // Compare every class head at once, and select by class only after the search
   always_comb begin
     for (int c = 0; c < NUM_BE_CLASSES; c++) begin
       be_len[c] = queues.head[NUM_BE_CLASSES+c].length;
       be_eligible[c] = queues.nonempty[NUM_BE_CLASSES+c] && lead_ok &&
           ($signed(LEN_S_W'(be_len[c])) <= avail_len);
+      within_deficit[c] = ({{(DEF_W - LEN_W) {1'b0}}, be_len[c]} <= deficit[c]);
+      within_deficit_plus[c] = ({{(DEF_W - LEN_W) {1'b0}}, be_len[c]} <= deficit_plus[c]);
     end
   end
 
@@ -457,8 +486,7 @@ module gt_egress_scheduler
     end
   end
 
-  assign turn_send = turn && be_eligible[pointer] &&
-      ({{(DEF_W - LEN_W) {1'b0}}, be_len[pointer]} <= deficit[pointer]);
+  assign turn_send = turn && be_eligible[pointer] && within_deficit[pointer];
 
   always_comb begin
     be_action = BE_NONE;
@@ -468,9 +496,8 @@ module gt_egress_scheduler
         be_action = BE_SEND_TURN;
         be_class  = pointer;
       end else if (next_found) begin
-        be_class = next_class;
-        be_action = ({{(DEF_W - LEN_W) {1'b0}}, be_len[next_class]} <= deficit_plus[next_class]) ?
-            BE_SEND_NEW : BE_NEW_EMPTY;
+        be_class  = next_class;
+        be_action = within_deficit_plus[next_class] ? BE_SEND_NEW : BE_NEW_EMPTY;
       end
     end
   end
@@ -567,50 +594,46 @@ module gt_egress_scheduler
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state               <= ST_STOP;
-      orphan_flush        <= 1'b0;
-      cur_id              <= '0;
-      cur_bcount          <= '0;
-      cur_n               <= N_W'(MAX_N);
-      cur_bank            <= 1'b0;
-      step_gen            <= '0;
-      queues.flush_valid  <= 1'b0;
-      queues.flush_mask   <= '0;
-      queues.flush_demote <= 1'b0;
-      queues.flush_class  <= '0;
-      cycle_running       <= 1'b0;
-      cycle_boundary      <= 1'b0;
-      cycle_id_out        <= '0;
-      cycle_bcount_out    <= '0;
-      cycle_n_out         <= '0;
-      cycle_bank_out      <= 1'b0;
+      state            <= ST_STOP;
+      orphan_flush     <= 1'b0;
+      cur_id           <= '0;
+      cur_bcount       <= '0;
+      cur_n            <= N_W'(MAX_N);
+      cur_bank         <= 1'b0;
+      step_gen         <= '0;
+      orphan_valid     <= 1'b0;
+      orphan_mask      <= '0;
+      orphan_demote    <= 1'b0;
+      orphan_class     <= '0;
+      cycle_running    <= 1'b0;
+      cycle_boundary   <= 1'b0;
+      cycle_id_out     <= '0;
+      cycle_bcount_out <= '0;
+      cycle_n_out      <= '0;
+      cycle_bank_out   <= 1'b0;
     end else begin
-      queues.flush_valid <= 1'b0;
-      cycle_boundary     <= 1'b0;
+      orphan_valid   <= 1'b0;
+      cycle_boundary <= 1'b0;
       if (tmr.step) begin
         step_gen <= step_gen + 1'b1;
       end
       case (state)
         ST_STOP, ST_RUN: begin
           if (accept) begin
-            // Take the boundary and flush on the next clock
-            cur_id              <= tmr.cycle_id;
-            cur_bcount          <= tmr.bcount;
-            cur_n               <= tmr.n;
-            cur_bank            <= tmr.bank;
-            orphan_flush        <= 1'b0;
-            queues.flush_valid  <= 1'b1;
-            queues.flush_mask   <= tmr.flush_mask | ~new_valid_ids;
-            queues.flush_demote <= cfg.port_cfg[PORT][tmr.bank].boundary_demote;
-            queues.flush_class  <= cfg.port_cfg[PORT][tmr.bank].demote_class;
-            state               <= ST_FLUSH;
+            // Take the boundary, flushing in the same clock
+            cur_id       <= tmr.cycle_id;
+            cur_bcount   <= tmr.bcount;
+            cur_n        <= tmr.n;
+            cur_bank     <= tmr.bank;
+            orphan_flush <= 1'b0;
+            state        <= ST_FLUSH;
           end else if (orphan_start && tmr.running) begin
-            orphan_flush        <= 1'b1;
-            queues.flush_valid  <= 1'b1;
-            queues.flush_mask   <= orphans;
-            queues.flush_demote <= boundary_demote;
-            queues.flush_class  <= cfg.port_cfg[PORT][cur_bank].demote_class;
-            state               <= ST_FLUSH;
+            orphan_flush  <= 1'b1;
+            orphan_valid  <= 1'b1;
+            orphan_mask   <= orphans;
+            orphan_demote <= boundary_demote;
+            orphan_class  <= cfg.port_cfg[PORT][cur_bank].demote_class;
+            state         <= ST_FLUSH;
           end else if (!tmr.running) begin
             cycle_running <= 1'b0;
             state         <= ST_STOP;
@@ -643,13 +666,31 @@ module gt_egress_scheduler
     end
   end
 
+  // Flush the ending queue and every nonempty orphan on the clock a boundary is taken. A dequeue
+  // of the clock before is applied ahead of the detach by the queue manager. Orphans are taken
+  // from a registered copy of nonempty, because one that fills meanwhile gets an orphan flush.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_nonempty_q <= '0;
+    end else begin
+      cycle_nonempty_q <= queues.nonempty[MAX_N-1:0];
+    end
+  end
+
+  assign queues.flush_valid = accept || orphan_valid;
+  assign queues.flush_mask = accept ? (tmr.flush_mask | (cycle_nonempty_q & ~new_valid_ids)) :
+      orphan_mask;
+  assign queues.flush_demote = accept ? cfg.port_cfg[PORT][tmr.bank].boundary_demote :
+      orphan_demote;
+  assign queues.flush_class = accept ? cfg.port_cfg[PORT][tmr.bank].demote_class : orphan_class;
+
   // Published cycle of this port
-  assign cycle.running[PORT]  = cycle_running;
+  assign cycle.running[PORT] = cycle_running;
   assign cycle.boundary[PORT] = cycle_boundary;
   assign cycle.cycle_id[PORT] = cycle_id_out;
-  assign cycle.bcount[PORT]   = cycle_bcount_out;
-  assign cycle.n[PORT]        = cycle_n_out;
-  assign cycle.bank[PORT]     = cycle_bank_out;
+  assign cycle.bcount[PORT] = cycle_bcount_out;
+  assign cycle.n[PORT] = cycle_n_out;
+  assign cycle.bank[PORT] = cycle_bank_out;
 
   // Build the commit from the head, which holds until the second clock after the dequeue
   always_comb begin
@@ -746,6 +787,19 @@ module gt_egress_scheduler
   assign stat.drop_reason = stale_drop_q ? DROP_STALE :
       (!discard_drop_q ? DROP_NONE : (discard_step_q ? DROP_PTP_STEP : DROP_BOUNDARY));
 
+  // Close the departure check from a forward step until its time left has been converted
+  assign step_forward = tmr.step && !tmr.step_delta_ns[TIME_W-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_block <= '0;
+    end else if (step_forward) begin
+      step_block <= STEP_BLOCK_W'(STEP_BLOCK_CLOCKS);
+    end else if (step_block != '0) begin
+      step_block <= step_block - 1'b1;
+    end
+  end
+
   // Limits for the departure check
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -754,12 +808,19 @@ module gt_egress_scheduler
       depart.drain        <= '0;
       depart.bound        <= '0;
       depart.limit        <= '0;
+      depart.check_hold   <= 1'b0;
     end else begin
       depart.tag_now      <= cur_bcount[TAG_W-1:0];
       depart.step_gen_now <= step_gen;
       depart.drain        <= drain;
-      depart.bound        <= bound_u;
-      depart.limit        <= (bound_u > guard_u) ? bound_u - guard_u : '0;
+      depart.check_hold   <= step_forward || (step_block != '0);
+      if (step_forward || (step_block != '0)) begin
+        depart.bound <= '0;
+        depart.limit <= '0;
+      end else begin
+        depart.bound <= bound_u;
+        depart.limit <= (bound_u > guard_wide) ? bound_u - guard_wide : '0;
+      end
     end
   end
 

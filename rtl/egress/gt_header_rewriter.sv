@@ -68,6 +68,9 @@ module gt_header_rewriter
   beat_t       [      STAGES-1:0]      stage;
   logic        [      STAGES-1:0]      stage_valid;
   logic                                advance;
+  logic                                advance_front;
+  logic                                hold_entry;
+  logic                                check_hold_q;
   logic                                take;
   logic                                in_frame;
   patch_t                              patch;
@@ -96,6 +99,13 @@ module gt_header_rewriter
   logic                                frame_drop;
   logic                                frame_error;
   logic        [     MODEL_W-1:0]      backlog;
+  logic        [       MODEL_W:0]      backlog_drained;
+  logic        [     MODEL_W-1:0]      backlog_added;
+  logic        [     MODEL_W-1:0]      added_sum;
+  logic        [     MODEL_W-1:0]      added_carry;
+  logic        [     MODEL_W-1:0]      taken_both;
+  logic        [     MODEL_W-1:0]      backlog_next;
+  logic        [     MODEL_W-1:0]      drain_q;
   logic signed [     MODEL_W+1:0]      room;
   logic                                enter_first;
   logic                                enter_late;
@@ -104,7 +114,13 @@ module gt_header_rewriter
 
   // Advance the whole pipeline while the output buffer has room
   assign advance = (skid_count < COUNT_W'(SKID_DEPTH));
-  assign rd.ready = rst_n && advance;
+
+  // Hold a DetNet frame ahead of the last stage until the limits follow a forward PTP step. Only
+  // the stages in front stop, so the frame ahead still leaves on consecutive clocks.
+  assign hold_entry = check_hold_q && stage_valid[LAST-1] && stage[LAST-1].first &&
+      stage[LAST-1].entry.check;
+  assign advance_front = advance && !hold_entry;
+  assign rd.ready = rst_n && advance_front;
   assign take = rd.valid && rd.ready;
   assign depart.log_ready = take && !in_frame;
 
@@ -132,14 +148,20 @@ module gt_header_rewriter
   // Shift the pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid <= '0;
-    end else if (advance) begin
-      stage_valid <= {stage_valid[STAGES-2:0], take};
+      stage_valid  <= '0;
+      check_hold_q <= 1'b0;
+    end else begin
+      check_hold_q <= depart.check_hold;
+      if (advance_front) begin
+        stage_valid <= {stage_valid[STAGES-2:0], take};
+      end else if (advance) begin
+        stage_valid[LAST] <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (advance_front) begin
       stage[0].data  <= rd.data;
       stage[0].keep  <= rd.keep;
       stage[0].last  <= rd.last;
@@ -245,7 +267,7 @@ module gt_header_rewriter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       patch <= '0;
-    end else if (advance && stage_valid[2] && stage[2].first) begin
+    end else if (advance_front && stage_valid[2] && stage[2].first) begin
       patch <= patch_next;
     end
   end
@@ -286,7 +308,7 @@ module gt_header_rewriter
   assign end_estimate = stage[LAST-1].first ?
       (MODEL_W + 1)'(backlog) + (MODEL_W + 1)'(stage[LAST-1].entry.wire_time) :
       (MODEL_W + 1)'(backlog);
-  assign enter_first = advance && stage_valid[LAST-1] && stage[LAST-1].first;
+  assign enter_first = advance_front && stage_valid[LAST-1] && stage[LAST-1].first;
   assign enter_late = stage[LAST-1].entry.check &&
       ((stage[LAST-1].entry.tag != depart.tag_now) ||
        ($signed(
@@ -295,10 +317,11 @@ module gt_header_rewriter
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      room <= '0;
+      room    <= '0;
+      drain_q <= '0;
     end else begin
-      room <= $signed({2'b00, depart.limit}) - $signed({2'b00, backlog}) -
-          $signed({depart.drain, 2'b00});
+      drain_q <= depart.drain;
+      room <= $signed({2'b00, depart.limit}) - $signed({2'b00, backlog});
     end
   end
 
@@ -311,7 +334,7 @@ module gt_header_rewriter
       frame_drop     <= 1'b0;
       frame_error    <= 1'b0;
     end else if (advance) begin
-      if (stage_valid[LAST-1]) begin
+      if (stage_valid[LAST-1] && advance_front) begin
         if (stage[LAST-1].first) begin
           out_drop   <= enter_late;
           frame_drop <= enter_late;
@@ -374,6 +397,26 @@ module gt_header_rewriter
   assign mac_take = mac.tvalid && mac.tready;
   assign first_taken = mac_take && skid_out.first;
 
+  // Form both drained sums first and pick one once the MAC handshake is known
+  assign backlog_drained = {1'b0, backlog} - {1'b0, drain_q};
+  assign added_sum = backlog ^ skid_out.wire_time ^ ~drain_q;
+  assign added_carry = {
+    (backlog[MODEL_W-2:0] & skid_out.wire_time[MODEL_W-2:0]) |
+        (backlog[MODEL_W-2:0] & ~drain_q[MODEL_W-2:0]) |
+        (skid_out.wire_time[MODEL_W-2:0] & ~drain_q[MODEL_W-2:0]),
+    1'b1
+  };
+  assign backlog_added = added_sum + added_carry;
+  always_comb begin
+    if (backlog_drained[MODEL_W]) begin
+      backlog_next = first_taken ? skid_out.wire_time : '0;
+    end else begin
+      backlog_next = first_taken ? backlog_added : backlog_drained[MODEL_W-1:0];
+    end
+  end
+
+  assign taken_both = skid_out.wire_time + stage[LAST-1].entry.wire_time;
+
   // Follow what the MAC has taken but not yet sent, and return taken frames a clock later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -381,11 +424,13 @@ module gt_header_rewriter
       taken_valid_q <= 1'b0;
       taken_wire_q  <= '0;
     end else begin
-      backlog <= ((backlog > depart.drain) ? backlog - depart.drain : '0) +
-          (first_taken ? skid_out.wire_time : '0);
+      backlog <= backlog_next;
       taken_valid_q <= first_taken || (enter_first && enter_late);
-      taken_wire_q <= (first_taken ? skid_out.wire_time : '0) +
-          ((enter_first && enter_late) ? stage[LAST-1].entry.wire_time : '0);
+      if (enter_first && enter_late) begin
+        taken_wire_q <= first_taken ? taken_both : stage[LAST-1].entry.wire_time;
+      end else begin
+        taken_wire_q <= first_taken ? skid_out.wire_time : '0;
+      end
     end
   end
 

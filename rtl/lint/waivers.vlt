@@ -17,8 +17,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_table_if.sv" -match "*'rdata'*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_table_if.sv" -match "*'wdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_table_if.sv" -match "*'addr'*"
 
-// The timer publishes its resync flag, step size and next boundary time for status and its
-// unit testbench; the scheduler acts on flush_mask and remain_ns instead
+// The timer publishes its resync flag, step size, next boundary time and the time left in its
+// own schedule for status and its unit testbench; the scheduler acts on flush_mask, the sign of
+// the step and remain_now_ns instead
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'remain_ns'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'resync'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'step_delta_ns'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'next_boundary_ns'*"

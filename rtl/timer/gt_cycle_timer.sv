@@ -80,6 +80,11 @@ module gt_cycle_timer
   logic signed [     REM_W-1:0] adv_q;
   logic        [     LOW_W+1:0] step_low;
   logic        [     LOW_W+1:0] step_low_q;
+  logic        [     LOW_W+1:0] step_csa_a;
+  logic        [     LOW_W+1:0] step_csa_b;
+  logic        [     LOW_W+1:0] step_csa_c;
+  logic        [     LOW_W+1:0] step_csa_sum;
+  logic        [     LOW_W+1:0] step_csa_carry;
   logic        [    HIGH_W-1:0] step_high_a;
   logic        [    HIGH_W-1:0] step_high_b;
   logic        [    HIGH_W-1:0] step_high;
@@ -202,7 +207,18 @@ module gt_cycle_timer
   end
 
   // Measure a step as the jump less the normal advance, over two clocks
-  assign step_low = {2'b00, ptp_q[LOW_W-1:0]} - {2'b00, ptp_qq[LOW_W-1:0]} - {2'b00, adv_last};
+  // Subtract both terms through one carry-save layer, so only one carry chain is left. The two
+  // ones of the negations enter as the free carry bit and the carry input.
+  assign step_csa_a = {2'b00, ptp_q[LOW_W-1:0]};
+  assign step_csa_b = ~{2'b00, ptp_qq[LOW_W-1:0]};
+  assign step_csa_c = ~{2'b00, adv_last};
+  assign step_csa_sum = step_csa_a ^ step_csa_b ^ step_csa_c;
+  assign step_csa_carry = {
+    (step_csa_a[LOW_W:0] & step_csa_b[LOW_W:0]) | (step_csa_a[LOW_W:0] & step_csa_c[LOW_W:0]) |
+        (step_csa_b[LOW_W:0] & step_csa_c[LOW_W:0]),
+    1'b1
+  };
+  assign step_low = step_csa_sum + step_csa_carry + 1'b1;
   assign step_high = step_high_a - step_high_b + {{(HIGH_W - 2) {step_low_q[LOW_W+1]}}, step_low_q[LOW_W+1:LOW_W]};
   assign step_huge = !((&step_full[FULL_W-1:ACC_W-1]) || !(|step_full[FULL_W-1:ACC_W-1]));
   assign step_small = step_full[ACC_W-1:0];
@@ -537,8 +553,10 @@ module gt_cycle_timer
           default: begin
           end
         endcase
-        // Issue the next skipped boundary on the clock after this one is taken
-        if ((bnd_kind == BK_SKIP) && (skips > SKIP_W'(1)) && !swap_hit_after && !bnd_swap) begin
+        // Issue the next skipped boundary on the clock after this one is taken. A step outcome
+        // that waits to be classified goes first, because it may still drop the skips.
+        if ((bnd_kind == BK_SKIP) && (skips > SKIP_W'(1)) && !swap_hit_after && !bnd_swap &&
+            (div_state != DS_DISTANCE)) begin
           bnd_valid  <= 1'b1;
           bnd_id     <= next_id(bnd_id, act_n);
           bnd_mask   <= MAX_N'(1) << bnd_id;
@@ -611,25 +629,42 @@ module gt_cycle_timer
   assign stat.resync = resync_event;
 
   // Time left and next boundary time, registered
-  logic [31:0] boundary_low;
-  logic        boundary_carry;
-  logic [31:0] boundary_high;
-  logic        boundary_ext;
+  logic        [     31:0] boundary_low;
+  logic                    boundary_carry;
+  logic        [     31:0] boundary_high;
+  logic                    boundary_ext;
+  logic                    step_cut;
+  logic signed [ACC_W-1:0] remain_view;
+
+  // Show the time left in the new time base while a forward step is derived, because the
+  // cycle in force ends no later than that whatever the derivation finds
+  assign step_cut = div_busy && (div_kind == DIV_STEP) && !step_acc[ACC_W-1];
+  assign remain_view = $signed(ACC_W'(remain)) - (step_cut ? step_acc : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tmr.remain_ns  <= '0;
-      boundary_low   <= '0;
+      tmr.remain_ns <= '0;
+      tmr.remain_now_ns <= '0;
+      boundary_low <= '0;
       boundary_carry <= 1'b0;
-      boundary_high  <= '0;
-      boundary_ext   <= '0;
+      boundary_high <= '0;
+      boundary_ext <= '0;
     end else begin
-      if (!running || bnd_valid || (skips != '0) || jump_pending || start_pending || remain[REM_W-1]) begin
+      if (!enabled || !running || bnd_valid || (skips != '0) || jump_pending || start_pending ||
+          remain[REM_W-1]) begin
         tmr.remain_ns <= '0;
       end else if (|remain[REM_W-2:FRAC_W+REMAIN_W]) begin
         tmr.remain_ns <= '1;
       end else begin
         tmr.remain_ns <= remain[FRAC_W+REMAIN_W-1:FRAC_W];
+      end
+      if (!enabled || !running || bnd_valid || (skips != '0) || jump_pending || start_pending ||
+          remain_view[ACC_W-1]) begin
+        tmr.remain_now_ns <= '0;
+      end else if (|remain_view[ACC_W-2:FRAC_W+REMAIN_W]) begin
+        tmr.remain_now_ns <= '1;
+      end else begin
+        tmr.remain_now_ns <= remain_view[FRAC_W+REMAIN_W-1:FRAC_W];
       end
       {boundary_carry, boundary_low} <= {1'b0, ptp_q3[LOW_W-1:FRAC_W]} + {1'b0, 32'($signed(
           remain[REM_W-1:FRAC_W]
