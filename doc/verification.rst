@@ -49,11 +49,14 @@ The testbench is made of these parts:
 
 At the end of a test the testbench lets queued frames drain, compares every
 drop counter, the sent counters by kind, the resynchronization counters and
-the late, early and over-budget counters of every interface it used, and then
-runs ``dv/scripts/check_pcap.py``. That script decodes the captures with
+the late, early and over-budget counters of every interface it used, checks
+that every frame it sent in is counted exactly once as sent or dropped, and
+then runs ``dv/scripts/check_pcap.py``. That script decodes the captures with
 tshark and checks, frame by frame, the MPLS TC or DSCP that the model
 expects, every other TC, DSCP and ECN value, every TTL and hop limit, and
-every IPv4 header checksum. Its exit status is one of the test's checks, so a
+every IPv4 header checksum that verified as sent. The cell accounts are not
+visible through the registers, so cell conservation is left to the unit
+testbenches and the checkers. Its exit status is one of the test's checks, so a
 missing tshark or an unreadable capture fails the test.
 
 A test passes when it ends with ``TEST PASSED checks=<n>``. Every mismatch is
@@ -633,3 +636,189 @@ checkers, so each unit's own assertions run in every test. Each unit test
 runs in a few seconds under the simulator. You run one with
 ``make test TESTS=timer_step_half``, or every test of a unit with
 ``make test TESTS="$(grep -o '^adm_[a-z_]*' dv/tests.list)"``.
+
+Registers and interrupts
+------------------------
+
+The testbench ``tb_regs`` (``dv/regs``) drives ``gt_tcqf_top`` through its
+flat ports and checks the register map, the interrupt and the counters
+against the interface page. Expected values come from that page (reset
+values, field widths, responses, access latencies, interrupt bits) and from
+what the testbench itself sent and received, never from the design. The
+``BUILD`` value is derived from the build options of the package.
+
+The testbench is made of these parts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Job
+   * - AXI4-Lite master
+     - One write and one read at a time, or both at once. Records the clock of
+       every address, data and response transfer, so that latencies, the
+       order of service and the clock on which a write takes effect can be
+       checked.
+   * - Address map
+     - Every listed address with its access type, reset value, writable bits
+       and read latency, and a sample of unlisted addresses in every region.
+   * - NPU drivers and MAC models
+     - One per pipe and port. Send best-effort and MPLS-tagged DetNet frames,
+       and collect every egress frame with its abort flag. The MACs are always
+       ready.
+   * - PTP source
+     - Node time advancing 2.5 ns a clock, with steps on request.
+   * - Reset monitor
+     - On every clock of every reset but the one at power-up, checks that each
+       ``s<i>_tready``, ``m<p>_tvalid``, ``s_axil_*ready``, ``s_axil_bvalid``
+       and ``s_axil_rvalid`` is low and that no beat is taken.
+   * - Watchdog
+     - Ends the test with ``$fatal`` past 2 million clocks, after 100,000
+       clocks with no completed access or beat, or when an access gets no
+       response in 20,000 clocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - ``regs_reset_values``
+     - Every listed address reads its reset value with OKAY and its read
+       latency, and the unlisted samples answer SLVERR with 0. Walking ones and
+       zeros over one register of each kind, then a value unique to its
+       address into every writable register and table entry, read back
+       through the field masks. Writes to read-only registers and counters
+       answer OKAY and change nothing, writes to unlisted addresses answer
+       SLVERR and change nothing (the whole map is read again). Write strobes
+       on a plain register and on a table entry, word 0 staging and its
+       sharing between entries. A second reset restores every reset value and
+       clears the enable and tag mode of every interface entry.
+   * - ``regs_irq``
+     - Initialization done (bit 11), a corrected single-bit error and a
+       double-bit data error (injected into the data memory and carried by a
+       best-effort frame, which leaves intact or aborted), a bank swap of ports
+       0 and 1 (bits 4 and 5) and a PTP step of ten cycles with N = 4 (bits 0
+       to 3 and the resynchronization counters) each set their bit and
+       counter. ``irq`` is checked on the clock each mask or clear write takes
+       effect and on the next. A step with every source masked sets status and
+       leaves ``irq`` low on every clock. Clears of one bit leave the others.
+       A clear of bit 4 that meets a swap on the same clock leaves the bit set.
+       A swap that moves the phase of port 2 by three cycles sets bits 2 and 6
+       and counts no resynchronization. A double-bit error in a cell link sets
+       bit 10, and reset clears it.
+   * - ``regs_mpls_reset_values``
+     - ``regs_reset_values`` on the MPLS-only build, where ``BUILD`` shows
+       neither the regulator nor IP and the flow-table range answers SLVERR.
+   * - ``regs_first_clock``
+     - A write and a read of one register issued together on the first clock
+       after reset: the write is taken on that clock, answers after 3 clocks,
+       and the read returns the written value. A table write on the first
+       clock waits for initialization while a read goes ahead. Ingress
+       ``tready`` stays low until initialization done shows on ``irq``
+       (bit 11 unmasked on the second access). Three resets in
+       mid-traffic, with frames on all four pipes held through reset and a
+       write or a counter read in flight. After each, the first-clock access,
+       reset values, and 80 frames that all leave and are counted.
+   * - ``regs_counters``
+     - Frames and bytes sent per port and kind against the frames the
+       testbench sent and the MACs saw, with low then high reads while port 0
+       is sending. Runt, bad-class and port-disabled drops. Late, early and
+       over-budget counters of an interface and the matching drops. The peak
+       of a cycle queue after ten 60-byte DetNet frames passed through it
+       (ten cells), then 0 after its clearing read.
+
+You run one test with ``make test TESTS=regs_irq``, and each takes under a
+minute in the simulator. The testbench also builds under Verilator for
+coverage.
+
+The interface page leaves some points open, and the testbench does not check
+them: the addresses of the flow tables in the default build, the write
+latency of a counter (the writes take the counter's read latency), the value
+a peak reads after a clearing read while its queue is still occupied, and
+the drop reason under which an aborted frame is counted. Every counter stays
+far below 2^32 in a test, so the high-word latch always holds 0, and the
+testbench checks only that the high word reads 0 and that low words move
+forward.
+
+Formal proofs
+-------------
+
+``make formal`` proves the FIFO, the read-modify-write pipeline and the
+SECDED code at small sizes with SymbiYosys, where a random test can miss a
+rare interleaving. Each proof has a folder in ``formal/`` with its ``.sby``
+file and a harness module that instantiates the unit unchanged and holds the
+properties as immediate assertions under ``FORMAL``, because the proof front
+end reads only those. The same properties are written as concurrent
+assertions in the unit's bound checker, so every simulation that uses the
+unit runs them too. The script ``formal/run_proofs.sh`` runs the tasks four
+at a time, gives each 300 seconds and fails unless every task ends in a pass,
+so a time-out, a crash or an undecided result fails the target. Results and
+logs go to ``build/formal``.
+
+The FIFO and pipeline proofs are unbounded (``abc pdr``), so a pass holds
+for every clock after reset. Their harnesses start in reset and then let
+reset, every input and the RAM contents take any value, within the interface
+rules of the unit's specification. The SECDED proofs are combinational and
+run on ``smtbmc bitwuzla``, which proves them for every data word and every
+pair of bit positions. The whole target takes about 80 seconds on four
+cores.
+
+.. list-table:: Proofs
+   :header-rows: 1
+   :widths: 14 24 50 12
+
+   * - Unit
+     - Sizes (tasks)
+     - Properties
+     - Run time
+   * - ``gt_fifo``
+     - Flops: depth 3 and 4, 2 bits. RAM-backed: depth 2, 4 and 5.
+     - Two words picked at any pushes leave in order, with their values,
+       exactly once, and are offered as soon as they reach the head.
+       ``count`` equals pushes less pops and stays within ``DEPTH``.
+       ``push_ready`` and ``pop_valid`` follow ``count`` exactly and are low
+       in reset, and an offered word is held until it is popped.
+     - 3 s (flops), 20 to 40 s (RAM)
+   * - ``gt_rmw_pipe``
+     - Depth 4 with ``STEAL_AFTER`` 0 and 2, depth 8 with 3, 2 and 3 bits.
+     - Each request and each table access is answered exactly two clocks
+       after its slot, with its address. For one entry chosen at start, the
+       read data and a table read always equal the last value written by an
+       update or a table write, across resets. ``req_ready`` drops only for a
+       table access, a held access is served within ``STEAL_AFTER`` clocks,
+       and a stolen slot is followed by ``STEAL_AFTER`` ready clocks.
+     - 1 to 3 s
+   * - ``gt_secded_enc``, ``gt_secded_dec``
+     - Data widths 4, 14, 16, 52 and 64.
+     - Any data word decodes unflagged. Every single-bit error of the code
+       word, check bits included, is corrected and flagged as single. Every
+       double-bit error is flagged as uncorrectable and not as single.
+     - 2 to 6 s, about 40 s at 52 and 64
+
+A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
+to 2,049 bits and drive only the low two. The unused bits carry no state
+after optimization, and the proof keeps its small size. The proofs read the
+behavioral array of ``gt_ram_1r1w`` and not its macro tiling. The proof front
+end does not know ``$onehot``, so the script proves a copy of
+``gt_secded_dec`` in which the one use is written as ``$countones(...) == 1``,
+its definition in the language standard, and it stops if the decoder ever
+holds another use.
+
+In simulation the same properties are these assertions:
+``gt_fifo_checker`` compares ``count`` and ``pop_data`` with a queue of the
+words taken (``a_count_model``, ``a_pop_order``) and checks
+``push_ready`` and ``pop_valid`` against ``count`` (``a_ready_exact``,
+``a_valid_exact``). ``gt_rmw_pipe_checker`` keeps a shadow of the whole
+table and checks slot timing, addresses, the latest value, lost request
+slots and the wait of a table access (``a_rsp_slot``, ``a_rsp_addr``,
+``a_rsp_latest``, ``a_cfg_slot``, ``a_cfg_latest``,
+``a_slot_lost_to_access``, ``a_access_served``). The SECDED properties are
+combinational and relate the encoder to the decoder, so they run in
+simulation as the checks of ``tb_secded``, not in a bound checker.
+
+The free lists and the bank rotation of the buffer manager are not proved.
+Their sizes come from the package (4,096 rows a group), with no parameter
+to shrink them, and a bounded run at that size would only reach rows that
+were never handed out.

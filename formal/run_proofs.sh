@@ -1,0 +1,51 @@
+#!/bin/bash
+# Run the formal proofs
+
+set -o pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=${FORMAL_OUT:-$root/build/formal}
+limit=${FORMAL_TIMEOUT:-300}
+jobs=${FORMAL_JOBS:-4}
+proofs=(
+  "fifo flop_d3" "fifo flop_d4" "fifo ram_d2" "fifo ram_d4" "fifo ram_d5"
+  "rmw_pipe d4_steal0" "rmw_pipe d4_steal2" "rmw_pipe d8_steal3"
+  "secded w4" "secded w14" "secded w16" "secded w52" "secded w64"
+)
+
+mkdir -p "$out/src"
+echo "formal: running ${#proofs[@]} proofs, $jobs at a time, ${limit}s limit each"
+
+# Spell out $onehot in a copy of the decoder, because the proof front end lacks it
+onehot=$(grep -c '\$onehot(' "$root/rtl/common/gt_secded_dec.sv")
+sed 's/\$onehot(\([a-z_]*\))/($countones(\1) == 1)/' "$root/rtl/common/gt_secded_dec.sv" \
+  > "$out/src/gt_secded_dec.sv"
+if [ "$onehot" -ne 1 ] || grep -q '\$onehot' "$out/src/gt_secded_dec.sv"; then
+  echo "formal: cannot prepare the decoder copy ($onehot uses of \$onehot)"
+  exit 1
+fi
+
+# Run one proof task in its own folder and print its verdict
+run_one() {
+  local proof=$1 task=$2 start status
+  start=$(date +%s)
+  (cd "$root/formal/$proof" &&
+    timeout "$limit" sby -f "$proof.sby" "$task" -d "$out/${proof}_$task" > "$out/${proof}_$task.log" 2>&1)
+  status=$?
+  if [ $status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$out/${proof}_$task.log"; then
+    echo "PASS $proof $task $(($(date +%s) - start))s"
+  elif [ $status -eq 124 ]; then
+    echo "FAIL $proof $task timed out after ${limit}s"
+  else
+    echo "FAIL $proof $task, see $out/${proof}_$task.log"
+  fi
+}
+export -f run_one
+export root out limit
+
+# Run the tasks in parallel and fail on any verdict but a pass
+start=$(date +%s)
+printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1"' | tee "$out/summary.txt"
+passed=$(grep -c '^PASS' "$out/summary.txt")
+echo "formal: $passed of ${#proofs[@]} proofs passed in $(($(date +%s) - start))s"
+[ "$passed" -eq "${#proofs[@]}" ]
