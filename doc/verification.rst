@@ -425,12 +425,19 @@ is compared with the model on these points:
        the boundary.
    * - Clock of a skipped or jump boundary
      - The first exactly 78 clocks after the last step clock. Each further
-       skipped boundary rises on the clock after the previous one was taken.
+       one rises on the clock after the previous one was taken. The first
+       one after a skip that was held when a step's outcome was ready rises
+       exactly 5 clocks after that skip was taken.
    * - Clock of a start boundary
-     - 72 to 82 clocks after the clock on which ``port_enable`` is first
-       seen high, a window because the specification gives no exact clock.
+     - Exactly 72 clocks after the clock on which ``port_enable`` is first
+       seen high. Ports are enabled 3 clocks or more after reset, because
+       the start may come later in the first 3 clocks.
    * - ``cycle_id``, ``bcount``, ``flush_mask``, ``resync``, ``n``, ``bank``
-     - Equal to the model.
+     - Equal to the model. A step whose ``k'`` passes ``k + N - 1``, with
+       ``k`` counting the pending skips, drops them and gives one jump.
+   * - ``running``
+     - Still high on the clock on which ``port_enable`` is first seen low,
+       and low from the next clock.
    * - ``step``, ``step_delta_ns``
      - One pulse exactly 4 clocks after each ``ptp_step``, with the step
        rounded down to whole nanoseconds.
@@ -438,9 +445,20 @@ is compared with the model on these points:
      - On the same clock as each other where paired, counted against the
        model's jumps, swaps and broken swaps.
    * - ``remain_ns``
-     - 0 while ``boundary`` is high or ``running`` is low. Otherwise within
-       12 ns of the model, away from boundaries, steps and derivation
-       outcomes, because the unit's pipeline delay is not specified.
+     - 0 while ``running`` or ``port_enable`` is low, while ``boundary`` is
+       high, and from the clock after a step's outcome until its last
+       skipped boundary is taken. Otherwise the model's time left in whole
+       nanoseconds, taken at the node time and model state of one of the
+       last 14 clocks, because the specification gives no delay (14 clocks
+       is what the scheduler allows). Away from boundaries and steps the
+       delay must stay the same for the whole run.
+   * - ``remain_now_ns``
+     - Equal to ``remain_ns`` on the same clock, less the forward steps from
+       ``s+5`` to the clock the outcome takes effect, and not below 0. The
+       exact difference is seen through whole nanoseconds, so it may be
+       1 ns lower. On the outcome clock itself either value is taken.
+       The value is also compared with the model's time left less the
+       steps, in the same window as ``remain_ns``.
 
 Steps are placed in mid-cycle, at least several hundred nanoseconds from a
 boundary in both time bases, so that the outcome does not depend on clocks
@@ -492,14 +510,19 @@ that the specification leaves free.
      - ``port_enable`` cleared 10 to 60 clocks after a step. The derivation
        is abandoned, no boundary follows, and the next enable starts cleanly.
    * - ``timer_step_skips``
-     - ``boundary_ready`` held low while the three skipped boundaries of a
-       step wait, and a second step of 2 cycles (more skips, behind the
-       pending ones) or of 9 cycles (pending skips dropped, one jump).
+     - N = 8. A step of 3.2 cycles with ``boundary_ready`` held low, so the
+       first skip is held and two wait, then a second step while they wait:
+       2 and 4 cycles (skips added behind), 8 and 9 cycles (pending skips
+       dropped, one jump), a third of a cycle back (cycle kept) and exactly
+       7 cycles (9 skips, since ``k'`` is ``k + N - 1``). The boundary after
+       the held skip rises 5 clocks after it is taken.
 
-Skips added behind pending ones may rise up to 6 clocks after the previous
-one was taken, because the specification does not say when they follow. The
-testbench does not check ``next_boundary_ns``, a swap reached by a skipped
-boundary or a jump, or a step during a swap derivation.
+When a derivation holds forward and backward steps, the specification reads
+either as each forward step ("drops by every forward step") or as their sum
+("the time left in the present node time"), so ``remain_now_ns`` may follow
+either. The testbench does not check ``next_boundary_ns``, a swap reached by
+a skipped boundary or a jump, a step during a swap derivation, or a step
+whose outcome is ready between a skip being taken and the next one rising.
 
 Queue manager unit testbench
 ----------------------------

@@ -6,15 +6,18 @@ module tb_cycle_timer;
   // Node time is kept in units of 2^-16 ns
   localparam longint UNIT = 64'd65536;
   localparam longint ADVANCE = 64'd163840;
-  localparam int DERIVE_CLOCKS = 74;
+  localparam int START_CLOCKS = 72;
+  localparam int RESET_FILL = 3;
   localparam int STEP_EFFECT = 77;
   localparam int STEP_BOUNDARY = 78;
   localparam int STEP_REPORT = 4;
+  localparam int STEP_TRACK = 5;
   localparam int BOUNDARY_LATENCY = 4;
-  localparam int DERIVED_SLACK = 8;
-  localparam int DERIVED_EARLY = 2;
-  localparam longint REMAIN_SLACK = 12;
-  localparam int CHAIN_SLACK = 6;
+  localparam int SKIP_GAP = 1;
+  localparam int SKIP_WAIT_GAP = 5;
+  localparam int REMAIN_DELAY_MAX = 14;
+  localparam int HISTORY = 16;
+  localparam longint REMAIN_MAX = 64'd65535;
   localparam int MAX_CLOCKS = 2_000_000;
   localparam int STALL_CLOCKS = 60_000;
 
@@ -23,7 +26,7 @@ module tb_cycle_timer;
     int          low;
     int          high;
     bit          chain;
-    int          slack;
+    int          gap;
     int          id;
     int unsigned bcount;
     bit [7:0]    mask;
@@ -36,6 +39,11 @@ module tb_cycle_timer;
     int     clock;
     longint delta_ns;
   } step_t;
+
+  typedef struct {
+    int     clock;
+    longint size;
+  } forward_t;
 
   logic clk;
   logic rst_n;
@@ -107,8 +115,18 @@ module tb_cycle_timer;
   int          m_jumps;
   int          m_swaps;
   int          m_breaks;
+  int          m_outcome_clock;
   expect_t     expected        [$];
   step_t       steps           [$];
+  forward_t    forward_steps   [$];
+  longint      step_total;
+  longint      outcome_forward;
+  longint      outcome_net;
+  longint      time_history    [HISTORY];
+  longint      total_history   [HISTORY];
+  longint      next_history    [HISTORY];
+  longint      absorbed_history[HISTORY];
+  bit          zero_history    [HISTORY];
 
   // Observation state
   bit          seen_high;
@@ -121,8 +139,11 @@ module tb_cycle_timer;
   int          break_pulses;
   int          enable_fall;
   int          m_last_change;
+  int          reset_clock;
   int          remain_checks;
-  longint      remain_model;
+  int          remain_now_checks;
+  bit [REMAIN_DELAY_MAX:0] remain_delays;
+  bit          remain_delay_failed;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -175,7 +196,7 @@ module tb_cycle_timer;
     entry.low = low;
     entry.high = high;
     entry.chain = chain;
-    entry.slack = 0;
+    entry.gap = SKIP_GAP;
     entry.id = id;
     entry.bcount = m_b;
     entry.mask = mask;
@@ -226,21 +247,21 @@ module tb_cycle_timer;
   endfunction
 
   // Classify a finished step derivation
-  function automatic void model_classify();
+  function automatic void model_classify(bit held);
     longint k_new;
-    longint k_now;
     int pending;
-    bit held;
     bit [7:0] mask;
     m_last_change = clock;
+    m_outcome_clock = clock;
     k_new = floor_div(m_derive_time - m_phase, m_tc);
     m_deriving = 1'b0;
     m_offset = 0;
+    outcome_forward = forward_total(1'b0);
+    outcome_net = forward_total(1'b1);
+    forward_steps.delete();
 
-    // Skipped boundaries not yet raised still count in k
-    held = tmr.boundary && expected.size() > 0;
+    // Skipped boundaries not yet raised count in k
     pending = expected.size() - (held ? 1 : 0);
-    k_now = m_k - pending;
     if (k_new == m_k || k_new == m_k - 1) begin
       m_next = m_phase + (m_k + 1) * m_tc;
     end else if (k_new > m_k && k_new <= m_k + m_n - 1) begin
@@ -249,7 +270,6 @@ module tb_cycle_timer;
         m_id = (m_id + 1) % m_n;
         push("skip", clock + STEP_BOUNDARY - STEP_EFFECT, clock + STEP_BOUNDARY - STEP_EFFECT,
              skip > m_k || pending > 0 || held, m_id, mask, 1'b0);
-        if (skip == m_k && (pending > 0 || held)) expected[$].slack = CHAIN_SLACK;
       end
       m_k = k_new;
       m_next = m_phase + (m_k + 1) * m_tc;
@@ -263,6 +283,12 @@ module tb_cycle_timer;
       m_jumps++;
       push("jump", clock + STEP_BOUNDARY - STEP_EFFECT, clock + STEP_BOUNDARY - STEP_EFFECT, held,
            m_id, 8'hff, 1'b1);
+    end
+
+    // The boundary after a held skip waited for this outcome
+    if (held && expected.size() > 1) begin
+      expected[1].chain = 1'b1;
+      expected[1].gap   = SKIP_WAIT_GAP;
     end
   endfunction
 
@@ -278,8 +304,8 @@ module tb_cycle_timer;
     m_id = int'(floor_mod(m_k, m_n));
     m_next = m_phase + (m_k + 1) * m_tc;
     m_offset = 0;
-    push("start", m_start_clock + DERIVE_CLOCKS - DERIVED_EARLY,
-         m_start_clock + DERIVE_CLOCKS + DERIVED_SLACK, 1'b0, m_id, 8'hff, 1'b1);
+    push("start", m_start_clock + START_CLOCKS, m_start_clock + START_CLOCKS, 1'b0, m_id, 8'hff,
+         1'b1);
   endfunction
 
   // Compare one taken boundary with the model
@@ -301,11 +327,12 @@ module tb_cycle_timer;
     end
     entry = expected.pop_front();
     if (entry.chain) begin
-      check(rise >= last_take + 1 && rise <= last_take + 1 + entry.slack, $sformatf(
-            "%s boundary b=%0d rose at %0d, previous taken at %0d",
+      check(rise == last_take + entry.gap, $sformatf(
+            "%s boundary b=%0d rose at %0d, expected %0d (previous taken at %0d)",
             entry.kind,
             entry.bcount,
             rise,
+            last_take + entry.gap,
             last_take
             ));
     end else begin
@@ -349,6 +376,149 @@ module tb_cycle_timer;
     end
   endfunction
 
+  // Record the model of this clock for the time-left checks
+  function automatic void record_history();
+    int slot;
+    slot = clock % HISTORY;
+    time_history[slot] = now_u;
+    total_history[slot] = step_total;
+    next_history[slot] = m_next;
+    absorbed_history[slot] = step_total - m_offset;
+    zero_history[slot] = !m_running || m_starting || expected.size() > 0;
+  endfunction
+
+  function automatic void clear_history();
+    for (int slot = 0; slot < HISTORY; slot++) begin
+      time_history[slot] = 0;
+      total_history[slot] = 0;
+      next_history[slot] = 0;
+      absorbed_history[slot] = 0;
+      zero_history[slot] = 1'b1;
+    end
+  endfunction
+
+  // Time left to the boundary of the model at clock state_at, seen at node time of clock time_at
+  function automatic longint past_left(int state_at, int time_at);
+    int state_slot;
+    int time_slot;
+    state_slot = state_at % HISTORY;
+    time_slot = time_at % HISTORY;
+    return next_history[state_slot] - (time_history[time_slot] - total_history[time_slot]
+        + absorbed_history[state_slot]);
+  endfunction
+
+  // Steps that remain_now_ns has taken in by this clock, each forward one or their sum
+  function automatic longint forward_total(bit net);
+    longint total;
+    total = 0;
+    foreach (forward_steps[i]) begin
+      if (clock >= forward_steps[i].clock + STEP_TRACK && (net || forward_steps[i].size > 0)) begin
+        total += forward_steps[i].size;
+      end
+    end
+    return total < 0 ? 0 : total;
+  endfunction
+
+  function automatic longint whole_ns(longint left_u);
+    longint value;
+    value = left_u < 0 ? 0 : left_u / UNIT;
+    return value > REMAIN_MAX ? REMAIN_MAX : value;
+  endfunction
+
+  // Whether a value is the model's time left, less a forward amount, within the allowed delay
+  function automatic bit left_matches(longint value, longint forward,
+                                      output bit [REMAIN_DELAY_MAX:0] delays);
+    bit matched;
+    matched = 1'b0;
+    delays  = '0;
+    for (int state_at = clock - REMAIN_DELAY_MAX; state_at <= clock; state_at++) begin
+      if (state_at < reset_clock) continue;
+      if (zero_history[state_at%HISTORY]) begin
+        if (value == 0) matched = 1'b1;
+        continue;
+      end
+      for (int time_at = clock - REMAIN_DELAY_MAX; time_at <= state_at; time_at++) begin
+        if (time_at < reset_clock) continue;
+        if (whole_ns(past_left(state_at, time_at) - forward) == value) begin
+          matched = 1'b1;
+          if (state_at == clock) delays[clock-time_at] = 1'b1;
+        end
+      end
+    end
+    return matched;
+  endfunction
+
+  // remain_now_ns against remain_ns of the same clock, less the forward steps
+  function automatic bit now_matches(longint remain, longint remain_now, longint forward);
+    if (forward == 0) return remain_now == remain;
+    return remain_now == whole_ns((remain - forward / UNIT) * UNIT)
+        || remain_now == whole_ns((remain - forward / UNIT - 1) * UNIT);
+  endfunction
+
+  // Compare remain_ns and remain_now_ns with the model
+  function automatic void check_remain();
+    bit must_be_zero;
+    bit skipping;
+    bit steady;
+    bit [REMAIN_DELAY_MAX:0] delays;
+    bit [REMAIN_DELAY_MAX:0] unused;
+    longint forward;
+    longint net;
+    longint remain;
+    longint remain_now;
+    remain = longint'(tmr.remain_ns);
+    remain_now = longint'(tmr.remain_now_ns);
+    forward = forward_total(1'b0);
+    net = forward_total(1'b1);
+
+    // Zero while no boundary can be used
+    skipping = 1'b0;
+    foreach (expected[i]) begin
+      if (expected[i].kind == "skip" && clock > m_outcome_clock) skipping = 1'b1;
+    end
+    must_be_zero = !tmr.running || !cfg.global_cfg.port_enable[0] || tmr.boundary || skipping;
+    remain_checks++;
+    if (must_be_zero) begin
+      check(remain == 0, $sformatf(
+            "remain_ns %0d while no boundary can be used (running %0b, enable %0b, boundary %0b, skipping %0b)",
+            remain, tmr.running, cfg.global_cfg.port_enable[0], tmr.boundary, skipping));
+    end else begin
+      check(left_matches(remain, 0, delays), $sformatf(
+            "remain_ns %0d, model %0d now and %0d %0d clocks ago", remain,
+            whole_ns(past_left(clock, clock)), whole_ns(past_left(clock, clock - REMAIN_DELAY_MAX)),
+            REMAIN_DELAY_MAX));
+
+      // Away from changes the delay must stay the same
+      steady = m_running && !m_starting && expected.size() == 0 && !m_deriving
+          && clock - m_last_change > REMAIN_DELAY_MAX + 2 && clock - last_take > REMAIN_DELAY_MAX + 2;
+      if (steady && !remain_delay_failed) begin
+        remain_delays &= delays;
+        if (remain_delays == 0) begin
+          remain_delay_failed = 1'b1;
+          fail($sformatf("remain_ns %0d follows the node time with a changing delay", remain));
+        end
+      end
+    end
+
+    // remain_now_ns is remain_ns less the forward steps taken in, on the outcome clock either
+    remain_now_checks++;
+    if (clock == m_outcome_clock) begin
+      check(now_matches(remain, remain_now, 0) || now_matches(remain, remain_now, outcome_forward)
+              || now_matches(remain, remain_now, outcome_net), $sformatf(
+            "remain_now_ns %0d, remain_ns %0d on the outcome clock, forward steps %0d ns",
+            remain_now, remain, outcome_forward / UNIT));
+    end else begin
+      check(now_matches(remain, remain_now, forward) || now_matches(remain, remain_now, net),
+            $sformatf("remain_now_ns %0d, remain_ns %0d, forward steps of %0d ns (net %0d ns)",
+                      remain_now, remain, forward / UNIT, net / UNIT));
+    end
+    if (forward != 0 && !must_be_zero) begin
+      check(left_matches(remain_now, forward, unused) || left_matches(remain_now, net, unused),
+            $sformatf("remain_now_ns %0d, model %0d now less forward steps of %0d ns", remain_now,
+                      whole_ns(past_left(clock, clock) - forward), forward / UNIT));
+    end
+  endfunction
+
   // Observe the outputs and advance the model, once a clock
   always @(posedge clk) begin
     bit rise;
@@ -358,6 +528,8 @@ module tb_cycle_timer;
     if (!rst_n) begin
       seen_high <= 1'b0;
       seen_take <= 1'b0;
+      reset_clock <= clock + 1;
+      clear_history();
     end else begin
       // Boundaries
       rise = tmr.boundary && (!seen_high || seen_take);
@@ -369,14 +541,17 @@ module tb_cycle_timer;
       end
       seen_high <= tmr.boundary;
       seen_take <= take;
-      if (!tmr.boundary && expected.size() > 0 && expected[0].high < clock && !expected[0].chain) begin
-        fail($sformatf(
-             "%s boundary b=%0d missing, due by %0d",
-             expected[0].kind,
-             expected[0].bcount,
-             expected[0].high
-             ));
-        void'(expected.pop_front());
+      if (!tmr.boundary && expected.size() > 0) begin
+        if (!expected[0].chain && expected[0].high < clock
+            || expected[0].chain && last_take + expected[0].gap < clock) begin
+          fail($sformatf(
+               "%s boundary b=%0d missing, due by %0d",
+               expected[0].kind,
+               expected[0].bcount,
+               expected[0].chain ? last_take + expected[0].gap : expected[0].high
+               ));
+          void'(expected.pop_front());
+        end
       end
 
       if (tmr.running) begin
@@ -400,43 +575,49 @@ module tb_cycle_timer;
         void'(steps.pop_front());
       end
 
-      // Time left, within a few clocks of the model since the unit's pipeline is not specified
-      if (tmr.boundary || !tmr.running) begin
-        check(tmr.remain_ns == 0, $sformatf(
-              "remain_ns %0d while no boundary can be used", tmr.remain_ns));
-      end else if (!ptp_step && m_running && !m_starting && expected.size() == 0 && clock - last_take > 8
-                   && clock - m_last_change > 8 && m_next - (now_u - m_offset) > 16 * UNIT) begin
-        remain_model = (m_next - (now_u - m_offset)) / UNIT;
-        remain_checks++;
-        check(
-            longint'(tmr.remain_ns) <= remain_model + REMAIN_SLACK
-              && longint'(tmr.remain_ns) + REMAIN_SLACK >= remain_model,
-            $sformatf("remain_ns %0d, model %0d", tmr.remain_ns, remain_model));
-      end
-
       // Events
       check(resync_event == stat.resync, "resync_event and stat.resync differ");
       if (stat.resync) resync_pulses++;
       if (swap_event) swap_pulses++;
       if (swap_break) break_pulses++;
-      if (enable_fall >= 0 && clock > enable_fall + 1) begin
+      if (enable_fall >= 0 && clock > enable_fall) begin
         check(!tmr.running, "running still high after port_enable fell");
       end
 
       // Model
       if (ptp_step) begin
         steps.push_back('{clock, floor_div(pending_step_u, UNIT)});
-        if (m_running) begin
+        $display("progress: PTP step of %0d ns at clock %0d, b=%0d", floor_div(pending_step_u, UNIT),
+                 clock, m_b);
+        step_total += pending_step_u;
+        if (m_running && !m_starting) begin
           if (!m_deriving) m_offset = 0;
           m_offset += pending_step_u;
           m_deriving = 1'b1;
           m_derive_end = clock + STEP_EFFECT;
           m_derive_time = now_u;
+          forward_steps.push_back('{clock, pending_step_u});
         end
       end
       if (m_starting && clock == m_start_clock + 1) model_start();
-      if (m_deriving && clock == m_derive_end) model_classify();
+      if (m_deriving && clock == m_derive_end) model_classify(tmr.boundary && !take);
       model_due(now_u);
+
+      // Time left, against the model of this clock and the clocks before
+      record_history();
+      check_remain();
+
+      // Stop the model when port_enable falls, abandoning any derivation
+      if (!cfg.global_cfg.port_enable[0] && (m_running || m_starting)) begin
+        check(tmr.running == m_running, $sformatf(
+              "running %0b on the clock port_enable is first seen low", tmr.running));
+        enable_fall = clock;
+        m_running = 1'b0;
+        m_starting = 1'b0;
+        m_deriving = 1'b0;
+        m_offset = 0;
+        forward_steps.delete();
+      end
     end
   end
 
@@ -506,7 +687,7 @@ module tb_cycle_timer;
     do begin
       @(negedge clk);
       offset = floor_mod(now_u - bank_phase(m_bank), tc_u);
-    end while (offset < tc_u / 10 || offset > tc_u / 2);
+    end while (offset < tc_u / 10 || offset > tc_u / 2 || clock < reset_clock + RESET_FILL);
     cfg.global_cfg.port_enable[0] = 1'b1;
     enable_fall = -1;
     @(posedge clk);
@@ -520,9 +701,6 @@ module tb_cycle_timer;
   task automatic disable_port();
     wait_in_cycle(40);
     cfg.global_cfg.port_enable[0] = 1'b0;
-    @(posedge clk);
-    enable_fall = clock + 1;
-    m_running   = 1'b0;
     repeat (4) @(negedge clk);
     check(!tmr.running, "running high with the port disabled");
   endtask
@@ -726,11 +904,6 @@ module tb_cycle_timer;
       step_time(round == 1 ? 3 * m_tc : m_tc / 4);
       repeat (10 + $urandom_range(50)) @(negedge clk);
       cfg.global_cfg.port_enable[0] = 1'b0;
-      @(posedge clk);
-      enable_fall = clock + 1;
-      m_running = 1'b0;
-      m_deriving = 1'b0;
-      m_offset = 0;
       repeat (200) @(negedge clk);
       check(!tmr.running, "running high after a disable during a derivation");
     end
@@ -740,16 +913,23 @@ module tb_cycle_timer;
 
   // A step while skipped boundaries wait for the scheduler
   task automatic test_step_skips();
+    longint second[6];
     set_bank(m_bank, 8, 4000 + $urandom_range(2000), longint'($urandom_range(1_000_000)));
     enable_port();
     wait_boundaries(2);
-    for (int round = 0; round < 4; round++) begin
-      $display("progress: step during skipped boundaries, round %0d", round);
+
+    // More skips behind, a jump, just past N - 1, a kept cycle, exactly N - 1 beyond
+    second = '{2 * m_tc, 9 * m_tc, 8 * m_tc, -m_tc / 3, 4 * m_tc, 7 * m_tc};
+    foreach (second[round]) begin
+      $display("progress: step of %0d ns during skipped boundaries, round %0d",
+               second[round] / UNIT, round);
       wait_in_cycle(20);
       ready_stall_pct = 100;
       step_time(3 * m_tc + m_tc / 5);
       repeat (STEP_BOUNDARY + 4) @(negedge clk);
-      step_time(round % 2 == 0 ? 2 * m_tc : 9 * m_tc);
+      check(tmr.boundary && expected.size() == 3, $sformatf(
+            "model: %0d boundaries expected, first skip held %0b", expected.size(), tmr.boundary));
+      step_time(second[round]);
       repeat (STEP_BOUNDARY + 20) @(negedge clk);
       ready_stall_pct = 20;
       wait_quiet();
@@ -776,6 +956,7 @@ module tb_cycle_timer;
       repeat (3 + $urandom_range(5)) @(negedge clk);
       expected.delete();
       steps.delete();
+      forward_steps.delete();
       m_running = 1'b0;
       m_deriving = 1'b0;
       m_offset = 0;
@@ -802,6 +983,15 @@ module tb_cycle_timer;
     last_progress = -1;
     taken = 0;
     remain_checks = 0;
+    remain_now_checks = 0;
+    remain_delays = '1;
+    remain_delay_failed = 1'b0;
+    reset_clock = 0;
+    m_outcome_clock = 0;
+    outcome_forward = 0;
+    outcome_net = 0;
+    step_total = 0;
+    clear_history();
     m_last_change = 0;
     jitter = 1'b1;
     ready_stall_pct = 20;
@@ -867,7 +1057,10 @@ module tb_cycle_timer;
           "%0d resynchronizations counted, expected %0d", resync_pulses, m_jumps));
     check(expected.size() == 0, $sformatf("%0d boundaries never issued", expected.size()));
     check(taken > 0, "no boundary was checked");
-    $display("progress: %0d boundaries and %0d remain_ns values checked", taken, remain_checks);
+    check(remain_checks > 0 && remain_now_checks > 0, "no time left was checked");
+    $display("progress: remain_ns delays consistent with the model %b", remain_delays);
+    $display("progress: %0d boundaries, %0d remain_ns and %0d remain_now_ns values checked", taken,
+             remain_checks, remain_now_checks);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin
