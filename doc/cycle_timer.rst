@@ -111,8 +111,6 @@ Timer interface
        the running cycle in the present node time, because a step that keeps
        the cycle ends it exactly there and one that crosses a boundary leaves
        it none. It follows a step from ``t+5`` (see PTP steps).
-   * - ``next_boundary_ns``
-     - Node time of the next boundary, whole nanoseconds. Information only.
    * - ``step``, ``step_delta_ns``
      - One clock per PTP step, with the size of the step in whole
        nanoseconds (signed, rounded down).
@@ -251,7 +249,8 @@ Where requests meet
        until the outcome is classified and rises 5 clocks after the held one
        was taken. If ``k'`` passes ``k + N - 1`` with ``k`` counting the
        pending skips, those are dropped and the jump comes next. Otherwise
-       the new skips are added behind them.
+       the new skips are added behind them. At most 31 skipped boundaries
+       can be pending, and an outcome that would leave more is a jump.
    * - Step while a swap derivation runs or its result waits
      - The swap result is discarded and the step derivation runs. The swap
        derivation is run again afterwards, so a swap boundary may be held for

@@ -520,7 +520,7 @@ that the specification leaves free.
 When a derivation holds forward and backward steps, the specification reads
 either as each forward step ("drops by every forward step") or as their sum
 ("the time left in the present node time"), so ``remain_now_ns`` may follow
-either. The testbench does not check ``next_boundary_ns``, a swap reached by
+either. The testbench does not check a swap reached by
 a skipped boundary or a jump, a step during a swap derivation, or a step
 whose outcome is ready between a skip being taken and the next one rising.
 

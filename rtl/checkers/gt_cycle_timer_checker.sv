@@ -5,6 +5,7 @@ module gt_cycle_timer_checker
 (
     input logic                clk,
     input logic                rst_n,
+    input logic                port_enable,
     input logic                enabled,
     input logic                running,
     input logic                bnd_valid,
@@ -20,6 +21,7 @@ module gt_cycle_timer_checker
     input logic [         3:0] div_state,
     input logic                step_start,
     input logic                step_seen,
+    input logic [         4:0] skips,
     input logic [REMAIN_W-1:0] remain_ns,
     input logic [REMAIN_W-1:0] remain_now_ns
 );
@@ -81,6 +83,12 @@ module gt_cycle_timer_checker
   assert property (@(posedge clk) disable iff (!rst_n) remain_now_ns <= remain_ns)
   else $error("remain_now_ns %0d above remain_ns %0d", remain_now_ns, remain_ns);
 
+  // No time left is offered while the port is disabled
+  a_remain_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !port_enable |-> (remain_ns == '0) && (remain_now_ns == '0))
+  else $error("time left %0d offered with port_enable low", $sampled(remain_ns));
+
   c_divide_done :
   cover property (@(posedge clk) disable iff (!rst_n) div_state == DIV_RESULT);
 
@@ -90,12 +98,16 @@ module gt_cycle_timer_checker
   c_swap :
   cover property (@(posedge clk) disable iff (!rst_n) accept && bnd_swap);
 
+  c_skips_stacked :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(skips) >= 32'(act_n));
+
 
 endmodule
 
 bind gt_cycle_timer gt_cycle_timer_checker u_gt_cycle_timer_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .port_enable  (cfg.global_cfg.port_enable[PORT]),
     .enabled      (enabled),
     .running      (running),
     .bnd_valid    (bnd_valid),
@@ -111,6 +123,7 @@ bind gt_cycle_timer gt_cycle_timer_checker u_gt_cycle_timer_checker (
     .div_state    (div_state),
     .step_start   (step_start),
     .step_seen    (step_seen),
+    .skips        (skips),
     .remain_ns    (tmr.remain_ns),
     .remain_now_ns(tmr.remain_now_ns)
 );

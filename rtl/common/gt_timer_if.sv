@@ -13,24 +13,45 @@ interface gt_timer_if (
   logic                       running;
   logic                       boundary;
   logic                       boundary_ready;
-  logic [CYCLE_W-1:0]         cycle_id;
-  logic [BCOUNT_W-1:0]        bcount;
-  logic [N_W-1:0]             n;
+  logic        [ CYCLE_W-1:0] cycle_id;
+  logic        [BCOUNT_W-1:0] bcount;
+  logic        [     N_W-1:0] n;
   logic                       bank;
   logic                       resync;
-  logic [MAX_N-1:0]           flush_mask;
-  logic [TIME_W-1:0]          next_boundary_ns;
-  logic [REMAIN_W-1:0]        remain_ns;
-  logic [REMAIN_W-1:0]        remain_now_ns;
+  logic        [   MAX_N-1:0] flush_mask;
+  logic        [REMAIN_W-1:0] remain_ns;
+  logic        [REMAIN_W-1:0] remain_now_ns;
   logic                       step;
-  logic signed [TIME_W-1:0]   step_delta_ns;
+  logic signed [  TIME_W-1:0] step_delta_ns;
 
   modport timer(
-      output running, output boundary, input boundary_ready, output cycle_id, output bcount, output n,
-      output bank, output resync, output flush_mask, output next_boundary_ns, output remain_ns, output remain_now_ns, output step, output step_delta_ns
+      output running,
+      output boundary,
+      input boundary_ready,
+      output cycle_id,
+      output bcount,
+      output n,
+      output bank,
+      output resync,
+      output flush_mask,
+      output remain_ns,
+      output remain_now_ns,
+      output step,
+      output step_delta_ns
   );
   modport sched(
-      input running, input boundary, output boundary_ready, input cycle_id, input bcount, input n,
-      input bank, input resync, input flush_mask, input next_boundary_ns, input remain_ns, input remain_now_ns, input step, input step_delta_ns
+      input running,
+      input boundary,
+      output boundary_ready,
+      input cycle_id,
+      input bcount,
+      input n,
+      input bank,
+      input resync,
+      input flush_mask,
+      input remain_ns,
+      input remain_now_ns,
+      input step,
+      input step_delta_ns
   );
 endinterface

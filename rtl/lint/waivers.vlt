@@ -23,7 +23,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_table_if.sv" -match "*'addr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'remain_ns'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'resync'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'step_delta_ns'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'next_boundary_ns'*"
 
 // Units sample the broadcast every clock and need no strobe; the checkers watch it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_cycle_if.sv" -match "*'boundary'*"

@@ -27,7 +27,7 @@ module gt_cycle_timer
   localparam int DIV_REM_W = TC_W + 1;
   localparam int DIV_STEPS = TIME_W;
   localparam int STEP_CNT_W = $clog2(DIV_STEPS + 1);
-  localparam int SKIP_W = 4;
+  localparam int SKIP_W = 5;
 
   typedef enum logic [1:0] {
     DIV_ENABLE = 2'd0,
@@ -99,6 +99,7 @@ module gt_cycle_timer
   logic        [   CYCLE_W-1:0] cur_id;
   logic        [  BCOUNT_W-1:0] bcount;
   logic        [    SKIP_W-1:0] skips;
+  logic        [      SKIP_W:0] skip_total;
   logic                         jump_pending;
   logic                         start_pending;
   logic        [   CYCLE_W-1:0] pending_id;
@@ -259,6 +260,9 @@ module gt_cycle_timer
   assign in_classify = (div_state == DS_DISTANCE) || (div_state == DS_CLASSIFY) ||
       (div_state == DS_APPLY);
   assign accept = bnd_valid && tmr.boundary_ready;
+
+  // Add new skips behind the pending ones, which already count in the distance
+  assign skip_total = {1'b0, skips} + (SKIP_W + 1)'(class_hit_q);
 
   // Start derivations: a step restarts whatever runs
   assign step_start = step_seen && (running || div_busy);
@@ -518,9 +522,9 @@ module gt_cycle_timer
       if (div_state == DS_APPLY) begin
         if (class_ok_q && (class_j_q <= 5'sd0)) begin
           remain <= remain - adv_q - $signed(REM_W'(step_acc));
-        end else if (class_ok_q && ((32'(skips) + 32'(class_hit_q)) < 32'(div_n))) begin
+        end else if (class_ok_q && !skip_total[SKIP_W]) begin
           remain <= remain_new - adv_q;
-          skips  <= skips + class_hit_q;
+          skips  <= SKIP_W'(skip_total);
         end else begin
           remain       <= remain_new - adv_q;
           skips        <= '0;
@@ -628,13 +632,11 @@ module gt_cycle_timer
   assign tmr.flush_mask = bnd_valid ? bnd_mask : '0;
   assign stat.resync = resync_event;
 
-  // Time left and next boundary time, registered
-  logic        [     31:0] boundary_low;
-  logic                    boundary_carry;
-  logic        [     31:0] boundary_high;
-  logic                    boundary_ext;
-  logic                    step_cut;
-  logic signed [ACC_W-1:0] remain_view;
+  // Time left, registered
+  logic                       step_cut;
+  logic signed [   ACC_W-1:0] remain_view;
+  logic        [REMAIN_W-1:0] remain_ns_q;
+  logic        [REMAIN_W-1:0] remain_now_ns_q;
 
   // Show the time left in the new time base while a forward step is derived, because the
   // cycle in force ends no later than that whatever the derivation finds
@@ -643,39 +645,31 @@ module gt_cycle_timer
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tmr.remain_ns <= '0;
-      tmr.remain_now_ns <= '0;
-      boundary_low <= '0;
-      boundary_carry <= 1'b0;
-      boundary_high <= '0;
-      boundary_ext <= '0;
+      remain_ns_q <= '0;
+      remain_now_ns_q <= '0;
     end else begin
       if (!enabled || !running || bnd_valid || (skips != '0) || jump_pending || start_pending ||
           remain[REM_W-1]) begin
-        tmr.remain_ns <= '0;
+        remain_ns_q <= '0;
       end else if (|remain[REM_W-2:FRAC_W+REMAIN_W]) begin
-        tmr.remain_ns <= '1;
+        remain_ns_q <= '1;
       end else begin
-        tmr.remain_ns <= remain[FRAC_W+REMAIN_W-1:FRAC_W];
+        remain_ns_q <= remain[FRAC_W+REMAIN_W-1:FRAC_W];
       end
       if (!enabled || !running || bnd_valid || (skips != '0) || jump_pending || start_pending ||
           remain_view[ACC_W-1]) begin
-        tmr.remain_now_ns <= '0;
+        remain_now_ns_q <= '0;
       end else if (|remain_view[ACC_W-2:FRAC_W+REMAIN_W]) begin
-        tmr.remain_now_ns <= '1;
+        remain_now_ns_q <= '1;
       end else begin
-        tmr.remain_now_ns <= remain_view[FRAC_W+REMAIN_W-1:FRAC_W];
+        remain_now_ns_q <= remain_view[FRAC_W+REMAIN_W-1:FRAC_W];
       end
-      {boundary_carry, boundary_low} <= {1'b0, ptp_q3[LOW_W-1:FRAC_W]} + {1'b0, 32'($signed(
-          remain[REM_W-1:FRAC_W]
-      ))};
-      boundary_high <= ptp_q3[FULL_W-1:LOW_W];
-      boundary_ext <= remain[REM_W-1];
     end
   end
 
-  assign tmr.next_boundary_ns = {
-    boundary_high + {32{boundary_ext}} + 32'(boundary_carry), boundary_low
-  };
+  // Clear the time left on the clock port_enable falls, because the registers above follow it a
+  // clock later and running is still high then
+  assign tmr.remain_ns = cfg.global_cfg.port_enable[PORT] ? remain_ns_q : '0;
+  assign tmr.remain_now_ns = cfg.global_cfg.port_enable[PORT] ? remain_now_ns_q : '0;
 
 endmodule
