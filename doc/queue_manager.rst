@@ -84,17 +84,24 @@ carries the address of a newly allocated block as its link. The link of a
 block is therefore known before the block is written, and no block is read
 and written again to join a list.
 
-One block is written per clock. Among the queues with a waiting block, the
-write arbiter takes the one whose active block holds the most descriptors,
-and the lowest queue number on a tie. It chooses on one clock, takes the
-block from the queue on the next, and the block reaches the RAM on the clock
-after that. If the head block runs empty while a queue's only
-other descriptors are in its waiting block, the waiting block moves to the
-head and is not written. The waiting blocks of all queues serve as the
-write-back buffer (72 blocks). A descriptor that meets a full active block
-and a waiting block in the same queue is lost and raises
-``tail_overflow``. Traffic that follows the arbiter's choices can cause it
-(see Limits), and the checker flags it.
+Waiting blocks leave their queues for the write-back buffer, which writes
+one block a clock to the block RAM. On every clock the take arbiter looks at
+the registered state of the queues and takes up to five waiting blocks, in
+this order:
+
+* every visible queue whose waiting block is urgent, which means that its
+  active block holds five or more descriptors (never more than four queues),
+* one drop or stale queue, in round-robin order over the eight of them,
+* one other visible queue, in round-robin order.
+
+A taken block leaves its queue on the clock it is taken, so lanes placed on
+that clock may already fill the other tail block. It carries as its link a
+block from the free buffer, which the queue keeps as its next write address.
+A waiting block that is not taken moves into the head block when the head
+runs empty. A taken block reaches the RAM three clocks later at the earliest
+and stays visible in the write-back buffer until it is written. The section
+`Write-back buffer`_ shows that no descriptor is lost. If one were, it would
+raise ``tail_overflow``, and the checker flags it.
 
 Dequeue and heads
 -----------------
@@ -124,9 +131,12 @@ When the head block empties, the prefetched next block takes its place in
 the same clock. A queue requests a block RAM read for its next block as soon
 as that block is empty and the queue has blocks in RAM. The read takes four
 clocks from the request to the loaded block, and read requests of all lists
-are served one per clock in round-robin order. With one dequeue a clock the
-head block lasts eight clocks, so ``nonempty`` stays high while the queue
-holds frames. It can drop for a few clocks when many queues prefetch at once.
+are served one per clock in round-robin order. A block that is still in the
+write-back buffer is read from there, with the same timing. With one dequeue
+a clock the head block lasts eight clocks, so ``nonempty`` stays high while
+the queue holds frames. It can drop for a few clocks when many queues prefetch at once,
+and when the head runs empty on the clock its waiting block is taken, because
+that block is then read back.
 
 Flush, detach and demotion
 --------------------------
@@ -159,8 +169,10 @@ list fills the class queue's blocks completely and no part-filled block ever
 reaches the block RAM. The merge moves up to four descriptors a clock, and
 never more than the room left in the target's active block, so a block that
 it fills leaves the next one short. It pauses while its target queue has a
-waiting block and while more than one queue had a waiting block on the clock
-before, so that it uses only block RAM writes that enqueues leave free. Slots share one merge lane in round-robin order over
+waiting block, and while more than one block waited on the clock before,
+counting the waiting blocks of the queues and the blocks of the write-back
+buffer not yet sent to the RAM. It therefore uses only block RAM writes that
+enqueues leave free. Slots share one merge lane in round-robin order over
 ports.
 
 A slot's target depends on its list.
@@ -229,29 +241,32 @@ Flush while the port's slot is busy                Waits for the slot, ``flush_d
 Second ``flush_valid`` before ``flush_done``       Not allowed (asserted)
 Demotion denied by a full shared pool              List goes to the drop queue, cells move from
                                                    the reserve to reclaim
-Head empties as its waiting block is written       The block moves to the head and is not
-                                                   written, the write slot is lost
+Head empties as its waiting block is taken         The block is read back, ``nonempty`` is low
+                                                   for a few clocks
 =================================================  ==============================================
 
 Blocks
 ------
 
-The block RAM holds ``BUF_CELLS / 8 + 128`` blocks (2,176, or 256 in the
-layout build). A block word holds eight descriptors and the link, with
+The block RAM holds ``BUF_CELLS / 8 + 128 + 84`` blocks (2,260, or 340 in
+the layout build). A block word holds eight descriptors and the link, with
 SECDED on each 64-bit part of it. Every queue and every slot owns one allocated
-block that has not been written yet (76 blocks). Free blocks come from a
-counter of never-used blocks after reset and then from a free FIFO with
-SECDED on each entry, and each prefetch read returns its block to the FIFO.
-So the queue manager needs no initialization.
+block that has not been written yet (76 blocks). Takes draw their links from
+a free buffer of 84 entries in front of the block free list. It is filled four
+blocks a clock from a counter of never-used blocks after reset, and then one
+block a clock from a free FIFO with SECDED on each entry. Each prefetch read
+returns its block to the FIFO. So the queue manager needs no initialization.
 
 Every block in the RAM is full, because only full tail blocks are written and
 detached lists are merged descriptor by descriptor. A frame holds at least
 one cell, so at most ``BUF_CELLS`` descriptors exist and at most
 ``BUF_CELLS / 8`` blocks are in the RAM. With the 76 owned blocks that is at
 most 2,124 of 2,176 blocks (204 of 256 in the layout build), and block
-allocation never fails. ``blocks_used`` counts owned, written and in-flight
-blocks. The checker asserts that the free supply is never empty when a block
-is needed and that ``blocks_used`` never passes this bound.
+allocation never fails. ``blocks_used`` counts every block outside the free
+FIFO and the free buffer. The checker asserts that no block is taken without
+room in the write-back buffer and the free buffer, and that ``blocks_used``
+never passes this bound. The 84 extra blocks keep the free FIFO from running
+dry while the free buffer is refilled.
 
 This settles the repeated-demotion case of the design review. If a detached
 list were appended whole, each boundary would close the class queue's
@@ -262,6 +277,59 @@ the 2,100 spare blocks would be gone after about 1,050 cycles while about
 6,000 shared cells were still free. The case is therefore correct for whole
 appends. Merging gives one block per eight descriptors whatever the pattern,
 so no admission check on blocks is needed.
+
+Write-back buffer
+-----------------
+
+The write-back buffer holds 84 blocks with their addresses. It sends the
+oldest block towards the RAM on every clock where it holds one that has not
+been sent, encodes it on the next clock and writes it on the clock after
+that. The entry is freed when the RAM is written.
+
+**No tail overflows.** A visible queue receives at most four enqueues a
+clock, and merges pause while its block waits. It can therefore lose a
+descriptor only on a clock where its block waits, its active block holds five
+or more descriptors and the block is not taken. A block that fills passes at
+most four descriptors on to the other tail block, because a merge stops at
+the end of the block and at most four enqueues follow it. A queue becomes
+urgent only through an enqueue placed while its block waits, so the four
+enqueue lanes make at most four queues urgent on one clock, and the take
+arbiter takes all of them on the next clock. A drop or stale queue receives
+at most one descriptor a clock while its block waits (one redirected head,
+merges pause), and it starts waiting with at most one descriptor in its
+active block. The round robin over the eight takes it within eight clocks,
+before a ninth descriptor can reach it. Both rules hold while the buffers
+have room for five takes, which the next argument shows.
+
+**Worst backlog.** Let W be the blocks in the write-back buffer, V the
+waiting blocks of the 72 queue lists and A the descriptors in their active
+blocks, and let P = 8 (W + V) + A. Every descriptor placed in a tail block
+adds one to P. A block that fills or is taken leaves P unchanged, and a RAM
+write or a waiting block that moves into its head removes eight. A detach
+only removes from P.
+
+Take the last clock t0 on which the buffer held no block that had not been
+sent. No block was taken on the clock before, so every waiting block on t0
+filled on that clock, and V is at most 9 (four enqueue lanes, four
+redirected heads and one merge). W is at most 2, the blocks on their way to
+the RAM, and A is at most 72 × 7 = 504. So P(t0) is at most 592. On every
+later clock the buffer sends a block, so RAM writes fall behind the clocks
+by at most two, and at most eight descriptors a clock are placed outside
+merges (four enqueues and four redirected heads). Without merges P stays at
+most 592 + 16 = 608. A merge runs only after a clock with at most one
+waiting or unsent block, when P is at most 8 × 4 + 504 = 536, and it adds at
+most 12 on its own clock. P therefore never passes 608, and W never passes
+76.
+
+The worst sequence is the one behind this bound. Bring every queue list to
+seven descriptors in its active block, then close one block per enqueue lane
+and one per redirect lane on every clock. The buffer then holds back up to 76
+blocks while the RAM drains them at one a clock, and it keeps room for eight
+takes. The free buffer has as many entries as the write-back buffer. A take
+moves one block from it to the write-back buffer, and every RAM write is
+matched by a refill on the same clock, so once it has filled after reset the
+free buffer holds at least as many blocks as the write-back buffer has room
+for.
 
 Errors
 ------
@@ -283,13 +351,8 @@ clock after reset, because the queue manager accepts enqueues from then on.
 Limits
 ------
 
-* One block is written a clock, and each queue can hold only one waiting
-  block. Traffic that follows the arbiter can therefore overflow a tail: when
-  several queues have a waiting block, four enqueues a clock aimed at the
-  waiting queue with the fullest active block that the arbiter has not
-  chosen fill it before its block is written. Random traffic, four enqueues a
-  clock into one queue and aligned bursts into four queues lose nothing.
-  ``tail_overflow`` reports a loss and the checker flags it.
+* At most five waiting blocks are taken a clock, and the block RAM writes
+  one a clock.
 * A list merges at up to four descriptors a clock, so a long list held in a
   slot delays the next flush of its port.
 * One queue can be dequeued at most every second clock.

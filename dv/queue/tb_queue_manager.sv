@@ -861,6 +861,141 @@ module tb_queue_manager;
     end
   endtask
 
+  // Model of a writer that takes one waiting block a clock, fullest active block first and lowest
+  // queue on a tie, used only to aim the adversary
+  int adv_active [NUM_QUEUES];
+  bit adv_waiting[NUM_QUEUES];
+  int adv_count  [NUM_QUEUES];
+  int adv_take;
+
+  // Place a lane in the model's tail blocks
+  function automatic void adversary_place(int q);
+    adv_count[q]++;
+    if (adv_count[q] <= 8) return;
+    adv_active[q]++;
+    if (adv_active[q] == 8 && !adv_waiting[q]) begin
+      adv_waiting[q] = 1'b1;
+      adv_active[q]  = 0;
+    end else if (adv_active[q] > 8) begin
+      adv_active[q] = 8;
+    end
+  endfunction
+
+  // Write one waiting block a clock, fullest active block first and lowest queue on a tie, chosen
+  // on one clock from the state before its lanes and taken on the next
+  function automatic int adversary_choice(int skip);
+    int best;
+    best = -1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (adv_waiting[q] && q != adv_take && q != skip &&
+          (best < 0 || adv_active[q] > adv_active[best]))
+        best = q;
+    end
+    return best;
+  endfunction
+
+  function automatic void adversary_give();
+    if (adv_take < 0) return;
+    adv_waiting[adv_take] = 1'b0;
+    if (adv_active[adv_take] >= 8) begin
+      adv_waiting[adv_take] = 1'b1;
+      adv_active[adv_take] -= 8;
+    end
+  endfunction
+
+  // Present this clock's lanes and move the model on by one clock
+  function automatic void adversary_step(int lane_queue[NUM_PIPES], int lanes);
+    int pick;
+    pick = adversary_choice(-1);
+    adversary_give();
+    for (int k = 0; k < lanes; k++) begin
+      enqueue(k, lane_queue[k] / QUEUES_PER_PORT, (lane_queue[k] % QUEUES_PER_PORT) >= 8,
+              lane_queue[k] % 8);
+      adversary_place(lane_queue[k]);
+    end
+    adv_take = pick;
+  endfunction
+
+  // Fill many tail blocks at once, then aim four lanes on two clocks running at a waiting queue
+  // that this writer reaches only after both have landed
+  task automatic test_adversary();
+    int best;
+    int lane;
+    int q;
+    int lane_queue[NUM_PIPES];
+    int target;
+    allow_deq = 1'b0;
+    adv_take  = -1;
+    target    = -1;
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      adv_active[i]  = 0;
+      adv_waiting[i] = 1'b0;
+      adv_count[i]   = 0;
+    end
+    for (int round = 0; round < 6; round++) begin
+      $display("progress: adversary round %0d, held %0d", round, outstanding);
+
+      // Bring every visible queue to one descriptor short of a full tail block
+      for (int step = 0; step < 400; step++) begin
+        run_clock();
+        lane = 0;
+        for (int i = 0; i < NUM_QUEUES && lane < NUM_PIPES; i++) begin
+          if (!adv_waiting[i] && (adv_count[i] < 8 || adv_active[i] < 7)) begin
+            lane_queue[lane] = i;
+            lane++;
+          end
+        end
+        adversary_step(lane_queue, lane);
+        finish_clock();
+      end
+
+      // Close four blocks a clock, then chase the queues the writer has not reached
+      for (int step = 0; step < 700; step++) begin
+        run_clock();
+        // Hit the last target again while its block still waits, or the fullest one not chosen yet
+        if (target >= 0 && adv_waiting[target] && target != adv_take) best = target;
+        else best = adversary_choice(adversary_choice(-1));
+        target = -1;
+        lane   = 0;
+        if (step >= 16 && best >= 0 && $urandom_range(3) != 0) begin
+          target = best;
+          for (int k = 0; k < NUM_PIPES; k++) begin
+            lane_queue[lane] = best;
+            lane++;
+          end
+        end else begin
+          for (int i = 0; i < NUM_QUEUES && lane < NUM_PIPES; i++) begin
+            q = (i + $urandom_range(NUM_QUEUES - 1)) % NUM_QUEUES;
+            if (!adv_waiting[q] && adv_count[q] >= 8 &&
+                (adv_active[q] == 7 || $urandom_range(7) == 0)) begin
+              lane_queue[lane] = q;
+              lane++;
+            end
+          end
+        end
+        adversary_step(lane_queue, lane);
+        finish_clock();
+      end
+
+      // Empty the queues before the next round
+      allow_deq = 1'b1;
+      deq_pct   = 100;
+      for (int step = 0; step < 3000; step++) begin
+        run_clock();
+        random_dequeues();
+        finish_clock();
+      end
+      allow_deq = 1'b0;
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        adv_active[i]  = 0;
+        adv_waiting[i] = 1'b0;
+        adv_count[i]   = direct[i].size();
+      end
+      adv_take = -1;
+    end
+    drain();
+  endtask
+
   // A detach racing enqueues into the same queue
   task automatic test_detach_race();
     int target;
@@ -1104,6 +1239,7 @@ module tb_queue_manager;
       "demote_blocks": test_demote_blocks();
       "reclaim": test_reclaim();
       "reset": test_reset();
+      "adversary": test_adversary();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -24,20 +24,22 @@ module gt_queue_manager_checker
     input desc_t                               reclaim_desc,
     input logic    [   PORT_W-1:0]             reclaim_port,
 
-    input logic        [NUM_PIPES-1:0]                 enq_valid_q,
-    input logic        [NUM_PORTS-1:0]                 deq_valid_q,
-    input logic        [NUM_PORTS-1:0]                 deq_fire,
-    input deq_op_e     [NUM_PORTS-1:0]                 deq_op_q,
-    input logic        [NUM_PORTS-1:0]                 reclaim_grant,
-    input list_state_t [NUM_LISTS-1:0]                 state,
-    input logic        [NUM_LISTS-1:0]                 wr_give,
-    input logic        [NUM_LISTS-1:0][LANE_CNT_W-1:0] lost,
-    input logic                                        fresh_valid,
-    input logic        [NUM_LISTS-1:0]                 detach,
-    input logic        [NUM_LISTS-1:0][     POP_W-1:0] pop_count,
-    input logic        [NUM_PORTS-1:0]                 merge_grant,
-    input logic        [    BLOCK_W:0]                 blocks_used,
-    input logic                                        free_overrun
+    input logic        [      NUM_PIPES-1:0]                 enq_valid_q,
+    input logic        [      NUM_PORTS-1:0]                 deq_valid_q,
+    input logic        [      NUM_PORTS-1:0]                 deq_fire,
+    input deq_op_e     [      NUM_PORTS-1:0]                 deq_op_q,
+    input logic        [      NUM_PORTS-1:0]                 reclaim_grant,
+    input list_state_t [      NUM_LISTS-1:0]                 state,
+    input logic        [      NUM_LISTS-1:0]                 wr_give,
+    input logic        [NUM_QUEUE_LISTS-1:0]                 urgent,
+    input logic        [      NUM_LISTS-1:0][LANE_CNT_W-1:0] lost,
+    input logic        [      NUM_TAKES-1:0]                 take_valid,
+    input logic        [         TAKE_W-1:0]                 take_room,
+    input logic        [      NUM_LISTS-1:0]                 detach,
+    input logic        [      NUM_LISTS-1:0][     POP_W-1:0] pop_count,
+    input logic        [      NUM_PORTS-1:0]                 merge_grant,
+    input logic        [          BLOCK_W:0]                 blocks_used,
+    input logic                                              free_overrun
 );
 
   localparam int MAX_BLOCKS_USED = OWNED_BLOCKS + BUF_CELLS / BLOCK_DESCS;
@@ -74,13 +76,21 @@ module gt_queue_manager_checker
   else $error("descriptor count broken");
 
   // Blocks
-  a_one_block_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_give))
-  else $error("two block writes in one clock");
+  a_take_gives :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      wr_give
+  ) == $countones(
+      take_valid
+  ))
+  else $error("a taken list had no waiting block");
 
-  a_block_supply :
-  assert property (@(posedge clk) disable iff (!rst_n) (|wr_give) |-> fresh_valid)
-  else $error("block written without a free block");
+  a_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(take_valid) <= int'(take_room))
+  else $error("more blocks taken than the write-back buffer or free blocks hold");
+
+  a_take_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) ((take_valid + 1'b1) & take_valid) == '0)
+  else $error("takes not packed from take 0");
 
   a_block_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(blocks_used) <= MAX_BLOCKS_USED)
@@ -96,6 +106,12 @@ module gt_queue_manager_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         (state[l].head_rd <= state[l].head_cnt) && (state[l].head_cnt <= FILL_W'(BLOCK_DESCS)))
     else $error("head block pointers out of order in list %0d", l);
+
+    if (l < NUM_QUEUE_LISTS) begin : g_urgent
+      a_urgent_taken :
+      assert property (@(posedge clk) disable iff (!rst_n) (urgent[l] && !detach[l]) |-> wr_give[l])
+      else $error("urgent waiting block of list %0d left in place", l);
+    end
 
     a_full_active_waits :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -145,13 +161,13 @@ module gt_queue_manager_checker
 
     a_drop_on_cycle_queue :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (deq_valid[p] && (deq_op[p] != DEQ_SEND)) |-> (deq_queue[p] < MAX_N))
+        (deq_valid[p] && (deq_op[p] != DEQ_SEND)) |-> (deq_queue[p] < QIDX_W'(MAX_N)))
     else $error("port %0d dropped or demoted a best-effort head", p);
 
     a_deq_not_masked :
     assert property (@(posedge clk) disable iff (!rst_n)
         (deq_valid[p] && flushing_q && !flush_done[p] &&
-         (deq_queue[p] < MAX_N)) |-> !masked_q[deq_queue[p][CYCLE_W-1:0]])
+         (deq_queue[p] < QIDX_W'(MAX_N))) |-> !masked_q[deq_queue[p][CYCLE_W-1:0]])
     else $error("port %0d dequeued a queue that is being flushed", p);
 
     a_one_flush :
@@ -231,8 +247,10 @@ bind gt_queue_manager gt_queue_manager_checker u_queue_manager_checker (
     .reclaim_grant(reclaim_grant),
     .state(state),
     .wr_give(wr_give),
+    .urgent(urgent[NUM_QUEUE_LISTS-1:0]),
     .lost(lost),
-    .fresh_valid(fresh_valid),
+    .take_valid(take_valid),
+    .take_room(take_room),
     .detach(detach),
     .pop_count(pop_count),
     .merge_grant(merge_grant),

@@ -4,7 +4,8 @@ module gt_qm_list
   import gt_pkg::*;
   import gt_qm_pkg::*;
 #(
-    parameter logic [BLOCK_W-1:0] RESET_BLOCK = '0
+    parameter logic [BLOCK_W-1:0] RESET_BLOCK = '0,
+    parameter int URGENT_FILL = FAST_URGENT_FILL
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,12 +21,12 @@ module gt_qm_list
 
     // Block write
     input  logic                 wr_take,
-    input  logic                 fresh_valid,
     input  logic   [BLOCK_W-1:0] fresh_block,
     output logic                 wr_give,
     output logic   [BLOCK_W-1:0] wr_addr,
     output block_t               wr_block,
     output logic                 waiting,
+    output logic                 urgent,
     output logic   [ FILL_W-1:0] active_cnt,
 
     // Prefetch read
@@ -76,6 +77,7 @@ module gt_qm_list
   logic        [   BYTES_W-1:0]             add_bytes;
   logic        [LANE_CNT_W-1:0]             lost_cnt;
   logic                                     give;
+  logic                                     other_free;
 
   // Show the head block
   for (genvar i = 0; i < MAX_POP; i++) begin : g_head
@@ -151,18 +153,19 @@ module gt_qm_list
       nx.head_cnt = '0;
     end
 
-    // Hand the waiting block to the writer unless the head needs it now, judged on registered
-    // state so that a read result does not reach the lanes; after a chain cut the block is
-    // written and read back rather than moved
-    give = wr_take && start.waiting && fresh_valid &&
-        !(head_empty && !start.next_valid && (start.chain_len == '0) && !busy_q);
+    // Hand the waiting block to the write-back buffer when taken; if the head then runs empty the
+    // block is read back rather than moved
+    give = wr_take && start.waiting;
     if (give) begin
       nx.waiting = 1'b0;
       nx.chain_len = nx.chain_len + 1'b1;
       nx.chain_tail = fresh_block;
     end
 
-    // Place lanes after the last descriptor, in the head block while nothing follows it
+    // Place lanes after the last descriptor, in the head block while nothing follows it. Only an
+    // urgent list can reach its other tail block while its block waits, and an urgent list is
+    // always taken, so placement does not wait for the take
+    other_free = !start.waiting || (start.active_cnt >= FILL_W'(URGENT_FILL));
     append_head = !start.next_valid && (start.chain_len == '0) && !busy_q && !start.waiting &&
         (start.active_cnt == '0);
     base = append_head ? VPOS_W'(nx.head_cnt) : ACTIVE_BASE + VPOS_W'(nx.active_cnt);
@@ -170,7 +173,7 @@ module gt_qm_list
     for (int k = 0; k < NUM_LANES; k++) begin
       if (lane_valid[k]) begin
         lane_pos[k] = end_pos;
-        lane_placed[k] = (end_pos < OTHER_BASE) || ((end_pos < END_BASE) && !nx.waiting);
+        lane_placed[k] = (end_pos < OTHER_BASE) || ((end_pos < END_BASE) && other_free);
         end_pos = end_pos + 1'b1;
       end
     end
@@ -295,6 +298,7 @@ module gt_qm_list
   assign wr_addr = st.chain_tail;
   assign wr_block = st.tail[!st.active];
   assign waiting = st.waiting;
+  assign urgent = st.waiting && (st.active_cnt >= FILL_W'(URGENT_FILL));
   assign active_cnt = st.active_cnt;
   assign rd_req = !st.next_valid && (st.chain_len != '0) && !busy_q && !rd_hold;
   assign rd_addr = st.chain_head;

@@ -6,7 +6,12 @@ package gt_qm_pkg;
   // Descriptor blocks, SECDED on each 64-bit word of a block
   localparam int BLOCK_DESCS = 8;
   localparam int FILL_W = 4;
-  localparam int NUM_BLOCKS = BUF_CELLS / BLOCK_DESCS + 128;
+
+  // Write-back buffer and the free blocks in front of it, sized in the specification
+  localparam int WB_DEPTH = 84;
+  localparam int WB_PTR_W = $clog2(WB_DEPTH);
+  localparam int WB_COUNT_W = $clog2(WB_DEPTH + 1);
+  localparam int NUM_BLOCKS = BUF_CELLS / BLOCK_DESCS + 128 + WB_DEPTH;
   localparam int BLOCK_W = $clog2(NUM_BLOCKS);
   localparam int CHAIN_W = BLOCK_W + 1;
   localparam int BLOCK_DATA_W = BLOCK_DESCS * DESC_W + BLOCK_W;
@@ -27,6 +32,16 @@ package gt_qm_pkg;
 
   // Blocks owned by lists after reset: list i owns block i
   localparam int OWNED_BLOCKS = NUM_LISTS;
+
+  // Block takes a clock: four for the visible queues, one for the drop and stale queues
+  localparam int FAST_TAKES = 4;
+  localparam int NUM_TAKES = FAST_TAKES + 1;
+  localparam int TAKE_W = $clog2(NUM_TAKES + 1);
+  localparam int NUM_SLOW_LISTS = NUM_PORTS * (LISTS_PER_PORT - QUEUES_PER_PORT);
+
+  // Fill of the active block from which a waiting block must leave on this clock
+  localparam int FAST_URGENT_FILL = BLOCK_DESCS - NUM_PIPES + 1;
+  localparam int SLOW_URGENT_FILL = BLOCK_DESCS;
 
   // Lanes into a list, in placement order: merge, admission, redirect
   localparam int MERGE_LANES = 4;

@@ -62,130 +62,141 @@ module gt_queue_manager
   } slot_state_e;
 
   // List wiring
-  logic        [      NUM_LISTS-1:0][ NUM_LANES-1:0]              lane_valid;
-  desc_t       [      NUM_LISTS-1:0][ NUM_LANES-1:0]              lane_desc;
-  logic        [      NUM_LISTS-1:0][     POP_W-1:0]              pop_count;
-  desc_t       [      NUM_LISTS-1:0][   MAX_POP-1:0]              head_desc;
-  logic        [      NUM_LISTS-1:0][    FILL_W-1:0]              head_avail;
-  logic        [      NUM_LISTS-1:0]                              wr_take;
-  logic        [      NUM_LISTS-1:0]                              wr_give;
-  logic        [      NUM_LISTS-1:0][   BLOCK_W-1:0]              wr_addr;
-  block_t      [      NUM_LISTS-1:0]                              wr_block;
-  logic        [      NUM_LISTS-1:0]                              waiting;
-  logic        [      NUM_LISTS-1:0][    FILL_W-1:0]              active_cnt;
-  logic        [      NUM_LISTS-1:0]                              rd_hold;
-  logic        [      NUM_LISTS-1:0]                              rd_req;
-  logic        [      NUM_LISTS-1:0][   BLOCK_W-1:0]              rd_addr;
-  logic        [      NUM_LISTS-1:0]                              rd_grant;
-  logic        [      NUM_LISTS-1:0]                              rd_done;
-  logic        [      NUM_LISTS-1:0]                              rd_busy;
-  logic        [      NUM_LISTS-1:0]                              detach;
-  logic        [      NUM_LISTS-1:0][   BLOCK_W-1:0]              spare_block;
-  logic        [      NUM_LISTS-1:0]                              load;
-  list_state_t [      NUM_LISTS-1:0]                              load_state;
-  list_state_t [      NUM_LISTS-1:0]                              state;
-  logic        [      NUM_LISTS-1:0][LANE_CNT_W-1:0]              lost;
+  logic        [      NUM_LISTS-1:0][      NUM_LANES-1:0]              lane_valid;
+  desc_t       [      NUM_LISTS-1:0][      NUM_LANES-1:0]              lane_desc;
+  logic        [      NUM_LISTS-1:0][          POP_W-1:0]              pop_count;
+  desc_t       [      NUM_LISTS-1:0][        MAX_POP-1:0]              head_desc;
+  logic        [      NUM_LISTS-1:0][         FILL_W-1:0]              head_avail;
+  logic        [      NUM_LISTS-1:0]                                   wr_take;
+  // Gives are watched by the checker, the arbiter's takes drive the store
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [      NUM_LISTS-1:0]                                   wr_give;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [      NUM_LISTS-1:0][        BLOCK_W-1:0]              wr_addr;
+  block_t      [      NUM_LISTS-1:0]                                   wr_block;
+  logic        [      NUM_LISTS-1:0]                                   waiting;
+  // Slots are never taken, so their flags are left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [      NUM_LISTS-1:0]                                   urgent;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [      NUM_LISTS-1:0][        BLOCK_W-1:0]              fresh_for;
+  logic        [      NUM_LISTS-1:0][         FILL_W-1:0]              active_cnt;
+  logic        [      NUM_LISTS-1:0]                                   rd_hold;
+  logic        [      NUM_LISTS-1:0]                                   rd_req;
+  logic        [      NUM_LISTS-1:0][        BLOCK_W-1:0]              rd_addr;
+  logic        [      NUM_LISTS-1:0]                                   rd_grant;
+  logic        [      NUM_LISTS-1:0]                                   rd_done;
+  logic        [      NUM_LISTS-1:0]                                   rd_busy;
+  logic        [      NUM_LISTS-1:0]                                   detach;
+  logic        [      NUM_LISTS-1:0][        BLOCK_W-1:0]              spare_block;
+  logic        [      NUM_LISTS-1:0]                                   load;
+  list_state_t [      NUM_LISTS-1:0]                                   load_state;
+  list_state_t [      NUM_LISTS-1:0]                                   state;
+  logic        [      NUM_LISTS-1:0][     LANE_CNT_W-1:0]              lost;
 
   // Registered requests
-  logic        [      NUM_PIPES-1:0]                              enq_valid_q;
-  qid_t        [      NUM_PIPES-1:0]                              enq_qid_q;
-  desc_t       [      NUM_PIPES-1:0]                              enq_desc_q;
-  logic        [      NUM_PORTS-1:0]                              deq_valid_q;
-  logic        [      NUM_PORTS-1:0][    QIDX_W-1:0]              deq_queue_q;
-  deq_op_e     [      NUM_PORTS-1:0]                              deq_op_q;
+  logic        [      NUM_PIPES-1:0]                                   enq_valid_q;
+  qid_t        [      NUM_PIPES-1:0]                                   enq_qid_q;
+  desc_t       [      NUM_PIPES-1:0]                                   enq_desc_q;
+  logic        [      NUM_PORTS-1:0]                                   deq_valid_q;
+  logic        [      NUM_PORTS-1:0][         QIDX_W-1:0]              deq_queue_q;
+  deq_op_e     [      NUM_PORTS-1:0]                                   deq_op_q;
 
   // Dequeue results
-  logic        [      NUM_PORTS-1:0]                              deq_fire;
-  desc_t       [      NUM_PORTS-1:0]                              deq_desc;
-  logic        [      NUM_PORTS-1:0]                              redirect_valid;
-  logic        [      NUM_PORTS-1:0]                              redirect_stale;
+  logic        [      NUM_PORTS-1:0]                                   deq_fire;
+  desc_t       [      NUM_PORTS-1:0]                                   deq_desc;
+  logic        [      NUM_PORTS-1:0]                                   redirect_valid;
+  logic        [      NUM_PORTS-1:0]                                   redirect_stale;
 
   // Flush and slots
-  logic        [      NUM_PORTS-1:0]                              flush_active_q;
-  logic        [      NUM_PORTS-1:0][     MAX_N-1:0]              flush_left_q;
-  logic        [      NUM_PORTS-1:0]                              flush_demote_q;
-  logic        [      NUM_PORTS-1:0][BE_CLASS_W-1:0]              flush_class_q;
-  logic        [      NUM_PORTS-1:0]                              flush_done_q;
-  slot_state_e [      NUM_PORTS-1:0]                              slot_state_q;
-  logic        [      NUM_PORTS-1:0]                              slot_stale_q;
-  logic        [      NUM_PORTS-1:0]                              slot_demote_q;
-  logic        [      NUM_PORTS-1:0][BE_CLASS_W-1:0]              slot_class_q;
-  logic        [      NUM_PORTS-1:0][    LIST_W-1:0]              slot_target_q;
-  logic        [      NUM_PORTS-1:0]                              detach_flush;
-  logic        [      NUM_PORTS-1:0][   CYCLE_W-1:0]              detach_index;
-  logic        [      NUM_PORTS-1:0][   COUNT_W-1:0]              detached_frames;
-  logic        [      NUM_PORTS-1:0]                              decide_flush;
-  logic        [      NUM_PORTS-1:0]                              decide_stale;
-  logic        [      NUM_PORTS-1:0]                              detach_q;
-  logic        [      NUM_PORTS-1:0]                              detach_stale_q;
-  logic        [      NUM_PORTS-1:0][      QIDX_W:0]              detach_local_q;
-  logic        [      NUM_PORTS-1:0][     MAX_N-1:0][COUNT_W-1:0] peak_q;
+  logic        [      NUM_PORTS-1:0]                                   flush_active_q;
+  logic        [      NUM_PORTS-1:0][          MAX_N-1:0]              flush_left_q;
+  logic        [      NUM_PORTS-1:0]                                   flush_demote_q;
+  logic        [      NUM_PORTS-1:0][     BE_CLASS_W-1:0]              flush_class_q;
+  logic        [      NUM_PORTS-1:0]                                   flush_done_q;
+  slot_state_e [      NUM_PORTS-1:0]                                   slot_state_q;
+  logic        [      NUM_PORTS-1:0]                                   slot_stale_q;
+  logic        [      NUM_PORTS-1:0]                                   slot_demote_q;
+  logic        [      NUM_PORTS-1:0][     BE_CLASS_W-1:0]              slot_class_q;
+  logic        [      NUM_PORTS-1:0][         LIST_W-1:0]              slot_target_q;
+  logic        [      NUM_PORTS-1:0]                                   detach_flush;
+  logic        [      NUM_PORTS-1:0][        CYCLE_W-1:0]              detach_index;
+  logic        [      NUM_PORTS-1:0][        COUNT_W-1:0]              detached_frames;
+  logic        [      NUM_PORTS-1:0]                                   decide_flush;
+  logic        [      NUM_PORTS-1:0]                                   decide_stale;
+  logic        [      NUM_PORTS-1:0]                                   detach_q;
+  logic        [      NUM_PORTS-1:0]                                   detach_stale_q;
+  logic        [      NUM_PORTS-1:0][           QIDX_W:0]              detach_local_q;
+  logic        [      NUM_PORTS-1:0][          MAX_N-1:0][COUNT_W-1:0] peak_q;
 
   // Account requests
-  logic        [      NUM_PORTS-1:0]                              slot_ask;
-  logic        [      NUM_PORTS-1:0]                              slot_asked;
-  logic        [      NUM_PORTS-1:0]                              slot_chosen;
-  logic        [      NUM_PORTS-1:0][   COUNT_W-1:0]              drop_acc_q;
-  logic        [      NUM_PORTS-1:0][   COUNT_W-1:0]              drop_new;
-  logic        [      NUM_PORTS-1:0]                              acc_req;
-  logic        [      NUM_PORTS-1:0]                              acc_chosen;
-  logic                                                           slot_req_valid;
-  logic        [         PORT_W-1:0]                              slot_req_port;
-  logic                                                           acc_req_valid;
-  logic        [         PORT_W-1:0]                              acc_req_port;
-  logic                                                           move_req_q;
-  logic                                                           move_to_reclaim_q;
-  logic        [         PORT_W-1:0]                              move_port_q;
-  logic        [     BE_CLASS_W-1:0]                              move_cls_q;
-  logic        [        COUNT_W-1:0]                              move_cells_q;
-  logic        [         PORT_W-1:0]                              answer_port_q;
+  logic        [      NUM_PORTS-1:0]                                   slot_ask;
+  logic        [      NUM_PORTS-1:0]                                   slot_asked;
+  logic        [      NUM_PORTS-1:0]                                   slot_chosen;
+  logic        [      NUM_PORTS-1:0][        COUNT_W-1:0]              drop_acc_q;
+  logic        [      NUM_PORTS-1:0][        COUNT_W-1:0]              drop_new;
+  logic        [      NUM_PORTS-1:0]                                   acc_req;
+  logic        [      NUM_PORTS-1:0]                                   acc_chosen;
+  logic                                                                slot_req_valid;
+  logic        [         PORT_W-1:0]                                   slot_req_port;
+  logic                                                                acc_req_valid;
+  logic        [         PORT_W-1:0]                                   acc_req_port;
+  logic                                                                move_req_q;
+  logic                                                                move_to_reclaim_q;
+  logic        [         PORT_W-1:0]                                   move_port_q;
+  logic        [     BE_CLASS_W-1:0]                                   move_cls_q;
+  logic        [        COUNT_W-1:0]                                   move_cells_q;
+  logic        [         PORT_W-1:0]                                   answer_port_q;
 
   // Merge lane
-  logic        [      NUM_PORTS-1:0]                              merge_req;
-  logic        [      NUM_PORTS-1:0]                              merge_grant;
-  logic                                                           merge_any;
-  logic        [         PORT_W-1:0]                              merge_port;
-  logic        [         LIST_W-1:0]                              merge_target;
-  logic        [          POP_W-1:0]                              merge_count;
-  logic        [      NUM_PORTS-1:0][    FILL_W-1:0]              merge_room;
-  logic        [    MERGE_LANES-1:0]                              merge_valid;
-  desc_t       [    MERGE_LANES-1:0]                              merge_desc;
-  logic        [     WAIT_CNT_W-1:0]                              waiting_count_q;
+  logic        [      NUM_PORTS-1:0]                                   merge_req;
+  logic        [      NUM_PORTS-1:0]                                   merge_grant;
+  logic                                                                merge_any;
+  logic        [         PORT_W-1:0]                                   merge_port;
+  logic        [         LIST_W-1:0]                                   merge_target;
+  logic        [          POP_W-1:0]                                   merge_count;
+  logic        [      NUM_PORTS-1:0][         FILL_W-1:0]              merge_room;
+  logic        [    MERGE_LANES-1:0]                                   merge_valid;
+  desc_t       [    MERGE_LANES-1:0]                                   merge_desc;
+  logic        [     WAIT_CNT_W-1:0]                                   waiting_count_q;
+  logic                                                                merge_room_ok;
 
   // Reclaim engine
-  logic        [      NUM_PORTS-1:0]                              reclaim_req;
-  logic        [      NUM_PORTS-1:0]                              reclaim_grant;
-  logic                                                           reclaim_any;
-  logic        [         PORT_W-1:0]                              reclaim_pick;
-  logic                                                           reclaim_room;
-  logic        [      RECLAIM_W-1:0]                              reclaim_in;
-  logic        [      RECLAIM_W-1:0]                              reclaim_out;
+  logic        [      NUM_PORTS-1:0]                                   reclaim_req;
+  logic        [      NUM_PORTS-1:0]                                   reclaim_grant;
+  logic                                                                reclaim_any;
+  logic        [         PORT_W-1:0]                                   reclaim_pick;
+  logic                                                                reclaim_room;
+  logic        [      RECLAIM_W-1:0]                                   reclaim_in;
+  logic        [      RECLAIM_W-1:0]                                   reclaim_out;
   // The buffer's ready gives its room, so its count is left unread
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [                1:0]                              reclaim_count;
+  logic        [                1:0]                                   reclaim_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  desc_t                                                          reclaim_desc;
+  desc_t                                                               reclaim_desc;
 
   // Block store
-  logic                                                           fresh_valid;
-  logic        [        BLOCK_W-1:0]                              fresh_block;
-  logic                                                           write_valid;
-  logic        [        BLOCK_W-1:0]                              write_addr;
-  block_t                                                         write_block;
-  logic        [NUM_QUEUE_LISTS-1:0]                              write_take;
-  logic        [      NUM_LISTS-1:0]                              read_grant;
-  logic                                                           read_valid;
-  logic        [         LIST_W-1:0]                              read_list;
-  logic        [        BLOCK_W-1:0]                              read_addr;
-  logic                                                           done_valid;
-  logic        [         LIST_W-1:0]                              done_list;
-  block_t                                                         done_block;
-  logic        [        BLOCK_W-1:0]                              done_next;
-  logic                                                           done_bad;
-  logic                                                           store_single;
-  logic                                                           store_double;
-  logic                                                           free_overrun;
-  logic                                                           fatal_q;
+  logic        [      NUM_TAKES-1:0]                                   take_valid;
+  logic        [      NUM_TAKES-1:0][NUM_QUEUE_LISTS-1:0]              take_list;
+  logic        [      NUM_TAKES-1:0][        BLOCK_W-1:0]              take_addr;
+  block_t      [      NUM_TAKES-1:0]                                   take_block;
+  logic        [      NUM_TAKES-1:0][        BLOCK_W-1:0]              fresh_block;
+  logic        [         TAKE_W-1:0]                                   take_room;
+  logic        [     WB_COUNT_W-1:0]                                   wb_count;
+  logic        [NUM_QUEUE_LISTS-1:0]                                   write_take;
+  logic        [      NUM_LISTS-1:0]                                   read_grant;
+  logic                                                                read_valid;
+  logic        [         LIST_W-1:0]                                   read_list;
+  logic        [        BLOCK_W-1:0]                                   read_addr;
+  logic                                                                done_valid;
+  logic        [         LIST_W-1:0]                                   done_list;
+  block_t                                                              done_block;
+  logic        [        BLOCK_W-1:0]                                   done_next;
+  logic                                                                done_bad;
+  logic                                                                store_single;
+  logic                                                                store_double;
+  logic                                                                free_overrun;
+  logic                                                                fatal_q;
 
   // Register enqueue and dequeue requests
   always_ff @(posedge clk) begin
@@ -290,7 +301,9 @@ module gt_queue_manager
   // Lists
   for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
     gt_qm_list #(
-        .RESET_BLOCK(BLOCK_W'(l))
+        .RESET_BLOCK(BLOCK_W'(l)),
+        .URGENT_FILL(((l < NUM_QUEUE_LISTS) && (l % LISTS_PER_PORT >= QUEUES_PER_PORT)) ?
+                     SLOW_URGENT_FILL : FAST_URGENT_FILL)
     ) u_list (
         .clk(clk),
         .rst_n(rst_n),
@@ -300,12 +313,12 @@ module gt_queue_manager
         .head_desc(head_desc[l]),
         .head_avail(head_avail[l]),
         .wr_take(wr_take[l]),
-        .fresh_valid(fresh_valid),
-        .fresh_block(fresh_block),
+        .fresh_block(fresh_for[l]),
         .wr_give(wr_give[l]),
         .wr_addr(wr_addr[l]),
         .wr_block(wr_block[l]),
         .waiting(waiting[l]),
+        .urgent(urgent[l]),
         .active_cnt(active_cnt[l]),
         .rd_hold(rd_hold[l]),
         .rd_req(rd_req[l]),
@@ -345,6 +358,7 @@ module gt_queue_manager
     logic               flush_pick;
     logic [CYCLE_W-1:0] flush_index;
     logic               stale_pick;
+    logic               stale_ready;
     logic [   QIDX_W:0] candidate;
     logic               candidate_valid;
     logic               candidate_busy;
@@ -359,10 +373,14 @@ module gt_queue_manager
     end
 
     assign flush_pick = (slot_state_q[p] == SLOT_IDLE) && (flush_left_q[p] != '0);
-    assign stale_pick = (slot_state_q[p] == SLOT_IDLE) && !flush_active_q[p] &&
-        !port_if[p].flush_valid && (state[LIST0+STALE_INDEX].frames != '0);
+    assign stale_ready = (slot_state_q[p] == SLOT_IDLE) && !flush_active_q[p] &&
+        (state[LIST0+STALE_INDEX].frames != '0);
+    assign stale_pick = stale_ready && !port_if[p].flush_valid;
     assign candidate = flush_pick ? (QIDX_W + 1)'(flush_index) : (QIDX_W + 1)'(STALE_INDEX);
-    assign candidate_valid = flush_pick || stale_pick;
+
+    // Hold off reads of the candidate from registered state only, so a flush request reaches no
+    // read grant; a stale queue held for one clock longer than needed loses nothing
+    assign candidate_valid = flush_pick || stale_ready;
     assign candidate_busy = flush_pick ? rd_busy[LIST0+int'(flush_index)] :
         rd_busy[LIST0+STALE_INDEX];
 
@@ -641,6 +659,10 @@ module gt_queue_manager
     end
   end
 
+  // Merge only while at most one full block is held back, so merges never grow the backlog
+  assign merge_room_ok = ((WB_COUNT_W + 1)'(waiting_count_q) + (WB_COUNT_W + 1)'(wb_count)) <=
+      (WB_COUNT_W + 1)'(1);
+
   // Merge one slot a clock into its target, using only write bandwidth that enqueues leave
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_merge_req
     localparam int SLOT = SLOT_LIST0 + p;
@@ -660,7 +682,7 @@ module gt_queue_manager
     end
 
     assign merge_req[p] = (slot_state_q[p] == SLOT_MERGE) && (head_avail[SLOT] != '0) &&
-        !target_waiting && (waiting_count_q <= WAIT_CNT_W'(1));
+        !target_waiting && merge_room_ok;
 
     // Fill the target's active block at most to its end, so a block it fills leaves a short one
     always_comb begin
@@ -739,22 +761,38 @@ module gt_queue_manager
   assign reclaim_valid = reclaim.valid && reclaim.ready;
   assign reclaim_bytes = reclaim_desc.length;
 
-  // Choose block writes, fullest active block first
+  // Take waiting blocks into the write-back buffer, urgent ones first, judged on registered state
+  // only so that no dequeue reaches a take
   gt_qm_write_arbiter u_write_arbiter (
       .clk(clk),
       .rst_n(rst_n),
       .waiting(waiting[NUM_QUEUE_LISTS-1:0]),
-      .active_cnt(active_cnt[NUM_QUEUE_LISTS-1:0]),
+      .urgent(urgent[NUM_QUEUE_LISTS-1:0]),
+      .detach(detach[NUM_QUEUE_LISTS-1:0]),
+      .room(take_room),
+      .take_valid(take_valid),
+      .take_list(take_list),
       .take(write_take)
   );
 
+  // Gather each taken block and hand its list the free block that becomes its link
   always_comb begin
-    write_valid = |wr_give;
-    write_addr  = '0;
-    write_block = '0;
-    for (int l = 0; l < NUM_LISTS; l++) begin
-      write_addr  = write_addr | (wr_give[l] ? wr_addr[l] : '0);
-      write_block = write_block | (wr_give[l] ? wr_block[l] : '0);
+    for (int k = 0; k < NUM_TAKES; k++) begin
+      take_addr[k]  = '0;
+      take_block[k] = '0;
+      for (int l = 0; l < NUM_QUEUE_LISTS; l++) begin
+        take_addr[k]  = take_addr[k] | (take_list[k][l] ? wr_addr[l] : '0);
+        take_block[k] = take_block[k] | (take_list[k][l] ? wr_block[l] : '0);
+      end
+    end
+  end
+
+  always_comb begin
+    fresh_for = '0;
+    for (int l = 0; l < NUM_QUEUE_LISTS; l++) begin
+      for (int k = 0; k < NUM_TAKES; k++) begin
+        fresh_for[l] = fresh_for[l] | (take_list[k][l] ? fresh_block[k] : '0);
+      end
     end
   end
 
@@ -786,12 +824,12 @@ module gt_queue_manager
   gt_qm_block_store u_store (
       .clk(clk),
       .rst_n(rst_n),
-      .fresh_valid(fresh_valid),
+      .take_valid(take_valid),
+      .take_addr(take_addr),
+      .take_block(take_block),
       .fresh_block(fresh_block),
-      .fresh_take(write_valid),
-      .wr_valid(write_valid),
-      .wr_addr(write_addr),
-      .wr_block(write_block),
+      .take_room(take_room),
+      .wb_count(wb_count),
       .rd_valid(read_valid),
       .rd_list(read_list),
       .rd_addr(read_addr),
