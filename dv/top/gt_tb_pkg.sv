@@ -127,6 +127,7 @@ package gt_tb_pkg;
   localparam bit [19:0] REG_SWAP = 20'h00100;
   localparam bit [19:0] REG_BANKED = 20'h10000;
   localparam bit [19:0] REG_IFACE_TABLE = 20'h20000;
+  localparam bit [19:0] REG_FLOW_TABLE = 20'h40000;
   localparam bit [19:0] REG_DROPS = 20'h80000;
   localparam bit [19:0] REG_SENT = 20'h80400;
   localparam bit [19:0] REG_RESYNCS = 20'h80500;
@@ -198,6 +199,7 @@ package gt_tb_pkg;
     int offset;
     int want_d = -1;
     longint sender_delay_ns = -1;
+    longint chosen_b = -1;
 
     function int tuser();
       return port | iface << 2 | flow << 8 | cls << 18;
@@ -274,6 +276,7 @@ package gt_tb_pkg;
       f.offset = offset;
       f.want_d = want_d;
       f.sender_delay_ns = sender_delay_ns;
+      f.chosen_b = chosen_b;
       return f;
     endfunction
   endclass
@@ -710,6 +713,20 @@ package gt_tb_pkg;
       gtm_set(F_IF_BUDGET_CELLS, f, bank << 2 | port, budget_cells);
     endtask
 
+    // Flow contracts and binding of a pipe's PE regulator
+    task flow_contract(int pipe, int f, int bank, int bytes, int cells);
+      bit [19:0] addr = REG_FLOW_TABLE + 20'(pipe * 'h10000 + bank * 'h2000 + f * 8);
+      axil.write_ok(addr, 32'(cells));
+      axil.write_ok(addr + 4, 32'(bytes));
+      gtm_set(F_FLOW_BYTES, pipe, bank << 16 | f, bytes);
+      gtm_set(F_FLOW_CELLS, pipe, bank << 16 | f, cells);
+    endtask
+
+    task flow_port(int pipe, int f, int port);
+      axil.write_ok(REG_FLOW_TABLE + 20'(pipe * 'h10000 + 'h4000 + f * 4), 32'(port));
+      gtm_set(F_FLOW_PORT, pipe, f, port);
+    endtask
+
     task iface_pipe(int f, int pipe);
       iface_pipe_word[f/16][2*(f%16)+:2] = 2'(pipe);
       axil.write_ok(REG_IFACE_PIPE + 20'(4 * (f / 16)), iface_pipe_word[f/16]);
@@ -759,6 +776,8 @@ package gt_tb_pkg;
     int stalls;
     bit stalled_now;
     bit avoid_boundaries;
+    bit avoid_crossing;
+    bit modelled = 1;
     int sent;
     tb_rng rng;
     tb_pcap_writer pcap;
@@ -793,6 +812,7 @@ package gt_tb_pkg;
       int cycle;
       if (f.tag_mode < 0) return;
       if (f.want_d >= 0) begin
+        f.chosen_b = gtm_bcount(f.port);
         cycle = (gtm_cycle_id(f.port) + f.want_d - f.offset + 2 * n) % n;
       end else if (f.sender_delay_ns >= 0) begin
         longint sent_ns = node_ns - f.sender_delay_ns - grid_phase[f.port];
@@ -819,9 +839,11 @@ package gt_tb_pkg;
           stalls = 0;
         end
         if (next_last) begin
-          foreach (current.data[i]) gtm_byte(current.data[i]);
-          current.model_id = gtm_frame(pipe, clock, first_clock, current.tuser(),
-                                       int'(current.keep_error) | stalls << 1);
+          if (modelled) begin
+            foreach (current.data[i]) gtm_byte(current.data[i]);
+            current.model_id = gtm_frame(pipe, clock, first_clock, current.tuser(),
+                                         int'(current.keep_error) | stalls << 1);
+          end
           current.last_clock = clock;
           if (pcap != null) pcap.write(clock * CLOCK_PS / 1000, current.data);
           sent++;
@@ -847,6 +869,12 @@ package gt_tb_pkg;
         end
         beats = (queue[0].length() + 63) / 64;
         if (avoid_boundaries && !gtm_quiet(queue[0].port, clock + beats + 1 + 2, 4)) return;
+        // A frame whose distance is chosen now must be decided in this cycle
+        if (avoid_crossing && queue[0].want_d >= 0) begin
+          int port = queue[0].port;
+          longint into = (node_ns - grid_phase[port]) % grid_tc[port];
+          if ((grid_tc[port] - into) * 2 / 5 < beats + 40) return;
+        end
         current = queue.pop_front();
         idle_left = -1;
         beat = 0;

@@ -111,6 +111,11 @@ module tb_top;
   int reset_clocks;
   bit count_ready;
   bit [63:0] used_ifaces[4];
+  bit track_margin;
+  longint worst_margin_ns;
+  longint margin_count;
+  longint departed_bytes[int][4][longint];
+  longint departed_flow_bytes[int][longint];
 
   // Checks
   function automatic void pass_check();
@@ -178,6 +183,7 @@ module tb_top;
       return;
     end
     pass_check();
+    if (track_margin && !d.abort) note_departure(port, id, f.flow, d);
 
     // Content: unchanged but for the tag and the IPv4 checksum
     kind = gtm_verdict(id, V_EXPECT_KIND);
@@ -221,6 +227,48 @@ module tb_top;
     end
     if (expect_fd[port] != 0 && !d.abort)
       $fdisplay(expect_fd[port], "%08h %0d %0d %0d", tag, kind, kind == 1 ? (offset - f.mpls_offset) / 4 : 0, value);
+  endfunction
+
+  // Time left to the end of the cycle at the end of FCS, and the bytes each
+  // interface got out in each cycle
+  function automatic void note_departure(int port, int id, int flow, tb_departure d);
+    longint b;
+    longint cycle_end;
+    longint margin;
+    if (gtm_verdict(id, V_DETNET) == 0) return;
+    b = gtm_verdict(id, V_TARGET_B);
+    cycle_end = gtm_boundary_ns(port, b + 1);
+    if (cycle_end < 0) cycle_end = gtm_boundary_ns(port, b) + grid_tc[port];
+    margin = cycle_end - d.end_ns;
+    if (margin_count == 0 || margin < worst_margin_ns) worst_margin_ns = margin;
+    margin_count++;
+    check(margin >= 0, $sformatf("port %0d: DetNet frame %0d ends %0d ns after its cycle b=%0d", port, id, -margin,
+                                 b));
+    if (gtm_verdict(id, V_CLASS) == 9)
+      departed_flow_bytes[gtm_verdict(id, V_PIPE) * 1024 + flow][b] += gtm_verdict(id, V_LENGTH);
+    else
+      departed_bytes[gtm_verdict(id, V_IFACE)][port][b] += gtm_verdict(id, V_LENGTH);
+  endfunction
+
+  // Admitted DetNet frames that did not leave whole, which must be none
+  function automatic int lost_detnet(output int admitted);
+    int lost = 0;
+    admitted = 0;
+    foreach (sent[tag]) begin
+      int id = sent[tag].model_id;
+      if (id < 0 || gtm_verdict(id, V_DETNET) == 0 || gtm_verdict(id, V_DROP) != 0) continue;
+      // A decision at a boundary may go either way, and the counters allow for it
+      if (gtm_verdict(id, V_FATE) != 1 && gtm_verdict(id, V_AMBIGUOUS) != 0 && gtm_verdict(id, V_ALT_DROP) != 0)
+        continue;
+      admitted++;
+      if (gtm_verdict(id, V_FATE) != 1) begin
+        lost++;
+        fail_check($sformatf("admitted DetNet frame %0d (pipe %0d, interface %0d, port %0d, %0d bytes) has fate %0d",
+                             id, sent[tag].pipe, sent[tag].iface, sent[tag].port, sent[tag].length(),
+                             gtm_verdict(id, V_FATE)));
+      end
+    end
+    return lost;
   endfunction
 
   // Per-clock work, on values sampled at the rising edge
@@ -730,11 +778,26 @@ module tb_top;
       offer(f);
     end
     wait_idle(2000000);
+    wait_clocks(100);
     begin
       longint late = 0;
-      for (int p = 0; p < 4; p++) late += gtm_drops(p, R_LATE);
-      if (variation_percent < 50) check(late == 0, $sformatf("%0d late frames at a variation below Tc / 2", late));
-      else check(late > 0, "a variation of 0.6 Tc gives late frames");
+      longint open = 0;
+      longint seen = 0;
+      for (int p = 0; p < 4; p++) begin
+        longint value;
+        axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_LATE), value);
+        seen += value;
+        late += gtm_drops(p, R_LATE);
+        open += gtm_drops_open(p, R_LATE);
+      end
+      $display("tb_top: variation %0d %% of Tc: %0d late frames counted, model %0d (%0d open either way)",
+               variation_percent, seen, late, open);
+      if (variation_percent < 50) begin
+        check(late == 0, $sformatf("%0d late frames at a variation below Tc / 2", late));
+        check(seen == 0, $sformatf("%0d late frames counted at a variation below Tc / 2", seen));
+      end else begin
+        check(late > 0, "a variation of 0.6 Tc gives late frames");
+      end
     end
     finish_test(4 * tc * 2 / 5);
   endtask
@@ -968,6 +1031,301 @@ module tb_top;
     finish_test(40000);
   endtask
 
+  // Best effort in full one-beat frames, the only size at which four pipes can
+  // offer twice every port's rate next to DetNet at half of it
+  function automatic int busy_length();
+    return 64;
+  endfunction
+
+  // DetNet at half of every port within budgets from the reserve rule, best
+  // effort saturating the pipes, frames of 64 to 9,216 bytes on all four pipes
+  task automatic test_target_load(int cycles);
+    int n = 4;
+    int tc = 10000;
+    int dmax = 2;
+    int reserve = 2000;
+    int lead_cells = (LEAD_NS * 100 + 671) / 672;
+    int cell_budget = (reserve - lead_cells) / (dmax + 1) / 4;
+    int half_port = tc * 125 / 10 / 2 / 4;
+    int byte_budget = half_port * 6 / 5;
+    longint per_clock_milli = longint'(half_port) * 1080 / (tc * 2 / 5);
+    longint credit_milli[4][4];
+    int next_length[4][4];
+    longint be_wire[4];
+    int be_port[4] = '{0, 1, 2, 3};
+    longint detnet_bytes_start[4];
+    longint detnet_frames_start[4];
+    longint clock_start;
+    longint span_ps;
+    bit feeding = 1;
+    bit measuring = 0;
+    int lost;
+    int admitted;
+    base_setup(n, tc, 1, dmax, 4);
+    for (int f = 0; f < 4; f++)
+      for (int p = 0; p < 4; p++)
+        for (int bank = 0; bank < 2; bank++)
+          cfg.iface(f, p, bank, 1, mode_of(f), offset_of(f, p, n), byte_budget, cell_budget);
+    $display("tb_top: reserve %0d cells, budget %0d bytes and %0d cells per interface, port and cycle (rule: %0d <= %0d)",
+             reserve, byte_budget, cell_budget, 4 * cell_budget * (dmax + 1) + lead_cells, reserve);
+
+    // Best-effort admission at saturation depends on when cells are freed, so it is left open
+    gtm_set(F_BE_OPEN, 0, 0, 1);
+    for (int i = 0; i < 4; i++) begin
+      npu[i].avoid_boundaries = 1;
+      npu[i].avoid_crossing = 1;
+    end
+    for (int i = 0; i < 4; i++)
+      for (int p = 0; p < 4; p++) next_length[i][p] = builder.length(9212);
+    track_margin = 1;
+
+    // DetNet paced at 54 % of each port against budgets of 60 %, with a
+    // distance fixed per pipe and port, best effort whenever a pipe runs short
+    fork
+      while (feeding) begin
+        for (int pipe = 0; pipe < 4; pipe++) begin
+          for (int p = 0; p < 4; p++) begin
+            credit_milli[pipe][p] += per_clock_milli;
+            if (credit_milli[pipe][p] >= longint'(next_length[pipe][p]) * 1000) begin
+              tb_frame f = transit(pipe, p, pipe, next_length[pipe][p], 1 + (pipe + p) % dmax, n);
+              f.tag_mode = mode_of(pipe);
+              offer(f);
+              credit_milli[pipe][p] -= longint'(next_length[pipe][p]) * 1000;
+              next_length[pipe][p] = builder.length(9212);
+            end
+          end
+          if (npu[pipe].queue.size() < 2) begin
+            tb_frame f = best_effort(pipe, be_port[pipe], rng.below(8), busy_length());
+            be_port[pipe] = (be_port[pipe] + 1) % 4;
+            offer(f);
+            if (measuring) be_wire[f.port] += f.length() + OVERHEAD;
+          end
+        end
+        @(posedge clk);
+      end
+    join_none
+
+    // Measure after two cycles of warm-up
+    wait_clocks(2 * tc * 2 / 5);
+    for (int p = 0; p < 4; p++) begin
+      detnet_bytes_start[p] = gtm_sent_bytes(p, 0);
+      detnet_frames_start[p] = gtm_sent_frames(p, 0);
+    end
+    clock_start = clock;
+    measuring = 1;
+    count_ready = 1;
+    $display("tb_top: measuring over %0d cycles of %0d ns", cycles, tc);
+    wait_clocks(longint'(cycles) * tc * 2 / 5);
+    measuring = 0;
+    count_ready = 0;
+    for (int i = 0; i < 4; i++)
+      $display("tb_top: pipe %0d tready low on %0d of %0d clocks with a frame waiting", i, ready_low[i],
+               clock - clock_start);
+    span_ps = (clock - clock_start) * CLOCK_PS;
+    for (int p = 0; p < 4; p++) begin
+      longint wire_bytes = gtm_sent_bytes(p, 0) - detnet_bytes_start[p] + OVERHEAD * (gtm_sent_frames(p, 0) -
+                                                                                 detnet_frames_start[p]);
+      longint detnet_ppm = wire_bytes * 80 * 1000000 / span_ps;
+      longint be_ppm = be_wire[p] * 80 * 1000000 / span_ps;
+      $display("tb_top: port %0d DetNet sent %0d ppm of the wire time, best effort offered %0d ppm", p, detnet_ppm,
+               be_ppm);
+      check(detnet_ppm >= 500000, $sformatf("port %0d carried DetNet on only %0d ppm of the wire time", p,
+                                            detnet_ppm));
+      check(be_ppm >= 2000000, $sformatf("port %0d was offered best effort of only %0d ppm", p, be_ppm));
+    end
+    feeding = 0;
+
+    // Drain every cycle that holds DetNet, then count what was lost
+    wait_idle(2000000);
+    wait_clocks(longint'(dmax + 2) * tc * 2 / 5);
+    lost = lost_detnet(admitted);
+    $display("tb_top: %0d admitted DetNet frames, %0d lost, worst margin %0d ns before the boundary over %0d departures",
+             admitted, lost, worst_margin_ns, margin_count);
+    check(lost == 0, $sformatf("%0d admitted DetNet frames lost", lost));
+    check(margin_count > 0 && worst_margin_ns >= 0, $sformatf("worst margin %0d ns", worst_margin_ns));
+    track_margin = 0;
+    finish_test(100);
+  endtask
+
+  // One interface at twice its budget on port 0, next to in-budget interfaces
+  // on every port and on the same pipe, and if asked one PE flow at three
+  // times its contract on port 1 next to in-contract flows
+  task automatic test_isolation_iface(int cycles, bit with_flow);
+    int n = 4;
+    int tc = 10000;
+    int byte_budget = 8000;
+    int cell_budget = 60;
+    int offender_length = 1000;
+    localparam int PE_FLOWS = 4;
+    int pe_pipe[PE_FLOWS] = '{1, 1, 2, 0};
+    int pe_flow[PE_FLOWS] = '{5, 6, 5, 3};
+    int pe_port[PE_FLOWS] = '{1, 1, 1, 0};
+    int pe_percent[PE_FLOWS] = '{300, 60, 60, 60};
+    int contract_bytes = 4000;
+    int contract_cells = 40;
+    int pe_length = 500;
+    longint pe_credit_milli[PE_FLOWS];
+    longint pe_sent_bytes[longint];
+    longint per_clock_milli[8][4];
+    longint credit_milli[8][4];
+    int next_length[8][4];
+    longint offered_bytes[longint];
+    longint expect_bytes[longint];
+    longint expect_cells[longint];
+    int victims = 0;
+    bit feeding = 1;
+    bit [31:0] build;
+    base_setup(n, tc, 1, 2, 8);
+    for (int f = 0; f < 8; f++)
+      for (int p = 0; p < 4; p++)
+        for (int bank = 0; bank < 2; bank++)
+          cfg.iface(f, p, bank, 1, mode_of(f), offset_of(f, p, n), byte_budget, cell_budget);
+    axil.read_ok(REG_BUILD, build);
+    $display("tb_top: PE regulator %s, flow part %s", build[0] ? "built" : "not built", with_flow ? "on" : "off");
+    if (with_flow) begin
+      check(build[0] == 1'b1, "the flow part needs the PE regulator");
+      for (int k = 0; k < PE_FLOWS; k++) begin
+        for (int bank = 0; bank < 2; bank++)
+          cfg.flow_contract(pe_pipe[k], pe_flow[k], bank, contract_bytes, contract_cells);
+        cfg.flow_port(pe_pipe[k], pe_flow[k], pe_port[k]);
+      end
+    end
+
+    // Offender at 200 % of its byte budget, victims at 60 %
+    for (int f = 0; f < 8; f++)
+      for (int p = 0; p < 4; p++) begin
+        int percent = f == 0 && p == 0 ? 200 : 60;
+        per_clock_milli[f][p] = longint'(byte_budget) * percent * 10 / (tc * 2 / 5);
+        next_length[f][p] = f == 0 && p == 0 ? offender_length : rng.range(200, 1514);
+      end
+    for (int i = 0; i < 4; i++) begin
+      npu[i].avoid_boundaries = 1;
+      npu[i].avoid_crossing = 1;
+    end
+    track_margin = 1;
+    fork
+      while (feeding) begin
+        for (int k = 0; k < PE_FLOWS && with_flow; k++) begin
+          pe_credit_milli[k] += longint'(contract_bytes) * pe_percent[k] * 10 / (tc * 2 / 5);
+          if (pe_credit_milli[k] >= longint'(pe_length) * 1000) begin
+            tb_frame frame = transit(pe_pipe[k], pe_port[k], pe_pipe[k], pe_length, 1, n);
+            frame.tag_mode = mode_of(pe_pipe[k]);
+            frame.cls = 9;
+            frame.flow = pe_flow[k];
+            offer(frame);
+            pe_credit_milli[k] -= longint'(pe_length) * 1000;
+          end
+        end
+        for (int f = 0; f < 8; f++) begin
+          for (int p = 0; p < 4; p++) begin
+            credit_milli[f][p] += per_clock_milli[f][p];
+            if (credit_milli[f][p] >= longint'(next_length[f][p]) * 1000) begin
+              tb_frame frame = transit(f % 4, p, f, next_length[f][p], f == 0 && p == 0 ? 1 : 1 + f % 2, n);
+              frame.tag_mode = mode_of(f);
+              offer(frame);
+              credit_milli[f][p] -= longint'(next_length[f][p]) * 1000;
+              next_length[f][p] = f == 0 && p == 0 ? offender_length : rng.range(200, 1514);
+            end
+          end
+        end
+        @(posedge clk);
+      end
+    join_none
+    wait_clocks(longint'(cycles) * tc * 2 / 5);
+    feeding = 0;
+    wait_idle(2000000);
+    wait_clocks(4 * tc * 2 / 5);
+
+    // Victims: every frame admitted, sent, and in the cycle its sender chose
+    foreach (sent[tag]) begin
+      tb_frame f = sent[tag];
+      int id = f.model_id;
+      if (f.cls == 8 && f.iface == 0 && f.port == 0) continue;
+      if (f.cls == 9 && f.pipe == pe_pipe[0] && f.flow == pe_flow[0]) continue;
+      victims++;
+      check(gtm_verdict(id, V_DROP) == 0 && gtm_verdict(id, V_FATE) == 1,
+            $sformatf("victim frame %0d (interface %0d, port %0d) drop %0d fate %0d", id, f.iface, f.port,
+                      gtm_verdict(id, V_DROP), gtm_verdict(id, V_FATE)));
+      check(gtm_verdict(id, V_TARGET_B) == f.chosen_b + f.want_d,
+            $sformatf("victim frame %0d (interface %0d, port %0d) in cycle b=%0d, its sender chose %0d", id,
+                      f.iface, f.port, gtm_verdict(id, V_TARGET_B), f.chosen_b + f.want_d));
+    end
+
+    // Offender: in each target cycle the frames that fit in arrival order, and no more
+    for (int id = 0; id < gtm_frames(); id++) begin
+      longint b;
+      int length;
+      int cells;
+      if (gtm_verdict(id, V_CLASS) != 8 || gtm_verdict(id, V_IFACE) != 0 || gtm_verdict(id, V_PORT) != 0) continue;
+      b = gtm_verdict(id, V_TARGET_B);
+      length = int'(gtm_verdict(id, V_LENGTH));
+      cells = int'(gtm_verdict(id, V_CELLS));
+      if (!offered_bytes.exists(b)) begin
+        offered_bytes[b] = 0;
+        expect_bytes[b] = 0;
+        expect_cells[b] = 0;
+      end
+      offered_bytes[b] += length;
+      if (expect_bytes[b] + length <= byte_budget && expect_cells[b] + cells <= cell_budget) begin
+        expect_bytes[b] += length;
+        expect_cells[b] += cells;
+      end
+    end
+    begin
+      longint offered_total = 0;
+      longint admitted_total = 0;
+      foreach (offered_bytes[b]) begin
+        longint seen = departed_bytes[0][0].exists(b) ? departed_bytes[0][0][b] : 0;
+        offered_total += offered_bytes[b];
+        admitted_total += seen;
+        check(seen == expect_bytes[b], $sformatf("offender in cycle b=%0d: %0d bytes offered, %0d sent, %0d fit",
+                                                b, offered_bytes[b], seen, expect_bytes[b]));
+        check(seen <= byte_budget, $sformatf("offender sent %0d bytes in cycle b=%0d, budget %0d", seen, b,
+                                             byte_budget));
+      end
+      $display("tb_top: offender offered %0d bytes, sent %0d (budget %0d bytes over %0d cycles); %0d victim frames",
+               offered_total, admitted_total, byte_budget, offered_bytes.num(), victims);
+    end
+
+    // Offender flow: every cycle between the first two and the last two filled to its contract, none over
+    if (with_flow) begin
+      longint first_b = -1;
+      longint last_b = -1;
+      longint offender_total = 0;
+      longint offender_offered = 0;
+      foreach (sent[tag]) begin
+        int id = sent[tag].model_id;
+        if (sent[tag].cls != 9 || sent[tag].pipe != pe_pipe[0] || sent[tag].flow != pe_flow[0]) continue;
+        offender_offered += sent[tag].length();
+        if (gtm_verdict(id, V_DROP) == 0) pe_sent_bytes[gtm_verdict(id, V_TARGET_B)] += sent[tag].length();
+      end
+      foreach (pe_sent_bytes[b]) begin
+        if (first_b < 0) first_b = b;
+        last_b = b;
+      end
+      foreach (pe_sent_bytes[b]) begin
+        longint seen = 0;
+        if (departed_flow_bytes.exists(pe_pipe[0] * 1024 + pe_flow[0]) &&
+            departed_flow_bytes[pe_pipe[0]*1024+pe_flow[0]].exists(b))
+          seen = departed_flow_bytes[pe_pipe[0]*1024+pe_flow[0]][b];
+        check(seen == pe_sent_bytes[b], $sformatf("offender flow sent %0d bytes in cycle b=%0d, model admitted %0d",
+                                                  seen, b, pe_sent_bytes[b]));
+        offender_total += pe_sent_bytes[b];
+        check(pe_sent_bytes[b] <= contract_bytes, $sformatf("offender flow got %0d bytes in cycle b=%0d, contract %0d",
+                                                            pe_sent_bytes[b], b, contract_bytes));
+        if (b > first_b + 1 && b < last_b - 1)
+          check(pe_sent_bytes[b] > contract_bytes - pe_length,
+                $sformatf("offender flow got only %0d bytes in cycle b=%0d, contract %0d", pe_sent_bytes[b], b,
+                          contract_bytes));
+      end
+      $display("tb_top: offender flow offered %0d bytes, admitted %0d (contract %0d bytes over %0d cycles)",
+               offender_offered, offender_total, contract_bytes, pe_sent_bytes.num());
+      check(pe_sent_bytes.num() > 4, "offender flow admitted in too few cycles to judge");
+    end
+    track_margin = 0;
+    finish_test(100);
+  endtask
+
   // Reset in mid-traffic, then an access on the first clock after it
   task automatic test_reset(int frames);
     bit [31:0] value;
@@ -1092,6 +1450,9 @@ module tb_top;
       "ptp_step": test_ptp_step(frames);
       "swap": test_swap(frames);
       "dwrr": test_dwrr(frames);
+      "target_load": test_target_load(frames);
+      "isolation_iface": test_isolation_iface(frames, 0);
+      "isolation_flow": test_isolation_iface(frames, 1);
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);

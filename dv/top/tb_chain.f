@@ -1,0 +1,6 @@
+-f rtl/gt_tcqf.f
+-f rtl/gt_checkers.f
+dv/top/gt_tb_if.sv
+dv/top/gt_tb_pkg.sv
+dv/top/tb_chain.sv
+dv/model/gt_ref_model.c
