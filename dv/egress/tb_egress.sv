@@ -18,6 +18,11 @@ module tb_egress;
   localparam int STALL_LEAD_NS = 4000;
   localparam int STALL_NS = 3000;
   localparam int WATCHDOG_CLOCKS = 20000;
+  localparam int BYTE_TIME_FS = 80000;
+  localparam int SHORT_MIN_LEN = 60;
+  localparam int RACE_STEPS = 4;
+  localparam int RACE_LAND_NS = 400;
+  localparam int BOUND_STEPS = 40;
 
   // Clock, reset and node time
   logic clk;
@@ -594,6 +599,160 @@ module tb_egress;
     end
   end
 
+  // Departure monitor
+  localparam int FRONT_STAGES = 4;
+  localparam int WINDOW_FIRST = 5;
+  localparam int WINDOW_LAST = 9;
+
+  // Follow each beat through the rewriter's front stages, which advance exactly when rd.ready is
+  // high, so the clock on which a frame's first or last beat enters the last stage is known
+  int front_id[FRONT_STAGES];
+  logic front_valid[FRONT_STAGES];
+  logic front_first[FRONT_STAGES];
+  logic front_last[FRONT_STAGES];
+  int entered_prev;
+  int passing[$];
+  logic mac_first_prev;
+  int mac_first_prev_id;
+  int mac_current_id;
+  longint first_taken_at[int];
+  longint last_entered_at[int];
+  rewrite_e read_rewrite[int];
+  longint forward_steps[$];
+  longint drain_units;
+  int race_with_take;
+  int race_alone;
+  int window_checks;
+  int window_aborts;
+
+  // Wire time of a frame in sixteenths of a byte time
+  function automatic longint wire_units(input int id);
+    return longint'(frames[id].length + WIRE_OVERHEAD_BYTES) * 16;
+  endfunction
+
+  // Expect an abort when the last beat enters while the limits read 0 after a forward step
+  function automatic logic window_abort_due(input int id);
+    longint entered;
+    longint held;
+    entered = last_entered_at[id];
+    held = first_taken_at.exists(id) ? entered - first_taken_at[id] : 0;
+    foreach (forward_steps[i]) begin
+      if ((entered >= forward_steps[i] + WINDOW_FIRST) &&
+          (entered <= forward_steps[i] + WINDOW_LAST)) begin
+        // A one-beat frame always ends past a bound of 0, a longer one once the MAC holds part
+        if (frames[id].length <= BEAT_BYTES) return 1'b1;
+        if ((held > 0) && (wire_units(id) > drain_units * held)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < FRONT_STAGES; i++) front_valid[i] = 1'b0;
+      entered_prev = -1;
+      passing = {};
+      mac_first_prev = 1'b0;
+      mac_current_id = -1;
+    end else begin
+      longint want;
+      int entered_now;
+
+      // Check the wire time returned for the frames taken or dropped on the clock before
+      want = 0;
+      if (mac_first_prev) want += wire_units(mac_first_prev_id);
+      if (stat.depart_drop_valid) begin
+        if (entered_prev < 0) begin
+          fail("departure drop reported with no first beat entering the last stage");
+        end else begin
+          want += wire_units(entered_prev);
+          if (read_rewrite[entered_prev] != REWRITE_CYCLE) begin
+            fail($sformatf("frame %0d dropped at departure unchecked", entered_prev));
+          end
+          if (mac_first_prev) race_with_take++;
+          else race_alone++;
+        end
+      end else if (entered_prev >= 0) begin
+        passing.push_back(entered_prev);
+      end
+      checks++;
+      if (depart.taken_valid != (mac_first_prev || stat.depart_drop_valid)) begin
+        fail($sformatf(
+             "taken_valid %0d, expected %0d",
+             depart.taken_valid,
+             mac_first_prev || stat.depart_drop_valid
+             ));
+      end else if (depart.taken_valid && (longint'(depart.taken_wire) != want)) begin
+        fail($sformatf(
+             "taken wire time %0d, expected %0d (MAC took %0d, drop %0d)",
+             depart.taken_wire,
+             want,
+             mac_first_prev ? mac_first_prev_id : -1,
+             stat.depart_drop_valid ? entered_prev : -1
+             ));
+      end
+
+      // Frames reach the MAC in the order they passed the departure check
+      mac_first_prev = 1'b0;
+      if (mac.tvalid && mac.tready && !mac_in_frame) begin
+        if (passing.size() == 0) begin
+          fail("MAC took a first beat of no frame that passed the departure check");
+          mac_current_id = -1;
+        end else begin
+          mac_current_id = passing.pop_front();
+          mac_first_prev = 1'b1;
+          mac_first_prev_id = mac_current_id;
+          first_taken_at[mac_current_id] = clock_count;
+        end
+      end
+      if (mac.tvalid && mac.tready && mac.tlast && (mac_current_id >= 0)) begin
+        logic due;
+        due = (read_rewrite[mac_current_id] == REWRITE_CYCLE) && window_abort_due(mac_current_id);
+        if (due) begin
+          window_checks++;
+          checks++;
+          if (mac.tuser[0]) begin
+            window_aborts++;
+          end else begin
+            fail($sformatf(
+                 "DetNet frame %0d not aborted, last beat in on clock %0d, limits at 0",
+                 mac_current_id,
+                 last_entered_at[mac_current_id]
+                 ));
+          end
+        end
+      end
+
+      // Move the front stages and note the beat entering the last stage
+      entered_now = -1;
+      if (rd.ready) begin
+        if (front_valid[FRONT_STAGES-1]) begin
+          if (front_first[FRONT_STAGES-1]) entered_now = front_id[FRONT_STAGES-1];
+          if (front_last[FRONT_STAGES-1]) last_entered_at[front_id[FRONT_STAGES-1]] = clock_count;
+        end
+        for (int i = FRONT_STAGES - 1; i > 0; i--) begin
+          front_valid[i] = front_valid[i-1];
+          front_id[i]    = front_id[i-1];
+          front_first[i] = front_first[i-1];
+          front_last[i]  = front_last[i-1];
+        end
+        front_valid[0] = rd.valid;
+        front_id[0]    = read_job.id;
+        front_first[0] = (read_beat == 0);
+        front_last[0]  = rd.last;
+        if (rd.valid && (read_beat == 0)) read_rewrite[read_job.id] = read_job.meta.rewrite;
+      end
+      entered_prev = entered_now;
+    end
+  end
+
+  // Note the clock of each forward step as the timer samples it
+  longint step_delta_q;
+
+  always @(posedge clk) begin
+    if (rst_n && ptp_step && (step_delta_q > 0)) forward_steps.push_back(clock_count);
+  end
+
   // Traffic: DetNet frames for the next cycles within a byte share, best effort to saturate
   int   detnet_bytes[longint];
   int   dmax;
@@ -653,6 +812,42 @@ module tb_egress;
     end
   end
 
+  // Scenario feeds: one-beat frames of mixed lengths, or four-beat DetNet frames back to back
+  logic race_feed;
+  logic bound_feed;
+
+  always @(posedge clk) begin
+    if (rst_n && race_feed && cycle.running[PORT]) begin
+      int queue;
+      int length;
+      int id;
+      queue = int'(cycle.cycle_id[PORT]);
+      if ($urandom_range(0, 5) == 0) begin
+        length = $urandom_range(SHORT_MIN_LEN, BEAT_BYTES);
+        id = make_frame(1'b1, length, queue, longint'(cycle.bcount[PORT]), 0);
+        queue_frames[queue].push_back(id);
+      end
+      for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+        if (queue_frames[NUM_BE_CLASSES+c].size() < 4) begin
+          length = $urandom_range(SHORT_MIN_LEN, BEAT_BYTES);
+          id = make_frame(1'b0, length, NUM_BE_CLASSES + c, 0, c);
+          queue_frames[NUM_BE_CLASSES+c].push_back(id);
+        end
+      end
+    end
+    if (rst_n && bound_feed && cycle.running[PORT]) begin
+      int queue;
+      int length;
+      int id;
+      queue = int'(cycle.cycle_id[PORT]);
+      if (queue_frames[queue].size() < 3) begin
+        length = $urandom_range(3 * BEAT_BYTES + 1, 4 * BEAT_BYTES);
+        id = make_frame(1'b1, length, queue, longint'(cycle.bcount[PORT]), 0);
+        queue_frames[queue].push_back(id);
+      end
+    end
+  end
+
   // Clock count, node time and watchdog
   always @(posedge clk) begin
     clock_count <= clock_count + 1;
@@ -676,10 +871,16 @@ module tb_egress;
   task automatic step_time(input longint delta_ns);
     @(posedge clk);
     #1;
-    time_fx  = time_fx + 80'h28000 + 80'($signed(delta_ns) <<< FRAC_W);
+    time_fx = time_fx + 80'h28000 + 80'($signed(delta_ns) <<< FRAC_W);
     ptp_step = 1'b1;
+    step_delta_q = delta_ns;
     run_clocks(1);
   endtask
+
+  // Time until the next boundary in test time, from the clock the last one was taken
+  function automatic real to_boundary_ns();
+    return boundary_at[timer_bcount] - 4 * CLOCK_NS + real'(TC_NS) - now_ns();
+  endfunction
 
   task automatic wait_boundary(input longint count);
     while (timer_bcount < count) run_clocks(1);
@@ -705,7 +906,7 @@ module tb_egress;
     cfg.port_cfg[PORT][bank].allowance_ns = 16'(ALLOW_NS);
     cfg.port_cfg[PORT][bank].lead_ns = 16'(LEAD_NS);
     cfg.port_cfg[PORT][bank].overhead_bytes = 8'(WIRE_OVERHEAD_BYTES);
-    cfg.port_cfg[PORT][bank].byte_time_fs = BYTE_TIME_W'(80000);
+    cfg.port_cfg[PORT][bank].byte_time_fs = BYTE_TIME_W'(BYTE_TIME_FS);
     cfg.port_cfg[PORT][bank].boundary_demote = 1'b0;
     cfg.port_cfg[PORT][bank].demote_class = 3'd7;
     cfg.port_cfg[PORT][bank].demote_tc = 3'd0;
@@ -779,6 +980,15 @@ module tb_egress;
     stall_end = -1.0;
     timer_bcount = 0;
     dmax = 3;
+    step_delta_q = 0;
+    race_feed = 1'b0;
+    bound_feed = 1'b0;
+    race_with_take = 0;
+    race_alone = 0;
+    window_checks = 0;
+    window_aborts = 0;
+    // Drain per clock from the byte time: rate = 4,096,000,000 / byte time, r = rate * 5 / 512
+    drain_units = (longint'(4096000000) / BYTE_TIME_FS) * 5 / 512;
     cfg.port_cfg = '0;
     cfg.global_cfg = '0;
     cfg.swap_arm = '0;
@@ -897,6 +1107,50 @@ module tb_egress;
         end
         be_fill = 1'b0;
       end
+      // One-beat frames dropped at departure after a forward step, between best-effort ones
+      5: begin
+        traffic_on = 1'b0;
+        race_feed  = 1'b1;
+        for (int k = 0; k < RACE_STEPS; k++) begin
+          longint delta;
+          wait_boundary(timer_bcount + 1);
+          run_clocks(int'(real'(TC_NS) / 2.0 / CLOCK_NS));
+          delta = longint'(to_boundary_ns()) - RACE_LAND_NS;
+          $display("step +%0d ns, to %0d ns before boundary count %0d", delta, RACE_LAND_NS,
+                   timer_bcount + 1);
+          step_time(delta);
+        end
+        wait_boundary(timer_bcount + 2);
+        race_feed = 1'b0;
+        $display("departure drops: %0d with a MAC take on the same clock, %0d alone",
+                 race_with_take, race_alone);
+        checks++;
+        if (race_with_take == 0) fail("no departure drop met a MAC take on the same clock");
+        checks++;
+        if (race_alone == 0) fail("no departure drop came without a MAC take");
+      end
+
+      // Small forward steps while four-beat DetNet frames leave back to back
+      6: begin
+        traffic_on = 1'b0;
+        bound_feed = 1'b1;
+        for (int k = 0; k < BOUND_STEPS; k++) begin
+          int delta;
+          run_clocks($urandom_range(300, 500));
+          delta = $urandom_range(10, 40);
+          $display("step %0d of %0d: +%0d ns at %0.1f ns", k + 1, BOUND_STEPS, delta, now_ns());
+          step_time(delta);
+        end
+        run_clocks(100);
+        bound_feed = 1'b0;
+        $display("frames ending while the limits read 0: %0d, aborted %0d", window_checks,
+                 window_aborts);
+        checks++;
+        if (window_checks < 3) begin
+          fail($sformatf("only %0d DetNet frames ended while the limits read 0", window_checks));
+        end
+      end
+
       default: begin
         fail($sformatf("unknown scenario %0d", scenario));
       end
