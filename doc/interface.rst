@@ -377,7 +377,9 @@ Global registers
      - k = 0 to 3. [2j+1:2j] is the pipe that interface 16k + j is bound to.
 
 ``irq`` is high from the clock after a status bit is set, and low from the
-clock after the last unmasked bit is cleared or masked.
+clock after the last unmasked bit is cleared or masked. For a write to
+``IRQ_STATUS`` or ``IRQ_MASK`` that is the clock after ``s_axil_bvalid``
+rises.
 
 ``INJECT`` arms error injection. A write with bit 0 set flips one bit, or two
 with bit 4 set, on the next write to the memory chosen by bits 3:1 (0 data,
@@ -708,7 +710,8 @@ build every PE regulator writes the reset value of each flow (1,024 clocks,
 128 in the layout build). ``INIT_STATUS`` bit 0 and interrupt bit 11 show when
 both are done. Until then the ingress pipes are held off, and interface table
 writes and flow table accesses wait, while every other access completes at
-once. Every port starts disabled, and you program a port's settings and
+once. The ingress pipes open on the clock after ``INIT_STATUS`` bit 0 is
+first set, which is the clock on which interrupt bit 11 is set. Every port starts disabled, and you program a port's settings and
 interface entries before you enable it.
 
 Where requests meet

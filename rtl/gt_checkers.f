@@ -28,3 +28,6 @@ rtl/checkers/gt_header_rewriter_checker.sv
 
 // Buffer manager
 rtl/checkers/gt_buffer_manager_checker.sv
+
+// Top
+rtl/checkers/gt_tcqf_top_checker.sv

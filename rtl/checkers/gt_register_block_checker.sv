@@ -125,10 +125,18 @@ module gt_register_block_checker
   ))
   else $error("AXI4-Lite control unknown");
 
-  // Interrupt follows its status
-  a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & ~irq_mask))
-  else $error("interrupt differs from its unmasked status");
+  // Interrupt follows its unmasked status one clock later
+  a_irq_high :
+  assert property (@(posedge clk) disable iff (!rst_n) |(irq_status & ~irq_mask) |=> irq)
+  else $error("interrupt low a clock after an unmasked status bit");
+
+  a_irq_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !(|(irq_status & ~irq_mask)) |=> !irq)
+  else $error("interrupt high a clock after every status bit was clear or masked");
+
+  a_irq_low_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !irq)
+  else $error("interrupt high after a reset clock");
 
   // Counter reads
   a_counter_req_held :

@@ -260,7 +260,7 @@ module gt_register_block
     plain_read_t result;
     result.hit  = 1'b1;
     result.data = '0;
-    if (offset >= PORT_DSCP_TO_CYCLE) begin
+    if (offset[9:8] == PORT_DSCP_TO_CYCLE[9:8]) begin
       result.data[CYCLE_W:0] = settings.dscp_to_cycle[offset[7:2]];
     end else if ((offset >= PORT_CYCLE_TO_DSCP) && (offset < PORT_CYCLE_TO_DSCP + 10'h020)) begin
       result.data[DSCP_W-1:0] = settings.cycle_to_dscp[offset[4:2]];
@@ -303,7 +303,7 @@ module gt_register_block
                                             input logic [AXIL_DATA_W-1:0] data);
     port_cfg_t result;
     result = settings;
-    if (offset >= PORT_DSCP_TO_CYCLE) begin
+    if (offset[9:8] == PORT_DSCP_TO_CYCLE[9:8]) begin
       result.dscp_to_cycle[offset[7:2]] = data[CYCLE_W:0];
     end else if ((offset >= PORT_CYCLE_TO_DSCP) && (offset < PORT_CYCLE_TO_DSCP + 10'h020)) begin
       result.cycle_to_dscp[offset[4:2]] = data[DSCP_W-1:0];
@@ -898,7 +898,15 @@ module gt_register_block
     end
   end
 
-  assign irq                = |(irq_status & ~irq_mask);
+  // Register the interrupt output
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= |(irq_status & ~irq_mask);
+    end
+  end
+
 
   // Drive the settings
   assign cfg.port_cfg       = port_cfg;

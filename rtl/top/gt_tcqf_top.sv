@@ -129,6 +129,8 @@ module gt_tcqf_top
   );
   logic [NUM_PIPES-1:0] pe_hold;
   logic [NUM_PIPES-1:0] pe_init_done;
+  logic [NUM_PIPES-1:0] ingress_open;
+  logic                 init_seen;
   gt_egress_if egress[NUM_PORTS] (
       .clk  (clk),
       .rst_n(rst_n)
@@ -210,38 +212,51 @@ module gt_tcqf_top
   logic         [ NUM_PORTS-1:0]                 swap_break;
   logic         [ NUM_PORTS-1:0]                 resync_event;
 
-  // Pipe 0 ports; the regulator's hold stalls a pipe for one clock, so it gates both
-  // tready and the tvalid that the write lane and parser see
-  assign ingress[0].tvalid = s0_tvalid && !pe_hold[0];
+  // Open the pipes a clock after initialization ends
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_seen <= 1'b0;
+    end else begin
+      init_seen <= cfg.init_done;
+    end
+  end
+
+  // Close a pipe before that, and for one clock on a regulator hold. Both tready and the
+  // tvalid that the write lane and parser see are gated, so no unit takes a beat that the
+  // source still holds.
+  assign ingress_open      = {NUM_PIPES{init_seen}} & ~pe_hold;
+
+  // Pipe 0 ports
+  assign ingress[0].tvalid = s0_tvalid && ingress_open[0];
   assign ingress[0].tdata  = s0_tdata;
   assign ingress[0].tkeep  = s0_tkeep;
   assign ingress[0].tlast  = s0_tlast;
   assign ingress[0].tuser  = s0_tuser;
-  assign s0_tready         = ingress[0].tready && !pe_hold[0];
+  assign s0_tready         = ingress[0].tready && ingress_open[0];
 
   // Pipe 1 ports
-  assign ingress[1].tvalid = s1_tvalid && !pe_hold[1];
+  assign ingress[1].tvalid = s1_tvalid && ingress_open[1];
   assign ingress[1].tdata  = s1_tdata;
   assign ingress[1].tkeep  = s1_tkeep;
   assign ingress[1].tlast  = s1_tlast;
   assign ingress[1].tuser  = s1_tuser;
-  assign s1_tready         = ingress[1].tready && !pe_hold[1];
+  assign s1_tready         = ingress[1].tready && ingress_open[1];
 
   // Pipe 2 ports
-  assign ingress[2].tvalid = s2_tvalid && !pe_hold[2];
+  assign ingress[2].tvalid = s2_tvalid && ingress_open[2];
   assign ingress[2].tdata  = s2_tdata;
   assign ingress[2].tkeep  = s2_tkeep;
   assign ingress[2].tlast  = s2_tlast;
   assign ingress[2].tuser  = s2_tuser;
-  assign s2_tready         = ingress[2].tready && !pe_hold[2];
+  assign s2_tready         = ingress[2].tready && ingress_open[2];
 
   // Pipe 3 ports
-  assign ingress[3].tvalid = s3_tvalid && !pe_hold[3];
+  assign ingress[3].tvalid = s3_tvalid && ingress_open[3];
   assign ingress[3].tdata  = s3_tdata;
   assign ingress[3].tkeep  = s3_tkeep;
   assign ingress[3].tlast  = s3_tlast;
   assign ingress[3].tuser  = s3_tuser;
-  assign s3_tready         = ingress[3].tready && !pe_hold[3];
+  assign s3_tready         = ingress[3].tready && ingress_open[3];
 
   // Port 0 ports
   assign m0_tvalid         = mac[0].tvalid;
