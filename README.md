@@ -6,7 +6,7 @@ The flow runs from the repository root with GNU make. It needs the simulator and
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | Runs `lint`, `elab`, `test` and `mutants` in that order and ends with the regression summary. |
+| `make ci` | Runs `lint`, `elab`, `test`, `model-check`, `formal` and `mutants` in that order and ends with the regression summary. |
 | `make lint` | Lints both builds (`rtl/gt_tcqf.f` and `rtl/gt_tcqf_mpls.f`), and the default build with its bound checkers, with Verilator `-Wall` and slang. Any warning fails unless `rtl/lint/` waives it with a reason. |
 | `make elab` | Elaborates both builds for synthesis and refuses latches, combinational loops, multiply driven nets, asynchronous resets and three-state drivers, and undriven nets once the top level is listed. |
 | `make test` | Runs every test of `dv/tests.list` in the simulator, with assertions on and a random start state in the unit under test. |
