@@ -1,0 +1,140 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only
+the requirements and the plan, and again later from the same two documents.
+Each reviewer worked concrete cases through the plan and reported only faults
+that could be shown. The table keeps each failing case, its severity, what was
+done about it and the test or run that covers it. A case marked open is also
+listed under known issues in the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A DetNet load of 50 % in 64-byte frames needs 744 cells a cycle, so a
+       2,000-cell reserve fills in under three cycles when it is counted in
+       bytes.
+     - High
+     - Budgets and contracts limit cells per cycle as well as bytes. The
+       configuration rule in the admission specification sizes the reserve
+       from the cell limits.
+     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``
+   * - 2
+     - With eight bank pairs, 64-byte heads landing on one pair gave a read
+       lane one start per 8 clocks against 0.37 needed.
+     - High
+     - Four groups of four 512-bit banks on a four-clock window rotation. A
+       read lane reads up to three positions a clock in the group it owns.
+     - ``bm_one_group``, ``top_one_group``. The one-bank phase of ``bm_one_group`` fails (case 10).
+   * - 3
+     - Frames of a multiple of eight beats used only two of eight free lists,
+       which best effort could empty while the accounts showed room.
+     - High
+     - Every write lane moves to the next group each window, so allocation
+       spreads over the four lists whatever the frame lengths.
+     - ``bm_free_lists``
+   * - 4
+     - A forward PTP step left the transmit model in the old time base, so
+       committed frames ended after the boundary.
+     - High
+     - The model is kept relative to the boundary, and a step moves it. A
+       committed DetNet frame that now crosses its boundary is dropped before
+       it starts or aborted, and counted.
+     - ``timer_step_half``, ``tb_egress_ptp_step``, ``top_ptp_step``
+   * - 5
+     - An interface spread over two pipes passed its budget on each.
+     - High
+     - Each interface is bound to one pipe by a register. A frame on another
+       pipe is dropped and counted.
+     - ``top_isolation_iface`` for the budget. No top-level test yet sends an interface on a pipe it is not bound to.
+   * - 6
+     - The flow contract bank was chosen per port but shared per flow, and the
+       copy after a swap overwrote another port's active bank.
+     - Medium
+     - Each flow is bound to a port and uses that port's bank. Software
+       prepares the whole inactive bank, and there is no copy.
+     - ``pe_table_race``, ``pe_random``
+   * - 7
+     - Four tail blocks filling on the same clock overran the single
+       descriptor-block write port.
+     - Medium
+     - Two tail blocks per queue, a write-back buffer of four blocks and a flop
+       buffer supplying four free blocks a clock.
+     - ``qm_aligned_bursts``, ``qm_adversary``, ``top_burst_64``
+   * - 8
+     - A Tc swap re-derived the cycle count, so every queued tag looked stale.
+     - Medium
+     - Tags, counter epochs and swap targets use the boundary count, which
+       advances by one at each boundary and is never re-derived.
+     - ``timer_swap_tc_phase``, ``timer_swap_n4_n5``, ``top_swap_n4_n5`` (a known failure, see the README)
+   * - 9
+     - The admission loop of prefix subtract, compare, grant and update took
+       about 3.7 ns.
+     - Medium
+     - Every request is charged when it is checked and a refused one is
+       refunded a clock later, so the loop is one four-input add.
+     - ``adm_four_pipe_limit``, ``adm_refund_timing``, and ``make synth TOP=gt_admission`` (layout estimate met)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 10
+     - Four pipes each send one port a 64-byte frame every 16 clocks, phased
+       so that every frame lands in one bank. The port's read lane reads that
+       bank three times in 16 clocks, below the arrival rate.
+     - High
+     - None yet. A bank can be read three times in 16 clocks, and at one frame a clock a write lane has no free slot to move a frame to another bank. The buffer manager specification states the bound. DetNet at 50 % in 64-byte frames fits it, best effort at line rate in one bank does not. Open.
+     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``0
+   * - 11
+     - A pipe sending 480-byte frames keeps using two groups, one group runs
+       dry while the accounts show room, and a frame whose last beats were
+       never written is enqueued and read.
+     - High
+     - A write lane accepts a beat only when its cell, and the next cell where a link is due, are already held, so a decided frame is always fully written. Admission refuses best effort when any group's free count falls below its share of the unused reserves and headroom.
+     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``1
+   * - 12
+     - A swap from N = 8 to N = 4 leaves frames in cycle queues 4 to 7,
+       which are never served again and hold reserve cells.
+     - Medium
+     - The swap flushes every cycle queue at or above the new N, and the scheduler keeps flushing such a queue whenever it refills, by the port's drop or demote rule.
+     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``2
+   * - 13
+     - The reserve rule ignored the PE look-ahead, so a flow at three times
+       its contract could fill every cycle up to the look-ahead and starve
+       other flows of reserve.
+     - Medium
+     - The configuration rule is now interface cell budgets times (dmax + 1) plus flow cell contracts times (look-ahead + 1) plus the cells of committed frames not yet read, within the reserve.
+     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``3
+   * - 14
+     - A MAC that holds ``tready`` low before a boundary lets committed DetNet
+       frames leave in the next cycle, because the transmit model never sees
+       the stall.
+     - High
+     - The transmit model adds bytes the MAC has not taken. Each DetNet frame is checked again before its first beat and dropped if late, and a started frame that overruns is aborted.
+     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``4
+   * - 15
+     - Demoting one frame at each boundary into a slow best-effort class
+       leaves nearly empty descriptor blocks in the chain until the block
+       memory runs out while cells are free.
+     - High
+     - A detached list is merged into its class queue one descriptor at a time through the normal tail block, so only full blocks reach the block memory.
+     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``5
