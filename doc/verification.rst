@@ -131,7 +131,9 @@ counters are compared within the number of such frames. This happens for:
   taken as possibly freed earlier), and the group floor is estimated from
   the totals;
 - a DetNet frame whose end in its cycle lies between the earliest and the
-  latest start the scheduler can give it;
+  latest start the scheduler can give it, where the latest is checked against
+  the time to the boundary less 14 clocks of drain, its rounding and one more
+  clock of tolerance for the design's pipeline;
 - every best-effort admission in ``top_dwrr_share``, where each class sits at
   its threshold and the clock on which the buffer reports a free is not
   specified.

@@ -476,6 +476,27 @@ static int cycle_view(int p, long long clock) {
   return VIEW_NEW;
 }
 
+/* Largest amount, in ticks, by which the scheduler's time to the boundary,
+   less its guard, falls short of the node time. It is taken 14 clocks of
+   drain short, rounded down to whole nanoseconds and to sixteenths of a byte
+   with a rate rounded down, and the guard is rounded up. */
+static long long remain_short(int p) {
+  bank_t *bk = active(p);
+  long long rate = 4096000000LL / bk->byte_fs;
+  long long drain = rate * 5 / 512;
+  long long remain_max = bk->tc < 65535 ? bk->tc : 65535;
+
+  /* Add the drain and the two roundings in sixteenths of a byte */
+  long long fs = ((14 * drain + 2) * bk->byte_fs + 15) / 16;
+
+  /* Add the whole nanosecond and the rate's rounding over the time left */
+  fs += 1000000 + (remain_max * (4096000000LL % bk->byte_fs) + 4095) / 4096;
+
+  /* Allow one clock as a tolerance, not a specification rule: the fit test's two inputs come from different stages */
+  fs += 2500000;
+  return (fs * 65536 + 999999) / 1000000;
+}
+
 /* Running cycle of a port: departure order and fit */
 static void fit_frame(int p, int id, long long arrival) {
   port_t *pt = &m.port[p];
@@ -483,8 +504,7 @@ static void fit_frame(int p, int id, long long arrival) {
   frame_t *f = &m.frames[id];
   long long start = pt->bstart[mod(pt->seq_b, BHIST)];
   long long limit = (pt->next_ns - bk->guard) << 16;
-  /* The scheduler takes its time to the boundary six clocks short, plus rounding */
-  long long limit_pess = limit - (15LL << 16) - (2LL << 16);
+  long long limit_pess = limit - remain_short(p);
   long long w = wire_ticks(p, f->length);
   long long clock_ticks = 5LL * 65536 / 2;
   long long opt_now = arrival > start ? arrival : start + m.publish_min * clock_ticks;
