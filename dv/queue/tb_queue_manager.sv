@@ -224,6 +224,10 @@ module tb_queue_manager;
   bit                     race_flush;
   bit                     allow_deq;
   int                     deq_only_queue;
+  int                     quiet_port;
+
+  // Longest stale list demoted per port
+  int                     stale_peak        [ NUM_PORTS];
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -492,6 +496,7 @@ module tb_queue_manager;
       end
       if (need != 0)
         fail($sformatf("demotion of %0d cells on port %0d matches no stale prefix", cells, port));
+      if (list.ids.size() > stale_peak[port]) stale_peak[port] = list.ids.size();
     end else begin
       fail($sformatf(
            "demotion of %0d cells to class %0d on port %0d matches no detached list",
@@ -679,7 +684,7 @@ module tb_queue_manager;
     int roll;
     deq_op_e op;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (!allow_deq || $urandom_range(99) >= deq_pct) continue;
+      if (!allow_deq || port == quiet_port || $urandom_range(99) >= deq_pct) continue;
       index = pick_dequeue(port);
       if (index < 0) continue;
       if (!id_of_cell.exists(int'(dut_head[port][index].head_cell))) continue;
@@ -700,6 +705,7 @@ module tb_queue_manager;
     for (int lane = 0; lane < NUM_PIPES; lane++) begin
       if ($urandom_range(99) >= enq_pct || outstanding > HELD_LIMIT) continue;
       port = $urandom_range(NUM_PORTS - 1);
+      if (port == quiet_port) continue;
       best_effort = $urandom_range(99) < be_enq_pct;
       index = $urandom_range(7);
       if (!race_flush && !best_effort && masked(qnum(port, index))) continue;
@@ -1142,6 +1148,197 @@ module tb_queue_manager;
     drain();
   endtask
 
+  // Demote the head of a cycle queue of the port other than the one given, if one can go now
+  function automatic bit demote_head(int port, int skip);
+    int start;
+    int index;
+    int q;
+    start = $urandom_range(MAX_N - 1);
+    for (int step = 0; step < MAX_N; step++) begin
+      index = (start + step) % MAX_N;
+      q = qnum(port, index);
+      if (index == skip || !dut_nonempty[port][index] || last_deq_clock[q] >= clock - 1 || masked(q))
+        continue;
+      if (!id_of_cell.exists(int'(dut_head[port][index].head_cell))) continue;
+      cur_deq[port] = '{1'b1, index, DEQ_DEMOTE, id_of_cell[int'(dut_head[port][index].head_cell)]};
+      last_deq_clock[q] = clock;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The stale queue of the last port is the highest list of the take arbiter. Fill it with one
+  // demoted head a clock while the port's slot merges a long list, so that it holds many blocks
+  // while the other ports keep their own queues, drop queues and stale queues waiting.
+  task automatic test_top_list();
+    int port;
+    int long_queue;
+    int idle;
+    port = NUM_PORTS - 1;
+    grant_pct = 100;
+    enq_pct = 60;
+    be_enq_pct = 30;
+    drop_pct = 25;
+    demote_pct = 25;
+    for (int round = 0; round < 4; round++) begin
+      long_queue = round % MAX_N;
+      $display("progress: top list round %0d, port %0d queue %0d", round, port, long_queue);
+
+      // Fill one cycle queue of the port with a long list and the others with heads to demote
+      quiet_port = port;
+      allow_deq = 1'b0;
+      ready_pct = 100;
+      for (int step = 0; step < 120; step++) begin
+        run_clock();
+        for (int lane = 0; lane < NUM_PIPES - 1; lane++) enqueue(lane, port, 1'b0, long_queue);
+        enqueue(NUM_PIPES - 1, port, 1'b0, (long_queue + 1 + step % (MAX_N - 1)) % MAX_N);
+        finish_clock();
+      end
+
+      // Demote the long list, then demote one head a clock under traffic on the other ports
+      run_clock();
+      flush(port, 8'(1) << long_queue, 1'b1, round % DEMOTE_CLASS);
+      finish_clock();
+      allow_deq = 1'b1;
+      deq_pct = 90;
+      ready_pct = 40;
+      idle = 0;
+      for (int step = 0; step < 1500 && idle < 20; step++) begin
+        run_clock();
+        random_dequeues();
+        random_enqueues();
+        if (!flush_busy[port]) begin
+          if (demote_head(port, long_queue)) idle = 0;
+          else idle++;
+        end
+        finish_clock();
+        if (step % 100 == 0) begin
+          $display("progress: clock %0d, port %0d class queue %0d holds %0d, blocks %0d", clock,
+                   port, round % DEMOTE_CLASS, queue_frames[qnum(port, 8+round%DEMOTE_CLASS)],
+                   blocks_used);
+        end
+      end
+
+      // Let the stale list merge, then empty every queue
+      quiet_port = -1;
+      enq_pct = 0;
+      drop_pct = 0;
+      demote_pct = 0;
+      ready_pct = 100;
+      deq_pct = 100;
+      for (int step = 0; step < 3000 && outstanding > 0; step++) begin
+        run_clock();
+        random_dequeues();
+        finish_clock();
+      end
+      enq_pct = 60;
+      drop_pct = 25;
+      demote_pct = 25;
+      $display("progress: round %0d done, held %0d, longest stale list of port %0d: %0d", round,
+               outstanding, port, stale_peak[port]);
+    end
+    drain();
+
+    // A stale list longer than three blocks kept a block of the queue waiting for the RAM
+    check(stale_peak[port] > 3 * 8, $sformatf(
+          "coverage: longest stale list of port %0d held %0d descriptors", port, stale_peak[port]));
+  endtask
+
+  // Land a stale queue's detach on the clock its first tail block waits for the RAM. Each port
+  // merges a demoted list while its stale queue collects fifteen heads (a full head block and
+  // seven in the tail), and the sixteenth head is demoted near the end of the merge, at an offset
+  // swept over the rounds, so the detach that follows the merge meets the waiting block.
+  task automatic test_detach_waiting();
+    int length[NUM_PORTS];
+    int long_queue[NUM_PORTS];
+    int cls[NUM_PORTS];
+    int target[NUM_PORTS];
+    int base[NUM_PORTS];
+    int demoted[NUM_PORTS];
+    int aim[NUM_PORTS];
+    int delay[NUM_PORTS];
+    int remaining;
+    int longest;
+    int idle;
+    bit pending;
+    grant_pct = 100;
+    ready_pct = 100;
+    drop_pct = 0;
+    demote_pct = 0;
+    for (int round = 0; round < 156; round++) begin
+      longest = 0;
+      foreach (length[p]) begin
+        long_queue[p] = $urandom_range(MAX_N - 1);
+        length[p] = 64 + $urandom_range(32);
+        cls[p] = $urandom_range(DEMOTE_CLASS - 1);
+        target[p] = qnum(p, 8 + cls[p]);
+        demoted[p] = 0;
+        aim[p] = (round + 5 * p) % 13;
+        delay[p] = (round / 13 + p) % 4;
+        if (length[p] + 21 > longest) longest = length[p] + 21;
+      end
+
+      // Fill each port's long queue on its own lane, then three heads into each other cycle queue
+      allow_deq = 1'b0;
+      for (int step = 0; step < longest; step++) begin
+        run_clock();
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (step < length[p]) enqueue(p, p, 1'b0, long_queue[p]);
+          else if (step < length[p] + 21)
+            enqueue(p, p, 1'b0, (long_queue[p] + 1 + (step - length[p]) % (MAX_N - 1)) % MAX_N);
+        end
+        finish_clock();
+      end
+
+      // Demote the long lists
+      run_clock();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        base[p] = int'(queue_frames[target[p]]);
+        flush(p, 8'(1) << long_queue[p], 1'b1, cls[p]);
+      end
+      finish_clock();
+
+      // Demote fifteen heads once the flush is done, then the sixteenth as the merge ends
+      for (int step = 0; step < 400; step++) begin
+        run_clock();
+        pending = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          remaining = length[p] - (int'(queue_frames[target[p]]) - base[p]);
+          if (flush_busy[p] || demoted[p] < 15) begin
+            if (!flush_busy[p] && demote_head(p, long_queue[p])) demoted[p]++;
+            pending = 1'b1;
+          end else if (demoted[p] == 15) begin
+            if (remaining <= aim[p] && delay[p] == 0) begin
+              if (demote_head(p, long_queue[p])) demoted[p]++;
+            end else if (remaining <= aim[p]) begin
+              delay[p]--;
+            end
+            pending = 1'b1;
+          end
+        end
+        finish_clock();
+        if (!pending) break;
+      end
+
+      // Send every frame and check that every block came back
+      allow_deq = 1'b1;
+      deq_pct = 100;
+      idle = 0;
+      for (int step = 0; step < 3000 && idle < 100; step++) begin
+        run_clock();
+        random_dequeues();
+        finish_clock();
+        if (outstanding == 0) idle++;
+      end
+      check(outstanding == 0, $sformatf("round %0d: %0d descriptors never left", round, outstanding));
+      check(int'(blocks_used) == OWNED_BLOCKS, $sformatf(
+            "round %0d: blocks_used %0d when empty, expected %0d", round, blocks_used, OWNED_BLOCKS
+            ));
+      if (round % 13 == 0) $display("progress: detach round %0d, clock %0d", round, clock);
+    end
+    drain();
+  endtask
+
   function automatic void model_reset();
     for (int q = 0; q < NUM_QUEUES; q++) begin
       direct[q].delete();
@@ -1201,6 +1398,8 @@ module tb_queue_manager;
     race_flush = 1'b0;
     allow_deq = 1'b0;
     deq_only_queue = -1;
+    quiet_port = -1;
+    foreach (stale_peak[p]) stale_peak[p] = 0;
     model_reset();
     cfg.port_cfg = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -1240,6 +1439,8 @@ module tb_queue_manager;
       "reclaim": test_reclaim();
       "reset": test_reset();
       "adversary": test_adversary();
+      "top_list": test_top_list();
+      "detach_waiting": test_detach_waiting();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
