@@ -22,6 +22,7 @@ module gt_cycle_timer
   localparam int FULL_W = TIME_W + FRAC_W;
   localparam int LOW_W = 32 + FRAC_W;
   localparam int HIGH_W = FULL_W - LOW_W;
+  localparam int PART_W = LOW_W / 2;
   localparam int REM_W = 40;
   localparam int ACC_W = 50;
   localparam int DIV_REM_W = TC_W + 1;
@@ -119,7 +120,10 @@ module gt_cycle_timer
   div_kind_e                    div_kind;
   logic        [    FULL_W-1:0] div_time;
   logic signed [     REM_W-1:0] div_offset;
-  logic        [       LOW_W:0] sum_low;
+  logic        [      PART_W:0] sum_low;
+  logic        [      PART_W:0] sum_mid;
+  logic                         sum_carry;
+  logic        [     LOW_W-1:0] offset_wide;
   logic        [          32:0] sub_low;
   logic        [    TIME_W-1:0] dividend;
   logic        [    FRAC_W-1:0] div_frac;
@@ -271,6 +275,9 @@ module gt_cycle_timer
   assign start_swap = running && swap_hit && !swap_ready && !div_busy && !start_pending &&
       !bnd_valid;
 
+  // Offset widened to the low bits of the time
+  assign offset_wide = LOW_W'(div_offset);
+
   // Quotient step
   assign rem_shift = {div_rem, dividend[TIME_W-1]};
   assign quotient_bit = (rem_shift >= {2'b00, div_tc});
@@ -300,6 +307,8 @@ module gt_cycle_timer
       div_time     <= '0;
       div_offset   <= '0;
       sum_low      <= '0;
+      sum_mid      <= '0;
+      sum_carry    <= 1'b0;
       sub_low      <= '0;
       dividend     <= '0;
       div_frac     <= '0;
@@ -366,20 +375,23 @@ module gt_cycle_timer
           end
 
           // Form the derivation time and subtract the phase
+          // Add the offset in two halves and carry into the upper half and the high bits a clock
+          // later each, because one 48-bit carry chain does not fit a clock.
           DS_SUM_LO: begin
-            sum_low   <= {1'b0, div_time[LOW_W-1:0]} + {1'b0, LOW_W'(div_offset)};
+            sum_low   <= {1'b0, div_time[PART_W-1:0]} + {1'b0, offset_wide[PART_W-1:0]};
+            sum_mid   <= {1'b0, div_time[LOW_W-1:PART_W]} + {1'b0, offset_wide[LOW_W-1:PART_W]};
             div_state <= DS_SUM_HI;
           end
           DS_SUM_HI: begin
-            div_time <= {
-              div_time[FULL_W-1:LOW_W] + {HIGH_W{div_offset[REM_W-1]}} + HIGH_W'(sum_low[LOW_W]),
-              sum_low[LOW_W-1:0]
-            };
+            {sum_carry, div_time[LOW_W-1:PART_W]} <= sum_mid + (PART_W + 1)'(sum_low[PART_W]);
+            div_time[PART_W-1:0] <= sum_low[PART_W-1:0];
             div_state <= DS_SUB_LO;
           end
           DS_SUB_LO: begin
-            sub_low   <= {1'b0, div_time[LOW_W-1:FRAC_W]} - {1'b0, div_phase[31:0]};
-            div_frac  <= div_time[FRAC_W-1:0];
+            sub_low <= {1'b0, div_time[LOW_W-1:FRAC_W]} - {1'b0, div_phase[31:0]};
+            div_frac <= div_time[FRAC_W-1:0];
+            div_time[FULL_W-1:LOW_W] <= div_time[FULL_W-1:LOW_W] + {HIGH_W{div_offset[REM_W-1]}} +
+                HIGH_W'(sum_carry);
             div_state <= DS_SUB_HI;
           end
           DS_SUB_HI: begin
