@@ -76,7 +76,7 @@ Unit testbenches check the buffer manager, queue manager, admission, cycle timer
 Each line names a failing test, a missed target, a limit or a part not built, with its reason.
 
 - `bm_same_slot` and the one-bank phase of `bm_one_group` fail. A read lane can read one bank three times in 16 clocks, so 64-byte frames of one port that all sit in one bank are read at 0.188 frames a clock against 0.372 at line rate. DetNet at 50 % in 64-byte frames (0.186 a clock) fits the bound, best effort at line rate does not. No write-side placement was found that keeps every slot in use at one frame a clock (design review case 10).
-- `top_dwrr_share` fails. Five of eight best-effort classes are 3.0 to 3.9 % off their DWRR share over 50 cycles, against 2 %. A class's deficit is cleared when its queue's `nonempty` drops, which the queue manager lets happen for a few clocks while a block is read back.
+- `top_dwrr_share` fails. Five of eight best-effort classes are 3.0 to 3.9 % off their DWRR share over 50 cycles (up to 4.7 % on earlier runs), against 2 %. A class's deficit is cleared when its queue's `nonempty` drops, which the queue manager lets happen for a few clocks while a block is read back.
 - `make synth` misses 400 MHz by 57 ps in the layout estimate, on the 50-bit step classification sum of the cycle timer, after one fix of the derivation-time add (96 ps before). The scheduler's decision runs from the queue manager's head registers to its dequeue register in one clock, and the queue manager's block-memory read path misses by 141 ps when the unit is synthesized alone.
 - `make pnr` was not run on the layout build of the whole design, so routing, hold at the fast corner, the equivalence proof of the routed netlist and the gate-level run from X are not done.
 - `make coverage` is not in CI, because a clean run spends about 20 minutes building the Verilator testbenches. It has not been run on the final tree. The register block and statistics units are below 90 % on their own.
