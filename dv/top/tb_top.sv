@@ -1456,6 +1456,10 @@ module tb_top;
       "target_load": test_target_load(frames);
       "isolation_iface": test_isolation_iface(frames, 0);
       "isolation_flow": test_isolation_iface(frames, 1);
+      "pe_line_rate": test_pe_line_rate(frames);
+      "wrong_pipe": test_wrong_pipe(frames);
+      "swap_occupied": test_swap_occupied(frames);
+      "reset_detnet": test_reset_detnet(frames);
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);

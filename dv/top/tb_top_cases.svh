@@ -1,1 +1,516 @@
 // Top-level requirement cases
+
+  localparam bit [19:0] REG_PEAKS = 20'h80600;
+  localparam int R_OVER_CONTRACT = 8;
+  localparam int R_WRONG_PIPE = 14;
+  localparam int R_RESERVE_FULL = 15;
+  localparam int R_POOL_FULL = 16;
+  localparam int R_CLASS_THRESHOLD = 17;
+  localparam int R_BOUNDARY = 18;
+  localparam int ENQUEUE_CLOCKS = 10;
+
+  // Bytes placed by the model per target count, for the frames a filter picks
+  function automatic void placed_by_count(int cls, int pipe, int flow, int iface, int port,
+                                          ref longint bytes[longint]);
+    foreach (sent[tag]) begin
+      tb_frame f = sent[tag];
+      int id = f.model_id;
+      if (id < 0 || f.cls != cls || f.pipe != pipe || f.port != port) continue;
+      if (cls == 9 && f.flow != flow) continue;
+      if (cls == 8 && f.iface != iface) continue;
+      if (gtm_verdict(id, V_DROP) != 0) continue;
+      bytes[gtm_verdict(id, V_TARGET_B)] += f.length();
+    end
+  endfunction
+
+  // Every count from the first to the last must be filled to the limit, the
+  // last one at most to it
+  function automatic void check_filled(string name, longint bytes[longint], longint limit, int min_counts);
+    longint first = -1;
+    longint last = -1;
+    foreach (bytes[b]) begin
+      if (first < 0) first = b;
+      last = b;
+    end
+    $display("tb_top: %s placed in counts %0d to %0d", name, first, last);
+    check(first >= 0 && last - first + 1 >= min_counts,
+          $sformatf("%s placed in %0d counts, at least %0d expected", name, first < 0 ? 0 : last - first + 1,
+                    min_counts));
+    for (longint b = first; b <= last && first >= 0; b++) begin
+      longint seen = bytes.exists(b) ? bytes[b] : 0;
+      check(seen <= limit, $sformatf("%s got %0d bytes in count %0d, limit %0d", name, seen, b, limit));
+      if (b < last)
+        check(seen == limit, $sformatf("%s got %0d bytes in count %0d, %0d fit", name, seen, b, limit));
+    end
+  endfunction
+
+  // Bytes seen leaving per count must be the bytes placed
+  function automatic void check_departed(string name, longint placed[longint], longint departed[longint]);
+    foreach (placed[b]) begin
+      longint seen = departed.exists(b) ? departed[b] : 0;
+      check(seen == placed[b], $sformatf("%s: %0d bytes left in count %0d, %0d placed", name, seen, b, placed[b]));
+    end
+  endfunction
+
+  function automatic void check_ready(int pipe, longint clocks);
+    $display("tb_top: pipe %0d tready low on %0d of %0d clocks with a frame waiting", pipe, ready_low[pipe], clocks);
+    check(ready_low[pipe] <= clocks / 1024 + 1,
+          $sformatf("pipe %0d: tready low on %0d clocks of %0d", pipe, ready_low[pipe], clocks));
+  endfunction
+
+  // One DetNet-PE flow and one transit interface, each with a 64-byte frame
+  // on every clock of its pipe for several cycles. The flow's contract and
+  // look-ahead fill three cycles ahead, and the rest is over contract.
+  task automatic test_pe_line_rate(int cycles);
+    int n = 8;
+    int tc = 4000;
+    int pe_pipe = 0;
+    int pe_flow = 7;
+    int pe_port = 0;
+    int pe_iface = 0;
+    int lookahead = 3;
+    int contract_bytes = 3000;
+    int contract_cells = 60;
+    int transit_pipe = 1;
+    int transit_iface = 1;
+    int transit_port = 1;
+    int budget_bytes = 3000;
+    int budget_cells = 60;
+    longint clocks = longint'(cycles) * tc * 2 / 5;
+    longint pe_placed[longint];
+    longint transit_placed[longint];
+    longint pe_total = 0;
+    longint pe_over = 0;
+    bit [31:0] build;
+    base_setup(n, tc, 1, 2, 4);
+    axil.read_ok(REG_BUILD, build);
+    check(build[0] == 1'b1, "the PE regulator is built");
+    for (int bank = 0; bank < 2; bank++) begin
+      cfg.port_window(pe_port, bank, 1, 2, 1, lookahead);
+      cfg.flow_contract(pe_pipe, pe_flow, bank, contract_bytes, contract_cells);
+      cfg.iface(transit_iface, transit_port, bank, 1, mode_of(transit_iface), offset_of(transit_iface, transit_port, n),
+                budget_bytes, budget_cells);
+    end
+    cfg.flow_port(pe_pipe, pe_flow, pe_port);
+
+    // Back-to-back one-beat frames on both pipes
+    for (longint k = 0; k < clocks; k++) begin
+      tb_frame f = transit(pe_pipe, pe_port, pe_iface, 60, 1, n);
+      f.cls = 9;
+      f.flow = pe_flow;
+      offer(f);
+      offer(transit(transit_pipe, transit_port, transit_iface, 60, 1, n));
+    end
+    $display("tb_top: %0d frames of flow %0d on pipe %0d and of interface %0d on pipe %0d, one a clock", clocks,
+             pe_flow, pe_pipe, transit_iface, transit_pipe);
+    track_margin = 1;
+    count_ready = 1;
+    wait_idle(clocks * 4);
+    count_ready = 0;
+    check_ready(pe_pipe, clocks);
+    check_ready(transit_pipe, clocks);
+    drain(4 * tc * 2 / 5);
+    track_margin = 0;
+
+    // Every PE frame is placed or over contract, and each count full
+    foreach (sent[tag]) begin
+      int id = sent[tag].model_id;
+      if (sent[tag].cls != 9) continue;
+      pe_total++;
+      if (gtm_verdict(id, V_DROP) == R_OVER_CONTRACT) pe_over++;
+      else check(gtm_verdict(id, V_DROP) == 0, $sformatf("PE frame %0d dropped with reason %0d", id,
+                                                         gtm_verdict(id, V_DROP)));
+    end
+    $display("tb_top: flow sent %0d frames, %0d over contract", pe_total, pe_over);
+    check(pe_over > pe_total / 2, "most of the flow's frames are over contract");
+    placed_by_count(9, pe_pipe, pe_flow, 0, pe_port, pe_placed);
+    placed_by_count(8, transit_pipe, 0, transit_iface, transit_port, transit_placed);
+    check_filled("PE flow", pe_placed, contract_bytes, cycles + lookahead - 1);
+    check_filled("transit interface", transit_placed, budget_bytes, cycles - 1);
+    if (departed_flow_bytes.exists(pe_pipe * 1024 + pe_flow))
+      check_departed("PE flow", pe_placed, departed_flow_bytes[pe_pipe*1024+pe_flow]);
+    else fail_check("no frame of the PE flow left");
+    if (departed_bytes.exists(transit_iface))
+      check_departed("transit interface", transit_placed, departed_bytes[transit_iface][transit_port]);
+    else fail_check("no frame of the transit interface left");
+    begin
+      int admitted;
+      check(lost_detnet(admitted) == 0 && admitted > 0, "admitted DetNet frames all left");
+    end
+    conclude();
+  endtask
+
+  // An interface bound to pipe 1 sends on pipe 1 and on pipe 3, in every
+  // class. Its frames on pipe 3 are wrong pipe, and its budget sees only
+  // pipe 1, which fills it exactly.
+  task automatic test_wrong_pipe(int rounds);
+    int n = 4;
+    int tc = 4000;
+    int iface = 5;
+    int bound = 1;
+    int other = 3;
+    int port = 2;
+    int flow = 9;
+    int length = 500;
+    int per_round = 8;
+    int wrong_sent[4];
+    int right_sent = 0;
+    int wrong_total = 0;
+    longint value;
+    base_setup(n, tc, 1, 2, 8);
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int p = 0; p < 4; p++)
+        cfg.iface(iface, p, bank, 1, mode_of(iface), offset_of(iface, p, n), per_round * length, 16383);
+      cfg.flow_contract(bound, flow, bank, 100000, 4000);
+      cfg.flow_contract(other, flow, bank, 100000, 4000);
+    end
+    cfg.flow_port(bound, flow, port);
+    cfg.flow_port(other, flow, port);
+    for (int i = 0; i < 4; i++) npu[i].avoid_boundaries = 1;
+
+    // Each round starts early in a cycle of the port and targets d = 2
+    for (int round = 0; round < rounds; round++) begin
+      wait_cycle(port, round % n);
+      for (int k = 0; k < per_round; k++) begin
+        tb_frame right = transit(bound, port, iface, length, 2, n);
+        tb_frame wrong = transit(other, port, iface, length, 2, n);
+        right.gap_before = 2;
+        wrong.gap_before = 2;
+        offer(right);
+        offer(wrong);
+        right_sent++;
+        wrong_sent[port]++;
+      end
+
+      // A wrong-pipe frame that would also be late keeps the wrong-pipe reason
+      begin
+        tb_frame late = transit(other, port, iface, 200, 0, n);
+        offer(late);
+        wrong_sent[port]++;
+      end
+
+      // Best effort and PE of the same interface, and of interface 7, which is bound to pipe 3
+      for (int k = 0; k < 2; k++) begin
+        tb_frame be_right = best_effort(bound, (port + k) % 4, k + 2, 300);
+        tb_frame be_wrong = best_effort(other, (port + k) % 4, k + 2, 300);
+        tb_frame pe_right = transit(bound, port, iface, 300, 1, n);
+        tb_frame pe_wrong = transit(other, port, iface, 300, 1, n);
+        tb_frame native = transit(other, (port + k) % 4, 7, 300, 1, n);
+        be_right.iface = iface;
+        be_wrong.iface = iface;
+        pe_right.cls = 9;
+        pe_wrong.cls = 9;
+        pe_right.flow = flow;
+        pe_wrong.flow = flow;
+        offer(be_right);
+        offer(be_wrong);
+        offer(pe_right);
+        offer(pe_wrong);
+        offer(native);
+        wrong_sent[be_wrong.port]++;
+        wrong_sent[port]++;
+        right_sent += 3;
+      end
+      wait_idle(4000);
+    end
+    drain(4 * tc * 2 / 5);
+
+    // Frame by frame: the other pipe's frames of the interface are wrong pipe, the rest leave
+    foreach (sent[tag]) begin
+      tb_frame f = sent[tag];
+      int id = f.model_id;
+      bit wrong = f.iface == iface && f.pipe == other;
+      if (wrong) begin
+        wrong_total++;
+        check(gtm_verdict(id, V_DROP) == R_WRONG_PIPE,
+              $sformatf("frame %0d of interface %0d on pipe %0d (class %0d): reason %0d, wrong pipe expected", id,
+                        iface, other, f.cls, gtm_verdict(id, V_DROP)));
+      end else begin
+        check(gtm_verdict(id, V_DROP) == 0 && gtm_verdict(id, V_FATE) == 1,
+              $sformatf("frame %0d on pipe %0d (interface %0d, class %0d): reason %0d, fate %0d", id, f.pipe,
+                        f.iface, f.cls, gtm_verdict(id, V_DROP), gtm_verdict(id, V_FATE)));
+      end
+    end
+    $display("tb_top: %0d frames on the wrong pipe, %0d on the right ones", wrong_total, right_sent);
+
+    // The counters count exactly the frames sent on the wrong pipe
+    for (int p = 0; p < 4; p++) begin
+      axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_WRONG_PIPE), value);
+      check(value == wrong_sent[p], $sformatf("port %0d: %0d wrong-pipe drops counted, %0d sent", p, value,
+                                              wrong_sent[p]));
+    end
+    for (int k = 0; k < 3; k++) begin
+      axil.read64(REG_IF_COUNTERS + 20'('h80 * iface + 'h20 * port + 8 * k), value);
+      check(value == 0, $sformatf("interface %0d port %0d counter %0d reads %0d", iface, port, k, value));
+    end
+    conclude();
+  endtask
+
+  // Poll PORT_STATUS of every port until each shows the new bank, and note
+  // the clock of the last poll that still showed the old one
+  task automatic watch_swap(output longint before_swap[4], output longint after_swap[4]);
+    bit [3:0] seen = 0;
+    bit [31:0] status;
+    longint start = clock;
+    while (seen != 4'hF && clock - start < 20000) begin
+      for (int p = 0; p < 4; p++) begin
+        longint sampled;
+        if (seen[p]) continue;
+        sampled = clock;
+        axil.read_ok(REG_SWAP + 20'(32 * p + 8), status);
+        if (status[1]) begin
+          seen[p] = 1;
+          after_swap[p] = clock;
+        end else begin
+          before_swap[p] = clock;
+        end
+      end
+    end
+    check(seen == 4'hF, $sformatf("ports 0x%0h never showed the new bank", ~seen));
+  endtask
+
+  // N from 4 to 5 at a bank swap with every cycle queue of every port
+  // occupied on the swap clock. The ending cycle is overfilled so that its
+  // queue still holds frames at the boundary, and the next three cycles get
+  // frames before it.
+  task automatic test_swap_occupied(int frames);
+    int tc = 4000;
+    longint k_now;
+    longint k_swap;
+    longint target;
+    longint before_swap[4];
+    longint after_swap[4];
+    longint left_before[4];
+    longint left_after[4];
+    bit [31:0] irq_status;
+    bit [31:0] status;
+    base_setup(4, tc, 1, 3, 8);
+    for (int p = 0; p < 4; p++) begin
+      cfg.port_cycle(p, 1, 5, tc, 0);
+      cfg.port_window(p, 1, 1, 3, 1, 3);
+      for (int f = 0; f < 8; f++) cfg.iface(f, p, 1, 1, mode_of(f), offset_of(f, p, 5), 24'hFFFFFF, 16383);
+    end
+    for (int i = 0; i < 4; i++) npu[i].avoid_boundaries = 1;
+
+    // Swap where both ID sequences restart at 0, at least eight cycles ahead
+    k_now = longint'(ptp.ns) / tc;
+    k_swap = (k_now / 20 + 1) * 20;
+    if (k_swap - k_now < 8) k_swap += 20;
+    target = gtm_bcount(0) + (k_swap - k_now);
+    $display("tb_top: swap to N = 5 armed for count %0d (cycle %0d)", target, k_swap);
+    for (int p = 0; p < 4; p++) cfg.swap(p, target);
+
+    // Background backlog, sent before the overfill
+    while (gtm_bcount(0) < target - 7) @(posedge clk);
+    offer_backlog(frames / 2, 4, 1, 3);
+
+    // Overfill the last cycle before the swap, from the two cycles before it
+    wait_idle(8000);
+    while (gtm_bcount(0) < target - 3) @(posedge clk);
+    check(gtm_bcount(0) == target - 3, "background backlog sent before the overfill");
+    wait_clocks(100);
+    for (int k = 0; k < 40; k++) begin
+      tb_frame f = transit(k % 4, (k / 4) % 4, k % 4 + 4 * ((k / 16) % 2), 1514, 2, 4);
+      offer(f);
+    end
+    while (gtm_bcount(0) < target - 2) @(posedge clk);
+    wait_clocks(100);
+    for (int k = 0; k < 144; k++) begin
+      tb_frame f = transit(k % 4, (k / 4) % 4, k % 4 + 4 * ((k / 16) % 2), 1514, 1, 4);
+      offer(f);
+    end
+
+    // In the last cycle, frames for the three cycles after the swap
+    while (gtm_bcount(0) < target - 1) @(posedge clk);
+    wait_clocks(100);
+    axil.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    for (int k = 0; k < 48; k++) begin
+      tb_frame f = transit(k % 4, (k / 4) % 4, k % 4, 300, 1 + (k / 16), 4);
+      offer(f);
+    end
+    wait_idle(2000);
+
+    // Boundary drops just before and just after the swap, and the swap clock of each port
+    while (!(gtm_bcount(0) == target - 1 && !gtm_quiet(0, clock + 300, 300))) @(posedge clk);
+    for (int p = 0; p < 4; p++) axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_BOUNDARY), left_before[p]);
+    watch_swap(before_swap, after_swap);
+    wait_clocks(200);
+    for (int p = 0; p < 4; p++) axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_BOUNDARY), left_after[p]);
+    for (int p = 0; p < 4; p++)
+      $display("tb_top: port %0d swapped between clocks %0d and %0d, %0d frames left at the boundary", p,
+               before_swap[p], after_swap[p], left_after[p] - left_before[p]);
+    axil.read_ok(REG_IRQ_STATUS, irq_status);
+    check(irq_status[7:4] == 4'hF, $sformatf("IRQ_STATUS 0x%08h: not every port reported its swap", irq_status));
+    check(irq_status[3:0] == 4'h0, $sformatf("IRQ_STATUS 0x%08h: a swap broke the cycle sequence", irq_status));
+
+    // Traffic under N = 5
+    wait_clocks(200);
+    for (int p = 0; p < 4; p++) grid_n[p] = 5;
+    offer_backlog(frames / 2, 5, 1, 3);
+    drain(8 * tc * 2 / 5);
+
+    // Queue 3 held frames at the boundary, queues 0 to 2 held frames enqueued
+    // before the swap clock that left in their cycles after it
+    for (int p = 0; p < 4; p++) begin
+      int held[4];
+      check(left_after[p] > left_before[p], $sformatf("port %0d: queue 3 was empty at the swap boundary", p));
+      foreach (sent[tag]) begin
+        tb_frame f = sent[tag];
+        int id = f.model_id;
+        longint b;
+        if (f.port != p || id < 0 || gtm_verdict(id, V_DROP) != 0 || gtm_verdict(id, V_DETNET) == 0) continue;
+        if (f.last_clock + ENQUEUE_CLOCKS >= before_swap[p]) continue;
+        b = gtm_verdict(id, V_TARGET_B);
+        if (b >= target && b <= target + 2 && gtm_verdict(id, V_FATE) == 1) held[b-target]++;
+        if (b == target - 1 && gtm_verdict(id, V_FATE) != 1) held[3]++;
+      end
+      $display("tb_top: port %0d held %0d, %0d, %0d and %0d frames in queues 0 to 3 at the swap", p, held[0],
+               held[1], held[2], held[3]);
+      for (int j = 0; j < 4; j++)
+        check(held[j] > 0, $sformatf("port %0d: cycle queue %0d empty at the swap clock", p, j));
+      axil.read_ok(REG_SWAP + 20'(32 * p + 8), status);
+      check(status[1] == 1'b1 && status[11:8] == 4'd5, $sformatf("port %0d status 0x%08h after the swap", p,
+                                                                  status));
+    end
+    conclude();
+  endtask
+
+  // Transit, PE and best effort to every port, with flows bound per pipe
+  task automatic offer_mixed(int frames, int n, int max_length, int flow);
+    for (int k = 0; k < frames; k++) begin
+      int pipe = k % 4;
+      int port = rng.below(4);
+      int kind = rng.below(10);
+      int length = builder.length(max_length);
+      tb_frame f;
+      if (kind < 4) begin
+        f = transit(pipe, port, pipe + 4 * rng.below(2), length, rng.range(1, 3), n);
+      end else if (kind < 6) begin
+        f = transit(pipe, pipe, pipe, length, 1, n);
+        f.cls = 9;
+        f.flow = flow;
+      end else begin
+        f = best_effort(pipe, port, rng.below(8), length);
+      end
+      f.gap_before = rng.range(0, 20);
+      offer(f);
+    end
+  endtask
+
+  task automatic setup_flows(int flow, int bytes, int cells);
+    for (int pipe = 0; pipe < 4; pipe++) begin
+      for (int bank = 0; bank < 2; bank++) cfg.flow_contract(pipe, flow, bank, bytes, cells);
+      cfg.flow_port(pipe, flow, pipe);
+    end
+  endtask
+
+  // Forget what the last run programmed, after a reset
+  function automatic void forget_setup();
+    cfg.alpha_word = 0;
+    foreach (cfg.iface_pipe_word[k]) cfg.iface_pipe_word[k] = 0;
+    for (int i = 0; i < 4; i++) used_ifaces[i] = 0;
+    departed_bytes.delete();
+    departed_flow_bytes.delete();
+  endfunction
+
+  // Reset with DetNet queued, PE frames in regulation and frames half
+  // through ingress and egress, then a flow table write presented on the
+  // first clock after reset, which must wait for initialization
+  task automatic test_reset_detnet(int frames);
+    int flow = 3;
+    int queued = 0;
+    longint start;
+    longint first;
+    bit aw_taken;
+    bit w_taken;
+    bit [31:0] value;
+    bit [19:0] contract = REG_FLOW_TABLE + 20'(2 * 'h10000 + flow * 8);
+    base_setup(4, 4000, 1, 3, 8);
+    setup_flows(flow, 200000, 8000);
+    offer_mixed(frames, 4, 9212, flow);
+    wait_clocks(4000);
+
+    // Wait for a frame half through a pipe and another half through a port
+    start = clock;
+    forever begin
+      bit in_pipe = 0;
+      bit in_port = 0;
+      for (int i = 0; i < 4; i++) begin
+        in_pipe |= s_vif[i].tvalid && !s_vif[i].tlast && npu[i].beat > 0;
+        in_port |= m_vif[i].tvalid && !m_vif[i].tlast && mac[i].in_frame;
+      end
+      if (in_pipe && in_port) break;
+      if (clock - start > 40000) begin
+        fail_check("no frame was half through a pipe and a port together");
+        break;
+      end
+      @(negedge clk);
+    end
+    foreach (sent[tag]) begin
+      int id = sent[tag].model_id;
+      if (id >= 0 && gtm_verdict(id, V_DETNET) != 0 && gtm_verdict(id, V_DROP) == 0 && gtm_verdict(id, V_FATE) == 0)
+        queued++;
+    end
+    $display("tb_top: reset at clock %0d with %0d DetNet frames queued", clock, queued);
+    check(queued > 0, "DetNet frames queued at the reset");
+
+    // Reset, and a fresh model
+    bus_quiet_in_reset = 1;
+    running = 0;
+    rst_n = 0;
+    for (int i = 0; i < 4; i++) npu[i].flush();
+    for (int p = 0; p < 4; p++) mac[p].abandon();
+    quiet_buses();
+    sent.delete();
+    gtm_reset();
+    model_errors = 0;
+    set_model_assumptions();
+    forget_setup();
+    wait_clocks(16);
+
+    // Contract word 1 presented on the falling edge that ends reset
+    @(negedge clk);
+    rst_n = 1;
+    set_window_phase();
+    first = clock + 1;
+    axil_bus.awaddr = contract + 4;
+    axil_bus.awvalid = 1;
+    axil_bus.wdata = 32'h0001_2345;
+    axil_bus.wstrb = 4'hF;
+    axil_bus.wvalid = 1;
+    axil_bus.bready = 1;
+    aw_taken = 0;
+    w_taken = 0;
+    while (!(aw_taken && w_taken) && clock - first < 100) begin
+      @(posedge clk);
+      if (axil_bus.awready) aw_taken = 1;
+      if (axil_bus.wready) w_taken = 1;
+      if (clock == first)
+        check(aw_taken && w_taken, "flow table write not taken on the first clock after reset");
+      @(negedge clk);
+      if (aw_taken) axil_bus.awvalid = 0;
+      if (w_taken) axil_bus.wvalid = 0;
+    end
+    while (!axil_bus.bvalid && clock - first < 20000) @(posedge clk);
+    check(axil_bus.bvalid && axil_bus.bresp == 2'b00, "flow table write on the first clock answered");
+    $display("tb_top: flow table write on the first clock after reset answered after %0d clocks", clock - first);
+    @(negedge clk);
+    axil_bus.bready = 0;
+    bus_quiet_in_reset = 0;
+    axil.read_ok(REG_INIT_STATUS, value);
+    check(value[0] == 1'b1, "flow table write answered before initialization ended");
+    axil.read_ok(contract + 4, value);
+    check(value == 32'h0001_2345, $sformatf("byte contract written on the first clock reads 0x%08h", value));
+    axil.read_ok(contract, value);
+    check(value == 0, $sformatf("cell contract from the reset staging register reads 0x%08h", value));
+    axil.read_ok(REG_PORT_ENABLE, value);
+    check(value == 0, "ports disabled after reset");
+
+    // Traffic again against the fresh model
+    running = 1;
+    last_progress = clock;
+    base_setup(4, 4000, 1, 3, 8);
+    setup_flows(flow, 200000, 8000);
+    offer_mixed(frames, 4, 9212, flow);
+    finish_test(6 * 4000 * 2 / 5);
+  endtask
