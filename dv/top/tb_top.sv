@@ -1460,6 +1460,8 @@ module tb_top;
       "wrong_pipe": test_wrong_pipe(frames);
       "swap_occupied": test_swap_occupied(frames);
       "reset_detnet": test_reset_detnet(frames);
+      "pool_exhaust": test_pool_exhaust(frames);
+      "long_random": test_long_random(frames);
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);

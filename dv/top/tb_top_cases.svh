@@ -514,3 +514,220 @@
     offer_mixed(frames, 4, 9212, flow);
     finish_test(6 * 4000 * 2 / 5);
   endtask
+
+  // Best effort exhausting the shared pool from all four pipes while DetNet
+  // runs at half of every port within budgets from the reserve rule
+  task automatic test_pool_exhaust(int cycles);
+    int n = 4;
+    int tc = 10000;
+    int dmax = 2;
+    int reserve = 2000;
+    int shared = 16384 - 4 * reserve;
+    int lead_cells = (LEAD_NS * 100 + 671) / 672;
+    int cell_budget = (reserve - lead_cells) / (dmax + 1) / 4;
+    int half_port = tc * 125 / 10 / 2 / 4;
+    int byte_budget = half_port * 6 / 5;
+    int alpha_code[8] = '{9, 9, 9, 9, 9, 8, 6, 3};
+    longint per_clock_milli = longint'(half_port) * 1080 / (tc * 2 / 5);
+    longint credit_milli[4][4];
+    int next_length[4][4];
+    longint detnet_bytes_start[4];
+    longint detnet_frames_start[4];
+    longint clock_start;
+    longint span_ps;
+    longint pool_full = 0;
+    longint class_full = 0;
+    longint pool_open = 0;
+    longint class_open = 0;
+    bit feeding = 1;
+    int lost;
+    int admitted;
+    base_setup(n, tc, 1, dmax, 4);
+    cfg.shared(shared);
+    for (int c = 0; c < 8; c++) cfg.alpha(c, alpha_code[c]);
+    for (int f = 0; f < 4; f++)
+      for (int p = 0; p < 4; p++)
+        for (int bank = 0; bank < 2; bank++)
+          cfg.iface(f, p, bank, 1, mode_of(f), offset_of(f, p, n), byte_budget, cell_budget);
+    $display("tb_top: reserve %0d cells a port, shared pool %0d, budget %0d bytes and %0d cells per interface and cycle",
+             reserve, shared, byte_budget, cell_budget);
+    for (int i = 0; i < 4; i++) begin
+      npu[i].avoid_boundaries = 1;
+      npu[i].avoid_crossing = 1;
+    end
+    for (int i = 0; i < 4; i++)
+      for (int p = 0; p < 4; p++) next_length[i][p] = builder.length(9212);
+    track_margin = 1;
+
+    // DetNet paced at 54 % of each port, best effort whenever a pipe runs short
+    fork
+      while (feeding) begin
+        for (int pipe = 0; pipe < 4; pipe++) begin
+          for (int p = 0; p < 4; p++) begin
+            credit_milli[pipe][p] += per_clock_milli;
+            if (credit_milli[pipe][p] >= longint'(next_length[pipe][p]) * 1000) begin
+              tb_frame f = transit(pipe, p, pipe, next_length[pipe][p], 1 + (pipe + p) % dmax, n);
+              offer(f);
+              credit_milli[pipe][p] -= longint'(next_length[pipe][p]) * 1000;
+              next_length[pipe][p] = builder.length(9212);
+            end
+          end
+          if (npu[pipe].queue.size() < 2) offer(best_effort(pipe, rng.below(4), rng.below(8), rng.range(60, 1514)));
+        end
+        @(posedge clk);
+      end
+    join_none
+    wait_clocks(2 * tc * 2 / 5);
+    for (int p = 0; p < 4; p++) begin
+      detnet_bytes_start[p] = gtm_sent_bytes(p, 0);
+      detnet_frames_start[p] = gtm_sent_frames(p, 0);
+    end
+    clock_start = clock;
+    wait_clocks(longint'(cycles) * tc * 2 / 5);
+    span_ps = (clock - clock_start) * CLOCK_PS;
+    for (int p = 0; p < 4; p++) begin
+      longint wire_bytes = gtm_sent_bytes(p, 0) - detnet_bytes_start[p] + OVERHEAD * (gtm_sent_frames(p, 0) -
+                                                                                 detnet_frames_start[p]);
+      longint detnet_ppm = wire_bytes * 80 * 1000000 / span_ps;
+      $display("tb_top: port %0d DetNet sent %0d ppm of the wire time", p, detnet_ppm);
+      check(detnet_ppm >= 500000, $sformatf("port %0d carried DetNet on only %0d ppm of the wire time", p,
+                                            detnet_ppm));
+    end
+    feeding = 0;
+    wait_idle(2000000);
+    wait_clocks(longint'(dmax + 2) * tc * 2 / 5);
+    lost = lost_detnet(admitted);
+    $display("tb_top: %0d admitted DetNet frames, %0d lost, worst margin %0d ns", admitted, lost, worst_margin_ns);
+    check(lost == 0 && admitted > 0, $sformatf("%0d of %0d admitted DetNet frames lost", lost, admitted));
+    drain(100);
+    track_margin = 0;
+
+    // The pool was exhausted, refusals are counted by reason, and no DetNet frame met a full reserve
+    for (int p = 0; p < 4; p++) begin
+      longint value;
+      pool_full += gtm_drops(p, R_POOL_FULL);
+      class_full += gtm_drops(p, R_CLASS_THRESHOLD);
+      pool_open += gtm_drops_open(p, R_POOL_FULL);
+      class_open += gtm_drops_open(p, R_CLASS_THRESHOLD);
+      axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_RESERVE_FULL), value);
+      check(value == 0 && gtm_drops(p, R_RESERVE_FULL) == 0,
+            $sformatf("port %0d: %0d DetNet frames refused as reserve full, model %0d", p, value,
+                      gtm_drops(p, R_RESERVE_FULL)));
+    end
+    $display("tb_top: model refused %0d best-effort frames as pool full (%0d open) and %0d at a class threshold (%0d open)",
+             pool_full, pool_open, class_full, class_open);
+    check(pool_full > pool_open, "the shared pool was never certainly full");
+    check(class_full > class_open, "no class certainly met its threshold");
+    conclude();
+  endtask
+
+  // Everything at once: all pipes, transit, PE and best effort, frames of
+  // 64 to 9,216 bytes, MAC backpressure, PTP steps, a swap and a reset
+  task automatic setup_random(int n, int tc, int flow);
+    base_setup(n, tc, 1, 3, 24);
+    setup_flows(flow, 30000, 400);
+    for (int c = 0; c < 8; c++) cfg.alpha(c, 4 + c % 6);
+    for (int p = 0; p < 4; p++) begin
+      cfg.port_window(p, 1, 1, 2, 1, 2);
+      cfg.port_boundary(p, 1, 1, 5, 0, 0);
+      for (int c = 0; c < 8; c++) cfg.quantum(p, 1, c, 1536 * (8 - c));
+      mac[p].fifo_limit = 4 * 128;
+      mac[p].stall_percent = 20;
+    end
+  endtask
+
+  task automatic offer_random(int frames, int n, int flow);
+    for (int k = 0; k < frames; k++) begin
+      int pipe = k % 4;
+      int port = rng.below(4);
+      int kind = rng.below(10);
+      int length = builder.length(9212);
+      tb_frame f;
+      if (kind < 4) begin
+        f = transit(pipe, port, pipe + 4 * rng.below(6), length, rng.range(1, 3), n);
+      end else if (kind < 6) begin
+        f = transit(pipe, pipe, pipe, length, 1, n);
+        f.cls = 9;
+        f.flow = flow;
+      end else begin
+        f = best_effort(pipe, port, rng.below(8), length);
+      end
+      f.gap_before = rng.range(0, (length + 63) / 64 * 2);
+      offer(f);
+    end
+  endtask
+
+  task automatic test_long_random(int frames);
+    int n = 8;
+    int tc = 4000;
+    int flow = 11;
+    int first_part = frames / 4;
+    int total = 0;
+    longint cells = 0;
+    longint target;
+    setup_random(n, tc, flow);
+
+    // First part with a forward step in mid-cycle
+    $display("tb_top: first part, %0d frames", first_part);
+    offer_random(first_part, n, flow);
+    wait_clocks(6000);
+    wait_phase(30);
+    ptp_jump(tc / 2);
+    wait_clocks(6000);
+
+    // Reset in mid-traffic, then a fresh model
+    $display("tb_top: reset in mid-traffic at clock %0d", clock);
+    bus_quiet_in_reset = 1;
+    running = 0;
+    rst_n = 0;
+    for (int i = 0; i < 4; i++) npu[i].flush();
+    for (int p = 0; p < 4; p++) mac[p].abandon();
+    quiet_buses();
+    sent.delete();
+    gtm_reset();
+    model_errors = 0;
+    set_model_assumptions();
+    forget_setup();
+    wait_clocks(16);
+    @(negedge clk);
+    rst_n = 1;
+    set_window_phase();
+    wait_clocks(2);
+    bus_quiet_in_reset = 0;
+    running = 1;
+    last_progress = clock;
+    setup_random(n, tc, flow);
+
+    // Second part, long enough to wrap every free list, with a swap and two steps
+    $display("tb_top: second part, %0d frames", frames - first_part);
+    offer_random(frames - first_part, n, flow);
+    wait_clocks(20000);
+    target = gtm_bcount(0) + 4;
+    for (int p = 0; p < 4; p++) cfg.swap(p, target);
+    $display("tb_top: swap armed for count %0d", target);
+    wait_clocks(20000);
+    wait_phase(60);
+    ptp_jump(-tc / 2);
+    wait_clocks(20000);
+    wait_phase(20);
+    ptp_jump(tc / 4);
+    wait_idle(4000000);
+    drain(6 * tc * 2 / 5);
+
+    // The second part alone stored more cells than the buffer holds
+    foreach (sent[tag]) begin
+      int id = sent[tag].model_id;
+      total++;
+      if (id >= 0 && gtm_verdict(id, V_DROP) == 0) cells += gtm_verdict(id, V_CELLS);
+    end
+    $display("tb_top: %0d frames in both parts, %0d cells admitted after the reset", frames, cells);
+    check(frames > 16384 && cells > 16384, "the free lists wrapped");
+    begin
+      bit [31:0] status;
+      for (int p = 0; p < 4; p++) begin
+        axil.read_ok(REG_SWAP + 20'(32 * p + 8), status);
+        check(status[1] == 1'b1, $sformatf("port %0d status 0x%08h after the swap", p, status));
+      end
+    end
+    conclude();
+  endtask
