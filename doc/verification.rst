@@ -247,6 +247,63 @@ Tc is 4 µs unless stated.
      - Departures and tags under both N, no loss at the swap, new bank and
        N in ``PORT_STATUS``.
 
+The requirement cases below each take one corner of the requirements through
+the top-level ports, on a fixed seed, against the model and the checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 32
+
+   * - Test
+     - Stimulus and checks
+     - Model prediction used
+   * - ``top_pe_line_rate_64``
+     - One DetNet-PE flow and one transit interface, each with a 64-byte
+       frame on every clock of its own pipe for four cycles, N = 8. The flow
+       has a contract of 3,000 bytes and 60 cells with PE dmin 1 and
+       look-ahead 3, and the interface a budget of the same size.
+     - Every PE frame placed or over contract. Every target count filled to
+       exactly the contract or budget but the last, and the bytes that leave
+       per count equal to those placed. ``tready`` low on at most one clock
+       in 1,024.
+   * - ``top_wrong_pipe``
+     - Interface 5, bound to pipe 1, sends transit, PE and best effort on
+       pipe 1 and on pipe 3, next to interface 7, which is bound to pipe 3.
+       The interface budget fits exactly the frames of pipe 1.
+     - Every frame of interface 5 on pipe 3 dropped as wrong pipe, also one
+       that would be late. Every other frame leaves. The wrong-pipe counters
+       equal the frames sent on pipe 3, and the interface's late, early and
+       over-budget counters stay 0.
+   * - ``top_swap_occupied``
+     - N from 4 to 5 at a swap on every port, at a cycle where both ID
+       sequences restart at 0. The cycle before the swap is overfilled, and
+       frames for the three cycles after it are sent before it.
+     - The clock of the swap from ``PORT_STATUS``, read in turn on every
+       port. Boundary drops counted across it (queue 3 occupied), and frames
+       of queues 0 to 2 enqueued before it that leave in their cycles after
+       it. Swap interrupts without a break of the sequence.
+   * - ``top_pool_exhaust``
+     - Best effort of 60 to 1,514 bytes from all four pipes whenever a pipe
+       runs short, DetNet at 54 % of every port within budgets from the
+       reserve rule, reserves of 2,000 cells and a shared pool of 8,384,
+       Tc = 10 µs.
+     - No admitted DetNet frame lost, no reserve-full drop, best effort
+       refused as pool full and at a class threshold, drop counters by
+       reason.
+   * - ``top_reset_detnet``
+     - Reset with DetNet queued, frames half through a pipe and a port,
+       then a flow table write presented on the first clock after reset,
+       which waits for initialization.
+     - A fresh model after the reset. The write answered OKAY only after
+       initialization, and read back. Traffic again, and no frame from
+       before the reset leaves.
+   * - ``top_long_random``
+     - 20,000 frames of 64 to 9,216 bytes from all four pipes, transit, PE
+       and best effort, MAC stalls, PTP steps, a swap to a bank with a
+       narrower window and demotion, and a reset after the first quarter.
+     - Everything the model predicts. The second part alone stores more
+       cells than the buffer holds.
+
 The MPLS-only build runs ``top_mpls_transit``, ``top_mpls_parse_errors``,
 ``top_mpls_reference_n3``, ``top_mpls_line_rate_64``, ``top_mpls_reset_mid``
 and ``top_mpls_budget_9216`` from ``dv/top/tb_top_mpls.f``. There the model

@@ -52,6 +52,10 @@
     end
   endfunction
 
+  task automatic read_drops(int port, int reason, output longint value);
+    axil.read64(REG_DROPS + 20'('h100 * port + 8 * reason), value);
+  endtask
+
   function automatic void check_ready(int pipe, longint clocks);
     $display("tb_top: pipe %0d tready low on %0d of %0d clocks with a frame waiting", pipe, ready_low[pipe], clocks);
     check(ready_low[pipe] <= clocks / 1024 + 1,
@@ -235,7 +239,7 @@
 
     // The counters count exactly the frames sent on the wrong pipe
     for (int p = 0; p < 4; p++) begin
-      axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_WRONG_PIPE), value);
+      read_drops(p, R_WRONG_PIPE, value);
       check(value == wrong_sent[p], $sformatf("port %0d: %0d wrong-pipe drops counted, %0d sent", p, value,
                                               wrong_sent[p]));
     end
@@ -332,10 +336,10 @@
 
     // Boundary drops just before and just after the swap, and the swap clock of each port
     while (!(gtm_bcount(0) == target - 1 && !gtm_quiet(0, clock + 300, 300))) @(posedge clk);
-    for (int p = 0; p < 4; p++) axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_BOUNDARY), left_before[p]);
+    for (int p = 0; p < 4; p++) read_drops(p, R_BOUNDARY, left_before[p]);
     watch_swap(before_swap, after_swap);
     wait_clocks(200);
-    for (int p = 0; p < 4; p++) axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_BOUNDARY), left_after[p]);
+    for (int p = 0; p < 4; p++) read_drops(p, R_BOUNDARY, left_after[p]);
     for (int p = 0; p < 4; p++)
       $display("tb_top: port %0d swapped between clocks %0d and %0d, %0d frames left at the boundary", p,
                before_swap[p], after_swap[p], left_after[p] - left_before[p]);
@@ -539,6 +543,8 @@
     longint class_full = 0;
     longint pool_open = 0;
     longint class_open = 0;
+    longint pool_full_seen = 0;
+    longint class_full_seen = 0;
     bit feeding = 1;
     int lost;
     int admitted;
@@ -599,33 +605,41 @@
     lost = lost_detnet(admitted);
     $display("tb_top: %0d admitted DetNet frames, %0d lost, worst margin %0d ns", admitted, lost, worst_margin_ns);
     check(lost == 0 && admitted > 0, $sformatf("%0d of %0d admitted DetNet frames lost", lost, admitted));
-    drain(100);
+
+    // The pool holds about 2 MiB of best effort, which takes 50 us to leave
+    drain(60000);
     track_margin = 0;
 
-    // The pool was exhausted, refusals are counted by reason, and no DetNet frame met a full reserve
+    // Refusals by reason: the counters were compared with the model, which
+    // leaves open every admission near a limit, so the block's own counts
+    // must also show both best-effort reasons and no full reserve
     for (int p = 0; p < 4; p++) begin
       longint value;
+      read_drops(p, R_POOL_FULL, value);
+      pool_full_seen += value;
+      read_drops(p, R_CLASS_THRESHOLD, value);
+      class_full_seen += value;
       pool_full += gtm_drops(p, R_POOL_FULL);
       class_full += gtm_drops(p, R_CLASS_THRESHOLD);
       pool_open += gtm_drops_open(p, R_POOL_FULL);
       class_open += gtm_drops_open(p, R_CLASS_THRESHOLD);
-      axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_RESERVE_FULL), value);
+      read_drops(p, R_RESERVE_FULL, value);
       check(value == 0 && gtm_drops(p, R_RESERVE_FULL) == 0,
             $sformatf("port %0d: %0d DetNet frames refused as reserve full, model %0d", p, value,
                       gtm_drops(p, R_RESERVE_FULL)));
     end
-    $display("tb_top: model refused %0d best-effort frames as pool full (%0d open) and %0d at a class threshold (%0d open)",
-             pool_full, pool_open, class_full, class_open);
-    check(pool_full > pool_open, "the shared pool was never certainly full");
-    check(class_full > class_open, "no class certainly met its threshold");
+    $display("tb_top: pool full counted %0d, model %0d with %0d open; class threshold counted %0d, model %0d with %0d open",
+             pool_full_seen, pool_full, pool_open, class_full_seen, class_full, class_open);
+    check(pool_full_seen > 0, "no best-effort frame was refused as pool full");
+    check(class_full_seen > 0, "no best-effort frame was refused at a class threshold");
     conclude();
   endtask
 
   // Everything at once: all pipes, transit, PE and best effort, frames of
   // 64 to 9,216 bytes, MAC backpressure, PTP steps, a swap and a reset
-  task automatic setup_random(int n, int tc, int flow);
+  task automatic setup_random(int n, int tc, int flow, int contract_bytes);
     base_setup(n, tc, 1, 3, 24);
-    setup_flows(flow, 30000, 400);
+    setup_flows(flow, contract_bytes, 400);
     for (int c = 0; c < 8; c++) cfg.alpha(c, 4 + c % 6);
     for (int p = 0; p < 4; p++) begin
       cfg.port_window(p, 1, 1, 2, 1, 2);
@@ -662,10 +676,11 @@
     int tc = 4000;
     int flow = 11;
     int first_part = frames / 4;
-    int total = 0;
+    int contract_bytes = 8000;
+    longint flow_bytes[4][longint];
     longint cells = 0;
     longint target;
-    setup_random(n, tc, flow);
+    setup_random(n, tc, flow, contract_bytes);
 
     // First part with a forward step in mid-cycle
     $display("tb_top: first part, %0d frames", first_part);
@@ -696,7 +711,7 @@
     bus_quiet_in_reset = 0;
     running = 1;
     last_progress = clock;
-    setup_random(n, tc, flow);
+    setup_random(n, tc, flow, contract_bytes);
 
     // Second part, long enough to wrap every free list, with a swap and two steps
     $display("tb_top: second part, %0d frames", frames - first_part);
@@ -714,11 +729,21 @@
     wait_idle(4000000);
     drain(6 * tc * 2 / 5);
 
-    // The second part alone stored more cells than the buffer holds
+    // The second part alone stored more cells than the buffer holds, and no
+    // flow got more than its contract out in one cycle
     foreach (sent[tag]) begin
-      int id = sent[tag].model_id;
-      total++;
+      tb_frame f = sent[tag];
+      int id = f.model_id;
       if (id >= 0 && gtm_verdict(id, V_DROP) == 0) cells += gtm_verdict(id, V_CELLS);
+      if (id >= 0 && f.cls == 9 && gtm_verdict(id, V_FATE) == 1 && gtm_verdict(id, V_DETNET) != 0)
+        flow_bytes[f.pipe][gtm_verdict(id, V_TARGET_B)] += f.length();
+    end
+    for (int pipe = 0; pipe < 4; pipe++) begin
+      check(flow_bytes[pipe].num() > 0, $sformatf("no frame of the flow of pipe %0d left", pipe));
+      foreach (flow_bytes[pipe][b])
+        check(flow_bytes[pipe][b] <= contract_bytes,
+              $sformatf("flow %0d of pipe %0d sent %0d bytes in count %0d, contract %0d", flow, pipe,
+                        flow_bytes[pipe][b], b, contract_bytes));
     end
     $display("tb_top: %0d frames in both parts, %0d cells admitted after the reset", frames, cells);
     check(frames > 16384 && cells > 16384, "the free lists wrapped");
