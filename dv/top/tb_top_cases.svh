@@ -7,7 +7,19 @@
   localparam int R_POOL_FULL = 16;
   localparam int R_CLASS_THRESHOLD = 17;
   localparam int R_BOUNDARY = 18;
-  localparam int ENQUEUE_CLOCKS = 10;
+  localparam int ENQUEUE_CLOCKS = gt_pkg::LAT_DECISION + 2;
+  localparam bit [19:0] REG_FREE_CELLS = 20'h00210;
+  localparam bit [19:0] REG_RESERVE_USED = 20'h00220;
+  localparam bit [19:0] REG_RECLAIM_USED = 20'h00230;
+  localparam bit [19:0] REG_SHARED_USED = 20'h00240;
+  localparam bit [19:0] REG_IN_FLIGHT = 20'h00244;
+  localparam bit [19:0] REG_CLASS_USED = 20'h00280;
+
+  // Occupancy sampled through the control port while traffic runs
+  bit sampling;
+  int samples;
+  longint shared_peak;
+  longint reserve_peak[4];
 
   // Bytes placed by the model per target count, for the frames a filter picks
   function automatic void placed_by_count(int cls, int pipe, int flow, int iface, int port,
@@ -54,6 +66,61 @@
 
   task automatic read_drops(int port, int reason, output longint value);
     axil.read64(REG_DROPS + 20'('h100 * port + 8 * reason), value);
+  endtask
+
+  // Read the accounts in turn, as often as the control port allows. Apart
+  // from the cells of frames refused on the clock of the read, a reserve
+  // never exceeds its size and the shared pool never exceeds its own.
+  task automatic sample_occupancy(int reserve_cells, int shared_cells, int refused_slack);
+    bit [31:0] value;
+    int index = 0;
+    samples = 0;
+    shared_peak = 0;
+    foreach (reserve_peak[p]) reserve_peak[p] = 0;
+    while (sampling) begin
+      if (index == 4) begin
+        axil.read_ok(REG_SHARED_USED, value);
+        if (longint'(signed'(value)) > shared_peak) shared_peak = longint'(signed'(value));
+        check(signed'(value) <= shared_cells + refused_slack,
+              $sformatf("SHARED_USED %0d at clock %0d, pool %0d", signed'(value), clock, shared_cells));
+      end else begin
+        axil.read_ok(REG_RESERVE_USED + 20'(4 * index), value);
+        if (longint'(signed'(value)) > reserve_peak[index]) reserve_peak[index] = longint'(signed'(value));
+        check(signed'(value) <= reserve_cells,
+              $sformatf("RESERVE_USED[%0d] %0d at clock %0d, reserve %0d", index, signed'(value), clock,
+                        reserve_cells));
+      end
+      samples++;
+      index = (index + 1) % 5;
+    end
+  endtask
+
+  // With every port drained, every cell is free and every account empty
+  task automatic check_buffer_idle();
+    bit [31:0] value;
+    longint free = 0;
+    longint classes = 0;
+    for (int g = 0; g < 4; g++) begin
+      axil.read_ok(REG_FREE_CELLS + 20'(4 * g), value);
+      free += value[15:0];
+    end
+    check(free == gt_pkg::BUF_CELLS, $sformatf("%0d cells free after the drain, %0d in the buffer", free,
+                                               gt_pkg::BUF_CELLS));
+    for (int p = 0; p < 4; p++) begin
+      axil.read_ok(REG_RESERVE_USED + 20'(4 * p), value);
+      check(value == 0, $sformatf("RESERVE_USED[%0d] %0d after the drain", p, signed'(value)));
+      axil.read_ok(REG_RECLAIM_USED + 20'(4 * p), value);
+      check(value == 0, $sformatf("RECLAIM_USED[%0d] %0d after the drain", p, signed'(value)));
+      for (int c = 0; c < 8; c++) begin
+        axil.read_ok(REG_CLASS_USED + 20'('h20 * p + 4 * c), value);
+        classes += signed'(value);
+      end
+    end
+    axil.read_ok(REG_SHARED_USED, value);
+    check(value == 0 && classes == 0, $sformatf("SHARED_USED %0d and class use %0d after the drain", signed'(value),
+                                                classes));
+    axil.read_ok(REG_IN_FLIGHT, value);
+    check(value == 0, $sformatf("IN_FLIGHT %0d after the drain", signed'(value)));
   endtask
 
   function automatic void check_ready(int pipe, longint clocks);
@@ -532,6 +599,7 @@
     int half_port = tc * 125 / 10 / 2 / 4;
     int byte_budget = half_port * 6 / 5;
     int alpha_code[8] = '{9, 9, 9, 9, 9, 8, 6, 3};
+    int refused_cells = (1514 + 63) / 64 / 4 + 1;
     longint per_clock_milli = longint'(half_port) * 1080 / (tc * 2 / 5);
     longint credit_milli[4][4];
     int next_length[4][4];
@@ -583,6 +651,10 @@
         @(posedge clk);
       end
     join_none
+    sampling = 1;
+    fork
+      sample_occupancy(reserve, shared, 4 * refused_cells);
+    join_none
     wait_clocks(2 * tc * 2 / 5);
     for (int p = 0; p < 4; p++) begin
       detnet_bytes_start[p] = gtm_sent_bytes(p, 0);
@@ -601,6 +673,12 @@
     end
     feeding = 0;
     wait_idle(2000000);
+    sampling = 0;
+    wait fork;
+    $display("tb_top: %0d occupancy samples, peak shared use %0d of %0d, peak reserve use %0d %0d %0d %0d of %0d",
+             samples, shared_peak, shared, reserve_peak[0], reserve_peak[1], reserve_peak[2], reserve_peak[3],
+             reserve);
+    check(samples > 1000, "occupancy sampled too rarely");
     wait_clocks(longint'(dmax + 2) * tc * 2 / 5);
     lost = lost_detnet(admitted);
     $display("tb_top: %0d admitted DetNet frames, %0d lost, worst margin %0d ns", admitted, lost, worst_margin_ns);
@@ -609,6 +687,7 @@
     // The pool holds about 2 MiB of best effort, which takes 50 us to leave
     drain(60000);
     track_margin = 0;
+    check_buffer_idle();
 
     // Refusals by reason: the counters were compared with the model, which
     // leaves open every admission near a limit, so the block's own counts
