@@ -228,15 +228,21 @@
     int right_sent = 0;
     int wrong_total = 0;
     longint value;
+    bit [31:0] build;
     base_setup(n, tc, 1, 2, 8);
+    axil.read_ok(REG_BUILD, build);
     for (int bank = 0; bank < 2; bank++) begin
       for (int p = 0; p < 4; p++)
         cfg.iface(iface, p, bank, 1, mode_of(iface), offset_of(iface, p, n), per_round * length, 16383);
-      cfg.flow_contract(bound, flow, bank, 100000, 4000);
-      cfg.flow_contract(other, flow, bank, 100000, 4000);
+      if (build[0]) begin
+        cfg.flow_contract(bound, flow, bank, 100000, 4000);
+        cfg.flow_contract(other, flow, bank, 100000, 4000);
+      end
     end
-    cfg.flow_port(bound, flow, port);
-    cfg.flow_port(other, flow, port);
+    if (build[0]) begin
+      cfg.flow_port(bound, flow, port);
+      cfg.flow_port(other, flow, port);
+    end
     for (int i = 0; i < 4; i++) npu[i].avoid_boundaries = 1;
 
     // Each round starts early in a cycle of the port and targets d = 2
@@ -279,19 +285,23 @@
         offer(pe_wrong);
         offer(native);
         wrong_sent[be_wrong.port]++;
-        wrong_sent[port]++;
-        right_sent += 3;
+        if (build[0]) wrong_sent[port]++;
+        right_sent += build[0] ? 3 : 2;
       end
       wait_idle(4000);
     end
     drain(4 * tc * 2 / 5);
 
-    // Frame by frame: the other pipe's frames of the interface are wrong pipe, the rest leave
+    // Frame by frame: the other pipe's frames of the interface are wrong pipe,
+    // the rest leave, and without the regulator the parser drops PE frames first
     foreach (sent[tag]) begin
       tb_frame f = sent[tag];
       int id = f.model_id;
       bit wrong = f.iface == iface && f.pipe == other;
-      if (wrong) begin
+      if (f.cls == 9 && !build[0]) begin
+        check(gtm_verdict(id, V_DROP) == 6, $sformatf("PE frame %0d without the regulator: reason %0d", id,
+                                                      gtm_verdict(id, V_DROP)));
+      end else if (wrong) begin
         wrong_total++;
         check(gtm_verdict(id, V_DROP) == R_WRONG_PIPE,
               $sformatf("frame %0d of interface %0d on pipe %0d (class %0d): reason %0d, wrong pipe expected", id,
