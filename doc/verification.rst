@@ -249,6 +249,8 @@ Tc is 4 µs unless stated.
 
 The requirement cases below each take one corner of the requirements through
 the top-level ports, on a fixed seed, against the model and the checkers.
+After its drain, each case also reads ``FREE_CELLS`` and the accounts, which
+must show every cell of the buffer free and every account at 0.
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +291,10 @@ the top-level ports, on a fixed seed, against the model and the checkers.
        Tc = 10 µs.
      - No admitted DetNet frame lost, no reserve-full drop, best effort
        refused as pool full and at a class threshold, drop counters by
-       reason.
+       reason. ``RESERVE_USED`` and ``SHARED_USED`` read in turn all
+       through the run: a reserve never above its size, the pool never
+       above its size but for four refused frames, and the pool's peak
+       within 5 % of its size.
    * - ``top_reset_detnet``
      - Reset with DetNet queued, frames half through a pipe and a port,
        then a flow table write presented on the first clock after reset,

@@ -182,6 +182,7 @@
     check_ready(transit_pipe, clocks);
     drain(4 * tc * 2 / 5);
     track_margin = 0;
+    check_buffer_idle();
 
     // Every PE frame is placed or over contract, and each count full
     foreach (sent[tag]) begin
@@ -291,6 +292,7 @@
       wait_idle(4000);
     end
     drain(4 * tc * 2 / 5);
+    check_buffer_idle();
 
     // Frame by frame: the other pipe's frames of the interface are wrong pipe,
     // the rest leave, and without the regulator the parser drops PE frames first
@@ -429,6 +431,7 @@
     for (int p = 0; p < 4; p++) grid_n[p] = 5;
     offer_backlog(frames / 2, 5, 1, 3);
     drain(8 * tc * 2 / 5);
+    check_buffer_idle();
 
     // Queue 3 held frames at the boundary, queues 0 to 2 held frames enqueued
     // before the swap clock that left in their cycles after it
@@ -593,7 +596,9 @@
     base_setup(4, 4000, 1, 3, 8);
     setup_flows(flow, 200000, 8000);
     offer_mixed(frames, 4, 9212, flow);
-    finish_test(6 * 4000 * 2 / 5);
+    drain(6 * 4000 * 2 / 5);
+    check_buffer_idle();
+    conclude();
   endtask
 
   // Best effort exhausting the shared pool from all four pipes while DetNet
@@ -689,6 +694,8 @@
              samples, shared_peak, shared, reserve_peak[0], reserve_peak[1], reserve_peak[2], reserve_peak[3],
              reserve);
     check(samples > 1000, "occupancy sampled too rarely");
+    check(shared_peak * 100 >= longint'(shared) * 95, $sformatf("shared use peaked at %0d of %0d", shared_peak,
+                                                                shared));
     wait_clocks(longint'(dmax + 2) * tc * 2 / 5);
     lost = lost_detnet(admitted);
     $display("tb_top: %0d admitted DetNet frames, %0d lost, worst margin %0d ns", admitted, lost, worst_margin_ns);
@@ -817,6 +824,7 @@
     ptp_jump(tc / 4);
     wait_idle(4000000);
     drain(6 * tc * 2 / 5);
+    check_buffer_idle();
 
     // The second part alone stored more cells than the buffer holds, and no
     // flow got more than its contract out in one cycle
