@@ -281,9 +281,10 @@ must show every cell of the buffer free and every account at 0.
        sequences restart at 0. The cycle before the swap is overfilled, and
        frames for the three cycles after it are sent before it.
      - The clock of the swap from ``PORT_STATUS``, read in turn on every
-       port. Boundary drops counted across it (queue 3 occupied), and frames
-       of queues 0 to 2 enqueued before it that leave in their cycles after
-       it. Swap interrupts without a break of the sequence.
+       port. Boundary drops counted across it and a peak of queue 3 of at
+       least that many cells (queue 3 occupied), and frames of queues 0 to 2
+       enqueued before it that leave in their cycles after it. Swap
+       interrupts without a break of the sequence.
    * - ``top_pool_exhaust``
      - Best effort of 60 to 1,514 bytes from all four pipes whenever a pipe
        runs short, DetNet at 54 % of every port within budgets from the

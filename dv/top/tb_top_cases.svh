@@ -365,6 +365,8 @@
     longint after_swap[4];
     longint left_before[4];
     longint left_after[4];
+    longint peak_before[4];
+    longint peak_after[4];
     bit [31:0] irq_status;
     bit [31:0] status;
     base_setup(4, tc, 1, 3, 8);
@@ -407,6 +409,7 @@
     while (gtm_bcount(0) < target - 1) @(posedge clk);
     wait_clocks(100);
     axil.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    for (int p = 0; p < 4; p++) axil.read64(REG_PEAKS + 20'('h40 * p + 8 * 3), peak_before[p]);
     for (int k = 0; k < 48; k++) begin
       tb_frame f = transit(k % 4, (k / 4) % 4, k % 4, 300, 1 + (k / 16), 4);
       offer(f);
@@ -419,9 +422,10 @@
     watch_swap(before_swap, after_swap);
     wait_clocks(200);
     for (int p = 0; p < 4; p++) read_drops(p, R_BOUNDARY, left_after[p]);
+    for (int p = 0; p < 4; p++) axil.read64(REG_PEAKS + 20'('h40 * p + 8 * 3), peak_after[p]);
     for (int p = 0; p < 4; p++)
-      $display("tb_top: port %0d swapped between clocks %0d and %0d, %0d frames left at the boundary", p,
-               before_swap[p], after_swap[p], left_after[p] - left_before[p]);
+      $display("tb_top: port %0d swapped between clocks %0d and %0d, %0d frames left at the boundary, queue 3 peak %0d cells",
+               p, before_swap[p], after_swap[p], left_after[p] - left_before[p], peak_after[p]);
     axil.read_ok(REG_IRQ_STATUS, irq_status);
     check(irq_status[7:4] == 4'hF, $sformatf("IRQ_STATUS 0x%08h: not every port reported its swap", irq_status));
     check(irq_status[3:0] == 4'h0, $sformatf("IRQ_STATUS 0x%08h: a swap broke the cycle sequence", irq_status));
@@ -438,6 +442,9 @@
     for (int p = 0; p < 4; p++) begin
       int held[4];
       check(left_after[p] > left_before[p], $sformatf("port %0d: queue 3 was empty at the swap boundary", p));
+      check(peak_after[p] >= left_after[p] - left_before[p],
+            $sformatf("port %0d: queue 3 peaked at %0d cells with %0d frames left at the swap", p, peak_after[p],
+                      left_after[p] - left_before[p]));
       foreach (sent[tag]) begin
         tb_frame f = sent[tag];
         int id = f.model_id;
