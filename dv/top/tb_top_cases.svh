@@ -27,11 +27,13 @@
     foreach (sent[tag]) begin
       tb_frame f = sent[tag];
       int id = f.model_id;
+      longint target;
       if (id < 0 || f.cls != cls || f.pipe != pipe || f.port != port) continue;
       if (cls == 9 && f.flow != flow) continue;
       if (cls == 8 && f.iface != iface) continue;
       if (gtm_verdict(id, V_DROP) != 0) continue;
-      bytes[gtm_verdict(id, V_TARGET_B)] += f.length();
+      target = gtm_verdict(id, V_TARGET_B);
+      bytes[target] += f.length();
     end
   endfunction
 
@@ -839,8 +841,10 @@
       tb_frame f = sent[tag];
       int id = f.model_id;
       if (id >= 0 && gtm_verdict(id, V_DROP) == 0) cells += gtm_verdict(id, V_CELLS);
-      if (id >= 0 && f.cls == 9 && gtm_verdict(id, V_FATE) == 1 && gtm_verdict(id, V_DETNET) != 0)
-        flow_bytes[f.pipe][gtm_verdict(id, V_TARGET_B)] += f.length();
+      if (id >= 0 && f.cls == 9 && gtm_verdict(id, V_FATE) == 1 && gtm_verdict(id, V_DETNET) != 0) begin
+        longint target = gtm_verdict(id, V_TARGET_B);
+        flow_bytes[f.pipe][target] += f.length();
+      end
     end
     for (int pipe = 0; pipe < 4; pipe++) begin
       check(flow_bytes[pipe].num() > 0, $sformatf("no frame of the flow of pipe %0d left", pipe));
