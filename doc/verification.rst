@@ -307,8 +307,12 @@ must show every cell of the buffer free and every account at 0.
      - 20,000 frames of 64 to 9,216 bytes from all four pipes, transit, PE
        and best effort, MAC stalls, PTP steps, a swap to a bank with a
        narrower window and demotion, and a reset after the first quarter.
-     - Everything the model predicts. The second part alone stores more
-       cells than the buffer holds.
+     - Everything the model predicts, and no flow sending more than its
+       byte contract in one cycle. The second part alone stores more cells
+       than the buffer holds.
+
+``top_mpls_wrong_pipe`` and ``top_mpls_swap_occupied`` run the same cases in
+the MPLS-only build, where every PE frame is dropped as PE not built.
 
 The MPLS-only build runs ``top_mpls_transit``, ``top_mpls_parse_errors``,
 ``top_mpls_reference_n3``, ``top_mpls_line_rate_64``, ``top_mpls_reset_mid``
