@@ -97,9 +97,13 @@ this order:
 A taken block leaves its queue on the clock it is taken, so lanes placed on
 that clock may already fill the other tail block. It carries as its link a
 block from the free buffer, which the queue keeps as its next write address.
-A waiting block that is not taken moves into the head block when the head
-runs empty. A taken block reaches the RAM three clocks later at the earliest
-and stays visible in the write-back buffer until it is written. The section
+A waiting block is parked instead of taken when the queue's next block is
+empty and no block of the queue is in the RAM, the write-back buffer or a
+read. It moves into the next block on the clock it starts to wait, or on the
+clock the next block moves into the head, and it never reaches the RAM. So a
+block is taken only when another block stands between it and the head. A
+taken block reaches the RAM three clocks later at the earliest and stays
+visible in the write-back buffer until it is written. The section
 `Write-back buffer`_ shows that no descriptor is lost. If one were, it would
 raise ``tail_overflow``, and the checker flags it.
 
@@ -127,16 +131,26 @@ Operation       Result
 ``DEQ_DROP`` and ``DEQ_DEMOTE`` apply to cycle queues only. Best-effort
 queues are dequeued with ``DEQ_SEND``.
 
+``nonempty[i]`` is high on every clock on which queue i holds a frame, and
+low on every other clock. The frames a queue holds are counted from its
+requests: an enqueue counts from its clock t + 2, a dequeue removes its frame
+from clock t + 2, a detach empties the queue on the clock it moves, and a
+merged descriptor counts from the clock after it is placed. This holds through
+block read-back, detach and merge, and the checker asserts it against a frame
+count of its own.
+
 When the head block empties, the prefetched next block takes its place in
 the same clock. A queue requests a block RAM read for its next block as soon
-as that block is empty and the queue has blocks in RAM. The read takes four
-clocks from the request to the loaded block, and read requests of all lists
-are served one per clock in round-robin order. A block that is still in the
-write-back buffer is read from there, with the same timing. With one dequeue
-a clock the head block lasts eight clocks, so ``nonempty`` stays high while
-the queue holds frames. It can drop for a few clocks when many queues prefetch at once,
-and when the head runs empty on the clock its waiting block is taken, because
-that block is then read back.
+as that block is empty and the queue has blocks in RAM. Because a waiting
+block is parked rather than taken while nothing else stands behind the head,
+a queue with blocks in the RAM always has its next block loaded or on its
+way, and the head refilled from it holds eight descriptors. The read takes
+four clocks from the grant to the loaded block, so it must be granted within
+10 clocks of the request, before eight dequeues at least two clocks apart
+have emptied the head. A block that is still in the write-back buffer is read from
+there, with the same timing. Reads are granted one a clock in three tiers,
+each in round-robin order: visible queues whose head holds four descriptors
+or fewer, then other visible queues, then the drop, stale and slot lists.
 
 Flush, detach and demotion
 --------------------------
@@ -241,8 +255,8 @@ Flush while the port's slot is busy                Waits for the slot, ``flush_d
 Second ``flush_valid`` before ``flush_done``       Not allowed (asserted)
 Demotion denied by a full shared pool              List goes to the drop queue, cells move from
                                                    the reserve to reclaim
-Head empties as its waiting block is taken         The block is read back, ``nonempty`` is low
-                                                   for a few clocks
+Head empties as its waiting block would be taken   The block is parked in the next block and
+                                                   not taken, ``nonempty`` stays high
 =================================================  ==============================================
 
 Blocks
@@ -356,3 +370,10 @@ Limits
 * A list merges at up to four descriptors a clock, so a long list held in a
   slot delays the next flush of its port.
 * One queue can be dequeued at most every second clock.
+* ``nonempty`` relies on each prefetch read of a visible queue being granted
+  within 10 clocks of its request. Round-robin order grants a request within
+  as many clocks as there are requests waiting in its tier and the tiers
+  above it, so the rule is met while at most ten visible queues wait for a
+  read at once. A scheduler that drains more queues than that at the same
+  time, each as fast as allowed, can make a head run empty for a few clocks,
+  and the checker flags every such clock.

@@ -45,6 +45,7 @@ rtl/regs/gt_register_block.sv
 rtl/queue/gt_qm_pkg.sv
 rtl/queue/gt_qm_rr_arbiter.sv
 rtl/queue/gt_qm_write_arbiter.sv
+rtl/queue/gt_qm_read_arbiter.sv
 rtl/queue/gt_qm_list.sv
 rtl/queue/gt_qm_block_store.sv
 rtl/queue/gt_queue_manager.sv

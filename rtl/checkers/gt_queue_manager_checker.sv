@@ -39,10 +39,27 @@ module gt_queue_manager_checker
     input logic        [      NUM_LISTS-1:0][     POP_W-1:0] pop_count,
     input logic        [      NUM_PORTS-1:0]                 merge_grant,
     input logic        [          BLOCK_W:0]                 blocks_used,
-    input logic                                              free_overrun
+    input logic                                              free_overrun,
+
+    // Heads, merges and reads of the lists
+    input logic [  NUM_PORTS-1:0][QUEUES_PER_PORT-1:0] nonempty,
+    input qid_t [  NUM_PIPES-1:0]                      enq_qid_q,
+    input logic [  NUM_PORTS-1:0][         QIDX_W-1:0] deq_queue_q,
+    input logic [MERGE_LANES-1:0]                      merge_valid,
+    input logic [     LIST_W-1:0]                      merge_target,
+    input logic [  NUM_LISTS-1:0]                      rd_busy,
+
+    // Write-back buffer and free buffer
+    input logic [WB_COUNT_W-1:0] wb_count,
+    input logic [WB_COUNT_W-1:0] free_count,
+    input logic [  WB_PTR_W-1:0] wb_push_ptr,
+    input logic [  WB_PTR_W-1:0] wb_pop_ptr,
+    input logic [  WB_PTR_W-1:0] free_head,
+    input logic [  WB_PTR_W-1:0] free_tail
 );
 
   localparam int MAX_BLOCKS_USED = OWNED_BLOCKS + BUF_CELLS / BLOCK_DESCS;
+  localparam int WB_BOUND = OWNED_BLOCKS;
   localparam int SUM_W = COUNT_W + 8;
 
   logic [SUM_W-1:0] frames_total;
@@ -181,6 +198,83 @@ module gt_queue_manager_checker
 
   end
 
+  // Reference frame count of every visible queue, from its requests alone
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ref_port
+    for (genvar i = 0; i < QUEUES_PER_PORT; i++) begin : g_ref
+      localparam int L = p * LISTS_PER_PORT + i;
+      localparam int Q = p * QUEUES_PER_PORT + i;
+      logic [COUNT_W-1:0] ref_frames_q;
+      logic [COUNT_W-1:0] ref_next;
+
+      // Add placed lanes and merged descriptors, remove dequeues, restart at a detach
+      always_comb begin
+        ref_next = detach[L] ? '0 : ref_frames_q;
+        for (int k = 0; k < NUM_PIPES; k++) begin
+          if (enq_valid_q[k] && (int'(enq_qid_q[k]) == Q)) begin
+            ref_next = ref_next + 1'b1;
+          end
+        end
+        for (int j = 0; j < MERGE_LANES; j++) begin
+          if (merge_valid[j] && (merge_target == LIST_W'(L))) begin
+            ref_next = ref_next + 1'b1;
+          end
+        end
+        if (deq_valid_q[p] && (deq_queue_q[p] == QIDX_W'(i))) begin
+          ref_next = ref_next - 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          ref_frames_q <= '0;
+        end else begin
+          ref_frames_q <= ref_next;
+        end
+      end
+
+      a_never_hidden :
+      assert property (@(posedge clk) disable iff (!rst_n) nonempty[p][i] == (ref_frames_q != '0))
+      else
+        $error("queue %0d holds %0d frames but nonempty is %0b", Q, ref_frames_q, nonempty[p][i]);
+
+      a_frames_match :
+      assert property (@(posedge clk) disable iff (!rst_n) state[L].frames == ref_frames_q)
+      else $error("queue %0d counts %0d frames, %0d placed", Q, state[L].frames, ref_frames_q);
+    end
+  end
+
+  // A waiting block always has a next block or a block in the RAM in front of it
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_park
+    a_waiting_backed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state[l].waiting |-> (state[l].next_valid || (state[l].chain_len != '0) || rd_busy[l]))
+    else $error("list %0d holds a waiting block with nothing between it and the head", l);
+  end
+
+  // Write-back buffer and free buffer stay within their derived bounds
+  logic [WB_COUNT_W-1:0] wb_peak_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_peak_q <= '0;
+    end else if (wb_count > wb_peak_q) begin
+      wb_peak_q <= wb_count;
+    end
+  end
+
+  final $display("queue manager: write-back buffer peak %0d of %0d blocks", wb_peak_q, WB_DEPTH);
+
+  a_wb_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(wb_count) <= WB_BOUND)
+  else $error("write-back buffer holds %0d blocks, over %0d", wb_count, WB_BOUND);
+
+  a_ring_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(wb_push_ptr) < WB_DEPTH) && (int'(wb_pop_ptr) < WB_DEPTH) &&
+      (int'(free_head) < WB_DEPTH) && (int'(free_tail) < WB_DEPTH) &&
+      (int'(free_count) <= WB_DEPTH))
+  else $error("write-back or free buffer index out of range");
+
   a_merge_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(merge_grant))
   else $error("two slots merged in one clock");
@@ -255,5 +349,17 @@ bind gt_queue_manager gt_queue_manager_checker u_queue_manager_checker (
     .pop_count(pop_count),
     .merge_grant(merge_grant),
     .blocks_used(blocks_used),
-    .free_overrun(free_overrun)
+    .free_overrun(free_overrun),
+    .nonempty({port_if[3].nonempty, port_if[2].nonempty, port_if[1].nonempty, port_if[0].nonempty}),
+    .enq_qid_q(enq_qid_q),
+    .deq_queue_q(deq_queue_q),
+    .merge_valid(merge_valid),
+    .merge_target(merge_target),
+    .rd_busy(rd_busy),
+    .wb_count(u_store.wb_count_q),
+    .free_count(u_store.free_count_q),
+    .wb_push_ptr(u_store.wb_push_ptr_q),
+    .wb_pop_ptr(u_store.wb_pop_ptr_q),
+    .free_head(u_store.free_head_q),
+    .free_tail(u_store.free_tail_q)
 );

@@ -53,6 +53,8 @@ module gt_qm_block_store
   logic [       TAKE_W-1:0]                   push_count;
   logic                                       pop_fire;
   logic [     WB_DEPTH-1:0]                   retire;
+  logic [      BLOCK_W-1:0]                   pop_addr;
+  logic [ BLOCK_DATA_W-1:0]                   pop_data;
 
   // Write stages
   logic                                       write1_valid_q;
@@ -138,7 +140,12 @@ module gt_qm_block_store
     push_count = '0;
     for (int k = 0; k < NUM_TAKES; k++) begin
       push_index[k]  = ring_add(wb_push_ptr_q, k);
-      fresh_block[k] = free_buf_q[ring_add(free_head_q, k)];
+      fresh_block[k] = '0;
+      for (int e = 0; e < WB_DEPTH; e++) begin
+        if (ring_add(free_head_q, k) == WB_PTR_W'(e)) begin
+          fresh_block[k] = free_buf_q[e];
+        end
+      end
       if (take_valid[k]) begin
         push_count = push_count + 1'b1;
       end
@@ -212,9 +219,21 @@ module gt_qm_block_store
     end
   end
 
+  // Select the oldest entry by comparison, so no index passes the end of the buffer
+  always_comb begin
+    pop_addr = '0;
+    pop_data = '0;
+    for (int e = 0; e < WB_DEPTH; e++) begin
+      if (wb_pop_ptr_q == WB_PTR_W'(e)) begin
+        pop_addr = wb_addr_q[e];
+        pop_data = wb_data_q[e];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    write1_addr_q  <= wb_addr_q[wb_pop_ptr_q];
-    write1_data_q  <= wb_data_q[wb_pop_ptr_q];
+    write1_addr_q  <= pop_addr;
+    write1_data_q  <= pop_data;
     write1_index_q <= wb_pop_ptr_q;
   end
 

@@ -78,6 +78,7 @@ module gt_qm_list
   logic        [LANE_CNT_W-1:0]             lost_cnt;
   logic                                     give;
   logic                                     other_free;
+  logic                                     park;
 
   // Show the head block
   for (genvar i = 0; i < MAX_POP; i++) begin : g_head
@@ -122,6 +123,7 @@ module gt_qm_list
     nx = start;
     busy_nx = busy_q;
     give = 1'b0;
+    park = 1'b0;
     lane_pos = '0;
     lane_placed = '0;
     add_frames = '0;
@@ -254,6 +256,16 @@ module gt_qm_list
       nx.waiting = 1'b1;
       nx.active = !nx.active;
       nx.active_cnt = '0;
+    end
+
+    // Park a waiting block in the empty next block while no block of the list is in the RAM. A
+    // block given away with nothing behind the head would have to be read back, and the head
+    // could run empty meanwhile
+    park = nx.waiting && !nx.next_valid && (nx.chain_len == '0) && !busy_nx;
+    if (park) begin
+      nx.next = nx.tail[!nx.active];
+      nx.next_valid = 1'b1;
+      nx.waiting = 1'b0;
     end
 
     // Count a granted read last, it only moves the chain count

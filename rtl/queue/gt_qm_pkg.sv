@@ -53,6 +53,9 @@ package gt_qm_pkg;
   localparam int MAX_POP = MERGE_LANES;
   localparam int POP_W = $clog2(MAX_POP + 1);
 
+  // Head fill at or below which a prefetch read of a visible queue goes first
+  localparam int SHORT_HEAD = BLOCK_DESCS / 2;
+
   // Counts
   localparam int COUNT_W = CELL_CNT_W;
   localparam int BYTES_W = $clog2(BUF_CELLS * CELL_BYTES + 1);

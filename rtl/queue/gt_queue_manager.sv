@@ -185,6 +185,8 @@ module gt_queue_manager
   logic        [     WB_COUNT_W-1:0]                                   wb_count;
   logic        [NUM_QUEUE_LISTS-1:0]                                   write_take;
   logic        [      NUM_LISTS-1:0]                                   read_grant;
+  logic        [      NUM_LISTS-1:0]                                   rd_visible;
+  logic        [      NUM_LISTS-1:0]                                   rd_short;
   logic                                                                read_valid;
   logic        [         LIST_W-1:0]                                   read_list;
   logic        [        BLOCK_W-1:0]                                   read_addr;
@@ -796,14 +798,18 @@ module gt_queue_manager
     end
   end
 
-  // Grant one prefetch read a clock
-  gt_qm_rr_arbiter #(
-      .NUM(NUM_LISTS)
-  ) u_read_arbiter (
+  // Grant one prefetch read a clock, visible queues with short heads first
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_read_tier
+    assign rd_visible[l] = (l < NUM_QUEUE_LISTS) && ((l % LISTS_PER_PORT) < QUEUES_PER_PORT);
+    assign rd_short[l]   = (head_avail[l] <= FILL_W'(SHORT_HEAD));
+  end
+
+  gt_qm_read_arbiter u_read_arbiter (
       .clk(clk),
       .rst_n(rst_n),
       .req(rd_req),
-      .advance(1'b1),
+      .visible(rd_visible),
+      .short_head(rd_short),
       .grant_valid(read_valid),
       .grant(read_grant),
       .grant_index(read_list)
