@@ -175,21 +175,57 @@ order:
 2. Best effort, by DWRR over classes 0 to 7, when queue ``c`` is empty or
    held. A class is eligible if its queue is not empty and its head fits.
 
-DWRR keeps a pointer ``p``, a turn flag and a deficit per class, in bytes of
-``L``:
+Deficit weighted round robin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- If ``p`` has its turn, is eligible and its head ``L <= deficit(p)``, the
-  head is sent and ``deficit(p)`` falls by ``L``.
-- Otherwise the next eligible class ``e`` is found from ``p + 1`` (from ``p``
-  when ``p`` has no turn), wrapping round to ``p`` last. ``e`` gets its turn
-  and ``deficit(e)`` grows by its quantum. If then ``L <= deficit(e)`` the
-  head is sent in the same decision. If not, the turn ends and ``p`` moves to
-  ``e + 1``.
-- A class passed over because its head does not fit keeps its deficit. A
-  class whose queue is empty has its deficit cleared.
+DWRR keeps a pointer ``p`` (a class, 0 after reset), a turn flag (clear after
+reset) and a deficit per class (0 after reset), all in bytes of ``L``, the
+frame's stream length without the overhead. The quantum of class ``k`` is
+``quantum(k)`` from the bank in force. A class is eligible in a decision when
+its queue is not empty and its head fits by the transmit model (``S + W <=
+R - G`` and ``S < P``). Each decision that reaches best effort takes exactly
+one of these steps:
 
-Quanta of at least the largest frame give one frame a decision. Smaller
-quanta cost decisions without a send.
+1. If the turn flag is set, ``p`` is eligible and its head has ``L <=
+   deficit(p)``, the head of ``p`` is sent and ``deficit(p)`` falls by ``L``.
+   The turn stays with ``p``.
+2. Otherwise the classes are searched in the order ``p + 1``, ``p + 2``, and
+   so on modulo 8, ending with ``p`` itself, or in the order ``p``, ``p + 1``,
+   and so on when the turn flag is clear. The first eligible class ``e`` gets
+   a turn and ``deficit(e)`` grows by ``quantum(e)``. If the head of ``e`` then
+   has ``L <= deficit(e)``, it is sent in the same decision, ``deficit(e)``
+   falls by ``L``, ``p`` becomes ``e`` and the turn flag is set. If not, ``p``
+   becomes ``e + 1`` modulo 8, the turn flag is cleared and nothing is sent.
+3. If no class is eligible, nothing changes.
+
+A class that is passed over in the search, because its queue is empty or its
+head does not fit by the transmit model, gets no quantum and keeps its
+deficit. Its place in the rotation is unchanged, so near the end of a cycle
+the classes with shorter heads fill the time left and a class with a long
+head is served first when its turn comes round again. A class loses its turn
+only through step 2, when its own head is not eligible or exceeds its
+deficit.
+
+A deficit is cleared only when a send leaves the class's queue empty. The
+queue counts as empty when it holds no frame on the second clock after the
+dequeue, so a frame enqueued by then keeps the deficit. No other event
+changes a deficit. A queue that reads as empty for a while without a dequeue
+keeps its deficit, and so does a class whose quantum is changed by a swap.
+
+Decisions that serve the current cycle queue (a send, or the removal of a
+stale head) leave the pointer, the turn flag and every deficit unchanged.
+Best effort is served only in a decision where queue ``c`` is empty or held,
+or where its head is found not to fit, which holds it in that same decision.
+A DetNet frame in a best-effort queue (demoted at a boundary) is served as a
+frame of that class like any other. A boundary, a PTP step and a swap leave
+the DWRR state as it is, and the rotation goes on in the next cycle from
+where it stopped.
+
+Quanta of at least the largest frame give a class at least one frame a turn.
+Smaller quanta cost decisions without a send. Over a stretch in which every
+class stays backlogged and every head fits, each class receives a share of
+the best-effort bytes equal to its quantum over the sum of the quanta, to
+within one largest frame per class and turn.
 
 Stale heads
 ~~~~~~~~~~~
