@@ -225,7 +225,7 @@ Quanta of at least the largest frame give a class at least one frame a turn.
 Smaller quanta cost decisions without a send. Over a stretch in which every
 class stays backlogged and every head fits, each class receives a share of
 the best-effort bytes equal to its quantum over the sum of the quanta, to
-within one largest frame per class and turn.
+within one quantum plus one largest frame per class.
 
 Stale heads
 ~~~~~~~~~~~
