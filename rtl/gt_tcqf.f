@@ -54,6 +54,8 @@ rtl/admission/gt_admission.sv
 
 // Cycle timer, egress scheduler and header rewriter
 rtl/timer/gt_cycle_timer.sv
+rtl/egress/gt_egress_divider.sv
+rtl/egress/gt_egress_tx_model.sv
 rtl/egress/gt_egress_scheduler.sv
 rtl/egress/gt_header_rewriter.sv
 

@@ -12,6 +12,8 @@ rtl/common/gt_axis_if.sv
 rtl/common/gt_ram_1r1w.sv
 rtl/common/gt_fifo.sv
 rtl/timer/gt_cycle_timer.sv
+rtl/egress/gt_egress_divider.sv
+rtl/egress/gt_egress_tx_model.sv
 rtl/egress/gt_egress_scheduler.sv
 rtl/egress/gt_header_rewriter.sv
 rtl/checkers/gt_ram_checker.sv

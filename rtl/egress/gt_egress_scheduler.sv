@@ -16,25 +16,11 @@ module gt_egress_scheduler
           gt_port_stat_if.sched  stat
 );
 
-  localparam int RATE_W = 17;
-  localparam logic [31:0] RATE_DIVIDEND = 32'd4096000000;
-  localparam int RATE_STEPS = 32;
-  localparam int RATE_CNT_W = $clog2(RATE_STEPS + 1);
-  localparam int MARGIN_CLOCKS = 14;
-  localparam int SLICE_W = 6;
-  localparam int SLICES = 3;
-  localparam int PART_W = 16 + SLICE_W;
-  localparam int NUM_CONV = 4;
-  localparam int CONV_REMAIN = 0;
-  localparam int CONV_GUARD = 1;
-  localparam int CONV_ALLOW = 2;
-  localparam int CONV_LEAD = 3;
   localparam int SETTLE_CLOCKS = 8;
   localparam int SETTLE_W = $clog2(SETTLE_CLOCKS + 1);
   localparam int REMAIN_STEP_NS = 8;
   localparam int STEP_BLOCK_CLOCKS = 4;
   localparam int STEP_BLOCK_W = $clog2(STEP_BLOCK_CLOCKS + 1);
-  localparam int PROD_W = 16 + RATE_W;
   localparam int LEN_S_W = MODEL_W - 2;
   localparam int DEF_W = QUANTUM_W + 2;
   localparam int COMMIT_DEPTH = 4;
@@ -43,6 +29,7 @@ module gt_egress_scheduler
   localparam int LOG_CNT_W = $clog2(LOG_DEPTH + 1);
   localparam int QUEUE_ROOM = 2;
   localparam int LOG_ROOM = LOG_DEPTH - COMMIT_DEPTH - 2;
+
 
   typedef enum logic [2:0] {
     ST_STOP   = 3'd0,
@@ -101,77 +88,78 @@ module gt_egress_scheduler
   logic                                            boundary_demote;
   logic        [NUM_BE_CLASSES-1:0][QUANTUM_W-1:0] quantum;
 
-  // Rate divider
-  logic        [   BYTE_TIME_W-1:0]                rate_input;
+  // Transmit model
   logic                                            rate_valid;
-  logic                                            rate_busy;
-  logic        [    RATE_CNT_W-1:0]                rate_count;
-  logic        [              31:0]                rate_dividend;
-  logic        [     BYTE_TIME_W:0]                rate_rem;
-  logic        [              31:0]                rate_quotient;
-  logic        [        RATE_W-1:0]                rate;
-  logic        [   BYTE_TIME_W+1:0]                rate_shift;
-
-  // Model in sixteenths of a byte time
-  logic        [        PROD_W-1:0]                remain_prod;
-  logic        [        PROD_W-1:0]                guard_prod;
-  logic        [        PROD_W-1:0]                allow_prod;
-  logic        [        PROD_W-1:0]                lead_prod;
   logic        [       MODEL_W-1:0]                drain;
-  logic        [       MODEL_W-1:0]                margin;
-  logic        [       MODEL_W-1:0]                guard_u;
   logic        [       MODEL_W-1:0]                guard_wide;
-  logic        [       MODEL_W-1:0]                allow_u;
-  logic        [       MODEL_W-1:0]                lead_u;
   logic        [       MODEL_W-1:0]                bound_u;
-  logic        [       MODEL_W-1:0]                busy;
-  logic        [       MODEL_W-1:0]                queued;
-  logic        [       MODEL_W-1:0]                busy_eff;
-  logic        [       MODEL_W-1:0]                start_u;
-  logic signed [       MODEL_W+1:0]                limit_s;
-  logic signed [       MODEL_W+1:0]                room_s;
-  logic signed [       MODEL_W+1:0]                lead_room_s;
   logic signed [       LEN_S_W-1:0]                avail_len;
   logic                                            lead_ok;
-  logic        [           LEN_W:0]                wire_hist_1;
-  logic        [           LEN_W:0]                wire_hist_2;
-  logic        [           LEN_W:0]                wire_hist_3;
-  logic        [           LEN_W:0]                wire_hist_4;
-  logic        [       MODEL_W-1:0]                busy_start;
-  logic                                            commit_land;
-  logic        [       MODEL_W-1:0]                commit_wire;
-  logic        [       MODEL_W-1:0]                queue_less;
-  logic        [       MODEL_W-1:0]                held_back;
-  logic        [       MODEL_W-1:0]                floor_u;
-  logic        [         LEN_W+2:0]                wire_recent;
+  logic signed [       LEN_S_W-1:0]                avail_len_ahead;
+
+  // Look-ahead stage
+  logic                                            pend_valid;
+  logic        [        QIDX_W-1:0]                pend_queue;
+  logic                                            pend_be;
+  logic        [    BE_CLASS_W-1:0]                pend_class;
+  logic        [NUM_BE_CLASSES-1:0]                pend_mask;
+  logic        [NUM_BE_CLASSES-1:0][    LEN_W-1:0] ahead_len;
+  logic        [NUM_BE_CLASSES-1:0]                ahead_fits;
+  logic        [NUM_BE_CLASSES-1:0]                ahead_within;
+  logic        [NUM_BE_CLASSES-1:0]                ahead_within_plus;
+  logic        [    BE_CLASS_W-1:0]                search_start;
+  logic        [      BE_CLASS_W:0]                search_open;
+  logic        [      BE_CLASS_W:0]                search_with;
+  logic                                            la_pend_cycle;
+  logic                                            la_pend_be;
+  logic        [        QIDX_W-1:0]                la_pend_queue;
+  logic                                            la_turn_send;
+  logic                                            la_turn_pend;
+  logic                                            la_open_found;
+  logic        [    BE_CLASS_W-1:0]                la_open_class;
+  logic                                            la_open_plus;
+  logic                                            la_with_found;
+  logic        [    BE_CLASS_W-1:0]                la_with_class;
+  logic                                            la_with_pend;
+  logic                                            la_with_plus;
+  logic                                            la_cycle_nonempty;
+  logic                                            la_cycle_stale;
+  logic                                            la_cycle_fits;
 
   // Decision
   logic                                            can_decide;
   logic                                            orphan_start;
-  logic        [         LEN_W-1:0]                head_len;
-  logic        [         TAG_W-1:0]                head_tag;
+  logic        [         LEN_W-1:0]                pend_len;
+  logic        [         TAG_W-1:0]                pend_tag;
+  logic                                            pend_nonempty;
+  logic                                            pend_fits;
+  logic        [         DEF_W-1:0]                pend_deficit;
+  logic        [         DEF_W-1:0]                pend_deficit_plus;
+  logic                                            pend_within;
+  logic                                            pend_within_plus;
+  logic                                            pend_eligible;
   logic                                            nonempty_c;
   logic                                            cycle_stale;
   logic                                            cycle_fits;
   logic                                            cycle_send;
   logic                                            cycle_hold;
   logic                                            be_open;
-  logic        [NUM_BE_CLASSES-1:0]                be_eligible;
-  logic        [NUM_BE_CLASSES-1:0][    LEN_W-1:0] be_len;
   logic        [    BE_CLASS_W-1:0]                pointer;
   logic                                            turn;
   logic        [NUM_BE_CLASSES-1:0][    DEF_W-1:0] deficit;
   logic        [NUM_BE_CLASSES-1:0][    DEF_W-1:0] deficit_plus;
+  logic                                            drained_check;
+  logic        [    BE_CLASS_W-1:0]                drained_class;
   logic                                            turn_send;
-  logic        [NUM_BE_CLASSES-1:0]                within_deficit;
-  logic        [NUM_BE_CLASSES-1:0]                within_deficit_plus;
   logic                                            next_found;
   logic        [    BE_CLASS_W-1:0]                next_class;
+  logic                                            next_plus;
   be_action_e                                      be_action;
   logic        [    BE_CLASS_W-1:0]                be_class;
   logic                                            decide;
   logic                                            deq_send;
   logic        [        QIDX_W-1:0]                deq_queue;
+
 
   // Registered decision
   logic                                            sent_q;
@@ -228,207 +216,35 @@ module gt_egress_scheduler
     end
   end
 
-  // Convert the byte time into bytes per ns times 4096, one quotient bit a clock
-  assign rate_shift = {rate_rem, rate_dividend[31]};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rate_input    <= '0;
-      rate_valid    <= 1'b0;
-      rate_busy     <= 1'b0;
-      rate_count    <= '0;
-      rate_dividend <= '0;
-      rate_rem      <= '0;
-      rate_quotient <= '0;
-      rate          <= '0;
-    end else if (!rate_busy) begin
-      if (!rate_valid || (rate_input != byte_time)) begin
-        rate_valid    <= 1'b0;
-        rate_busy     <= (byte_time != '0);
-        rate_input    <= byte_time;
-        rate_count    <= '0;
-        rate_dividend <= RATE_DIVIDEND;
-        rate_rem      <= '0;
-        rate_quotient <= '0;
-      end
-    end else if (rate_count == RATE_CNT_W'(RATE_STEPS)) begin
-      rate_busy  <= 1'b0;
-      rate_valid <= 1'b1;
-      rate       <= (|rate_quotient[31:RATE_W]) ? '1 : rate_quotient[RATE_W-1:0];
-    end else begin
-      if (rate_shift >= {2'b00, rate_input}) begin
-        rate_rem      <= (BYTE_TIME_W + 1)'(rate_shift - {2'b00, rate_input});
-        rate_quotient <= {rate_quotient[30:0], 1'b1};
-      end else begin
-        rate_rem      <= (BYTE_TIME_W + 1)'(rate_shift);
-        rate_quotient <= {rate_quotient[30:0], 1'b0};
-      end
-      rate_dividend <= {rate_dividend[30:0], 1'b0};
-      rate_count    <= rate_count + 1'b1;
-    end
-  end
-
-  // Multiply times in ns by the rate over two clocks, in three slices of rate bits
-  logic [NUM_CONV-1:0][15:0] conv_in;
-  logic [NUM_CONV-1:0][SLICES-1:0][SLICE_W-1:0] rate_copy;
-  logic [NUM_CONV-1:0][SLICES-1:0][PART_W-1:0] conv_part;
-  logic [NUM_CONV-1:0][PROD_W-1:0] conv_sum;
-
-  assign conv_in[CONV_REMAIN] = tmr.remain_now_ns;
-  assign conv_in[CONV_GUARD]  = guard_ns;
-  assign conv_in[CONV_ALLOW]  = allowance_ns;
-  assign conv_in[CONV_LEAD]   = lead_ns;
-
-  // Keep a copy of the rate per product to limit its fan-out
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rate_copy <= '0;
-      conv_part <= '0;
-      conv_sum  <= '0;
-    end else begin
-      for (int i = 0; i < NUM_CONV; i++) begin
-        rate_copy[i] <= (SLICES * SLICE_W)'(rate);
-        for (int j = 0; j < SLICES; j++) begin
-          conv_part[i][j] <= slice_product(conv_in[i], rate_copy[i][j]);
-        end
-        conv_sum[i] <= PROD_W'(conv_part[i][0]) + (PROD_W'(conv_part[i][1]) << SLICE_W) +
-            (PROD_W'(conv_part[i][2]) << (2 * SLICE_W));
-      end
-    end
-  end
-
-  // Multiply 16 bits by 6, as six shifted partial products
-  function automatic logic [PART_W-1:0] slice_product(input logic [15:0] value,
-                                                      input logic [SLICE_W-1:0] slice);
-    logic [PART_W-1:0] sum;
-    sum = '0;
-    for (int k = 0; k < SLICE_W; k++) begin
-      if (slice[k]) begin
-        sum = sum + (PART_W'(value) << k);
-      end
-    end
-    return sum;
-  endfunction
-
-  // Convert times in ns into model units
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      remain_prod <= '0;
-      guard_prod  <= '0;
-      allow_prod  <= '0;
-      lead_prod   <= '0;
-      drain       <= '0;
-      margin      <= '0;
-      guard_u     <= '0;
-      allow_u     <= '0;
-      lead_u      <= '0;
-      bound_u     <= '0;
-      guard_wide  <= '0;
-    end else begin
-      remain_prod <= conv_sum[CONV_REMAIN];
-      guard_prod <= conv_sum[CONV_GUARD];
-      allow_prod <= conv_sum[CONV_ALLOW];
-      lead_prod <= conv_sum[CONV_LEAD];
-      drain <= MODEL_W'((PROD_W'(rate) * 5) >> 9);
-      margin <= MODEL_W'(drain * MARGIN_CLOCKS);
-      guard_u <= MODEL_W'((guard_prod + 255) >> 8);
-      guard_wide <= guard_u + {drain[MODEL_W-3:0], 2'b00};
-      allow_u <= MODEL_W'((allow_prod + 255) >> 8);
-      lead_u <= MODEL_W'(lead_prod >> 8);
-      bound_u     <= ((remain_prod >> 8) > PROD_W'(margin)) ?
-          MODEL_W'((remain_prod >> 8) - PROD_W'(margin)) : '0;
-    end
-  end
-
-  // Follow the model: busy time, bytes the MAC has not taken, and the start of a new frame
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      busy        <= '0;
-      busy_start  <= '0;
-      commit_land <= 1'b0;
-      commit_wire <= '0;
-      queue_less  <= '0;
-      queued      <= '0;
-      held_back   <= '0;
-      floor_u     <= '0;
-      busy_eff    <= '0;
-      start_u     <= '0;
-      limit_s     <= '0;
-      room_s      <= '0;
-      lead_room_s <= '0;
-    end else begin
-      // A commit lands in two clocks: the start first, then the frame's wire time
-      floor_u <= (held_back > allow_u) ? held_back : allow_u;
-      busy_start <= (busy > floor_u) ? busy - drain : floor_u - drain;
-      commit_land <= sent_q;
-      commit_wire <= sent_q ? pending_wire(sent_len_q, overhead) : '0;
-      if (commit_land) begin
-        busy <= busy_start + commit_wire - drain;
-      end else begin
-        busy <= (busy > drain) ? busy - drain : '0;
-      end
-      queue_less <= (depart.taken_valid ? depart.taken_wire : '0) + discard_wire_q;
-      queued <= queue_next(queued, commit_wire, queue_less);
-      held_back <= depart.mac_backlog + queued;
-      busy_eff <= (busy > held_back) ? busy : held_back;
-      start_u <= (busy_eff > allow_u) ? busy_eff : allow_u;
-      limit_s <= $signed({2'b00, bound_u}) - $signed({2'b00, guard_u});
-      room_s <= limit_s - $signed({2'b00, start_u});
-      lead_room_s <= $signed({2'b00, lead_u}) - $signed({2'b00, start_u});
-    end
-  end
-
-  // Queue total after commits, frames taken by the MAC and discards
-  function automatic logic [MODEL_W-1:0] queue_next(input logic [MODEL_W-1:0] value,
-                                                    input logic [MODEL_W-1:0] add,
-                                                    input logic [MODEL_W-1:0] less);
-    logic [MODEL_W+1:0] sum;
-    sum = {2'b00, value} + {2'b00, add} - {2'b00, less};
-    return sum[MODEL_W+1] ? '0 : MODEL_W'(sum);
-  endfunction
-
-  // Wire time of a frame in model units
-  function automatic logic [MODEL_W-1:0] pending_wire(input logic [LEN_W-1:0] length,
-                                                      input logic [7:0] over);
-    return MODEL_W'({(LEN_W + 1)'(length) + (LEN_W + 1)'(over), 4'b0000});
-  endfunction
-
-  // Room in bytes for the next decision, less the frames committed since the model last saw them
-  assign wire_recent = (sent_q ? (LEN_W + 3)'(sent_len_q) + (LEN_W + 3)'(overhead) : '0) +
-      (LEN_W + 3)'(wire_hist_1) + (LEN_W + 3)'(wire_hist_2) + (LEN_W + 3)'(wire_hist_3) +
-      (LEN_W + 3)'(wire_hist_4);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wire_hist_1 <= '0;
-      wire_hist_2 <= '0;
-      wire_hist_3 <= '0;
-      wire_hist_4 <= '0;
-      avail_len   <= '0;
-      lead_ok     <= 1'b0;
-    end else begin
-      wire_hist_1 <= sent_q ? (LEN_W + 1)'(sent_len_q) + (LEN_W + 1)'(overhead) : '0;
-      wire_hist_2 <= wire_hist_1;
-      wire_hist_3 <= wire_hist_2;
-      wire_hist_4 <= wire_hist_3;
-      avail_len <= $signed(
-          LEN_S_W'(room_s >>> 4)
-      ) - $signed(
-          LEN_S_W'(overhead)
-      ) - $signed(
-          LEN_S_W'(wire_recent)
-      );
-      lead_ok <= (lead_room_s - $signed((MODEL_W + 2)'({wire_recent, 4'b0000}))) > 0;
-    end
-  end
+  // Transmit model
+  gt_egress_tx_model u_model (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .byte_time      (byte_time),
+      .guard_ns       (guard_ns),
+      .allowance_ns   (allowance_ns),
+      .lead_ns        (lead_ns),
+      .overhead       (overhead),
+      .remain_now_ns  (tmr.remain_now_ns),
+      .sent_q         (sent_q),
+      .sent_len_q     (sent_len_q),
+      .mac_backlog    (depart.mac_backlog),
+      .taken_valid    (depart.taken_valid),
+      .taken_wire     (depart.taken_wire),
+      .discard_wire   (discard_wire_q),
+      .rate_valid     (rate_valid),
+      .drain          (drain),
+      .bound_u        (bound_u),
+      .guard_wide     (guard_wide),
+      .avail_len      (avail_len),
+      .lead_ok        (lead_ok),
+      .avail_len_ahead(avail_len_ahead)
+  );
 
   // Current cycle queue and orphaned cycle queues
   assign valid_ids = MAX_N'((9'd1 << cur_n) - 9'd1);
   assign new_valid_ids = MAX_N'((9'd1 << tmr.n) - 9'd1);
-  assign orphans = queues.nonempty[MAX_N-1:0] & ~valid_ids;
-  assign head_len = queues.head[{1'b0, cur_id}].length;
-  assign head_tag = queues.head[{1'b0, cur_id}].tag;
-  assign nonempty_c = queues.nonempty[{1'b0, cur_id}];
+  assign orphans = cycle_nonempty_q & ~valid_ids;
 
   // Decide every other clock at most
   assign orphan_start = (state == ST_RUN) && (orphans != '0) && !tmr.boundary;
@@ -436,12 +252,6 @@ module gt_egress_scheduler
       rate_valid && (settle == '0) && !orphan_start && (commit_count <= COMMIT_CNT_W'(QUEUE_ROOM)) &&
       (log_count <= LOG_CNT_W'(LOG_ROOM)) && commit_push_ready && log_push_ready &&
       !(pop_valid && pop_discard);
-
-  assign cycle_stale = nonempty_c && (head_tag != cur_bcount[TAG_W-1:0]);
-  assign cycle_fits = lead_ok && ($signed(LEN_S_W'(head_len)) <= avail_len);
-  assign cycle_send = nonempty_c && !cycle_stale && !held && cycle_fits;
-  assign cycle_hold = nonempty_c && !cycle_stale && !held && !cycle_fits && lead_ok;
-  assign be_open = !nonempty_c || held || cycle_hold;
 
   // Wait for the limit to settle after the time left jumps (a boundary or a step taking effect)
   assign remain_jump = (tmr.remain_now_ns > remain_last) ||
@@ -461,32 +271,106 @@ module gt_egress_scheduler
     end
   end
 
-  // Compare every class head at once, and select by class only after the search
+  // Look ahead: compare every head a clock before the decision. The queue of the latest decision
+  // (pending) shows its new head only on the clock of the next decision, so its flags are left
+  // open here and both searches are kept, one with it eligible and one without.
+  assign pend_valid = cooldown;
+  assign pend_queue = sent_queue_q;
+  assign pend_be    = pend_valid && pend_queue[QIDX_W-1];
+  assign pend_class = pend_queue[BE_CLASS_W-1:0];
+  assign pend_mask  = pend_be ? (NUM_BE_CLASSES'(1) << pend_class) : '0;
+
   always_comb begin
     for (int c = 0; c < NUM_BE_CLASSES; c++) begin
-      be_len[c] = queues.head[NUM_BE_CLASSES+c].length;
-      be_eligible[c] = queues.nonempty[NUM_BE_CLASSES+c] && lead_ok &&
-          ($signed(LEN_S_W'(be_len[c])) <= avail_len);
-      within_deficit[c] = ({{(DEF_W - LEN_W) {1'b0}}, be_len[c]} <= deficit[c]);
-      within_deficit_plus[c] = ({{(DEF_W - LEN_W) {1'b0}}, be_len[c]} <= deficit_plus[c]);
+      ahead_len[c] = queues.head[NUM_BE_CLASSES+c].length;
+      ahead_fits[c] = queues.nonempty[NUM_BE_CLASSES+c] &&
+          ($signed(LEN_S_W'(ahead_len[c])) <= avail_len_ahead);
+      ahead_within[c] = ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit[c]);
+      ahead_within_plus[c] = ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit_plus[c]);
     end
   end
 
-  // Find the next class to take a turn, from the pointer on
-  always_comb begin
+  assign search_start = pointer + BE_CLASS_W'(turn);
+  assign search_open = first_in_turn(ahead_fits & ~pend_mask, search_start);
+  assign search_with = first_in_turn((ahead_fits & ~pend_mask) | pend_mask, search_start);
+
+  // First class of the mask in the order start, start + 1, and so on
+  function automatic logic [BE_CLASS_W:0] first_in_turn(input logic [NUM_BE_CLASSES-1:0] mask,
+                                                        input logic [BE_CLASS_W-1:0] start);
     logic [BE_CLASS_W-1:0] candidate;
-    next_found = 1'b0;
-    next_class = '0;
+    logic [BE_CLASS_W:0] found;
+    found = '0;
     for (int i = NUM_BE_CLASSES - 1; i >= 0; i--) begin
-      candidate = pointer + BE_CLASS_W'(turn) + BE_CLASS_W'(i);
-      if (be_eligible[candidate]) begin
-        next_found = 1'b1;
-        next_class = candidate;
+      candidate = start + BE_CLASS_W'(i);
+      if (mask[candidate]) begin
+        found = {1'b1, candidate};
       end
     end
+    return found;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      la_pend_cycle     <= 1'b0;
+      la_pend_be        <= 1'b0;
+      la_pend_queue     <= '0;
+      la_turn_send      <= 1'b0;
+      la_turn_pend      <= 1'b0;
+      la_open_found     <= 1'b0;
+      la_open_class     <= '0;
+      la_open_plus      <= 1'b0;
+      la_with_found     <= 1'b0;
+      la_with_class     <= '0;
+      la_with_pend      <= 1'b0;
+      la_with_plus      <= 1'b0;
+      la_cycle_nonempty <= 1'b0;
+      la_cycle_stale    <= 1'b0;
+      la_cycle_fits     <= 1'b0;
+    end else begin
+      la_pend_cycle     <= pend_valid && !pend_queue[QIDX_W-1];
+      la_pend_be        <= pend_be;
+      la_pend_queue     <= pend_queue;
+      la_turn_send      <= turn && !pend_mask[pointer] && ahead_fits[pointer] &&
+          ahead_within[pointer];
+      la_turn_pend      <= turn && pend_mask[pointer];
+      la_open_found     <= search_open[BE_CLASS_W];
+      la_open_class     <= search_open[BE_CLASS_W-1:0];
+      la_open_plus      <= ahead_within_plus[search_open[BE_CLASS_W-1:0]];
+      la_with_found     <= search_with[BE_CLASS_W];
+      la_with_class     <= search_with[BE_CLASS_W-1:0];
+      la_with_pend      <= pend_mask[search_with[BE_CLASS_W-1:0]];
+      la_with_plus      <= ahead_within_plus[search_with[BE_CLASS_W-1:0]];
+      la_cycle_nonempty <= queues.nonempty[{1'b0, cur_id}];
+      la_cycle_stale    <= queues.head[{1'b0, cur_id}].tag != cur_bcount[TAG_W-1:0];
+      la_cycle_fits     <= ($signed(LEN_S_W'(queues.head[{1'b0, cur_id}].length)) <=
+                            avail_len_ahead);
+    end
   end
 
-  assign turn_send = turn && be_eligible[pointer] && within_deficit[pointer];
+  // Decide: compare the pending queue's new head and pick one of the searches
+  assign pend_len = queues.head[la_pend_queue].length;
+  assign pend_tag = queues.head[la_pend_queue].tag;
+  assign pend_nonempty = queues.nonempty[la_pend_queue];
+  assign pend_fits = ($signed(LEN_S_W'(pend_len)) <= avail_len);
+  assign pend_deficit = deficit[la_pend_queue[BE_CLASS_W-1:0]];
+  assign pend_deficit_plus = deficit_plus[la_pend_queue[BE_CLASS_W-1:0]];
+  assign pend_within = ({{(DEF_W - LEN_W) {1'b0}}, pend_len} <= pend_deficit);
+  assign pend_within_plus = ({{(DEF_W - LEN_W) {1'b0}}, pend_len} <= pend_deficit_plus);
+
+  assign nonempty_c = la_pend_cycle ? pend_nonempty : la_cycle_nonempty;
+  assign cycle_stale = nonempty_c &&
+      (la_pend_cycle ? (pend_tag != cur_bcount[TAG_W-1:0]) : la_cycle_stale);
+  assign cycle_fits = lead_ok && (la_pend_cycle ? pend_fits : la_cycle_fits);
+  assign cycle_send = nonempty_c && !cycle_stale && !held && cycle_fits;
+  assign cycle_hold = nonempty_c && !cycle_stale && !held && !cycle_fits && lead_ok;
+  assign be_open = !nonempty_c || held || cycle_hold;
+
+  assign pend_eligible = la_pend_be && pend_nonempty && pend_fits;
+  assign turn_send = lead_ok && (la_turn_pend ? (pend_eligible && pend_within) : la_turn_send);
+  assign next_found = lead_ok && (pend_eligible ? la_with_found : la_open_found);
+  assign next_class = pend_eligible ? la_with_class : la_open_class;
+  assign next_plus = pend_eligible ? (la_with_pend ? pend_within_plus : la_with_plus) :
+      la_open_plus;
 
   always_comb begin
     be_action = BE_NONE;
@@ -496,8 +380,8 @@ module gt_egress_scheduler
         be_action = BE_SEND_TURN;
         be_class  = pointer;
       end else if (next_found) begin
+        be_action = next_plus ? BE_SEND_NEW : BE_NEW_EMPTY;
         be_class  = next_class;
-        be_action = within_deficit_plus[next_class] ? BE_SEND_NEW : BE_NEW_EMPTY;
       end
     end
   end
@@ -532,7 +416,7 @@ module gt_egress_scheduler
       sent_queue_q <= deq_queue;
       be_action_q  <= (decide && !cycle_stale && !cycle_send) ? be_action : BE_NONE;
       be_class_q   <= be_class;
-      sent_len_q   <= cycle_send ? head_len : be_len[be_class];
+      sent_len_q   <= queues.head[deq_queue].length;
       stale_drop_q <= decide && cycle_stale && !boundary_demote;
       if (accept || tmr.step) begin
         held <= 1'b0;
@@ -556,7 +440,18 @@ module gt_egress_scheduler
     end
   end
 
-  // Update deficits a clock after the decision
+  // Update deficits a clock after the decision, and clear one on the clock a send is seen to
+  // have left its queue empty
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drained_check <= 1'b0;
+      drained_class <= '0;
+    end else begin
+      drained_check <= sent_q && sent_queue_q[QIDX_W-1];
+      drained_class <= sent_queue_q[BE_CLASS_W-1:0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       deficit      <= '0;
@@ -578,7 +473,8 @@ module gt_egress_scheduler
               deficit_plus[c] <= deficit_plus[c] + DEF_W'(quantum[c]);
             end
           endcase
-        end else if (!queues.nonempty[NUM_BE_CLASSES+c]) begin
+        end else if (drained_check && (drained_class == BE_CLASS_W'(c)) &&
+                     !queues.nonempty[NUM_BE_CLASSES+c]) begin
           deficit[c] <= '0;
           deficit_plus[c] <= DEF_W'(quantum[c]);
         end else begin
@@ -708,7 +604,7 @@ module gt_egress_scheduler
       push_entry.commit.acct.cls  = sent_queue_q[BE_CLASS_W-1:0];
       push_entry.commit.rewrite   = head_sent.detnet ? REWRITE_DEMOTED : REWRITE_NONE;
     end
-    push_entry.wire_time = pending_wire(head_sent.length, overhead);
+    push_entry.wire_time = MODEL_W'({(LEN_W + 1)'(head_sent.length) + (LEN_W + 1)'(overhead), 4'b0000});
     push_entry.step_gen  = step_gen;
     push_entry.bank      = cur_bank;
   end
