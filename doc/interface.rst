@@ -295,6 +295,8 @@ egress port, ``b`` a table bank, ``f`` an interface and ``r`` a drop reason.
      - Global registers
    * - ``0x00100`` to ``0x0017F``
      - Swap control and status, ``0x20`` per port
+   * - ``0x00200`` to ``0x002FF``
+     - Error status, health and buffer occupancy
    * - ``0x10000`` to ``0x11FFF``
      - Banked port settings, ``0x800`` per port and ``0x400`` per bank
    * - ``0x20000`` to ``0x21FFF``
@@ -379,11 +381,45 @@ Global registers
 ``irq`` is high from the clock after a status bit is set, and low from the
 clock after the last unmasked bit is cleared or masked. For a write to
 ``IRQ_STATUS`` or ``IRQ_MASK`` that is the clock after ``s_axil_bvalid``
-rises.
+rises. The bits of ``ERROR_STATUS`` and ``ERROR_MASK`` (see `Errors and
+occupancy`_) drive ``irq`` by the same rule, so ``irq`` is high while any
+unmasked bit of either status register is set.
 
 ``INJECT`` arms error injection. A write with bit 0 set flips one bit, or two
-with bit 4 set, on the next write to the memory chosen by bits 3:1 (0 data,
-1 cell links, 2 free lists, 3 descriptor blocks, 4 counter tables).
+with bit 4 set, on the next write to the memory chosen by bits 3:1.
+
+.. list-table:: Injection targets
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Code
+     - Target
+     - Effect
+   * - 0
+     - Frame data
+     - The next beat written to any data bank.
+   * - 1
+     - Cell links
+     - The next link written, in any group.
+   * - 2
+     - Buffer free lists
+     - The next row number written to a free-list RAM.
+   * - 3
+     - Descriptor blocks
+     - The next descriptor block written to the block RAM.
+   * - 4
+     - None
+     - Nothing is armed. The counters are kept without SECDED.
+   * - 5
+     - Error reporting
+     - No memory is changed. On the clock after ``s_axil_bvalid`` rises,
+       the lost-descriptor, block-overrun and pairing events are each raised
+       once, exactly as their units would raise them (bits 0, 1 and 3 of
+       ``ERROR_STATUS`` and their counters). Bit 4 is ignored, and nothing
+       is left armed.
+   * - 6, 7
+     - None
+     - Nothing is armed.
 
 .. list-table:: Interrupt status bits
    :header-rows: 1
@@ -440,6 +476,259 @@ Each port has four registers at ``0x00100 + 0x20p``.
      - RO
      - 0
      - Boundary count of the transmit cycle.
+
+Errors and occupancy
+~~~~~~~~~~~~~~~~~~~~
+
+These registers report errors that leave state unreliable, and the use of
+the cell buffer and the descriptor blocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 8 8 46
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x00200``
+     - ``ERROR_STATUS``
+     - W1C
+     - 0
+     - Error causes, see below. Writing 1 to a bit clears it.
+   * - ``0x00204``
+     - ``ERROR_MASK``
+     - RW
+     - ``0x0000000F``
+     - [3:0] A bit set masks the ``ERROR_STATUS`` bit of the same position.
+   * - ``0x00208``
+     - ``HEALTH``
+     - RO
+     - 0
+     - [0] queue state unreliable. [1] buffer cells lost. [2] admission
+       accounts unreliable. Each bit is set by its error and cleared only by
+       reset.
+   * - ``0x00210 + 4g``
+     - ``FREE_CELLS``
+     - RO
+     - see text
+     - [15:0] free cells of group ``g``.
+   * - ``0x00220 + 4p``
+     - ``RESERVE_USED``
+     - RO
+     - 0
+     - Cells charged to the DetNet reserve of port ``p``.
+   * - ``0x00230 + 4p``
+     - ``RECLAIM_USED``
+     - RO
+     - 0
+     - Cells of port ``p`` dropped at a boundary and not yet freed.
+   * - ``0x00240``
+     - ``SHARED_USED``
+     - RO
+     - 0
+     - Cells charged to the shared best-effort pool.
+   * - ``0x00244``
+     - ``IN_FLIGHT``
+     - RO
+     - 0
+     - Cells in flight, see below. Two's complement.
+   * - ``0x00248``
+     - ``BLOCKS_USED``
+     - RO
+     - see text
+     - [15:0] descriptor blocks outside the block free supply.
+   * - ``0x0024C``
+     - ``GROUP_FLOOR``
+     - RO
+     - 0
+     - [15:0] free cells that best effort leaves in every group.
+   * - ``0x00280 + 0x20p + 4c``
+     - ``CLASS_USED``
+     - RO
+     - 0
+     - Cells charged to the shared pool by best-effort class ``c`` of port
+       ``p``, demoted frames included.
+
+The accounts (``RESERVE_USED``, ``RECLAIM_USED``, ``SHARED_USED``,
+``IN_FLIGHT`` and ``CLASS_USED``) read as 32-bit two's complement values.
+Only ``IN_FLIGHT`` is ever negative, and only for a few clocks. After
+initialization ``FREE_CELLS`` reads 4,096 in every group (256 in the layout
+build), and ``BLOCKS_USED`` reads 76, the blocks that the queue lists own
+after reset. Later, with nothing queued, ``BLOCKS_USED`` also counts the
+spare blocks that the lists keep for their next block write.
+
+Cell occupancy
+^^^^^^^^^^^^^^
+
+Every cell of the buffer is in exactly one of three states, and the cells in
+them add up to the buffer size (16,384, or 1,024 in the layout build):
+
+.. code-block:: none
+
+   sum FREE_CELLS + (sum RESERVE_USED + SHARED_USED + sum RECLAIM_USED) + IN_FLIGHT = total
+
+Free
+  No frame holds the cell. It is a row of its group never used since reset,
+  a row on the group's free list, or a cell that a write lane holds ready for
+  its next frame.
+
+Queued
+  The cell is charged to an admitted frame, from the frame's verdict until
+  the cell is freed after its last read. DetNet frames are charged to their
+  port's reserve, best-effort frames to the shared pool under their (port,
+  class), and demoted frames move from the reserve to the shared pool under
+  the demotion class. A list dropped at a boundary moves to
+  ``RECLAIM_USED`` of its port until the reclaim walker frees it. A queued
+  cell may already be on its way to the MAC.
+
+In flight
+  ``IN_FLIGHT`` counts the cells that the write lanes have taken for frames
+  without a verdict, less the cells that admitted frames were charged at
+  their verdict but have not taken yet. A short frame (one to three beats)
+  waits in its write lane's staging until its verdict, which names its
+  queue, and takes its one cell only when it is placed, up to five write
+  slots later. Until then it is charged to its account and counts −1 here,
+  which is why ``IN_FLIGHT`` can be negative. A refused frame's cells stay
+  in flight until its write lane frees them, and a refused short frame
+  never takes a cell.
+
+The cells that the queue manager holds in its queues are never more than
+the account of their kind: the cycle queues of port ``p`` hold at most
+``RESERVE_USED[p]`` cells, and best-effort queue ``c`` of port ``p`` at most
+``CLASS_USED[p][c]``. ``SHARED_USED`` is always the sum of the 32
+``CLASS_USED`` registers.
+
+Each register is sampled on one clock of the read, and the units update
+them on different clocks (a cell is reported allocated, free or charged up
+to three clocks after the event). Two registers read one after the other
+therefore do not show one instant, and the sum above is exact from software
+only while no frame is stored, decided, freed or moved, for example after
+ingress has stopped and every port has drained. Within one register a read
+can see these values between two updates:
+
+* A frame is charged to its reserve or to the shared pool in the clock its
+  verdict is taken, and a refused frame's cells are given back one clock
+  later. For that clock the account includes the refused cells, and
+  ``RESERVE_USED[p]`` can exceed ``RESERVE_CELLS[p]``, or ``SHARED_USED``
+  can exceed ``SHARED_CELLS``, by the cells of the frames refused on that
+  clock.
+* A demotion is charged to ``SHARED_USED`` and ``CLASS_USED`` one clock
+  before it leaves ``RESERVE_USED``, so the cells count twice for one
+  clock. A refused demotion is charged to the shared pool for one clock and
+  then taken back, and ``SHARED_USED`` can exceed ``SHARED_CELLS`` by its
+  cells for that clock.
+
+Apart from these, ``RESERVE_USED[p]`` never exceeds ``RESERVE_CELLS[p]`` and
+``SHARED_USED`` never exceeds ``SHARED_CELLS``, so best effort never holds a
+reserved cell. Both rules assume that you change these settings only while
+the traffic they affect is stopped.
+
+Error causes
+^^^^^^^^^^^^
+
+Each cause sets its ``ERROR_STATUS`` bit and counts in its counter (see
+`Counters`_). An event and a write of 1 to the same bit on one clock leave
+the bit set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 20 74
+
+   * - Bit
+     - Cause
+     - Meaning and what follows
+   * - 0
+     - Lost descriptor
+     - A descriptor found no room in its queue's tail blocks and was
+       discarded. Its frame never leaves and is not counted as dropped, and
+       its cells stay charged and are never freed. ``HEALTH`` bit 0 is set,
+       and the queue and the buffer accounts are unreliable until reset.
+   * - 1
+     - Block overrun
+     - A descriptor block returned to the block free list found it full and
+       was lost. The queue manager enters its fatal state.
+   * - 2
+     - Queue manager fatal
+     - Set on the clock the queue manager enters its fatal state, after an
+       uncorrectable error in a descriptor block or a block free-list entry,
+       or a block overrun. A queue that read a bad block stops following its
+       chain, so its later frames never leave and their cells and blocks are
+       never freed. ``HEALTH`` bit 0 is set until reset.
+   * - 3
+     - Pairing error
+     - Admission received a decision without a stored frame, or a stored
+       frame without a decision, on some pipe. Verdicts and accounts are
+       unreliable from then on, and ``HEALTH`` bit 2 is set until reset.
+
+An uncorrectable error in a cell link or a buffer free-list entry sets
+``IRQ_STATUS`` bit 10, as before, and also ``HEALTH`` bit 1, because the
+cells behind the pointer are lost until reset. An uncorrectable error in a
+descriptor block or a block free-list entry sets ``IRQ_STATUS`` bit 10 and
+``ERROR_STATUS`` bit 2 and counts once in the pointer error counter.
+
+No traffic reaches bits 0, 1 and 3 in a correct design. The queue manager
+and admission are sized so that they cannot happen, and no memory injection
+causes them. ``INJECT`` code 5 raises all three at once so that you can test
+the reporting path (status bits, mask, ``irq`` and counters). It sets no
+``HEALTH`` bit and changes no other state.
+
+To reach bit 2 and the pointer error counter through the descriptor-block
+memory:
+
+#. Enable port ``p`` with N of at least 4 and a window with dmax of at
+   least 2, and program an interface entry of the transit pipe for it.
+#. Write ``INJECT`` with code 3 and bit 4 set (``0x17``).
+#. Send at least 40 DetNet-transit frames of 64 bytes to port ``p`` within
+   one cycle, all with an incoming cycle that gives d = 2, and with a
+   budget and reserve that admit them all. The first eight fill the cycle
+   queue's head block and the next eight its tail block, which is written
+   to the block RAM with two bits flipped.
+#. The bad block is read back at the latest when the queue's head block
+   empties while that cycle is sent. ``ERROR_STATUS`` bit 2, ``IRQ_STATUS``
+   bit 10 and ``HEALTH`` bit 0 are then set, the pointer error counter
+   counts one, and the frames of the bad block and of the blocks after it
+   never leave.
+
+A single bit (``INJECT`` = ``0x07``) instead is corrected: the frames leave
+unchanged, ``IRQ_STATUS`` bit 8 is set and the corrected error counter
+counts one.
+
+Unit outputs left open
+^^^^^^^^^^^^^^^^^^^^^^
+
+A few unit outputs are not used at the top level, because no register or
+counter needs them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Unit
+     - Output
+     - Reason
+   * - Admission
+     - ``drop_bytes``
+     - Drops are counted in frames only.
+   * - Admission
+     - ``admit_valid``
+     - Admitted frames are counted when sent.
+   * - Queue manager
+     - ``queue_frames``, ``queue_bytes``
+     - Queue depth is reported as the peak cells of each cycle queue. The
+       top-level checker reads ``queue_cells``.
+   * - Queue manager
+     - ``stale_drop_valid``, ``stale_drop_bytes``
+     - The scheduler reports the same drop with reason stale, and it is
+       counted there.
+   * - Queue manager
+     - ``list_drop_bytes``, ``demote_bytes``
+     - Dropped and demoted lists are counted in frames only.
+   * - Queue manager
+     - ``reclaim_valid``, ``reclaim_port``, ``reclaim_bytes``
+     - The frames of a dropped list are counted when the list is dropped,
+       not when the reclaim walker takes them.
 
 Banked port settings
 ~~~~~~~~~~~~~~~~~~~~
@@ -607,6 +896,12 @@ never wrap in practice.
      - Double-bit errors in frame data
    * - ``0x80550``
      - Double-bit errors in pointers
+   * - ``0x80560``
+     - Clocks on which a descriptor was lost (``ERROR_STATUS`` bit 0)
+   * - ``0x80568``
+     - Descriptor blocks lost to a full block free list (bit 1)
+   * - ``0x80570``
+     - Clocks with a pairing error in admission (bit 3)
    * - ``0x80600 + 0x40p + 8c``
      - Peak cells of cycle queue ``c`` of port ``p`` since this counter was
        last read. Reading the low word clears it.
@@ -727,8 +1022,8 @@ Where requests meet
      - The write is served first, then the read, which sees the written
        value. A table access still waiting for initialization lets the other
        access go first.
-   * - An interrupt event and a write of 1 to the same ``IRQ_STATUS`` bit on
-       one clock
+   * - An interrupt event and a write of 1 to the same ``IRQ_STATUS`` or
+       ``ERROR_STATUS`` bit on one clock
      - The bit stays set.
    * - A peak report and the read that clears the same peak on one clock
      - The peak holds the report.

@@ -32,7 +32,8 @@
 #define GT_MEM_LINK              1u
 #define GT_MEM_FREE              2u
 #define GT_MEM_BLOCK             3u
-#define GT_MEM_TABLE             4u
+#define GT_MEM_NONE              4u
+#define GT_MEM_ERROR_EVENTS      5u
 
 /* Interrupt status bits */
 #define GT_IRQ_RESYNC(p)         (1u << (p))
@@ -52,6 +53,26 @@
 #define GT_PORT_STATUS_CYCLE(v)  (((v) >> 4) & 0x7u)
 #define GT_PORT_STATUS_N(v)      (((v) >> 8) & 0xFu)
 #define GT_BCOUNT(p)             (0x0010Cu + 0x20u * (uint32_t)(p))
+
+/* Error status, health and occupancy */
+#define GT_ERROR_STATUS          0x00200u
+#define GT_ERROR_MASK            0x00204u
+#define GT_ERROR_LOST_DESC       (1u << 0)
+#define GT_ERROR_BLOCK_OVERRUN   (1u << 1)
+#define GT_ERROR_QUEUE_FATAL     (1u << 2)
+#define GT_ERROR_PAIRING         (1u << 3)
+#define GT_HEALTH                0x00208u
+#define GT_HEALTH_QUEUE          (1u << 0)
+#define GT_HEALTH_BUFFER         (1u << 1)
+#define GT_HEALTH_ADMISSION      (1u << 2)
+#define GT_FREE_CELLS(g)         (0x00210u + 4u * (uint32_t)(g))
+#define GT_RESERVE_USED(p)       (0x00220u + 4u * (uint32_t)(p))
+#define GT_RECLAIM_USED(p)       (0x00230u + 4u * (uint32_t)(p))
+#define GT_SHARED_USED           0x00240u
+#define GT_IN_FLIGHT             0x00244u
+#define GT_BLOCKS_USED           0x00248u
+#define GT_GROUP_FLOOR           0x0024Cu
+#define GT_CLASS_USED(p, c)      (0x00280u + 0x20u * (uint32_t)(p) + 4u * (uint32_t)(c))
 
 /* Banked port settings */
 #define GT_PORT_BASE(p, b)       (0x10000u + 0x800u * (uint32_t)(p) + 0x400u * (uint32_t)(b))
@@ -92,6 +113,9 @@
 #define GT_CNT_ECC_CORRECTED     0x80540u
 #define GT_CNT_ECC_DATA          0x80548u
 #define GT_CNT_ECC_FATAL         0x80550u
+#define GT_CNT_LOST_DESC         0x80560u
+#define GT_CNT_BLOCK_OVERRUN     0x80568u
+#define GT_CNT_PAIRING           0x80570u
 #define GT_CNT_PEAK(p, c)        (0x80600u + 0x40u * (uint32_t)(p) + 8u * (uint32_t)(c))
 #define GT_CNT_LATE(f, p)        (0x90000u + 0x80u * (uint32_t)(f) + 0x20u * (uint32_t)(p))
 #define GT_CNT_EARLY(f, p)       (0x90008u + 0x80u * (uint32_t)(f) + 0x20u * (uint32_t)(p))
