@@ -43,6 +43,7 @@ module gt_queue_manager
     // Health
     output logic [BLOCK_W:0] blocks_used,
     output logic             tail_overflow,
+    output logic             block_overrun,
     output logic             ecc_single,
     output logic             ecc_double,
     output logic             fatal
@@ -864,6 +865,7 @@ module gt_queue_manager
     end
   end
 
+  assign block_overrun = free_overrun;
   assign ecc_single = store_single;
   assign ecc_double = store_double;
   assign fatal = fatal_q;
