@@ -14,6 +14,7 @@ rtl/common/gt_decision_if.sv
 rtl/common/gt_depart_if.sv
 rtl/common/gt_egress_if.sv
 rtl/common/gt_enq_if.sv
+rtl/common/gt_occupancy_if.sv
 rtl/common/gt_parse_if.sv
 rtl/common/gt_port_stat_if.sv
 rtl/common/gt_queue_port_if.sv

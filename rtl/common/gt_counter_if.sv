@@ -21,6 +21,12 @@ interface gt_counter_if (
   logic                   ecc_data;
   logic                   ecc_fatal;
 
+  // Error causes, one clock each, and sticky health, from the statistics unit. error_test
+  // raises the three unit error events once from the register block.
+  logic [            3:0] error_event;
+  logic [            2:0] health;
+  logic                   error_test;
+
   modport regs(
       output req,
       output write,
@@ -30,7 +36,10 @@ interface gt_counter_if (
       input data,
       input ecc_corrected,
       input ecc_data,
-      input ecc_fatal
+      input ecc_fatal,
+      input error_event,
+      input health,
+      output error_test
   );
   modport stats(
       input req,
@@ -41,6 +50,9 @@ interface gt_counter_if (
       output data,
       output ecc_corrected,
       output ecc_data,
-      output ecc_fatal
+      output ecc_fatal,
+      output error_event,
+      output health,
+      input error_test
   );
 endinterface

@@ -31,6 +31,7 @@ module gt_register_block
     gt_table_if.regs   iface_table[NUM_PIPES],
     gt_table_if.regs   flow_table [NUM_PIPES],
     gt_counter_if.regs counters,
+    gt_occupancy_if.regs occupancy,
 
     // Timer events
     input  logic [NUM_PORTS-1:0] swap_event,
@@ -56,6 +57,23 @@ module gt_register_block
   localparam logic [7:0] REG_ALPHA = 8'h30;
   localparam logic [7:0] REG_IFACE_PIPE = 8'h40;
   localparam logic [31:0] ID_VALUE = 32'h4754_4346;
+  localparam logic [2:0] INJECT_ERROR_EVENTS = 3'd5;
+
+  // Error status and occupancy, offsets within 0x00200
+  localparam logic [7:0] OCC_ERROR_STATUS = 8'h00;
+  localparam logic [7:0] OCC_ERROR_MASK = 8'h04;
+  localparam logic [7:0] OCC_HEALTH = 8'h08;
+  localparam logic [7:0] OCC_FREE_CELLS = 8'h10;
+  localparam logic [7:0] OCC_RESERVE_USED = 8'h20;
+  localparam logic [7:0] OCC_RECLAIM_USED = 8'h30;
+  localparam logic [7:0] OCC_SHARED_USED = 8'h40;
+  localparam logic [7:0] OCC_IN_FLIGHT = 8'h44;
+  localparam logic [7:0] OCC_BLOCKS_USED = 8'h48;
+  localparam logic [7:0] OCC_GROUP_FLOOR = 8'h4C;
+  localparam logic [7:0] OCC_CLASS_USED = 8'h80;
+  localparam int ERROR_W = 4;
+  localparam int HEALTH_W = 3;
+  localparam int ACCT_W = CELL_CNT_W + 2;
 
   // Swap control, per port
   localparam logic [2:0] SWAP_CTRL = 3'd0;
@@ -132,6 +150,18 @@ module gt_register_block
     logic [NUM_PORTS-1:0][N_W-1:0]      n;
     logic [NUM_PORTS-1:0][BCOUNT_W-1:0] bcount;
   } status_t;
+
+  // Error status and occupancy, sampled every clock
+  typedef struct packed {
+    logic [NUM_GROUPS-1:0][ROW_W:0]                     group_free;
+    logic [NUM_PORTS-1:0][ACCT_W-1:0]                   reserve_used;
+    logic [NUM_PORTS-1:0][ACCT_W-1:0]                   reclaim_used;
+    logic [ACCT_W-1:0]                                  shared_used;
+    logic [ACCT_W-1:0]                                  inflight;
+    logic [15:0]                                        blocks_used;
+    logic [CELL_CNT_W-1:0]                              group_floor;
+    logic [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][ACCT_W-1:0] class_used;
+  } occupancy_t;
 
   // Plain register result
   typedef struct packed {
@@ -219,6 +249,14 @@ module gt_register_block
   logic                                                         flow_ack;
   logic          [    CONTRACT_W-1:0]                           flow_rdata;
 
+  // Error status and occupancy
+  occupancy_t                                                   occupancy_q;
+  logic          [      HEALTH_W-1:0]                           health_q;
+  logic          [       ERROR_W-1:0]                           error_status;
+  logic          [       ERROR_W-1:0]                           error_mask;
+  logic          [       ERROR_W-1:0]                           error_clear;
+  logic                                                         error_test;
+
   // Interrupts
   logic          [         IRQ_W-1:0]                           irq_status;
   logic          [         IRQ_W-1:0]                           irq_mask;
@@ -231,6 +269,8 @@ module gt_register_block
     if (address[19:8] == 12'h000) begin
       return REGION_PLAIN;
     end else if (address[19:7] == 13'h0002) begin
+      return REGION_PLAIN;
+    end else if (address[19:8] == 12'h002) begin
       return REGION_PLAIN;
     end else if (address[19:13] == 7'h08) begin
       return REGION_PLAIN;
@@ -405,6 +445,36 @@ module gt_register_block
     return result;
   endfunction
 
+  // Read one word of the error status and occupancy; accounts are sign-extended
+  function automatic plain_read_t occupancy_word(
+      input logic [7:0] offset, input occupancy_t shown, input logic [ERROR_W-1:0] errors,
+      input logic [ERROR_W-1:0] mask, input logic [HEALTH_W-1:0] health);
+    plain_read_t result;
+    result.hit  = 1'b1;
+    result.data = '0;
+    if (offset[7] == OCC_CLASS_USED[7]) begin
+      result.data = 32'($signed(shown.class_used[offset[6:5]][offset[4:2]]));
+    end else if (offset[7:4] == OCC_FREE_CELLS[7:4]) begin
+      result.data = 32'(shown.group_free[offset[3:2]]);
+    end else if (offset[7:4] == OCC_RESERVE_USED[7:4]) begin
+      result.data = 32'($signed(shown.reserve_used[offset[3:2]]));
+    end else if (offset[7:4] == OCC_RECLAIM_USED[7:4]) begin
+      result.data = 32'($signed(shown.reclaim_used[offset[3:2]]));
+    end else begin
+      case (offset)
+        OCC_ERROR_STATUS: result.data[ERROR_W-1:0] = errors;
+        OCC_ERROR_MASK:   result.data[ERROR_W-1:0] = mask;
+        OCC_HEALTH:       result.data[HEALTH_W-1:0] = health;
+        OCC_SHARED_USED:  result.data = 32'($signed(shown.shared_used));
+        OCC_IN_FLIGHT:    result.data = 32'($signed(shown.inflight));
+        OCC_BLOCKS_USED:  result.data[15:0] = shown.blocks_used;
+        OCC_GROUP_FLOOR:  result.data = 32'(shown.group_floor);
+        default:          result.hit = 1'b0;
+      endcase
+    end
+    return result;
+  endfunction
+
   // Take address and data into holding registers
   assign s_axil_awready = rst_n && !aw_held;
   assign s_axil_wready  = rst_n && !w_held;
@@ -482,8 +552,32 @@ module gt_register_block
           n: cycle.n,
           bcount: cycle.bcount
       };
-  assign write_old = plain_word(aw_addr, status, port_cfg, global_cfg, swap_arm, swap_bcount);
-  assign read_plain = plain_word(ar_addr, status, port_cfg, global_cfg, swap_arm, swap_bcount);
+  assign write_old = (aw_addr[19:8] == 12'h002)
+      ? occupancy_word(aw_addr[7:0], occupancy_q, error_status, error_mask, health_q)
+      : plain_word(aw_addr, status, port_cfg, global_cfg, swap_arm, swap_bcount);
+  assign read_plain = (ar_addr[19:8] == 12'h002)
+      ? occupancy_word(ar_addr[7:0], occupancy_q, error_status, error_mask, health_q)
+      : plain_word(ar_addr, status, port_cfg, global_cfg, swap_arm, swap_bcount);
+
+  // Sample the units' occupancy once a clock, so reads see flops only
+  always_ff @(posedge clk) begin
+    occupancy_q.group_free   <= occupancy.group_free;
+    occupancy_q.reserve_used <= occupancy.reserve_used;
+    occupancy_q.reclaim_used <= occupancy.reclaim_used;
+    occupancy_q.shared_used  <= occupancy.shared_used;
+    occupancy_q.inflight     <= occupancy.inflight;
+    occupancy_q.blocks_used  <= occupancy.blocks_used;
+    occupancy_q.group_floor  <= occupancy.group_floor;
+    occupancy_q.class_used   <= occupancy.class_used;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      health_q <= '0;
+    end else begin
+      health_q <= counters.health;
+    end
+  end
   assign write_merged = (write_old.data & ~strobe_mask) | (w_data & strobe_mask);
   assign plain_write = start_write && (write_region == REGION_PLAIN) && write_old.hit;
 
@@ -672,6 +766,7 @@ module gt_register_block
       irq_mask    <= '1;
       inject_mem  <= MEM_DATA;
       inject_double <= 1'b0;
+      error_mask  <= '1;
     end else if (apply_write) begin
       if (aw_addr[19:8] == 12'h000) begin
         case (aw_addr[7:0])
@@ -692,6 +787,10 @@ module gt_register_block
           end
           default: ;
         endcase
+      end else if (aw_addr[19:8] == 12'h002) begin
+        if (aw_addr[7:0] == OCC_ERROR_MASK) begin
+          error_mask <= apply_data[ERROR_W-1:0];
+        end
       end else if (aw_addr[19:7] == 13'h0002) begin
         case (aw_addr[4:2])
           SWAP_CTRL: swap_arm[aw_addr[6:5]] <= apply_data[0];
@@ -713,6 +812,18 @@ module gt_register_block
       inject_valid <= apply_write && (aw_addr[19:0] == 20'(REG_INJECT)) && apply_data[0];
     end
   end
+
+  // Raise the unit error events once for a test of the reporting path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_test <= 1'b0;
+    end else begin
+      error_test <= apply_write && (aw_addr[19:0] == 20'(REG_INJECT)) && apply_data[0]
+                  && (apply_data[3:1] == INJECT_ERROR_EVENTS);
+    end
+  end
+
+  assign counters.error_test = error_test;
 
   // Stage word 0 of an interface entry, write the entry on word 1
   always_ff @(posedge clk) begin
@@ -898,12 +1009,24 @@ module gt_register_block
     end
   end
 
+  // Collect error causes like interrupt events
+  assign error_clear = (apply_write && (aw_addr == 20'h00200 + 20'(OCC_ERROR_STATUS)))
+                     ? (w_data[ERROR_W-1:0] & strobe_mask[ERROR_W-1:0]) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_status <= '0;
+    end else begin
+      error_status <= (error_status & ~error_clear) | counters.error_event;
+    end
+  end
+
   // Register the interrupt output
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq <= 1'b0;
     end else begin
-      irq <= |(irq_status & ~irq_mask);
+      irq <= |(irq_status & ~irq_mask) || |(error_status & ~error_mask);
     end
   end
 

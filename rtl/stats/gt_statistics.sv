@@ -37,7 +37,13 @@ module gt_statistics
     input logic [ BUF_DATA_ERR_W-1:0] buffer_ecc_data,
     input logic [    BUF_FATAL_W-1:0] buffer_ecc_fatal,
     input logic                       queue_ecc_single,
-    input logic                       queue_ecc_double
+    input logic                       queue_ecc_double,
+
+    // Errors that leave unit state unreliable
+    input logic queue_lost,
+    input logic queue_overrun,
+    input logic queue_fatal,
+    input logic pairing_error
 );
 
   // Drop sources: admission verdicts, dropped lists, then per port the scheduler,
@@ -66,6 +72,14 @@ module gt_statistics
   localparam logic [AXIL_ADDR_W-1:0] ADDR_RESYNC = 20'h80500;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_DEMOTED = 20'h80520;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_ECC = 20'h80540;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_ERROR = 20'h80560;
+
+  // Error causes, in the bit order of the error status register
+  localparam int ERR_LOST = 0;
+  localparam int ERR_OVERRUN = 1;
+  localparam int ERR_FATAL = 2;
+  localparam int ERR_PAIRING = 3;
+  localparam int NUM_ERRORS = 4;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_PEAK = 20'h80600;
 
   typedef enum logic [1:0] {
@@ -105,6 +119,12 @@ module gt_statistics
   logic         [   NUM_PORTS-1:0][       COUNTER_W-1:0]                 demote_count;
   logic         [             2:0][     ECC_COUNT_W-1:0]                 ecc_seen;
   logic         [             2:0][       COUNTER_W-1:0]                 ecc_count;
+  logic         [    NUM_ERRORS-1:0]                                       error_seen;
+  logic         [     COUNTER_W-1:0]                                       lost_count;
+  logic         [     COUNTER_W-1:0]                                       overrun_count;
+  logic         [     COUNTER_W-1:0]                                       pairing_count;
+  logic                                                                    fatal_seen;
+  logic         [             2:0]                                         health;
 
   // Peak occupancy of each cycle queue since it was last read
   logic         [   NUM_PORTS-1:0][           MAX_N-1:0][CELL_CNT_W-1:0] peak_hold;
@@ -288,6 +308,53 @@ module gt_statistics
     end
   end
 
+  // Register error causes; the test request stands in for the three unit events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_seen <= '0;
+      fatal_seen <= 1'b0;
+    end else begin
+      error_seen[ERR_LOST]    <= queue_lost || counters.error_test;
+      error_seen[ERR_OVERRUN] <= queue_overrun || counters.error_test;
+      error_seen[ERR_FATAL]   <= queue_fatal && !fatal_seen;
+      error_seen[ERR_PAIRING] <= pairing_error || counters.error_test;
+      fatal_seen              <= queue_fatal;
+    end
+  end
+
+  // Count error causes; the fatal entry is counted by its causes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_count    <= '0;
+      overrun_count <= '0;
+      pairing_count <= '0;
+    end else begin
+      lost_count    <= lost_count + COUNTER_W'(error_seen[ERR_LOST]);
+      overrun_count <= overrun_count + COUNTER_W'(error_seen[ERR_OVERRUN]);
+      pairing_count <= pairing_count + COUNTER_W'(error_seen[ERR_PAIRING]);
+    end
+  end
+
+  // Keep health until reset: queues, buffer cells, admission accounts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      health <= '0;
+    end else begin
+      if (queue_lost || queue_fatal) begin
+        health[0] <= 1'b1;
+      end
+      if (|buffer_ecc_fatal) begin
+        health[1] <= 1'b1;
+      end
+      if (pairing_error) begin
+        health[2] <= 1'b1;
+      end
+    end
+  end
+
+  assign counters.error_event = error_seen;
+  assign counters.health      = health;
+
   // Pass interrupt events to the register block
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -416,6 +483,13 @@ module gt_statistics
             pick_misc = ecc_count[kind];
           end
         end
+      end else if ((counters.addr[19:5] == ADDR_ERROR[19:5]) && (offset[4:3] != 2'd3)) begin
+        pick_hit = 1'b1;
+        case (offset[4:3])
+          2'd0: pick_misc = lost_count;
+          2'd1: pick_misc = overrun_count;
+          default: pick_misc = pairing_count;
+        endcase
       end else if (peak_read) begin
         pick_hit  = 1'b1;
         pick_misc = COUNTER_W'(peak_hold[offset[7:6]][offset[5:3]]);

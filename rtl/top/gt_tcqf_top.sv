@@ -187,6 +187,10 @@ module gt_tcqf_top
       .clk  (clk),
       .rst_n(rst_n)
   );
+  gt_occupancy_if occupancy (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // Unit events
   logic                                          buffer_init_done;
@@ -211,6 +215,10 @@ module gt_tcqf_top
   logic         [ NUM_PORTS-1:0]                 swap_event;
   logic         [ NUM_PORTS-1:0]                 swap_break;
   logic         [ NUM_PORTS-1:0]                 resync_event;
+  logic         [gt_qm_pkg::BLOCK_W:0]           blocks_used;
+  logic                                          queue_lost;
+  logic                                          queue_overrun;
+  logic                                          pairing_error;
 
   // Open the pipes a clock after initialization ends
   always_ff @(posedge clk) begin
@@ -375,13 +383,13 @@ module gt_tcqf_top
       .drop_reason   (admit_drop_reason),
       .drop_bytes    (),
       .admit_valid   (),
-      .inflight_cells(),
-      .reserve_used  (),
-      .shared_used   (),
-      .class_used    (),
-      .reclaim_cells (),
-      .group_floor   (),
-      .align_error   ()
+      .inflight_cells(occupancy.inflight),
+      .reserve_used  (occupancy.reserve_used),
+      .shared_used   (occupancy.shared_used),
+      .class_used    (occupancy.class_used),
+      .reclaim_cells (occupancy.reclaim_used),
+      .group_floor   (occupancy.group_floor),
+      .align_error   (pairing_error)
   );
 
   // Queues
@@ -395,7 +403,7 @@ module gt_tcqf_top
       .cycle           (cycle),
       .cfg             (cfg),
       .queue_frames    (),
-      .queue_cells     (),
+      .queue_cells     (occupancy.queue_cells),
       .queue_bytes     (),
       .peak_valid      (peak_valid),
       .peak_cycle      (peak_cycle),
@@ -414,12 +422,17 @@ module gt_tcqf_top
       .reclaim_valid   (),
       .reclaim_port    (),
       .reclaim_bytes   (),
-      .blocks_used     (),
-      .tail_overflow   (),
+      .blocks_used     (blocks_used),
+      .tail_overflow   (queue_lost),
+      .block_overrun   (queue_overrun),
       .ecc_single      (queue_ecc_single),
       .ecc_double      (queue_ecc_double),
-      .fatal           ()
+      .fatal           (occupancy.queue_fatal)
   );
+
+  // Occupancy seen by the register block
+  assign occupancy.group_free  = cell_event.group_free;
+  assign occupancy.blocks_used = 16'(blocks_used);
 
   // Egress path, one timer, scheduler and rewriter per port
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -490,7 +503,11 @@ module gt_tcqf_top
       .buffer_ecc_data     (buffer_ecc_data),
       .buffer_ecc_fatal    (buffer_ecc_fatal),
       .queue_ecc_single    (queue_ecc_single),
-      .queue_ecc_double    (queue_ecc_double)
+      .queue_ecc_double    (queue_ecc_double),
+      .queue_lost          (queue_lost),
+      .queue_overrun       (queue_overrun),
+      .queue_fatal         (occupancy.queue_fatal),
+      .pairing_error       (pairing_error)
   );
 
   // Registers and tables
@@ -519,6 +536,7 @@ module gt_tcqf_top
       .iface_table   (iface_table),
       .flow_table    (flow_table),
       .counters      (counters),
+      .occupancy     (occupancy),
       .swap_event    (swap_event),
       .swap_break    (swap_break),
       .resync_event  (resync_event),
