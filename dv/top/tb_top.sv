@@ -1386,6 +1386,9 @@ module tb_top;
     finish_test(6 * 4000 * 2 / 5);
   endtask
 
+  // Further top-level cases
+`include "tb_top_cases.svh"
+
   // Test selection
   initial begin
     int frames;

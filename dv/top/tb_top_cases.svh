@@ -1,0 +1,1 @@
+// Further top-level cases
