@@ -50,7 +50,7 @@ typedef struct {
   int tag_kind, tag_offset, in_cycle, tc_value, dscp_value;
   long long v[GTM_NUM_VFIELDS];
   long long decide_ns, decide_b, decide_bclock;
-  int cells_min, cells_max, cells_budget;
+  int cells_min, cells_max, cells_budget, cells_length;
   long long admit_clock;
   int be_origin; /* 1 for a frame demoted to best effort */
   int next;      /* next frame in its queue list, -1 at the tail */
@@ -95,8 +95,9 @@ typedef struct {
 
 typedef struct {
   long long visible_clock;
-  int kind; /* 0 reserve, 1 shared */
+  int kind; /* 0 reserve, 1 shared, 2 reclaim of a refused frame */
   int port, cls, cells;
+  int stored; /* cells the frame holds in the buffer */
 } refund_t;
 
 static struct {
@@ -129,6 +130,7 @@ static struct {
   int nrecent;
   int release_delay;
   int be_open;
+  int charge_by_length, short_one_cell, enqueue_lag;
 
   long long clock;
   long long now; /* 1/65536 ns */
@@ -178,6 +180,9 @@ static long long mod(long long a, long long b) {
 static bank_t *active(int port) { return &m.bank[port][m.port[port].bank]; }
 
 static int beats_of(int length) { return (length + GTM_BEAT_BYTES - 1) / GTM_BEAT_BYTES; }
+
+/* Cells charged to the accounts: the length-only count, or the cells stored */
+static long long charge_of(const frame_t *f) { return m.charge_by_length ? f->cells_length : f->v[GTM_V_CELLS]; }
 
 static long long wire_ticks(int port, int length) {
   bank_t *bk = active(port);
@@ -269,6 +274,7 @@ void gtm_reset(void) {
   m.refund_lag = 2;
   m.release_delay = 16;
   m.cells_exact = 0;
+  m.enqueue_lag = GTM_LAT_DECISION;
   m.bcount_start = 1;
   m.clock = -1;
 }
@@ -328,6 +334,9 @@ void gtm_set(int field, int a, int b, long long value) {
     case GTM_SETTLE: m.settle = (int)value; break;
     case GTM_RELEASE_DELAY: m.release_delay = (int)value; break;
     case GTM_BE_OPEN: m.be_open = (int)value; break;
+    case GTM_CHARGE_BY_LENGTH: m.charge_by_length = (int)value; break;
+    case GTM_SHORT_ONE_CELL: m.short_one_cell = (int)value; break;
+    case GTM_ENQUEUE_LAG: m.enqueue_lag = (int)value; break;
     default: fail("unknown field %d", field); break;
   }
 }
@@ -577,15 +586,27 @@ static void release(frame_t *f) {
   late->kind = f->v[GTM_V_DETNET] && !f->be_origin ? 0 : 1;
   late->port = p;
   late->cls = (int)f->v[GTM_V_QUEUE];
-  late->cells = (int)f->v[GTM_V_CELLS];
+  late->cells = (int)charge_of(f);
+  late->stored = (int)f->v[GTM_V_CELLS];
   m.queued_cells[p] -= f->v[GTM_V_CELLS];
   if (f->v[GTM_V_DETNET] && !f->be_origin) {
-    m.reserve_used[p] -= f->v[GTM_V_CELLS];
+    m.reserve_used[p] -= charge_of(f);
   } else {
     int c = (int)f->v[GTM_V_QUEUE];
-    m.shared_used -= f->v[GTM_V_CELLS];
-    m.class_used[p][c] -= f->v[GTM_V_CELLS];
+    m.shared_used -= charge_of(f);
+    m.class_used[p][c] -= charge_of(f);
   }
+}
+
+/* Cells of a frame that no queue holds, freed some time after its fate */
+static void reclaim(frame_t *f) {
+  refund_t *late = &m.recent[m.nrecent++ % RECENT];
+  late->visible_clock = m.clock + m.release_delay;
+  late->kind = 2;
+  late->port = f->port;
+  late->cls = 0;
+  late->cells = 0;
+  late->stored = f->cells_max;
 }
 
 static void count_drop(frame_t *f, int reason) {
@@ -597,21 +618,21 @@ static void count_drop(frame_t *f, int reason) {
 static void leave_list(int p, int *ids, int count, int reason) {
   bank_t *bk = active(p);
   long long cells = 0;
-  for (int i = 0; i < count; i++) cells += m.frames[ids[i]].v[GTM_V_CELLS];
+  for (int i = 0; i < count; i++) cells += charge_of(&m.frames[ids[i]]);
   int c = bk->demote_class;
   long long free_shared = m.shared_cells - m.shared_used;
   long long threshold = ((free_shared < 0 ? 0 : free_shared) << alpha_code(c)) >> 6;
   int demote = bk->demote && cells <= free_shared && m.class_used[p][c] + cells <= threshold;
   for (int i = 0; i < count; i++) {
     frame_t *f = &m.frames[ids[i]];
-    m.reserve_used[p] -= f->v[GTM_V_CELLS];
+    m.reserve_used[p] -= charge_of(f);
     f->in_seq = 0;
     if (demote) {
       f->be_origin = 1;
       f->v[GTM_V_FATE] = FATE_DEMOTED;
       f->v[GTM_V_QUEUE] = c;
-      m.shared_used += f->v[GTM_V_CELLS];
-      m.class_used[p][c] += f->v[GTM_V_CELLS];
+      m.shared_used += charge_of(f);
+      m.class_used[p][c] += charge_of(f);
       list_push(&m.port[p].be[c], ids[i]);
       f->in_be = 1;
       if (f->tag_kind == 1) {
@@ -622,6 +643,7 @@ static void leave_list(int p, int *ids, int count, int reason) {
     } else {
       f->v[GTM_V_FATE] = FATE_LEFT;
       m.queued_cells[p] -= f->v[GTM_V_CELLS];
+      reclaim(f);
       count_drop(f, reason);
       if (f->step_hit) {
         m.drops_open[p][GTM_DROP_BOUNDARY]++;
@@ -720,9 +742,18 @@ static void parse(frame_t *f, int tag_mode) {
 /* Cells of a frame between the fewest and the most the write lane can take */
 static void frame_cells(frame_t *f) {
   int beats = beats_of(f->length);
-  /* Budgets and contracts charge the worst placement */
-  f->cells_budget = beats <= 1 ? 1 : (beats + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL + 1;
-  if (m.cells_exact) {
+  int cells = (beats + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL;
+
+  /* A short frame fits one cell, a long one is charged its worst placement */
+  f->cells_length = beats <= 3 ? 1 : (beats + GTM_BEATS_PER_CELL - 1 + 3) / GTM_BEATS_PER_CELL;
+  if (m.charge_by_length) {
+    f->cells_budget = f->cells_length;
+  } else {
+    f->cells_budget = beats <= 1 ? 1 : cells + 1;
+  }
+  if (m.short_one_cell && beats <= 3) {
+    f->cells_min = f->cells_max = 1;
+  } else if (m.cells_exact) {
     int pos = (int)mod(f->first_clock + m.window_offset, GTM_BEATS_PER_CELL);
     int first = GTM_BEATS_PER_CELL - pos;
     int rest = beats > first ? beats - first : 0;
@@ -806,7 +837,8 @@ static int group_floor_ok(long long shared, int optimistic) {
 
 static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
   int p = f->port;
-  int cells = f->cells_max;
+  int cells = (int)charge_of(f);
+  int cells_min = m.charge_by_length ? cells : f->cells_min;
   long long slack = m.release_slack;
   if (f->v[GTM_V_DETNET]) {
     long long used = sc->base_reserve[p] + refund_pending(0, p, 0) + sc->reserve[p];
@@ -814,7 +846,7 @@ static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
     long long lo = used - (pend < slack ? pend : slack);
     sc->reserve[p] += cells;
     int hi_ok = used + recent_cells(0, p, 0) + cells <= m.reserve_cells[p];
-    int lo_ok = lo + f->cells_min <= m.reserve_cells[p];
+    int lo_ok = lo + cells_min <= m.reserve_cells[p];
     *ambiguous = hi_ok != lo_ok;
     if (!hi_ok) add_refund(0, p, 0, cells);
     return hi_ok ? GTM_DROP_NONE : GTM_DROP_RESERVE_FULL;
@@ -832,11 +864,11 @@ static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
   long long used_late = recent_cells(1, p, c);
   free_hi -= shared_late;
   int pool_hi = shared + shared_late + cells <= m.shared_cells;
-  int pool_lo = shared - give + f->cells_min <= m.shared_cells;
+  int pool_lo = shared - give + cells_min <= m.shared_cells;
   int floor_hi = group_floor_ok(shared + shared_late, 0);
   int floor_lo = group_floor_ok(shared - give, 1);
   int thr_hi = used + used_late + cells <= ((free_hi < 0 ? 0 : free_hi) << alpha_code(c)) >> 6;
-  int thr_lo = used - give + f->cells_min <= (free_lo << alpha_code(c)) >> 6;
+  int thr_lo = used - give + cells_min <= (free_lo << alpha_code(c)) >> 6;
   int reason = !(pool_hi && floor_hi) ? GTM_DROP_POOL_FULL : !thr_hi ? GTM_DROP_CLASS_THRESHOLD : GTM_DROP_NONE;
   *ambiguous = (pool_hi && floor_hi && thr_hi) != (pool_lo && floor_lo && thr_lo) || m.be_open;
   if (reason != GTM_DROP_NONE) add_refund(1, p, c, cells);
@@ -975,6 +1007,7 @@ static void decide(int id) {
   f->v[GTM_V_TARGET_B] = target;
   f->v[GTM_V_TAG] = target >= 0 ? mod(target, GTM_TAG_MOD) : 0;
   f->v[GTM_V_CELLS] = f->cells_max;
+  f->v[GTM_V_CHARGE] = charge_of(f);
   f->v[GTM_V_FIT] = FIT_UNKNOWN;
 
   /* Egress marking of a DetNet frame */
@@ -994,13 +1027,13 @@ static void enqueue(int id) {
   f->v[GTM_V_FATE] = FATE_QUEUED;
   m.queued_cells[f->port] += f->v[GTM_V_CELLS];
   if (!f->v[GTM_V_DETNET]) {
-    m.shared_used += f->v[GTM_V_CELLS];
-    m.class_used[f->port][f->cls] += f->v[GTM_V_CELLS];
+    m.shared_used += charge_of(f);
+    m.class_used[f->port][f->cls] += charge_of(f);
     list_push(&pt->be[f->cls], id);
     f->in_be = 1;
     return;
   }
-  m.reserve_used[f->port] += f->v[GTM_V_CELLS];
+  m.reserve_used[f->port] += charge_of(f);
   if (f->v[GTM_V_TARGET_B] == pt->seq_b) {
     fit_frame(f->port, id, m.now + (2LL * 5 * 65536) / 2);
   } else {
@@ -1059,6 +1092,7 @@ static void decide_clock(void) {
     if (f->v[GTM_V_DROP] != GTM_DROP_NONE) {
       int r = (int)f->v[GTM_V_DROP];
       f->v[GTM_V_FATE] = FATE_DROPPED;
+      reclaim(f);
       count_drop(f, r);
       if (r == GTM_DROP_LATE) m.if_count[f->iface][f->port][0]++;
       if (r == GTM_DROP_EARLY) m.if_count[f->iface][f->port][1]++;
@@ -1132,7 +1166,7 @@ int gtm_frame(int pipe, long long last_clock, long long first_clock, int tuser, 
   f->first_clock = first_clock;
   f->last_clock = last_clock;
   f->decide_clock = last_clock + GTM_DECISION_POINT;
-  f->admit_clock = last_clock + GTM_LAT_DECISION;
+  f->admit_clock = last_clock + m.enqueue_lag;
   f->head_len = m.nbytes < HEADER_KEEP ? m.nbytes : HEADER_KEEP;
   memcpy(f->head, m.bytes, (size_t)f->head_len);
   f->next = -1;
@@ -1190,13 +1224,13 @@ static int resolve(frame_t *f, int id) {
   f->v[GTM_V_CELLS] = f->cells_max;
   m.queued_cells[f->port] += f->cells_max;
   if (f->v[GTM_V_DETNET]) {
-    m.reserve_used[f->port] += f->cells_max;
+    m.reserve_used[f->port] += charge_of(f);
     f->v[GTM_V_TAG_OFFSET] = f->tag_offset;
     f->v[GTM_V_EXPECT_KIND] = f->tag_kind;
     f->v[GTM_V_EXPECT_VALUE] = f->tag_kind == 1 ? f->v[GTM_V_QUEUE] : active(f->port)->c2dscp[f->v[GTM_V_QUEUE]];
   } else {
-    m.shared_used += f->cells_max;
-    m.class_used[f->port][f->cls] += f->cells_max;
+    m.shared_used += charge_of(f);
+    m.class_used[f->port][f->cls] += charge_of(f);
   }
   return 0;
 }
@@ -1344,6 +1378,85 @@ long long gtm_be_share_ppm(int port, int cls) {
 long long gtm_reserve_used(int port) { return m.reserve_used[port]; }
 long long gtm_shared_used(void) { return m.shared_used; }
 long long gtm_class_used(int port, int cls) { return m.class_used[port][cls]; }
+
+/* Occupancy */
+static long long in_flight(int port) {
+  long long cells = 0;
+  int count = m.nrecent < RECENT ? m.nrecent : RECENT;
+  for (int i = 0; i < m.npending; i++) {
+    frame_t *f = &m.frames[m.pending[i]];
+    if (port < 0 || f->port == port) cells += f->cells_max;
+  }
+  for (int i = 0; i < count; i++) {
+    refund_t *r = &m.recent[i];
+    if (r->visible_clock > m.clock && (port < 0 || r->port == port)) cells += r->stored;
+  }
+  return cells;
+}
+
+long long gtm_occupancy(int kind, int port) {
+  long long sum = 0;
+  switch (kind) {
+    case GTM_OCC_TOTAL: return GTM_BUF_CELLS;
+    case GTM_OCC_FREE: return GTM_BUF_CELLS - gtm_occupancy(GTM_OCC_QUEUED, -1) - in_flight(-1);
+    case GTM_OCC_QUEUED:
+      for (int p = 0; p < GTM_PORTS; p++)
+        if (port < 0 || p == port) sum += m.queued_cells[p];
+      return sum;
+    case GTM_OCC_RESERVE:
+      for (int p = 0; p < GTM_PORTS; p++)
+        if (port < 0 || p == port) sum += m.reserve_used[p];
+      return sum;
+    case GTM_OCC_SHARED:
+      if (port < 0) return m.shared_used;
+      for (int c = 0; c < GTM_CLASSES; c++) sum += m.class_used[port][c];
+      return sum;
+    case GTM_OCC_IN_FLIGHT: return in_flight(port);
+    default: return -1;
+  }
+}
+
+/* Recount the accounts from the frames that queues hold */
+int gtm_check_accounts(void) {
+  long long queued[GTM_PORTS] = {0};
+  long long reserve[GTM_PORTS] = {0};
+  long long cls[GTM_PORTS][GTM_CLASSES];
+  long long shared = 0;
+  int bad = 0;
+  memset(cls, 0, sizeof(cls));
+  for (int i = 0; i < m.nframes; i++) {
+    frame_t *f = &m.frames[i];
+    int fate = (int)f->v[GTM_V_FATE];
+    if (!f->v[GTM_V_STATE] || f->v[GTM_V_DROP] != GTM_DROP_NONE || f->depart_seen) continue;
+    if (fate != FATE_QUEUED && fate != FATE_DEMOTED) continue;
+    queued[f->port] += f->v[GTM_V_CELLS];
+    if (f->v[GTM_V_DETNET] && !f->be_origin) {
+      reserve[f->port] += charge_of(f);
+    } else {
+      cls[f->port][f->v[GTM_V_QUEUE]] += charge_of(f);
+      shared += charge_of(f);
+    }
+  }
+  for (int p = 0; p < GTM_PORTS && !bad; p++) {
+    if (queued[p] != m.queued_cells[p] || reserve[p] != m.reserve_used[p]) {
+      fail("port %d holds %lld queued cells and %lld reserve cells in its frames, accounts show %lld and %lld", p,
+           queued[p], reserve[p], m.queued_cells[p], m.reserve_used[p]);
+      bad = 1;
+    }
+    for (int c = 0; c < GTM_CLASSES && !bad; c++) {
+      if (cls[p][c] != m.class_used[p][c]) {
+        fail("port %d class %d holds %lld cells in its frames, account shows %lld", p, c, cls[p][c],
+             m.class_used[p][c]);
+        bad = 1;
+      }
+    }
+  }
+  if (!bad && shared != m.shared_used) {
+    fail("best-effort frames hold %lld cells, shared account shows %lld", shared, m.shared_used);
+    bad = 1;
+  }
+  return bad;
+}
 
 int gtm_finish(long long clock) {
   int missing = 0;

@@ -108,6 +108,9 @@ enum gtm_field {
   GTM_SETTLE,           /* clocks after a boundary before the model closes the old cycle */
   GTM_RELEASE_DELAY,    /* clocks after a frame leaves the MAC during which its cells may still be held */
   GTM_BE_OPEN,          /* 1: every best-effort admission may go either way */
+  GTM_CHARGE_BY_LENGTH, /* 1: budgets, contracts and accounts charge the cells the length alone gives */
+  GTM_SHORT_ONE_CELL,   /* 1: a frame of up to three beats is stored in one cell */
+  GTM_ENQUEUE_LAG,      /* clocks from a frame's last beat to its admission check and enqueue */
   GTM_NUM_FIELDS
 };
 
@@ -135,6 +138,7 @@ enum gtm_vfield {
   GTM_V_CLASS,
   GTM_V_IFACE,
   GTM_V_TAG_OFFSET,  /* byte offset of the label or IP header that carries the tag */
+  GTM_V_CHARGE,      /* cells charged to budgets, contracts and accounts */
   GTM_NUM_VFIELDS
 };
 
@@ -187,6 +191,25 @@ long long gtm_be_share_ppm(int port, int cls);
 long long gtm_reserve_used(int port);
 long long gtm_shared_used(void);
 long long gtm_class_used(int port, int cls);
+
+/* Occupancy of the buffer, for gtm_occupancy(kind, port). Queued cells are
+   those of admitted frames not yet released, in flight those of frames taken
+   in and not yet decided plus those of recent departures that may still be
+   held. Both are exact only at a quiet point, after every frame has been
+   decided and every departure is older than the release delay. */
+enum gtm_occ {
+  GTM_OCC_TOTAL = 0, /* cells of the buffer */
+  GTM_OCC_FREE,      /* total less queued and in flight */
+  GTM_OCC_QUEUED,    /* queued cells of the port, or of every port with port -1 */
+  GTM_OCC_RESERVE,   /* queued cells charged to the port's reserve, or every reserve with port -1 */
+  GTM_OCC_SHARED,    /* queued cells charged to the shared pool by the port, or by every port with port -1 */
+  GTM_OCC_IN_FLIGHT, /* cells of the port, or of every port with port -1, in flight */
+  GTM_NUM_OCC
+};
+long long gtm_occupancy(int kind, int port);
+
+/* Whether the accounts agree with the queued frames: 0 if so, else an error code with gtm_error() */
+int gtm_check_accounts(void);
 
 /* End of traffic: frames still open, and a check that nothing predicted certain is missing */
 int gtm_finish(long long clock);

@@ -445,6 +445,143 @@ static void case_swap(void) {
   printf("  done\n");
 }
 
+/* Length-only charges: one cell for a short frame, ceil((beats + 3) / 4) for a long one */
+static void case_length_charge(void) {
+  printf("case: budgets, contracts and accounts charged by length\n");
+  base_config(4, 10000);
+  gtm_set(GTM_CHARGE_BY_LENGTH, 0, 0, 1);
+  gtm_set(GTM_SHORT_ONE_CELL, 0, 0, 1);
+  gtm_set(GTM_CELLS_EXACT, 0, 0, 1);
+  gtm_set(GTM_IF_OFFSET, 0, 0, 1);
+  gtm_set(GTM_IF_OFFSET, 4, 0, 1);
+  gtm_set(GTM_IF_BUDGET_CELLS, 4, 0, 2);
+  enable(0);
+  run_to_ns(1002000);
+
+  /* Three beats at every head position: stored in one cell, charged one */
+  int shorts[4];
+  for (int k = 0; k < 4; k++) {
+    shorts[k] = send(0, 129, 0, tuser(0, 0, 0, 8));
+    run(1);
+  }
+  run(20);
+  for (int k = 0; k < 4; k++)
+    CHECK(v(shorts[k], GTM_V_CELLS) == 1 && v(shorts[k], GTM_V_CHARGE) == 1,
+          "three beats hold and are charged one cell, got %lld and %lld", v(shorts[k], GTM_V_CELLS),
+          v(shorts[k], GTM_V_CHARGE));
+  CHECK(gtm_reserve_used(0) == 4, "reserve holds 4 cells, got %lld", gtm_reserve_used(0));
+
+  /* Four beats take one or two cells by position and are always charged two */
+  while ((clock_now + 2 - 4) % 4 != 0) run(1);
+  int at_zero = send(0, 256, 0, tuser(0, 0, 0, 8));
+  run(1);
+  int at_one = send(0, 256, 0, tuser(0, 0, 0, 8));
+  run(20);
+  CHECK(v(at_zero, GTM_V_CELLS) == 1 && v(at_one, GTM_V_CELLS) == 2, "256 bytes from positions 0 and 1 hold 1 and 2 "
+        "cells, got %lld and %lld", v(at_zero, GTM_V_CELLS), v(at_one, GTM_V_CELLS));
+  CHECK(v(at_zero, GTM_V_CHARGE) == 2 && v(at_one, GTM_V_CHARGE) == 2, "both charged 2");
+  CHECK(gtm_reserve_used(0) == 8, "reserve holds 4 + 2 + 2 cells, got %lld", gtm_reserve_used(0));
+  CHECK(gtm_occupancy(GTM_OCC_QUEUED, 0) == 7, "buffer holds 4 + 1 + 2 cells, got %lld",
+        gtm_occupancy(GTM_OCC_QUEUED, 0));
+
+  /* Five beats are charged ceil(8 / 4) = 2, so a two-cell budget takes one */
+  int five = send(0, 300, 0, tuser(0, 4, 0, 8));
+  run(1);
+  int over = send(0, 60, 0, tuser(0, 4, 0, 8));
+  run(20);
+  CHECK(v(five, GTM_V_DROP) == 0 && v(five, GTM_V_CHARGE) == 2, "5 beats fit a budget of 2 cells");
+  CHECK(v(over, GTM_V_DROP) == GTM_DROP_OVER_BUDGET, "a further frame is over the cell budget");
+
+  /* A 9,212-byte frame is 144 beats, charged 37 cells */
+  int jumbo = send(0, 9212, 0, tuser(0, 0, 0, 8));
+  run(20);
+  CHECK(v(jumbo, GTM_V_CHARGE) == 37, "144 beats charged 37, got %lld", v(jumbo, GTM_V_CHARGE));
+  CHECK(gtm_check_accounts() == 0, "accounts agree with the frames: %s", gtm_error());
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* A flow at exactly its contract in 256-byte frames at every head position */
+static void case_contract_phase(void) {
+  printf("case: flow at exactly its contract in 256-byte frames\n");
+  base_config(4, 10000);
+  gtm_set(GTM_CHARGE_BY_LENGTH, 0, 0, 1);
+  gtm_set(GTM_CELLS_EXACT, 0, 0, 1);
+  gtm_set(GTM_PORT_PE_DMIN, 1, 0, 1);
+  gtm_set(GTM_PORT_PE_LOOKAHEAD, 1, 0, 1);
+  gtm_set(GTM_FLOW_PORT, 2, 5, 1);
+  gtm_set(GTM_FLOW_BYTES, 2, 5, 16 * 256);
+  gtm_set(GTM_FLOW_CELLS, 2, 5, 16 * 2);
+  enable(1);
+  run_to_ns(1002000);
+  int id[17];
+  for (int i = 0; i < 17; i++) {
+    id[i] = send(2, 256, 0, tuser(1, 2, 5, 9));
+    run(1 + i % 4);
+  }
+  run(20);
+  for (int i = 0; i < 16; i++)
+    CHECK(v(id[i], GTM_V_DROP) == 0 && v(id[i], GTM_V_TARGET_B) == 2, "frame %d in count 2, got drop %lld count %lld",
+          i, v(id[i], GTM_V_DROP), v(id[i], GTM_V_TARGET_B));
+  CHECK(v(id[16], GTM_V_DROP) == GTM_DROP_OVER_CONTRACT, "the 17th frame is over the contract with no look-ahead");
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Enqueue a set number of clocks after the last beat */
+static void case_enqueue_lag(void) {
+  printf("case: admission and enqueue 12 clocks after the last beat\n");
+  base_config(4, 10000);
+  gtm_set(GTM_ENQUEUE_LAG, 0, 0, 12);
+  gtm_set(GTM_IF_OFFSET, 0, 0, 1);
+  enable(0);
+  run_to_ns(1002000);
+  long long last = clock_now + 1;
+  int id = send(0, 60, 0, tuser(0, 0, 0, 8));
+  while (clock_now < last + 11) run(1);
+  CHECK(gtm_reserve_used(0) == 0 && gtm_occupancy(GTM_OCC_IN_FLIGHT, 0) == 1, "not admitted 11 clocks on");
+  run(1);
+  CHECK(v(id, GTM_V_DROP) == 0 && gtm_reserve_used(0) == 1, "admitted 12 clocks on");
+  CHECK(gtm_occupancy(GTM_OCC_IN_FLIGHT, 0) == 0, "nothing in flight once queued");
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Occupancy: free, queued and in flight add up to the buffer */
+static void case_occupancy(void) {
+  printf("case: occupancy through admission, departure and release\n");
+  base_config(4, 10000);
+  gtm_set(GTM_CELLS_EXACT, 0, 0, 1);
+  gtm_set(GTM_IF_OFFSET, 0, 0, 1);
+  gtm_set(GTM_RELEASE_DELAY, 0, 0, 16);
+  enable(0);
+  enable(2);
+  run_to_ns(1001000);
+  while ((clock_now + 2 - 11) % 4 != 0) run(1);
+  int detnet = send(0, 700, 0, tuser(0, 0, 0, 8));
+  int best = send(1, 700, 0, tuser(2, 1, 0, 3));
+  CHECK(gtm_occupancy(GTM_OCC_IN_FLIGHT, -1) == 6, "both in flight before their decisions, got %lld",
+        gtm_occupancy(GTM_OCC_IN_FLIGHT, -1));
+  run(20);
+  CHECK(gtm_occupancy(GTM_OCC_RESERVE, 0) == 3 && gtm_occupancy(GTM_OCC_SHARED, 2) == 3, "3 cells in the reserve of "
+        "port 0 and 3 shared for port 2");
+  CHECK(gtm_occupancy(GTM_OCC_QUEUED, -1) == 6 && gtm_occupancy(GTM_OCC_IN_FLIGHT, -1) == 0, "6 queued, none in flight");
+  CHECK(gtm_occupancy(GTM_OCC_FREE, -1) + 6 == gtm_occupancy(GTM_OCC_TOTAL, -1), "free is the rest");
+  CHECK(gtm_check_accounts() == 0, "accounts agree with the frames: %s", gtm_error());
+  CHECK(gtm_depart(best, 2, 0, time_ns, time_ns + 60, 0) == 0, "best effort leaves: %s", gtm_error());
+  CHECK(gtm_occupancy(GTM_OCC_SHARED, 2) == 0 && gtm_occupancy(GTM_OCC_IN_FLIGHT, 2) == 3,
+        "the departed frame's cells are in flight until the release delay ends");
+  run(16);
+  CHECK(gtm_occupancy(GTM_OCC_IN_FLIGHT, -1) == 0 && gtm_occupancy(GTM_OCC_QUEUED, -1) == 3, "only DetNet held");
+  run_to_ns(1040000);
+  CHECK(v(detnet, GTM_V_FATE) == 2, "DetNet frame left at its boundary");
+  run(20);
+  CHECK(gtm_occupancy(GTM_OCC_FREE, -1) == gtm_occupancy(GTM_OCC_TOTAL, -1), "every cell free at the end");
+  CHECK(gtm_check_accounts() == 0, "accounts agree at the end: %s", gtm_error());
+  gtm_reset();
+  printf("  done\n");
+}
+
 int main(void) {
   case_three_buffers();
   case_departure();
@@ -457,6 +594,10 @@ int main(void) {
   case_threshold();
   case_step();
   case_swap();
+  case_length_charge();
+  case_contract_phase();
+  case_enqueue_lag();
+  case_occupancy();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

@@ -31,6 +31,8 @@ package gt_tb_pkg;
   import "DPI-C" function longint gtm_be_bytes(input int port, input int cls);
   import "DPI-C" function longint gtm_be_share_ppm(input int port, input int cls);
   import "DPI-C" function int gtm_finish(input longint clock);
+  import "DPI-C" function longint gtm_occupancy(input int kind, input int port);
+  import "DPI-C" function int gtm_check_accounts();
 
   // Model settings, numbered as in the model
   localparam int F_PORT_N = 0;
@@ -80,7 +82,10 @@ package gt_tb_pkg;
   localparam int F_SETTLE = 44;
   localparam int F_RELEASE_DELAY = 45;
   localparam int F_BE_OPEN = 46;
-  localparam int F_NUM = 47;
+  localparam int F_CHARGE_BY_LENGTH = 47;
+  localparam int F_SHORT_ONE_CELL = 48;
+  localparam int F_ENQUEUE_LAG = 49;
+  localparam int F_NUM = 50;
 
   localparam int V_STATE = 0;
   localparam int V_DROP = 1;
@@ -104,7 +109,16 @@ package gt_tb_pkg;
   localparam int V_CLASS = 19;
   localparam int V_IFACE = 20;
   localparam int V_TAG_OFFSET = 21;
-  localparam int V_NUM = 22;
+  localparam int V_CHARGE = 22;
+  localparam int V_NUM = 23;
+
+  // Occupancy kinds, numbered as in the model
+  localparam int OCC_TOTAL = 0;
+  localparam int OCC_FREE = 1;
+  localparam int OCC_QUEUED = 2;
+  localparam int OCC_RESERVE = 3;
+  localparam int OCC_SHARED = 4;
+  localparam int OCC_IN_FLIGHT = 5;
 
   localparam int NUM_REASONS = 22;
   localparam int R_LATE = 10;
@@ -193,6 +207,9 @@ package gt_tb_pkg;
     longint last_clock;
     int gap_before;
 
+    // First beat only on a clock whose buffer count mod 16 is this, if set
+    int start_phase = -1;
+
     // Incoming cycle chosen as the frame starts: a distance d from the current
     // cycle, or an upstream sender's cycle seen through a link delay
     int tag_mode = -1;
@@ -272,6 +289,7 @@ package gt_tb_pkg;
       f.ip_offset = ip_offset;
       f.ip_version = ip_version;
       f.gap_before = gap_before;
+      f.start_phase = start_phase;
       f.tag_mode = tag_mode;
       f.offset = offset;
       f.want_d = want_d;
@@ -778,6 +796,7 @@ package gt_tb_pkg;
     bit avoid_boundaries;
     bit avoid_crossing;
     bit modelled = 1;
+    longint phase_zero;
     int sent;
     tb_rng rng;
     tb_pcap_writer pcap;
@@ -867,6 +886,8 @@ package gt_tb_pkg;
           idle_left--;
           return;
         end
+        // A beat chosen now is taken on the next clock at the earliest
+        if (queue[0].start_phase >= 0 && (clock + 1 - phase_zero) % 16 != queue[0].start_phase) return;
         beats = (queue[0].length() + 63) / 64;
         if (avoid_boundaries && !gtm_quiet(queue[0].port, clock + beats + 1 + 2, 4)) return;
         // A frame whose distance is chosen now must be decided in this cycle
