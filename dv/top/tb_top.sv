@@ -380,6 +380,7 @@ module tb_top;
     void'($value$plusargs("WINDOW_SHIFT=%d", shift));
     gtm_set(F_CELLS_EXACT, 0, 0, 1);
     gtm_set(F_WINDOW_OFFSET, 0, 0, ((2 + shift - (clock + 1)) % 4 + 4) % 4);
+    for (int i = 0; i < 4; i++) npu[i].phase_zero = clock + 1;
   endfunction
 
   // Timing the model takes as given where the block may answer either way
@@ -405,6 +406,19 @@ module tb_top;
       int release_delay = 16;
       void'($value$plusargs("RELEASE_DELAY=%d", release_delay));
       gtm_set(F_RELEASE_DELAY, 0, 0, release_delay);
+    end
+
+    // Cell charges and the enqueue latency of the write placement
+    begin
+      int by_length = 0;
+      int short_one_cell = 0;
+      int enqueue_lag = 8;
+      void'($value$plusargs("CHARGE_BY_LENGTH=%d", by_length));
+      void'($value$plusargs("SHORT_ONE_CELL=%d", short_one_cell));
+      void'($value$plusargs("ENQUEUE_LAG=%d", enqueue_lag));
+      gtm_set(F_CHARGE_BY_LENGTH, 0, 0, by_length);
+      gtm_set(F_SHORT_ONE_CELL, 0, 0, short_one_cell);
+      gtm_set(F_ENQUEUE_LAG, 0, 0, enqueue_lag);
     end
   endfunction
 
@@ -591,6 +605,23 @@ module tb_top;
                                                        decided, gtm_frames()));
   endtask
 
+  // Cell conservation at a quiet point, where every frame is decided and no
+  // release is outstanding: the model's accounts against its frames, and
+  // free, queued and in-flight cells adding up to the buffer.
+  // Call it only once traffic has stopped for at least the release delay.
+  task automatic check_occupancy(string where);
+    longint total = gtm_occupancy(OCC_TOTAL, -1);
+    longint free_cells = gtm_occupancy(OCC_FREE, -1);
+    longint queued = gtm_occupancy(OCC_QUEUED, -1);
+    longint in_flight = gtm_occupancy(OCC_IN_FLIGHT, -1);
+    check(gtm_check_accounts() == 0, $sformatf("%s: model accounts: %s", where, gtm_error()));
+    check(in_flight == 0, $sformatf("%s: %0d cells still in flight at a quiet point", where, in_flight));
+    check(free_cells + queued + in_flight == total, $sformatf("%s: %0d free + %0d queued + %0d in flight != %0d", where,
+                                                              free_cells, queued, in_flight, total));
+    $display("tb_top: %s: model holds %0d cells queued (reserve %0d, shared %0d), %0d free", where, queued,
+             gtm_occupancy(OCC_RESERVE, -1), gtm_occupancy(OCC_SHARED, -1), free_cells);
+  endtask
+
   // End of a test: drain, compare, decode the captures
   task automatic finish_test(longint drain_clocks);
     drain(drain_clocks);
@@ -608,6 +639,7 @@ module tb_top;
     end
     report_model();
     compare_counters();
+    check_occupancy("after drain");
     check(axil.errors == 0, "AXI4-Lite accesses failed");
   endtask
 
@@ -1031,6 +1063,111 @@ module tb_top;
     finish_test(40000);
   endtask
 
+  // Best effort at saturation on port 0 next to DetNet at half its line rate:
+  // DWRR shares over the measured cycles, and best effort busy on at least
+  // 95 % of the time that DetNet leaves free. DetNet is paced at 50 % of the
+  // wire time over four interfaces whose budgets allow 60 %.
+  task automatic test_dwrr_detnet(int cycles);
+    int n = 4;
+    int tc = 10000;
+    int dmax = 2;
+    int lead_cells = (LEAD_NS * 100 + 671) / 672;
+    int cell_budget = (2000 - lead_cells) / (dmax + 1) / 4;
+    int byte_budget = tc * 125 / 10 * 60 / 100 / 4;
+    longint per_clock_milli = longint'(tc) * 125 / 10 * 1000 / 2 / 4 / (tc * 2 / 5);
+    longint credit_milli[4];
+    int next_length[4];
+    longint bytes_start[8];
+    longint bytes_end[8];
+    longint busy_start;
+    longint detnet_bytes_start;
+    longint detnet_frames_start;
+    longint clock_start;
+    longint span_ps;
+    longint busy_ps;
+    longint detnet_ps;
+    longint total = 0;
+    bit feeding = 1;
+    int lost;
+    int admitted;
+    base_setup(n, tc, 1, dmax, 4);
+    for (int c = 0; c < 8; c++) cfg.alpha(c, 3);
+    for (int f = 0; f < 4; f++)
+      for (int bank = 0; bank < 2; bank++)
+        cfg.iface(f, 0, bank, 1, mode_of(f), offset_of(f, 0, n), byte_budget, cell_budget);
+    for (int bank = 0; bank < 2; bank++) cfg.port_egress(0, bank, 50, 120, LEAD_NS, OVERHEAD, BYTE_FS);
+    gtm_set(F_BE_OPEN, 0, 0, 1);
+    for (int i = 0; i < 4; i++) begin
+      npu[i].avoid_boundaries = 1;
+      npu[i].avoid_crossing = 1;
+      next_length[i] = rng.range(60, 1514);
+    end
+    track_margin = 1;
+
+    // DetNet by credit in wire bytes, best effort whenever a pipe runs short
+    fork
+      while (feeding) begin
+        for (int pipe = 0; pipe < 4; pipe++) begin
+          credit_milli[pipe] += per_clock_milli;
+          if (credit_milli[pipe] >= longint'(next_length[pipe] + OVERHEAD) * 1000) begin
+            offer(transit(pipe, 0, pipe, next_length[pipe], 1 + pipe % dmax, n));
+            credit_milli[pipe] -= longint'(next_length[pipe] + OVERHEAD) * 1000;
+            next_length[pipe] = rng.range(60, 1514);
+          end
+          if (npu[pipe].queue.size() < 4) offer(best_effort(pipe, 0, rng.below(8), rng.range(60, 1514)));
+        end
+        @(posedge clk);
+      end
+    join_none
+    wait_clocks(2 * tc * 2 / 5);
+    for (int c = 0; c < 8; c++) bytes_start[c] = gtm_be_bytes(0, c);
+    busy_start = mac[0].wire_busy_ps;
+    detnet_bytes_start = gtm_sent_bytes(0, 0);
+    detnet_frames_start = gtm_sent_frames(0, 0);
+    clock_start = clock;
+    $display("tb_top: measuring best effort next to DetNet on port 0 over %0d cycles", cycles);
+    wait_clocks(longint'(cycles) * tc * 2 / 5);
+    for (int c = 0; c < 8; c++) begin
+      bytes_end[c] = gtm_be_bytes(0, c) - bytes_start[c];
+      total += bytes_end[c];
+    end
+    span_ps = (clock - clock_start) * CLOCK_PS;
+    busy_ps = mac[0].wire_busy_ps - busy_start;
+    detnet_ps = (gtm_sent_bytes(0, 0) - detnet_bytes_start + OVERHEAD * (gtm_sent_frames(0, 0) -
+                                                                         detnet_frames_start)) * 80;
+    feeding = 0;
+
+    // Shares against the quanta, within 2 % of each share
+    for (int c = 0; c < 8; c++) begin
+      longint share_ppm = gtm_be_share_ppm(0, c);
+      longint seen_ppm = total > 0 ? bytes_end[c] * 1000000 / total : 0;
+      longint error_ppm = seen_ppm > share_ppm ? seen_ppm - share_ppm : share_ppm - seen_ppm;
+      $display("tb_top: class %0d got %0d ppm of the best-effort bytes, share %0d ppm", c, seen_ppm, share_ppm);
+      check(error_ppm * 100 <= share_ppm * 2, $sformatf("class %0d got %0d ppm against a share of %0d ppm", c,
+                                                        seen_ppm, share_ppm));
+    end
+
+    // DetNet at half the port, best effort on 95 % of the rest
+    $display("tb_top: port 0 DetNet on %0d ppm of the wire time, best effort on %0d ppm of the rest",
+             detnet_ps * 1000000 / span_ps, (busy_ps - detnet_ps) * 1000000 / (span_ps - detnet_ps));
+    check(detnet_ps * 100 >= span_ps * 49, $sformatf("DetNet on %0d ppm of the wire time, below half",
+                                                      detnet_ps * 1000000 / span_ps));
+    check((busy_ps - detnet_ps) * 100 >= (span_ps - detnet_ps) * 95,
+          $sformatf("best effort on %0d ppm of the time DetNet leaves free",
+                    (busy_ps - detnet_ps) * 1000000 / (span_ps - detnet_ps)));
+
+    // Drain every cycle that holds DetNet, then count what was lost
+    wait_idle(2000000);
+    wait_clocks(longint'(dmax + 2) * tc * 2 / 5);
+    lost = lost_detnet(admitted);
+    $display("tb_top: %0d admitted DetNet frames, %0d lost, worst margin %0d ns before the boundary", admitted, lost,
+             worst_margin_ns);
+    check(lost == 0, $sformatf("%0d admitted DetNet frames lost", lost));
+    check(margin_count > 0 && worst_margin_ns >= 0, $sformatf("worst margin %0d ns", worst_margin_ns));
+    track_margin = 0;
+    finish_test(100);
+  endtask
+
   // Best effort in full one-beat frames, the only size at which four pipes can
   // offer twice every port's rate next to DetNet at half of it
   function automatic int busy_length();
@@ -1326,6 +1463,182 @@ module tb_top;
     finish_test(100);
   endtask
 
+  // Buffer count mod 16 of a first beat whose head cell would start at
+  // position 0 of group 0 on its pipe, the one-bank phase of the design review
+  function automatic int bank_zero_phase(int pipe);
+    return (4 * ((4 - pipe) % 4) + 14) % 16;
+  endfunction
+
+  // Cells that the length alone gives a frame of this many stream bytes
+  function automatic int length_cells(int length);
+    int beats = (length + 63) / 64;
+    return beats <= 3 ? 1 : (beats + 6) / 4;
+  endfunction
+
+  // Frames of one length that fit a share of a cycle at line rate
+  function automatic int frames_in(int tc_ns, int percent, int length);
+    return int'(longint'(tc_ns) * 1000 * percent / 100 / ((length + OVERHEAD) * 80));
+  endfunction
+
+  // Port 0 fed by every pipe at fixed phases of the buffer's 16-clock
+  // rotation, DetNet budgets at half the port split over four interfaces.
+  // Pattern 0: each pipe sends one DetNet frame at its one-bank phase and
+  // three best-effort frames behind it in every 16 clocks. Pattern 1: each
+  // pipe sends one 64-byte frame every 16 clocks at its one-bank phase, three
+  // in four of them DetNet. Checked: no admitted DetNet frame lost or late,
+  // DetNet at half the port, and in pattern 0 best effort busy on at least
+  // 95 % of the time DetNet leaves free.
+  task automatic test_bank_pattern(int length, int pattern, int cycles);
+    int n = 4;
+    int tc = 10000;
+    int per_iface = pattern == 0 ? frames_in(tc, 50, length) / 4 : 200;
+    int cells = length_cells(length);
+    int reserve = 2000;
+    int lead_cells = (LEAD_NS * 100 + 671) / 672;
+    longint busy_start;
+    longint detnet_bytes_start;
+    longint detnet_frames_start;
+    longint clock_start;
+    longint span_ps;
+    longint busy_ps;
+    longint detnet_ps;
+    int turn[4];
+    bit feeding = 1;
+    int lost;
+    int admitted;
+    int refused = 0;
+    base_setup(n, tc, 1, 1, 4);
+    for (int f = 0; f < 4; f++)
+      for (int bank = 0; bank < 2; bank++)
+        cfg.iface(f, 0, bank, 1, mode_of(f), offset_of(f, 0, n), per_iface * length, per_iface * cells);
+    $display("tb_top: pattern %0d, %0d-byte frames, budget %0d frames an interface and cycle (rule: %0d <= %0d)",
+             pattern, length, per_iface, 4 * per_iface * cells * 2 + lead_cells, reserve);
+    check(4 * per_iface * cells * 2 + lead_cells <= reserve, "budgets keep the reserve rule");
+    gtm_set(F_BE_OPEN, 0, 0, 1);
+    for (int i = 0; i < 4; i++) begin
+      npu[i].avoid_boundaries = 1;
+      npu[i].avoid_crossing = 1;
+    end
+    track_margin = 1;
+
+    // Keep every pipe's queue a few periods ahead
+    fork
+      while (feeding) begin
+        for (int pipe = 0; pipe < 4; pipe++) begin
+          if (npu[pipe].queue.size() < 8) begin
+            if (pattern == 0) begin
+              tb_frame f = transit(pipe, 0, pipe, length, 1, n);
+              f.start_phase = bank_zero_phase(pipe);
+              offer(f);
+              for (int k = 0; k < 3; k++) offer(best_effort(pipe, 0, rng.below(8), length));
+            end else begin
+              tb_frame f = turn[pipe] % 4 == 3 ? best_effort(pipe, 0, rng.below(8), length)
+                                                   : transit(pipe, 0, pipe, length, 1, n);
+              f.start_phase = bank_zero_phase(pipe);
+              offer(f);
+              turn[pipe]++;
+            end
+          end
+        end
+        @(posedge clk);
+      end
+    join_none
+
+    // Measure after two cycles of warm-up
+    wait_clocks(2 * tc * 2 / 5);
+    busy_start = mac[0].wire_busy_ps;
+    detnet_bytes_start = gtm_sent_bytes(0, 0);
+    detnet_frames_start = gtm_sent_frames(0, 0);
+    clock_start = clock;
+    $display("tb_top: measuring port 0 over %0d cycles", cycles);
+    wait_clocks(longint'(cycles) * tc * 2 / 5);
+    span_ps = (clock - clock_start) * CLOCK_PS;
+    busy_ps = mac[0].wire_busy_ps - busy_start;
+    detnet_ps = (gtm_sent_bytes(0, 0) - detnet_bytes_start + OVERHEAD * (gtm_sent_frames(0, 0) -
+                                                                         detnet_frames_start)) * 80;
+    feeding = 0;
+    $display("tb_top: port 0 DetNet on %0d ppm of the wire time, busy on %0d ppm, best effort on %0d ppm of the rest",
+             detnet_ps * 1000000 / span_ps, busy_ps * 1000000 / span_ps,
+             (busy_ps - detnet_ps) * 1000000 / (span_ps - detnet_ps));
+    check(detnet_ps * 100 >= span_ps * 49, $sformatf("DetNet on %0d ppm of the wire time, below half",
+                                                      detnet_ps * 1000000 / span_ps));
+    if (pattern == 0)
+      check((busy_ps - detnet_ps) * 100 >= (span_ps - detnet_ps) * 95,
+            $sformatf("best effort on %0d ppm of the time DetNet leaves free",
+                      (busy_ps - detnet_ps) * 1000000 / (span_ps - detnet_ps)));
+
+    // Drain every cycle that holds DetNet, then count what was lost
+    wait_idle(2000000);
+    wait_clocks(3 * tc * 2 / 5);
+    lost = lost_detnet(admitted);
+    if (pattern == 1) begin
+      foreach (sent[tag]) begin
+        int id = sent[tag].model_id;
+        if (sent[tag].cls == 8 && id >= 0 && gtm_verdict(id, V_DROP) != 0) refused++;
+      end
+      check(refused == 0, $sformatf("%0d DetNet frames refused below their budget", refused));
+    end
+    $display("tb_top: %0d admitted DetNet frames, %0d lost, worst margin %0d ns before the boundary over %0d departures",
+             admitted, lost, worst_margin_ns, margin_count);
+    check(lost == 0, $sformatf("%0d admitted DetNet frames lost", lost));
+    check(margin_count > 0 && worst_margin_ns >= 0, $sformatf("worst margin %0d ns", worst_margin_ns));
+    track_margin = 0;
+    finish_test(100);
+  endtask
+
+  // One PE flow at exactly its byte and cell contract in 256-byte frames,
+  // every frame of a block of cycles at one phase of the buffer's rotation,
+  // all 16 phases in turn. Nothing of the flow may be lost.
+  task automatic test_contract_phase(int cycles_per_phase);
+    int n = 4;
+    int tc = 4000;
+    int length = 256;
+    int per_cycle = 10;
+    int spacing = tc * 2 / 5 / per_cycle;
+    int pipe = 1;
+    int flow = 7;
+    int lost = 0;
+    int frames = 0;
+    bit [31:0] build;
+    base_setup(n, tc, 1, 2, 4);
+    axil.read_ok(REG_BUILD, build);
+    check(build[0] == 1'b1, "the contract sweep needs the PE regulator");
+    for (int bank = 0; bank < 2; bank++)
+      cfg.flow_contract(pipe, flow, bank, per_cycle * length, per_cycle * length_cells(length));
+    cfg.flow_port(pipe, flow, 2);
+    $display("tb_top: flow contract %0d bytes and %0d cells a cycle, %0d frames of %0d bytes every %0d clocks",
+             per_cycle * length, per_cycle * length_cells(length), per_cycle, length, spacing);
+    npu[pipe].avoid_boundaries = 1;
+    track_margin = 1;
+    for (int phase = 0; phase < 16; phase++) begin
+      for (int k = 0; k < cycles_per_phase * per_cycle; k++) begin
+        tb_frame f = transit(pipe, 2, pipe, length, 1, n);
+        f.tag_mode = mode_of(pipe);
+        f.cls = 9;
+        f.flow = flow;
+        f.start_phase = phase;
+        f.gap_before = spacing - 16;
+        offer(f);
+      end
+    end
+    wait_idle(4000000);
+    wait_clocks(4 * tc * 2 / 5);
+    foreach (sent[tag]) begin
+      int id = sent[tag].model_id;
+      frames++;
+      if (id < 0 || gtm_verdict(id, V_DROP) != 0 || gtm_verdict(id, V_FATE) != 1) begin
+        lost++;
+        fail_check($sformatf("flow frame %0d (phase %0d) drop %0d fate %0d", id, sent[tag].start_phase,
+                             id < 0 ? -1 : gtm_verdict(id, V_DROP), id < 0 ? -1 : gtm_verdict(id, V_FATE)));
+      end
+    end
+    $display("tb_top: %0d frames of the flow over 16 phases, %0d lost", frames, lost);
+    check(frames == 16 * cycles_per_phase * per_cycle && lost == 0, $sformatf("%0d of %0d flow frames lost", lost,
+                                                                             frames));
+    track_margin = 0;
+    finish_test(100);
+  endtask
+
   // Reset in mid-traffic, then an access on the first clock after it
   task automatic test_reset(int frames);
     bit [31:0] value;
@@ -1456,6 +1769,12 @@ module tb_top;
       "target_load": test_target_load(frames);
       "isolation_iface": test_isolation_iface(frames, 0);
       "isolation_flow": test_isolation_iface(frames, 1);
+      "bank_pattern_64": test_bank_pattern(60, 0, frames);
+      "bank_pattern_128": test_bank_pattern(124, 0, frames);
+      "bank_pattern_133": test_bank_pattern(129, 0, frames);
+      "round_robin_64": test_bank_pattern(60, 1, frames);
+      "contract_phase": test_contract_phase(frames);
+      "dwrr_detnet": test_dwrr_detnet(frames);
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
