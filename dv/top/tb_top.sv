@@ -622,6 +622,13 @@ module tb_top;
              gtm_occupancy(OCC_RESERVE, -1), gtm_occupancy(OCC_SHARED, -1), free_cells);
   endtask
 
+  // Wait, within a bound, until the model has nothing in flight, then check
+  task automatic quiet_point(string where, longint bound);
+    longint start = clock;
+    while (gtm_occupancy(OCC_IN_FLIGHT, -1) != 0 && clock - start < bound) @(posedge clk);
+    check_occupancy(where);
+  endtask
+
   // End of a test: drain, compare, decode the captures
   task automatic finish_test(longint drain_clocks);
     drain(drain_clocks);
@@ -629,8 +636,13 @@ module tb_top;
   endtask
 
   task automatic drain(longint drain_clocks);
+    longint start;
     wait_idle(2000000);
     wait_clocks(drain_clocks);
+
+    // Let a best-effort backlog finish leaving, so the counters are still
+    start = clock;
+    while (clock - last_progress < 2000 && clock - start < 2000000) @(posedge clk);
     void'(gtm_finish(clock));
     if (gtm_errors() != model_errors) begin
       errors += gtm_errors() - model_errors;
@@ -745,6 +757,7 @@ module tb_top;
       end
       wait_idle(4000);
       wait_clocks(20);
+      quiet_point($sformatf("after round %0d", round), 2000);
     end
     drain(4 * 4000 * 2 / 5);
 
@@ -984,6 +997,7 @@ module tb_top;
     wait_idle(400000);
     while (gtm_bcount(0) < target) @(posedge clk);
     wait_clocks(400);
+    quiet_point("after the swap", 4000);
     for (int p = 0; p < 4; p++) grid_n[p] = 5;
     offer_backlog(frames / 2, 5, 1, 3);
     drain(8 * tc * 2 / 5);
