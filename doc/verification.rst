@@ -847,3 +847,104 @@ The free lists and the bank rotation of the buffer manager are not proved.
 Their sizes come from the package (4,096 rows a group), with no parameter
 to shrink them, and a bounded run at that size would only reach rows that
 were never handed out.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and the cover
+points below under Verilator. It builds each testbench once per file list,
+with every C model linked, runs every test of ``dv/tests.list`` on that
+build with the test's seed and plusargs, and merges the data of all tests.
+The RTL counted is every file under ``rtl/`` except the bound checkers, in
+the default build and in the MPLS-only build, so the lines that only the
+MPLS-only build compiles are counted too. A line or branch of a file that
+several instances share is hit when any instance hits it.
+
+The target fails when lines or branches are below 90 % in total, when a
+test does not build, times out, or fails without a line in
+``dv/known_failures.list``, when a cover point is never hit, and when an
+exclusion matches no code or matches code that a test reached. Every
+exclusion in ``dv/coverage/exclusions.txt`` names a file with a line range
+or a function and gives its reason. The report in
+``build/coverage/summary.txt`` gives the figures per unit folder and per
+file, the largest runs of lines never reached and the count of every cover
+point, and ``build/coverage/annotated`` holds the RTL sources with their
+counts.
+
+The cover points of the top level are written in ``dv/coverage/gt_tb_cover.sv``,
+a module bound to ``gt_tcqf_top`` that sees only its ports. Every top-level
+and register testbench lists it. The cover properties of the bound checkers
+count as cover points too.
+
+.. list-table:: Cover points at the top level
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Hit when
+   * - ``ingress_frame_cg``
+     - A frame starts on each pipe in each class group: best effort (0 to
+       7), DetNet-transit, DetNet-PE and an error class (10 to 15). The
+       cross of pipe and class has 16 bins.
+   * - ``ingress_length_cg``
+     - A frame of each length group is taken: under 60 bytes, 60 to 64,
+       65 to 1,518, 1,519 to 9,211, exactly 9,212, and over 9,212.
+   * - ``c_ingress_stall``
+     - A pipe holds a beat that ``s<i>_tready`` refuses after initialization.
+   * - ``c_ingress_pause``
+     - A pipe pauses inside a frame.
+   * - ``c_four_last_beats``
+     - The last beats of four frames are taken on one clock.
+   * - ``c_reset_mid_frame``, ``c_reset_mid_egress``
+     - Reset comes while a frame is half taken on a pipe, or half sent on a
+       port.
+   * - ``c_egress_stall``
+     - A MAC holds ``m<p>_tready`` low while a frame waits to start.
+   * - ``c_egress_abort``
+     - A frame leaves with ``m<p>_tuser`` set on its last beat.
+   * - ``c_egress_back_to_back``
+     - A frame starts on the clock after the last beat of the one before.
+   * - ``c_axil_write_and_read``
+     - A write and a read are presented together and both addresses are
+       taken.
+   * - ``c_axil_data_before_address``
+     - Write data is taken on a clock without a write address.
+   * - ``c_axil_partial_strobes``
+     - Write data is taken with a strobe clear.
+   * - ``c_axil_write_slverr``, ``c_axil_read_slverr``
+     - A write or a read answers SLVERR.
+   * - ``c_axil_write_response_held``, ``c_axil_read_response_held``
+     - The master holds ``bready`` or ``rready`` low against a response.
+   * - ``c_axil_first_clock``
+     - An access is presented on the first clock after reset.
+   * - ``c_reset_access_open``
+     - Reset comes while an access has been taken and not yet answered.
+   * - ``c_irq_rise``, ``c_irq_fall``
+     - ``irq`` rises, and falls.
+   * - ``c_ptp_step_forward``, ``c_ptp_step_back``
+     - The node time steps forward, and back.
+
+.. list-table:: Cover points of the bound checkers
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Hit when
+   * - ``gt_header_rewriter_checker.c_hold``
+     - A frame's check holds the read lane.
+   * - ``gt_header_rewriter_checker.c_abort``
+     - The MAC takes a last beat with the abort flag.
+   * - ``gt_cycle_timer_checker.c_divide_done``
+     - A step derivation reaches its result.
+   * - ``gt_cycle_timer_checker.c_resync``
+     - A boundary is accepted as a resynchronization without a swap.
+   * - ``gt_cycle_timer_checker.c_swap``
+     - A boundary is accepted with a bank swap.
+   * - ``gt_cycle_timer_checker.c_skips_stacked``
+     - Pending skipped boundaries reach N.
+   * - ``gt_egress_scheduler_checker.c_stale``
+     - The scheduler removes a head without sending it.
+   * - ``gt_egress_scheduler_checker.c_discard``
+     - A commit carries ``discard``.
+   * - ``gt_egress_scheduler_checker.c_stop``
+     - A port is stopped and runs again.

@@ -1,3 +1,4 @@
 -f rtl/gt_tcqf.f
 -f rtl/gt_checkers.f
+dv/coverage/gt_tb_cover.sv
 dv/regs/tb_regs.sv

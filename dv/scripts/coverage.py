@@ -4,7 +4,7 @@
   coverage.py [--out DIR] [--jobs N] [--timeout S] [TEST..]
 
 Builds each file list and top module of the test list once with coverage,
-runs the tests through the regression runner, merges their data and reports
+runs the tests of each build as soon as it is ready, merges their data and reports
 the line and branch coverage of rtl/ (checkers left out) per unit folder and
 in total. Exits 1 when a total is under the minimum, or when a test does not
 build, run or pass.
@@ -17,19 +17,23 @@ import re
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import read_table  # noqa: E402
+from run_tests import read_table, run_one  # noqa: E402
 
 MINIMUM = 90.0
 HERE = os.path.dirname(os.path.abspath(__file__))
 FLIST = [sys.executable, os.path.join(HERE, "flist.py")]
 HOOK = os.path.join(HERE, "coverage_hook.sh")
 SHIPPED_LISTS = ["rtl/gt_tcqf.f", "rtl/gt_tcqf_mpls.f"]
+# The model is compiled at -O1, which builds the top-level testbenches in about
+# half the time of the default -Os and runs them nearly as fast
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
              "--x-assign", "unique", "--x-initial", "unique",
-             "--coverage-line", "--coverage-user", "-j", "1"]
+             "--coverage-line", "--coverage-user", "-j", "1",
+             "-MAKEFLAGS", "OPT_FAST=-O1"]
+COVER_MODULE = "dv/coverage/gt_tb_cover.sv"
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 UNCOVERED_SHOWN = 20
 
@@ -182,6 +186,16 @@ def excluded_by(entries, path, line):
     return None
 
 
+def cover_names(path):
+    """Labels of the cover properties and names of the covergroups of a file"""
+    names = []
+    with open(path) as handle:
+        text = handle.read()
+    names += re.findall(r"^\s*(c_\w+)\s*:\s*$", text, re.M)
+    names += re.findall(r"^\s*covergroup\s+(\w+)", text, re.M)
+    return names
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -201,6 +215,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--known", default="dv/known_failures.list")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=2)
@@ -226,51 +241,74 @@ def main():
         say("ERROR no test to run" if not selected else "ERROR exclusions unreadable")
         return 1
 
-    # Build each file list and top module once, largest lists first
+    # Build each file list and top module once, largest lists first, and run
+    # the tests of a build as soon as it is ready, so that one slow build
+    # leaves the other job free for tests
     builds = {}
-    for name, filelist, top, dut, *_ in selected:
-        builds.setdefault((filelist, top), []).append(dut)
+    for test in selected:
+        builds.setdefault((test[1], test[2]), []).append(test)
     order = sorted(builds, key=lambda b: -len(subprocess.run(
         FLIST + ["sources", b[0]], capture_output=True, text=True).stdout.split()))
-    say(f"Building {len(order)} coverage builds for {len(selected)} tests, "
-        f"{args.jobs} at a time")
+    known = {row[0] for row in read_table(args.known, 1)}
     build_root = os.path.join(out, "builds")
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(build_one, b[0], b[1], sorted(set(builds[b])),
-                               os.path.join(build_root, build_key(*b))): b for b in order}
-        for future in as_completed(futures):
-            filelist, top = futures[future]
-            ok, reason, seconds = future.result()
-            say(f"  {'built' if ok else 'NOBUILD':8s} {top} from {filelist} ({seconds:.0f} s)"
-                + ("" if ok else f": {reason}, log "
-                   f"{os.path.join(build_root, build_key(filelist, top), 'build.log')}"))
-            if not ok:
-                failures.append(f"{top} from {filelist} does not build with coverage")
-
-    # Run the tests through the regression runner
     test_out = os.path.join(out, "tests")
-    results_path = os.path.join(test_out, "results.tsv")
-    if os.path.exists(results_path):
-        os.remove(results_path)
-    say("Running the tests with coverage")
-    runner = subprocess.run(
-        [sys.executable, os.path.join(HERE, "run_tests.py"), "--hook", HOOK,
-         "--sim", "verilator", "--list", args.list, "--out", test_out,
-         "--jobs", str(args.jobs), "--timeout", str(args.timeout)] + args.tests,
-        env=dict(os.environ, COVERAGE_BUILDS=build_root))
-    if runner.returncode != 0:
-        failures.append("the regression runner reported failures under Verilator")
+    os.makedirs(test_out, exist_ok=True)
+    os.environ["COVERAGE_BUILDS"] = build_root
+    runner = argparse.Namespace(hook=HOOK, sim="verilator", out=test_out, timeout=args.timeout)
+    say(f"Building {len(order)} testbenches with coverage for {len(selected)} tests, "
+        f"{args.jobs} jobs at a time")
     results = {}
-    if os.path.exists(results_path):
-        for row in read_table(results_path, 2):
-            results[row[0]] = row[1]
+    build_seconds = 0.0
+    test_seconds = 0.0
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        pending = {}
+        for b in order:
+            duts = sorted({t[3] for t in builds[b]})
+            future = pool.submit(build_one, b[0], b[1], duts,
+                                 os.path.join(build_root, build_key(*b)))
+            pending[future] = ("build", b)
+        while pending:
+            done, _ = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                kind, item = pending.pop(future)
+                if kind == "build":
+                    filelist, top = item
+                    ok, reason, seconds = future.result()
+                    build_seconds += seconds
+                    say(f"  {'built' if ok else 'NOBUILD':8s} {top} from {filelist} ({seconds:.0f} s)"
+                        + ("" if ok else f": {reason}, log "
+                           f"{os.path.join(build_root, build_key(filelist, top), 'build.log')}"))
+                    if not ok:
+                        failures.append(f"{top} from {filelist} does not build with coverage")
+                        for test in builds[item]:
+                            results[test[0]] = ("NOBUILD", reason, 0.0)
+                        continue
+                    for test in builds[item]:
+                        pending[pool.submit(run_one, test, runner)] = ("test", test[0])
+                else:
+                    name, status, reason, seconds = future.result()
+                    test_seconds += seconds
+                    results[name] = (status, reason, seconds)
+                    shown = status if status == "PASS" or name not in known else "KNOWN-FAIL"
+                    say(f"  [{len(results):3d}/{len(selected)}] {shown:10s} {name} "
+                        f"({seconds:.1f} s) {reason}")
+    with open(os.path.join(test_out, "results.tsv"), "w") as handle:
+        for name in sorted(results):
+            status, reason, seconds = results[name]
+            handle.write(f"{name}\t{status}\t{seconds:.1f}\t{reason}\n")
+    say(f"Builds took {build_seconds:.0f} s and tests {test_seconds:.0f} s of job time")
+
+    # Collect the data of every test that ran
     data_files = []
     for name, *_ in selected:
-        status = results.get(name, "MISSING")
+        status, reason, _ = results.get(name, ("MISSING", "", 0.0))
         data = os.path.join(test_out, name, "coverage.dat")
         if status in ("NOBUILD", "TIMEOUT", "MISSING"):
             failures.append(f"{name} did not run ({status})")
-        elif os.path.exists(data):
+            continue
+        if status != "PASS" and name not in known:
+            failures.append(f"{name} fails under Verilator: {reason}")
+        if os.path.exists(data):
             data_files.append(data)
         elif status == "PASS":
             failures.append(f"{name} passed but wrote no coverage data")
@@ -322,7 +360,8 @@ def main():
             if kind == "branch":
                 branches[key] = branches.get(key, 0) + count
         elif kind not in ("line", "branch", "toggle", "expr"):
-            label = fields.get("o", "") or fields.get("page", "")
+            # Bins of a covergroup share its line, so they are told apart by name
+            label = fields.get("h", "") if kind == "covergroup" else fields.get("o", "")
             user_key = (path, int(fields["l"]), label)
             user[user_key] = user.get(user_key, 0) + count
     for entry in exclusions:
@@ -437,6 +476,19 @@ def main():
         path, line, label = key
         report.append(f"  {'NEVER' if user[key] == 0 else 'hit':5s} {user[key]:10d} "
                       f"{path}:{line} {label}")
+
+    # Every cover point of the plan must be measured and hit on a full run
+    measured = [key[2] for key in user if key[0] == COVER_MODULE]
+    missing = [name for name in cover_names(COVER_MODULE)
+               if not any(re.search(rf"(^|\.){name}($|\.)", label) for label in measured)]
+    if not args.tests:
+        for name in missing:
+            failures.append(f"cover point {name} of {COVER_MODULE} was not measured")
+        for path, line, label in never:
+            failures.append(f"cover point {label} ({path}:{line}) was never hit")
+    elif never or missing:
+        report.append(f"note: {len(never)} cover points never hit and {len(missing)} not measured "
+                      "by the tests chosen")
 
     # Judge the totals
     report.append("")

@@ -1,5 +1,6 @@
 -f rtl/gt_tcqf.f
 -f rtl/gt_checkers.f
+dv/coverage/gt_tb_cover.sv
 dv/top/gt_tb_if.sv
 dv/top/gt_tb_pkg.sv
 dv/top/tb_top.sv
