@@ -319,8 +319,8 @@ have room for five takes, which the next argument shows.
 waiting blocks of the 72 queue lists and A the descriptors in their active
 blocks, and let P = 8 (W + V) + A. Every descriptor placed in a tail block
 adds one to P. A block that fills or is taken leaves P unchanged, and a RAM
-write or a waiting block that moves into its head removes eight. A detach
-only removes from P.
+write or a waiting block that is parked or moves into its head removes
+eight. A detach only removes from P.
 
 Take the last clock t0 on which the buffer held no block that had not been
 sent. No block was taken on the clock before, so every waiting block on t0
@@ -335,11 +335,18 @@ waiting or unsent block, when P is at most 8 × 4 + 504 = 536, and it adds at
 most 12 on its own clock. P therefore never passes 608, and W never passes
 76.
 
-The worst sequence is the one behind this bound. Bring every queue list to
-seven descriptors in its active block, then close one block per enqueue lane
-and one per redirect lane on every clock. The buffer then holds back up to 76
-blocks while the RAM drains them at one a clock, and it keeps room for eight
-takes. The free buffer has as many entries as the write-back buffer. A take
+The bound is not reached, because W grows only through takes and the take
+arbiter takes at most two blocks a clock that are not urgent. A block
+becomes urgent only after five more descriptors reach its queue, so the four
+enqueue lanes make less than one urgent block a clock. The test
+``qm_wb_worst`` drives the sequence behind the bound as far as the lanes
+allow. It brings every visible queue to a full head, a loaded next block and
+seven descriptors in its active block, and every drop queue to the same
+shape with reclaim held. Then on every clock each enqueue lane closes an
+active block or makes a waiting block urgent, and every port drops a head
+into its drop queue. The write-back buffer peaks at 40 blocks
+(``make test TESTS=qm_wb_worst``), and the checker asserts on every clock
+that it never holds more than 76. The free buffer has as many entries as the write-back buffer. A take
 moves one block from it to the write-back buffer, and every RAM write is
 matched by a refill on the same clock, so once it has filled after reset the
 free buffer holds at least as many blocks as the write-back buffer has room

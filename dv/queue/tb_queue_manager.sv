@@ -1339,6 +1339,141 @@ module tb_queue_manager;
     drain();
   endtask
 
+  // Visible queue to list number
+  function automatic int list_of_queue(int q);
+    return (q / QUEUES_PER_PORT) * LISTS_PER_PORT + q % QUEUES_PER_PORT;
+  endfunction
+
+  // Present one enqueue into visible queue q
+  function automatic void enqueue_queue(int lane, int q);
+    enqueue(lane, q / QUEUES_PER_PORT, (q % QUEUES_PER_PORT) >= 8, q % 8);
+  endfunction
+
+  // Drop one head of a cycle queue of every port, a different queue on each clock
+  function automatic void drop_heads_round(int step);
+    int index;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int k = 0; k < MAX_N; k++) begin
+        index = (step + k) % MAX_N;
+        if (dut_nonempty[port][index] && last_deq_clock[qnum(port, index)] < clock - 1 &&
+            id_of_cell.exists(int'(dut_head[port][index].head_cell))) begin
+          cur_deq[port] = '{1'b1, index, DEQ_DROP, id_of_cell[int'(dut_head[port][index].head_cell)]};
+          last_deq_clock[qnum(port, index)] = clock;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // The write-back backlog of the specification: every list holds a full head, a loaded next
+  // block and seven descriptors in its active block, so each closed block must be taken. Then every
+  // enqueue lane closes a block or makes a waiting block urgent, and every port drops a head into
+  // its drop queue, on every clock, while reclaim is held
+  task automatic test_wb_worst();
+    int sent_last[NUM_QUEUES];
+    int sent_now[NUM_QUEUES];
+    int active[NUM_QUEUES];
+    int lane;
+    int best;
+    int cost;
+    int peak;
+    int count;
+    list_state_t list;
+    allow_deq = 1'b0;
+    ready_pct = 0;
+    peak = 0;
+
+    // Give every drop queue a full head, a next block and seven more descriptors
+    $display("progress: filling the drop queues");
+    for (int round = 0; round < 4; round++) begin
+      for (int q = 0; q < NUM_QUEUES; q += NUM_PIPES) begin
+        run_clock();
+        for (lane = 0; lane < NUM_PIPES; lane++) begin
+          if ((q + lane) % QUEUES_PER_PORT < MAX_N) enqueue_queue(lane, q + lane);
+        end
+        finish_clock();
+      end
+    end
+    for (int step = 0; step < 32; step++) begin
+      run_clock();
+      if (step < 25) drop_heads_round(step);
+      finish_clock();
+    end
+
+    // Bring every visible queue to 23 descriptors
+    $display("progress: filling the visible queues");
+    for (int round = 0; round < 23; round++) begin
+      for (int q = 0; q < NUM_QUEUES; q += NUM_PIPES) begin
+        run_clock();
+        for (lane = 0; lane < NUM_PIPES; lane++) begin
+          if (direct[q+lane].size() < 23) enqueue_queue(lane, q + lane);
+        end
+        finish_clock();
+      end
+    end
+    repeat (8) begin
+      run_clock();
+      finish_clock();
+    end
+
+    // Close blocks and make waiting blocks urgent with every lane, aimed by the lists' registered
+    // state and the lanes still on their way
+    $display("progress: closing blocks, write-back buffer %0d", u_dut.u_store.wb_count_q);
+    foreach (sent_last[q]) sent_last[q] = 0;
+    for (int step = 0; step < 600; step++) begin
+      run_clock();
+      foreach (sent_now[q]) sent_now[q] = 0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        list = u_dut.state[list_of_queue(q)];
+        active[q] = int'(list.active_cnt) + sent_last[q];
+      end
+      lane = 0;
+      while (lane < NUM_PIPES) begin
+        // Make the waiting block that needs the fewest lanes urgent, if the lanes left suffice
+        best = -1;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          list = u_dut.state[list_of_queue(q)];
+          cost = FAST_URGENT_FILL - active[q];
+          if (list.waiting && cost > 0 && cost <= NUM_PIPES - lane &&
+              (best < 0 || cost < FAST_URGENT_FILL - active[best]))
+            best = q;
+        end
+        if (best >= 0) cost = FAST_URGENT_FILL - active[best];
+
+        // Otherwise close the fullest active block of a queue without a waiting block
+        if (best < 0) begin
+          for (int q = 0; q < NUM_QUEUES; q++) begin
+            list = u_dut.state[list_of_queue(q)];
+            if (!list.waiting && active[q] < BLOCK_DESCS && (best < 0 || active[q] > active[best]))
+              best = q;
+          end
+          cost = (best >= 0) ? BLOCK_DESCS - active[best] : 0;
+          if (cost > NUM_PIPES - lane) cost = NUM_PIPES - lane;
+        end
+        if (best < 0) break;
+        for (int k = 0; k < cost; k++) begin
+          enqueue_queue(lane, best);
+          lane++;
+        end
+        sent_now[best] += cost;
+        active[best] += cost;
+      end
+      drop_heads_round(step);
+      finish_clock();
+      sent_last = sent_now;
+      count = int'(u_dut.u_store.wb_count_q);
+      if (count > peak) peak = count;
+      if (step % 100 == 0)
+        $display("progress: clock %0d, write-back buffer %0d, peak %0d, held %0d", clock, count,
+                 peak, outstanding);
+    end
+    $display("progress: write-back peak %0d blocks of %0d", peak, WB_DEPTH);
+    check(peak <= WB_DEPTH, $sformatf("write-back buffer peak %0d over its %0d entries", peak,
+                                      WB_DEPTH));
+    ready_pct = 100;
+    drain();
+  endtask
+
   function automatic void model_reset();
     for (int q = 0; q < NUM_QUEUES; q++) begin
       direct[q].delete();
@@ -1441,6 +1576,7 @@ module tb_queue_manager;
       "adversary": test_adversary();
       "top_list": test_top_list();
       "detach_waiting": test_detach_waiting();
+      "wb_worst": test_wb_worst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
