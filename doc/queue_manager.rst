@@ -355,12 +355,51 @@ for.
 Errors
 ------
 
-A single-bit error in a block word or a free FIFO entry is corrected and
-raises ``ecc_single``. A double-bit error raises ``ecc_double`` and sets
-``fatal``. A block read with a double-bit error is not loaded and its queue
-stops following the chain, so queue contents are unreliable until reset. When
-``cfg.inject_valid`` is high with ``inject_mem`` equal to ``MEM_BLOCK``, one
-bit (two with ``inject_double``) of the next block write is flipped.
+The queue manager reports four kinds of error. Each event output is high on
+every clock with such an event, and ``fatal`` stays high from the clock
+after its cause until reset. Nothing but reset clears the damage.
+
+===================  ==========================  =============================================
+Output               Cause                       State unreliable until reset
+===================  ==========================  =============================================
+``ecc_single``       A prefetched block word or  None, the data is corrected. Raised on the
+                     a free FIFO entry has a     clock the block is loaded, or the clock the
+                     one-bit error               entry moves into the free buffer.
+``ecc_double``       The same with an            For a block, the queue that read it drops
+                     uncorrectable error         that block and every block behind it in the
+                                                 RAM. Its ``queue_frames``, ``queue_cells``
+                                                 and ``queue_bytes`` still count the lost
+                                                 frames, ``nonempty`` can be low while they
+                                                 are not zero, and the lost blocks never
+                                                 return, so ``blocks_used`` stays high. The
+                                                 frames' cells are never reclaimed. For a free
+                                                 entry, a wrong block number is handed out
+                                                 and any list can be corrupted. Sets
+                                                 ``fatal``.
+free block overrun   A block returned by a       The block never returns to the free supply,
+(no output)          prefetch read finds the     so ``blocks_used`` is one too high. Sets
+                     free FIFO full, which the   ``fatal``. It can only follow corrupted
+                     bound on ``blocks_used``    block numbers.
+                     rules out
+``tail_overflow``    A descriptor placed in a    The frame is neither sent nor reclaimed, so
+                     list found both tail        its cells stay allocated in the buffer and in
+                     blocks full, which the      admission's accounts. The queue's counts and
+                     write-back argument rules   ``nonempty`` leave it out and stay correct.
+                     out. Raised on the clock    Does not set ``fatal``.
+                     after the loss, once for
+                     any number of lost
+                     descriptors on one clock
+``fatal``            ``ecc_double`` or a free    Every queue, ``blocks_used`` and the
+                     block overrun               buffer's free cells.
+===================  ==========================  =============================================
+
+``blocks_used`` is the number of blocks outside the free FIFO and the free
+buffer: the 76 blocks owned by lists, blocks in the RAM and blocks in the
+write-back buffer. It is registered, so it follows a change by one clock, and
+reads 76 from the first clock after reset when the queue manager is empty.
+
+When ``cfg.inject_valid`` is high with ``inject_mem`` equal to ``MEM_BLOCK``,
+one bit (two with ``inject_double``) of the next block write is flipped.
 
 Reset
 -----

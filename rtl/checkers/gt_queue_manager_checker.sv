@@ -55,7 +55,8 @@ module gt_queue_manager_checker
     input logic [  WB_PTR_W-1:0] wb_push_ptr,
     input logic [  WB_PTR_W-1:0] wb_pop_ptr,
     input logic [  WB_PTR_W-1:0] free_head,
-    input logic [  WB_PTR_W-1:0] free_tail
+    input logic [  WB_PTR_W-1:0] free_tail,
+    input logic                  fatal
 );
 
   localparam int MAX_BLOCKS_USED = OWNED_BLOCKS + BUF_CELLS / BLOCK_DESCS;
@@ -233,7 +234,8 @@ module gt_queue_manager_checker
       end
 
       a_never_hidden :
-      assert property (@(posedge clk) disable iff (!rst_n) nonempty[p][i] == (ref_frames_q != '0))
+      assert property (@(posedge clk) disable iff (!rst_n || fatal)
+          nonempty[p][i] == (ref_frames_q != '0))
       else
         $error("queue %0d holds %0d frames but nonempty is %0b", Q, ref_frames_q, nonempty[p][i]);
 
@@ -361,5 +363,6 @@ bind gt_queue_manager gt_queue_manager_checker u_queue_manager_checker (
     .wb_push_ptr(u_store.wb_push_ptr_q),
     .wb_pop_ptr(u_store.wb_pop_ptr_q),
     .free_head(u_store.free_head_q),
-    .free_tail(u_store.free_tail_q)
+    .free_tail(u_store.free_tail_q),
+    .fatal(fatal)
 );
