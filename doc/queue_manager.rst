@@ -319,8 +319,8 @@ have room for five takes, which the next argument shows.
 waiting blocks of the 72 queue lists and A the descriptors in their active
 blocks, and let P = 8 (W + V) + A. Every descriptor placed in a tail block
 adds one to P. A block that fills or is taken leaves P unchanged, and a RAM
-write or a waiting block that moves into its head removes eight. A detach
-only removes from P.
+write or a waiting block that is parked or moves into its head removes
+eight. A detach only removes from P.
 
 Take the last clock t0 on which the buffer held no block that had not been
 sent. No block was taken on the clock before, so every waiting block on t0
@@ -335,11 +335,18 @@ waiting or unsent block, when P is at most 8 × 4 + 504 = 536, and it adds at
 most 12 on its own clock. P therefore never passes 608, and W never passes
 76.
 
-The worst sequence is the one behind this bound. Bring every queue list to
-seven descriptors in its active block, then close one block per enqueue lane
-and one per redirect lane on every clock. The buffer then holds back up to 76
-blocks while the RAM drains them at one a clock, and it keeps room for eight
-takes. The free buffer has as many entries as the write-back buffer. A take
+The bound is not reached, because W grows only through takes and the take
+arbiter takes at most two blocks a clock that are not urgent. A block
+becomes urgent only after five more descriptors reach its queue, so the four
+enqueue lanes make less than one urgent block a clock. The test
+``qm_wb_worst`` drives the sequence behind the bound as far as the lanes
+allow. It brings every visible queue to a full head, a loaded next block and
+seven descriptors in its active block, and every drop queue to the same
+shape with reclaim held. Then on every clock each enqueue lane closes an
+active block or makes a waiting block urgent, and every port drops a head
+into its drop queue. The write-back buffer peaks at 40 blocks
+(``make test TESTS=qm_wb_worst``), and the checker asserts on every clock
+that it never holds more than 76. The free buffer has as many entries as the write-back buffer. A take
 moves one block from it to the write-back buffer, and every RAM write is
 matched by a refill on the same clock, so once it has filled after reset the
 free buffer holds at least as many blocks as the write-back buffer has room
@@ -348,12 +355,51 @@ for.
 Errors
 ------
 
-A single-bit error in a block word or a free FIFO entry is corrected and
-raises ``ecc_single``. A double-bit error raises ``ecc_double`` and sets
-``fatal``. A block read with a double-bit error is not loaded and its queue
-stops following the chain, so queue contents are unreliable until reset. When
-``cfg.inject_valid`` is high with ``inject_mem`` equal to ``MEM_BLOCK``, one
-bit (two with ``inject_double``) of the next block write is flipped.
+The queue manager reports four kinds of error. Each event output is high on
+every clock with such an event, and ``fatal`` stays high from the clock
+after its cause until reset. Nothing but reset clears the damage.
+
+===================  ==========================  =============================================
+Output               Cause                       State unreliable until reset
+===================  ==========================  =============================================
+``ecc_single``       A prefetched block word or  None, the data is corrected. Raised on the
+                     a free FIFO entry has a     clock the block is loaded, or the clock the
+                     one-bit error               entry moves into the free buffer.
+``ecc_double``       The same with an            For a block, the queue that read it drops
+                     uncorrectable error         that block and every block behind it in the
+                                                 RAM. Its ``queue_frames``, ``queue_cells``
+                                                 and ``queue_bytes`` still count the lost
+                                                 frames, ``nonempty`` can be low while they
+                                                 are not zero, and the lost blocks never
+                                                 return, so ``blocks_used`` stays high. The
+                                                 frames' cells are never reclaimed. For a free
+                                                 entry, a wrong block number is handed out
+                                                 and any list can be corrupted. Sets
+                                                 ``fatal``.
+free block overrun   A block returned by a       The block never returns to the free supply,
+(no output)          prefetch read finds the     so ``blocks_used`` is one too high. Sets
+                     free FIFO full, which the   ``fatal``. It can only follow corrupted
+                     bound on ``blocks_used``    block numbers.
+                     rules out
+``tail_overflow``    A descriptor placed in a    The frame is neither sent nor reclaimed, so
+                     list found both tail        its cells stay allocated in the buffer and in
+                     blocks full, which the      admission's accounts. The queue's counts and
+                     write-back argument rules   ``nonempty`` leave it out and stay correct.
+                     out. Raised on the clock    Does not set ``fatal``.
+                     after the loss, once for
+                     any number of lost
+                     descriptors on one clock
+``fatal``            ``ecc_double`` or a free    Every queue, ``blocks_used`` and the
+                     block overrun               buffer's free cells.
+===================  ==========================  =============================================
+
+``blocks_used`` is the number of blocks outside the free FIFO and the free
+buffer: the 76 blocks owned by lists, blocks in the RAM and blocks in the
+write-back buffer. It is registered, so it follows a change by one clock, and
+reads 76 from the first clock after reset when the queue manager is empty.
+
+When ``cfg.inject_valid`` is high with ``inject_mem`` equal to ``MEM_BLOCK``,
+one bit (two with ``inject_double``) of the next block write is flipped.
 
 Reset
 -----
