@@ -21,7 +21,8 @@ module gt_egress_scheduler
   localparam int REMAIN_STEP_NS = 8;
   localparam int STEP_BLOCK_CLOCKS = 4;
   localparam int STEP_BLOCK_W = $clog2(STEP_BLOCK_CLOCKS + 1);
-  localparam int LEN_S_W = MODEL_W - 2;
+  localparam int AVAIL_W = LEN_W + 3;
+  localparam int PEND_CASES = 8;
   localparam int DEF_W = QUANTUM_W + 2;
   localparam int COMMIT_DEPTH = 4;
   localparam int LOG_DEPTH = 64;
@@ -45,6 +46,18 @@ module gt_egress_scheduler
     BE_SEND_NEW  = 2'd2,
     BE_NEW_EMPTY = 2'd3
   } be_action_e;
+
+  // Decision for one value of the pending queue's flags
+  typedef struct packed {
+    logic                  stale;
+    logic                  send;
+    logic                  hold;
+    be_action_e            be_action;
+    logic [BE_CLASS_W-1:0] be_class;
+    logic                  deq;
+    logic                  act;
+    logic [QIDX_W-1:0]     target;
+  } choice_t;
 
   // Commit buffer entry: the commit and what the log needs
   typedef struct packed {
@@ -93,9 +106,9 @@ module gt_egress_scheduler
   logic        [       MODEL_W-1:0]                drain;
   logic        [       MODEL_W-1:0]                guard_wide;
   logic        [       MODEL_W-1:0]                bound_u;
-  logic signed [       LEN_S_W-1:0]                avail_len;
+  logic signed [       AVAIL_W-1:0]                avail_len;
   logic                                            lead_ok;
-  logic signed [       LEN_S_W-1:0]                avail_len_ahead;
+  logic signed [       AVAIL_W-1:0]                avail_len_ahead;
 
   // Look-ahead stage
   logic                                            pend_valid;
@@ -131,29 +144,24 @@ module gt_egress_scheduler
   logic                                            orphan_start;
   logic        [         LEN_W-1:0]                pend_len;
   logic        [         TAG_W-1:0]                pend_tag;
+  logic        [               2:0]                pend_flags;
+  choice_t     [    PEND_CASES-1:0]                choices;
+  choice_t                                         choice;
   logic                                            pend_nonempty;
   logic                                            pend_fits;
   logic        [         DEF_W-1:0]                pend_deficit;
   logic        [         DEF_W-1:0]                pend_deficit_plus;
   logic                                            pend_within;
   logic                                            pend_within_plus;
-  logic                                            pend_eligible;
-  logic                                            nonempty_c;
   logic                                            cycle_stale;
-  logic                                            cycle_fits;
   logic                                            cycle_send;
   logic                                            cycle_hold;
-  logic                                            be_open;
   logic        [    BE_CLASS_W-1:0]                pointer;
   logic                                            turn;
   logic        [NUM_BE_CLASSES-1:0][    DEF_W-1:0] deficit;
   logic        [NUM_BE_CLASSES-1:0][    DEF_W-1:0] deficit_plus;
   logic                                            drained_check;
   logic        [    BE_CLASS_W-1:0]                drained_class;
-  logic                                            turn_send;
-  logic                                            next_found;
-  logic        [    BE_CLASS_W-1:0]                next_class;
-  logic                                            next_plus;
   be_action_e                                      be_action;
   logic        [    BE_CLASS_W-1:0]                be_class;
   logic                                            decide;
@@ -284,7 +292,7 @@ module gt_egress_scheduler
     for (int c = 0; c < NUM_BE_CLASSES; c++) begin
       ahead_len[c] = queues.head[NUM_BE_CLASSES+c].length;
       ahead_fits[c] = queues.nonempty[NUM_BE_CLASSES+c] &&
-          ($signed(LEN_S_W'(ahead_len[c])) <= avail_len_ahead);
+          ($signed(AVAIL_W'(ahead_len[c])) <= avail_len_ahead);
       ahead_within[c] = ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit[c]);
       ahead_within_plus[c] = ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit_plus[c]);
     end
@@ -342,58 +350,89 @@ module gt_egress_scheduler
       la_with_plus      <= ahead_within_plus[search_with[BE_CLASS_W-1:0]];
       la_cycle_nonempty <= queues.nonempty[{1'b0, cur_id}];
       la_cycle_stale    <= queues.head[{1'b0, cur_id}].tag != cur_bcount[TAG_W-1:0];
-      la_cycle_fits     <= ($signed(LEN_S_W'(queues.head[{1'b0, cur_id}].length)) <=
+      la_cycle_fits     <= ($signed(AVAIL_W'(queues.head[{1'b0, cur_id}].length)) <=
                             avail_len_ahead);
     end
   end
 
-  // Decide: compare the pending queue's new head and pick one of the searches
+  // Decide: work out the choice for each value of the pending queue's three flags from registered
+  // state alone, and let the flags, compared from its new head, pick one at the end
   assign pend_len = queues.head[la_pend_queue].length;
   assign pend_tag = queues.head[la_pend_queue].tag;
   assign pend_nonempty = queues.nonempty[la_pend_queue];
-  assign pend_fits = ($signed(LEN_S_W'(pend_len)) <= avail_len);
+  assign pend_fits = ($signed(AVAIL_W'(pend_len)) <= avail_len);
   assign pend_deficit = deficit[la_pend_queue[BE_CLASS_W-1:0]];
   assign pend_deficit_plus = deficit_plus[la_pend_queue[BE_CLASS_W-1:0]];
   assign pend_within = ({{(DEF_W - LEN_W) {1'b0}}, pend_len} <= pend_deficit);
   assign pend_within_plus = ({{(DEF_W - LEN_W) {1'b0}}, pend_len} <= pend_deficit_plus);
 
-  assign nonempty_c = la_pend_cycle ? pend_nonempty : la_cycle_nonempty;
-  assign cycle_stale = nonempty_c &&
-      (la_pend_cycle ? (pend_tag != cur_bcount[TAG_W-1:0]) : la_cycle_stale);
-  assign cycle_fits = lead_ok && (la_pend_cycle ? pend_fits : la_cycle_fits);
-  assign cycle_send = nonempty_c && !cycle_stale && !held && cycle_fits;
-  assign cycle_hold = nonempty_c && !cycle_stale && !held && !cycle_fits && lead_ok;
-  assign be_open = !nonempty_c || held || cycle_hold;
+  assign pend_flags = la_pend_cycle ?
+      {pend_fits, pend_tag != cur_bcount[TAG_W-1:0], pend_nonempty} :
+      ({pend_within_plus, pend_within, pend_nonempty && pend_fits} & {3{la_pend_be}});
 
-  assign pend_eligible = la_pend_be && pend_nonempty && pend_fits;
-  assign turn_send = lead_ok && (la_turn_pend ? (pend_eligible && pend_within) : la_turn_send);
-  assign next_found = lead_ok && (pend_eligible ? la_with_found : la_open_found);
-  assign next_class = pend_eligible ? la_with_class : la_open_class;
-  assign next_plus = pend_eligible ? (la_with_pend ? pend_within_plus : la_with_plus) :
-      la_open_plus;
+  for (genvar f = 0; f < PEND_CASES; f++) begin : g_choice
+    always_comb begin
+      logic c_nonempty;
+      logic c_stale;
+      logic c_fits;
+      logic x_eligible;
+      logic x_within_plus;
+      logic be_open;
+      logic turn_send;
+      logic next_found;
+      choice_t pick;
 
-  always_comb begin
-    be_action = BE_NONE;
-    be_class  = pointer;
-    if (be_open) begin
-      if (turn_send) begin
-        be_action = BE_SEND_TURN;
-        be_class  = pointer;
-      end else if (next_found) begin
-        be_action = next_plus ? BE_SEND_NEW : BE_NEW_EMPTY;
-        be_class  = next_class;
+      // Cycle queue, from the flags when it is pending
+      c_nonempty = la_pend_cycle ? f[0] : la_cycle_nonempty;
+      c_stale = c_nonempty && (la_pend_cycle ? f[1] : la_cycle_stale);
+      c_fits = lead_ok && (la_pend_cycle ? f[2] : la_cycle_fits);
+      pick = '0;
+      pick.be_class = pointer;
+      pick.stale = c_stale;
+      pick.send = c_nonempty && !c_stale && !held && c_fits;
+      pick.hold = c_nonempty && !c_stale && !held && !c_fits && lead_ok;
+      be_open = !c_nonempty || held || pick.hold;
+
+      // Best effort, with the pending class from the flags
+      x_eligible = la_pend_be && f[0];
+      x_within_plus = f[2];
+      turn_send = lead_ok && (la_turn_pend ? (x_eligible && f[1]) : la_turn_send);
+      next_found = lead_ok && (x_eligible ? la_with_found : la_open_found);
+      if (be_open && !c_stale) begin
+        if (turn_send) begin
+          pick.be_action = BE_SEND_TURN;
+        end else if (next_found) begin
+          pick.be_class = x_eligible ? la_with_class : la_open_class;
+          if (x_eligible ? (la_with_pend ? x_within_plus : la_with_plus) : la_open_plus) begin
+            pick.be_action = BE_SEND_NEW;
+          end else begin
+            pick.be_action = BE_NEW_EMPTY;
+          end
+        end
       end
+
+      // Dequeue
+      pick.deq = pick.stale || pick.send || (pick.be_action == BE_SEND_TURN) ||
+          (pick.be_action == BE_SEND_NEW);
+      pick.act = pick.stale || pick.send || (pick.be_action != BE_NONE);
+      pick.target = (pick.stale || pick.send) ? QIDX_W'(cur_id) :
+          QIDX_W'(NUM_BE_CLASSES + int'(pick.be_class));
+      choices[f] = pick;
     end
   end
 
-  // Dequeue in the clock of the decision
-  assign deq_send = cycle_send || (!cycle_stale && ((be_action == BE_SEND_TURN) ||
-                                                    (be_action == BE_SEND_NEW)));
-  assign decide = can_decide && (cycle_stale || cycle_send || (be_action != BE_NONE));
-  assign deq_queue = (cycle_stale || cycle_send) ? QIDX_W'(cur_id) :
-      QIDX_W'(NUM_BE_CLASSES + int'(be_class));
+  assign choice = choices[pend_flags];
+  assign cycle_stale = choice.stale;
+  assign cycle_send = choice.send;
+  assign cycle_hold = choice.hold;
+  assign be_action = choice.be_action;
+  assign be_class = choice.be_class;
+  assign deq_send = choice.deq && !choice.stale;
+  assign decide = can_decide && choice.act;
+  assign deq_queue = choice.target;
 
-  assign queues.deq_valid = rst_n && can_decide && (cycle_stale || deq_send);
+  // Dequeue in the clock of the decision
+  assign queues.deq_valid = rst_n && can_decide && choice.deq;
   assign queues.deq_queue = deq_queue;
   assign queues.deq_op = cycle_stale ? (boundary_demote ? DEQ_DEMOTE : DEQ_DROP) : DEQ_SEND;
 
@@ -413,7 +452,9 @@ module gt_egress_scheduler
     end else begin
       cooldown     <= decide;
       sent_q       <= decide && deq_send;
-      sent_queue_q <= deq_queue;
+      if (decide) begin
+        sent_queue_q <= deq_queue;
+      end
       be_action_q  <= (decide && !cycle_stale && !cycle_send) ? be_action : BE_NONE;
       be_class_q   <= be_class;
       sent_len_q   <= queues.head[deq_queue].length;

@@ -21,9 +21,9 @@ module gt_egress_tx_model
     output logic [       MODEL_W-1:0] drain,
     output logic [       MODEL_W-1:0] bound_u,
     output logic [       MODEL_W-1:0] guard_wide,
-    output logic signed [MODEL_W-3:0] avail_len,
+    output logic signed [   LEN_W+2:0] avail_len,
     output logic                      lead_ok,
-    output logic signed [MODEL_W-3:0] avail_len_ahead
+    output logic signed [   LEN_W+2:0] avail_len_ahead
 );
 
   localparam int RATE_W = 17;
@@ -43,6 +43,8 @@ module gt_egress_tx_model
   localparam int PROD_W = 16 + RATE_W + 1;
   localparam int LEN_S_W = MODEL_W - 2;
   localparam int MARGIN_W = MODEL_W + 2;
+  localparam int AVAIL_W = LEN_W + 3;
+  localparam logic signed [LEN_S_W-1:0] AVAIL_MAX = LEN_S_W'((1 << (AVAIL_W - 1)) - 1);
 
   // Divider results
   logic                                         divide_start;
@@ -99,6 +101,9 @@ module gt_egress_tx_model
   logic        [         LEN_W+2:0]             wire_recent;
   logic        [           LEN_W:0]             wire_last;
   logic signed [      MARGIN_W-1:0]             lead_margin;
+  logic signed [       LEN_S_W-1:0]             avail_full;
+  logic signed [       LEN_S_W-1:0]             avail_full_over;
+  logic signed [       AVAIL_W-1:0]             avail_less_over;
 
   // Divide once after reset and whenever the byte time changes
   assign divide_start = !rate_busy && !drain_busy && (byte_time != '0) &&
@@ -306,7 +311,24 @@ module gt_egress_tx_model
     return MODEL_W'({(LEN_W + 1)'(length) + (LEN_W + 1)'(over), 4'b0000});
   endfunction
 
-  // Room in bytes for the next decision, less the frames committed since the model last saw them
+  // Room in bytes for the next decision, less the frames committed since the model last saw them.
+  // It is clamped to the range that a frame length can be compared with, and kept once more less
+  // the overhead for the look-ahead below.
+  assign avail_full = $signed(LEN_S_W'(room_s >>> 4)) - $signed(LEN_S_W'(overhead)) -
+      $signed(LEN_S_W'(wire_recent));
+  assign avail_full_over = $signed(LEN_S_W'(room_s >>> 4)) -
+      $signed(LEN_S_W'({overhead, 1'b0})) - $signed(LEN_S_W'(wire_recent));
+
+  function automatic logic signed [AVAIL_W-1:0] avail_clamp(
+      input logic signed [LEN_S_W-1:0] value);
+    if (value < 0) begin
+      return '1;
+    end else if (value > AVAIL_MAX) begin
+      return AVAIL_W'(AVAIL_MAX);
+    end
+    return AVAIL_W'(value);
+  endfunction
+
   assign wire_last = sent_q ? (LEN_W + 1)'(sent_len_q) + (LEN_W + 1)'(overhead) : '0;
   assign wire_recent = (LEN_W + 3)'(wire_last) + (LEN_W + 3)'(wire_hist_1) +
       (LEN_W + 3)'(wire_hist_2) + (LEN_W + 3)'(wire_hist_3) + (LEN_W + 3)'(wire_hist_4);
@@ -317,20 +339,16 @@ module gt_egress_tx_model
       wire_hist_2 <= '0;
       wire_hist_3 <= '0;
       wire_hist_4 <= '0;
-      avail_len   <= '0;
-      lead_margin <= '0;
+      avail_len       <= '0;
+      avail_less_over <= '0;
+      lead_margin     <= '0;
     end else begin
       wire_hist_1 <= wire_last;
       wire_hist_2 <= wire_hist_1;
       wire_hist_3 <= wire_hist_2;
       wire_hist_4 <= wire_hist_3;
-      avail_len <= $signed(
-          LEN_S_W'(room_s >>> 4)
-      ) - $signed(
-          LEN_S_W'(overhead)
-      ) - $signed(
-          LEN_S_W'(wire_recent)
-      );
+      avail_len <= avail_clamp(avail_full);
+      avail_less_over <= avail_clamp(avail_full_over);
       lead_margin <= lead_room_s - $signed(MARGIN_W'({wire_recent, 4'b0000}));
     end
   end
@@ -339,6 +357,6 @@ module gt_egress_tx_model
 
   // Room for a decision a clock later, less the frame of the latest decision, which the
   // registered room does not yet hold
-  assign avail_len_ahead = avail_len - $signed(LEN_S_W'(wire_last));
+  assign avail_len_ahead = sent_q ? avail_less_over - $signed(AVAIL_W'(sent_len_q)) : avail_len;
 
 endmodule
