@@ -5,7 +5,6 @@ module tb_egress;
 
   localparam int PORT = 0;
   localparam real CLOCK_NS = 2.5;
-  localparam real BYTE_NS = 0.08;
   localparam int TC_NS = 10000;
   localparam int GUARD_NS = 300;
   localparam int ALLOW_NS = 150;
@@ -18,7 +17,12 @@ module tb_egress;
   localparam int STALL_LEAD_NS = 4000;
   localparam int STALL_NS = 3000;
   localparam int WATCHDOG_CLOCKS = 20000;
-  localparam int BYTE_TIME_FS = 80000;
+  localparam int DEFAULT_BYTE_TIME_FS = 80000;
+  localparam int PACE_CYCLES = 6;
+  localparam real PACE_FROM_NS = 1500.0;
+  localparam real PACE_UNTIL_NS = 2500.0;
+  localparam real PACE_TOLERANCE_NS = 20.0;
+  localparam real PACE_ROUNDING_NS = 1.0;
   localparam int SHORT_MIN_LEN = 60;
   localparam int RACE_STEPS = 4;
   localparam int RACE_LAND_NS = 400;
@@ -158,6 +162,8 @@ module tb_egress;
 
   // Counters and scenario
   int checks;
+  int byte_time_fs;
+  real byte_ns;
   int errors;
   int scenario;
   int sent_detnet;
@@ -332,6 +338,7 @@ module tb_egress;
           fail($sformatf("dequeue from empty queue %0d", q));
         end else begin
           id = queue_frames[q].pop_front();
+          if (queues.deq_op == DEQ_SEND) pace_send(id);
           if (queues.deq_op == DEQ_DROP) begin
             frames[id].fate = FATE_DROPPED;
             dropped_frames++;
@@ -553,7 +560,8 @@ module tb_egress;
     end
     start = (wire_free > now_ns()) ? wire_free : now_ns();
     if ((start >= stall_start) && (start < stall_end)) start = stall_end;
-    wire_free = start + real'(frames[id].length + WIRE_OVERHEAD_BYTES) * BYTE_NS;
+    wire_free = start + real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    pace_pending -= real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
     frames[id].wire_end = wire_free;
     last_progress = clock_count;
     if (abort) begin
@@ -882,6 +890,54 @@ module tb_egress;
     return boundary_at[timer_bcount] - 4 * CLOCK_NS + real'(TC_NS) - now_ns();
   endfunction
 
+  // Pacing model: a frame sent starts at the latest of now plus the allowance, the end of the frame
+  // sent before it, and the time at which the MAC, draining at line rate from now, will have
+  // finished every frame sent before it. It lasts its wire time at the port's byte time.
+  logic pace_check;
+  real pace_busy_until;
+  real pace_pending;
+  real pace_low;
+  real pace_high;
+  int pace_sends;
+  int pace_paced;
+
+  task automatic pace_send(input int id);
+    real start;
+    real ahead;
+    real finish;
+    start = ((wire_free > now_ns()) ? wire_free : now_ns()) + pace_pending;
+    if (start < now_ns() + real'(ALLOW_NS)) start = now_ns() + real'(ALLOW_NS);
+    if (start < pace_busy_until) start = pace_busy_until;
+    finish = start + real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    pace_busy_until = finish;
+    pace_pending += real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    ahead = start - now_ns();
+    if (!pace_check) return;
+    pace_sends++;
+    checks++;
+    if (ahead >= real'(LEAD_NS) + PACE_ROUNDING_NS) begin
+      fail($sformatf("frame %0d sent %0.1f ns ahead of its start, lead time %0d ns", id, ahead,
+                     LEAD_NS));
+    end
+    checks++;
+    if (finish > to_boundary_ns() + now_ns() - real'(GUARD_NS) + PACE_ROUNDING_NS) begin
+      fail($sformatf("frame %0d ends %0.1f ns before the boundary, guard %0d ns", id,
+                     to_boundary_ns() + now_ns() - finish, GUARD_NS));
+    end
+    // Within a cycle and away from its end the lead time alone paces the sends
+    if ((now_ns() - boundary_at[timer_bcount] >= PACE_FROM_NS) &&
+        (to_boundary_ns() >= PACE_UNTIL_NS)) begin
+      pace_paced++;
+      checks++;
+      if (ahead < pace_low) pace_low = ahead;
+      if (ahead > pace_high) pace_high = ahead;
+      if (ahead < real'(LEAD_NS) - PACE_TOLERANCE_NS) begin
+        fail($sformatf("frame %0d sent late, %0.1f ns ahead of its start against a lead of %0d ns",
+                       id, ahead, LEAD_NS));
+      end
+    end
+  endtask
+
   task automatic wait_boundary(input longint count);
     while (timer_bcount < count) run_clocks(1);
   endtask
@@ -906,7 +962,7 @@ module tb_egress;
     cfg.port_cfg[PORT][bank].allowance_ns = 16'(ALLOW_NS);
     cfg.port_cfg[PORT][bank].lead_ns = 16'(LEAD_NS);
     cfg.port_cfg[PORT][bank].overhead_bytes = 8'(WIRE_OVERHEAD_BYTES);
-    cfg.port_cfg[PORT][bank].byte_time_fs = BYTE_TIME_W'(BYTE_TIME_FS);
+    cfg.port_cfg[PORT][bank].byte_time_fs = BYTE_TIME_W'(byte_time_fs);
     cfg.port_cfg[PORT][bank].boundary_demote = 1'b0;
     cfg.port_cfg[PORT][bank].demote_class = 3'd7;
     cfg.port_cfg[PORT][bank].demote_tc = 3'd0;
@@ -954,7 +1010,7 @@ module tb_egress;
         sent_detnet, sent_best_effort, sent_demoted, aborted_frames, dropped_frames, queued);
     $display("events: scheduler drops %0d, departure drops %0d, time aborts %0d", stat_drops,
              stat_depart_drops, stat_aborts);
-    if ((sent_detnet == 0) && (scenario != 4)) fail("no DetNet frame was sent");
+    if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7)) fail("no DetNet frame was sent");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d", errors);
     $finish;
@@ -984,11 +1040,20 @@ module tb_egress;
     race_feed = 1'b0;
     bound_feed = 1'b0;
     race_with_take = 0;
+    pace_check = 1'b0;
+    pace_pending = 0.0;
+    pace_busy_until = 0.0;
+    pace_low = 1.0e9;
+    pace_high = -1.0e9;
+    pace_sends = 0;
+    pace_paced = 0;
     race_alone = 0;
     window_checks = 0;
     window_aborts = 0;
-    // Drain per clock from the byte time: rate = 4,096,000,000 / byte time, r = rate * 5 / 512
-    drain_units = (longint'(4096000000) / BYTE_TIME_FS) * 5 / 512;
+    // Drain per clock from the byte time, at least the wire time of a 2.5 ns clock rounded down
+    if (!$value$plusargs("byte_time_fs=%d", byte_time_fs)) byte_time_fs = DEFAULT_BYTE_TIME_FS;
+    byte_ns = real'(byte_time_fs) / 1.0e6;
+    drain_units = longint'(40000000) / byte_time_fs;
     cfg.port_cfg = '0;
     cfg.global_cfg = '0;
     cfg.swap_arm = '0;
@@ -1003,7 +1068,8 @@ module tb_egress;
     rst_n = 1'b1;
     run_clocks(4);
     cfg.global_cfg.port_enable[PORT] = 1'b1;
-    $display("scenario %0d: Tc %0d ns, guard %0d ns", scenario, TC_NS, GUARD_NS);
+    $display("scenario %0d: Tc %0d ns, guard %0d ns, byte time %0d fs", scenario, TC_NS, GUARD_NS,
+             byte_time_fs);
     wait_boundary(2);
     traffic_on = 1'b1;
     last_progress = clock_count;
@@ -1090,7 +1156,7 @@ module tb_egress;
         wait_boundary(24);
         count_classes = 1'b0;
         $display("best effort filled %0.2f%% of the wire over %0d cycles, guard %0d ns",
-                 100.0 * real'(wire_bytes) * BYTE_NS / (now_ns() - count_start), 20, GUARD_NS);
+                 100.0 * real'(wire_bytes) * byte_ns / (now_ns() - count_start), 20, GUARD_NS);
         total = 0;
         for (int c = 0; c < NUM_BE_CLASSES; c++) total += class_bytes[c];
         for (int c = 0; c < NUM_BE_CLASSES; c++) begin
@@ -1149,6 +1215,21 @@ module tb_egress;
         if (window_checks < 3) begin
           fail($sformatf("only %0d DetNet frames ended while the limits read 0", window_checks));
         end
+      end
+
+      // Best effort at saturation, sends checked against the pacing model over whole cycles
+      7: begin
+        traffic_on = 1'b0;
+        be_fill = 1'b1;
+        wait_boundary(4);
+        pace_check = 1'b1;
+        wait_boundary(4 + PACE_CYCLES);
+        pace_check = 1'b0;
+        be_fill = 1'b0;
+        $display("pacing: %0d sends, %0d paced by the lead time alone, %0.1f to %0.1f ns ahead",
+                 pace_sends, pace_paced, pace_low, pace_high);
+        checks++;
+        if (pace_paced < 100) fail($sformatf("only %0d sends paced by the lead time", pace_paced));
       end
 
       default: begin

@@ -90,6 +90,7 @@ module gt_egress_tx_model
   logic                                         commit_land;
   logic        [       MODEL_W-1:0]             commit_wire;
   logic        [       MODEL_W-1:0]             queue_less;
+  logic        [       MODEL_W-1:0]             taken_now;
   logic        [       MODEL_W-1:0]             held_back;
   logic        [       MODEL_W-1:0]             floor_u;
 
@@ -285,9 +286,9 @@ module gt_egress_tx_model
       end else begin
         busy <= (busy > drain) ? busy - drain : '0;
       end
-      queue_less <= (taken_valid ? taken_wire : '0) + discard_wire;
+      queue_less <= taken_now + discard_wire;
       queued <= queue_next(queued, commit_wire, queue_less);
-      held_back <= mac_backlog + queued;
+      held_back <= mac_backlog + queue_next(queued, '0, queue_less + taken_now);
       busy_eff <= (busy > held_back) ? busy : held_back;
       start_u <= (busy_eff > allow_u) ? busy_eff : allow_u;
       limit_s <= $signed({2'b00, bound_u}) - $signed({2'b00, guard_u});
@@ -295,6 +296,10 @@ module gt_egress_tx_model
       lead_room_s <= $signed({2'b00, lead_u}) - $signed({2'b00, start_u});
     end
   end
+
+  // Take a frame out of the queue total on the clock the MAC backlog gains it, so that the two are
+  // never counted together
+  assign taken_now = taken_valid ? taken_wire : '0;
 
   // Queue total after commits, frames taken by the MAC and discards
   function automatic logic [MODEL_W-1:0] queue_next(input logic [MODEL_W-1:0] value,
