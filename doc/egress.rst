@@ -101,12 +101,16 @@ Transmit model
 --------------
 
 The model counts time in sixteenths of a byte time of the port (written
-``u`` below). The byte time ``byte_time_fs`` is converted once, by a
-sequential divider of 33 clocks run after reset and whenever the active
-bank's byte time changes, into ``rate = floor(4,096,000,000 / byte_time_fs)``
-(bytes per ns times 4,096). The scheduler commits nothing while it works.
-The byte time must lie from 62,500 to 1,048,575 fs (100GbE is 80,000 fs).
-Settings in ns are converted with this rate:
+``u`` below). After reset and whenever the active bank's byte time
+``byte_time_fs`` changes, two sequential dividers work out
+``rate = floor(4,096,000,000 / byte_time_fs)`` (bytes per ns times 4,096) in
+32 clocks, and the drain per clock ``40,000,000 / byte_time_fs = q + f /
+byte_time_fs`` as a whole part ``q`` and a remainder ``f`` in 26 clocks. The
+scheduler commits nothing while they work. The byte time must lie from 62,500
+to 1,048,575 fs (100GbE is 80,000 fs, 25GbE 320,000 fs). Settings in ns are
+converted with the rate rounded down where an overstatement would be unsafe,
+and rounded up (``rate_up``, ``rate + 1`` when the division leaves a
+remainder) where an understatement would be:
 
 .. list-table::
    :header-rows: 1
@@ -114,33 +118,42 @@ Settings in ns are converted with this rate:
 
    * - Quantity
      - Value in ``u``
-   * - drain per clock ``r``
-     - ``floor(rate * 5 / 512)``, the wire time of one 2.5 ns clock
+   * - drain of clock ``i``, ``r(i)``
+     - ``q + 1`` when the running sum of ``f`` passes ``byte_time_fs`` on
+       that clock (the sum then drops by ``byte_time_fs``), ``q`` otherwise
+   * - drain bound ``r_max``
+     - ``q + 1`` if ``f > 0``, else ``q``
    * - guard ``G``, allowance ``A``
-     - ``ceil(x_ns * rate / 256)``
+     - ``ceil(x_ns * rate_up / 256)``
    * - lead time ``P``
      - ``floor(lead_ns * rate / 256)``
    * - time to the boundary ``R``
-     - ``floor(remain_now_ns * rate / 256) - 14r``, not below 0
+     - ``floor(remain_now_ns * rate / 256) - 15 r_max``, not below 0
    * - frame ``W``
      - ``(L + overhead) * 16``, ``L`` the frame's stream bytes
 
-``R`` is taken 14 clocks of drain short to cover the pipeline from the timer's
-node time to the decision, so the model is conservative by up to 35 ns plus
+Over any ``n`` clocks the model drains ``n * 40,000,000 / byte_time_fs`` to
+within one ``u``, which is exactly the wire time that passes at every byte time
+the register accepts, so the busy time never drifts from the wire during a long
+busy stretch. The rounding of the conversions is bounded and never accumulates.
+``R`` is taken 15 clocks of drain short to cover the pipeline from the timer's
+node time to the decision, so the model is conservative by up to 37.5 ns plus
 rounding.
 
 The model keeps ``B``, the time from now until the MAC will have finished
-every committed frame if it drains at line rate. ``B`` falls by ``r`` every
-clock and never below 0. The scheduler also keeps ``Q``, the sum of ``W``
-over committed frames whose first beat the MAC has not yet taken, and the
-rewriter reports ``K``, the wire time of what the MAC has taken and not yet
-sent. The model's busy time is ``E = max(B, K + Q)``, so bytes held back by a
-MAC that does not take them keep the model from draining.
+every committed frame if it drains at line rate. ``B`` falls by ``r(i)``
+every clock and never below 0. The scheduler also keeps ``Q``, the sum of
+``W`` over committed frames whose first beat the MAC has not yet taken, and
+the rewriter reports ``K``, the wire time of what the MAC has taken and not
+yet sent. A frame leaves ``Q`` on the same clock as it enters ``K``, so it is
+never counted in both. The model's busy time is ``E = max(B, K + Q)``, so
+bytes held back by a MAC that does not take them keep the model from
+draining.
 
 A frame starts at ``S = max(A, E)`` and ends at ``S + W``. It is committed
 only if ``S + W <= R - G`` and ``S < P``. On a commit, ``B`` becomes
 ``max(B, A, K + Q) + W`` (less the drain of the two clocks it takes), and
-``Q`` grows by ``W``. The decision reads ``E`` up to five clocks old and adds
+``Q`` grows by ``W``. The decision reads ``E`` up to six clocks old and adds
 the ``W`` of every frame committed since, so it never sees less busy time
 than there is. Because the model is relative to now, a PTP step changes
 ``R`` and leaves ``B``, which is the same as moving the model by the step
@@ -156,9 +169,8 @@ known, the commit buffer holds at most two entries, the commit log holds at
 most 58 and the oldest commit is not a discard. Decisions also pause for 8
 clocks after a boundary is taken, after a forward PTP step is reported and
 after ``remain_now_ns`` jumps (rises, or falls by more than 8 ns in one
-clock), so that no decision uses a limit from before the jump. The dequeue is driven in the
-clock of the decision, from the heads shown in that clock. It goes in this
-order:
+clock), so that no decision uses a limit from before the jump. The dequeue is
+driven in the clock of the decision. It goes in this order:
 
 1. The current cycle queue ``c``, if it is not empty:
 
@@ -226,6 +238,27 @@ Smaller quanta cost decisions without a send. Over a stretch in which every
 class stays backlogged and every head fits, each class receives a share of
 the best-effort bytes equal to its quantum over the sum of the quanta, to
 within one quantum plus one largest frame per class.
+
+Decision pipeline
+~~~~~~~~~~~~~~~~~
+
+Every head is compared one clock before the decision that uses it: the
+length against the room of the transmit model and against the class's
+deficit and deficit plus quantum, and the current cycle queue's tag against
+``b mod 16``. Both best-effort searches are worked out on that clock too.
+The only queue whose head cannot be compared ahead is the one dequeued by
+the previous decision two clocks earlier (the pending queue), because its
+new head shows only on the clock of the next decision. For it the look-ahead
+keeps a choice for each value of its three flags (not empty and fits, within
+the deficit, within the deficit plus quantum, or for a cycle queue not
+empty, stale and fits), and the flags compared on the decision clock pick
+one. The order of service is exactly that of the rules above.
+
+Two effects follow, and both are covered by the model's margins. A queue
+that becomes not empty is seen by decisions from the clock after it shows
+``nonempty``. The room that a head other than the pending one is compared
+with is one clock older, which is why ``R`` is taken 15 clocks of drain
+short.
 
 Stale heads
 ~~~~~~~~~~~
