@@ -15,6 +15,27 @@ of the mapper's decision. The mapper passes the regulator's decision on in
 place of its own whenever the regulator gives one, so admission still sees one
 decision per frame at ``LAT_DECISION``.
 
+Pipe handshake
+--------------
+
+The parser, the regulator and the write lane of a pipe see it through one
+internal stream, which the top level builds from the pipe's ports. The
+stream is closed for the whole of reset and initialization, and for one
+clock on each regulator hold. On a closed clock the internal ``tvalid`` and
+the port's ``s<i>_tready`` are both low. On an open clock the internal
+``tvalid`` is ``s<i>_tvalid`` and ``s<i>_tready`` is the write lane's
+``tready``. A beat is therefore transferred inside on exactly the clocks on
+which the port transfers it, and the same beat is transferred on both sides.
+
+The internal stream follows AXI4-Stream with one exception. When the write
+lane leaves a beat waiting (``tvalid`` high, ``tready`` low) and the next
+clock is a hold, the internal ``tvalid`` is low on the hold clock although no
+beat was taken. The source still holds the beat at the port, so on the clock
+after the hold the same beat is offered again, unchanged. A hold lasts one
+clock and comes at most once in 1,024 clocks, so a waiting beat disappears
+for at most one clock and only on a hold. The units act on transferred beats
+only, so none of them sees a difference.
+
 Timing
 ------
 

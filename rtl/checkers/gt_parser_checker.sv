@@ -15,18 +15,42 @@ module gt_parser_checker
     input parse_result_t                 result
 );
 
-  logic frame_end;
-  logic detnet;
+  typedef logic [DATA_W+KEEP_W+IN_USER_W:0] beat_t;
+
+  logic  frame_end;
+  logic  detnet;
+  beat_t beat;
+  beat_t waiting_beat_q;
+  logic  waiting_q;
 
   assign frame_end = tvalid && tready && tlast;
   assign detnet = (result.cls == CLASS_TRANSIT) || (result.cls == CLASS_PE);
+  assign beat = {tdata, tkeep, tlast, tuser};
 
-  // Stream rules on the pipe
+  // Remember a beat left waiting until the stream offers a beat again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= 1'b0;
+    end else if (tvalid) begin
+      waiting_q <= !tready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tvalid && !tready) begin
+      waiting_beat_q <= beat;
+    end
+  end
+
+  // A waiting beat comes back unchanged; a regulator hold may close the pipe for one clock
+  // in between, which the parser cannot see
   a_stream_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
-      {tdata, tkeep, tlast, tuser}
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_q && tvalid |-> beat == waiting_beat_q)
   else $error("ingress beat changed before it was accepted");
+
+  a_stream_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_q && !tvalid |=> tvalid)
+  else $error("waiting ingress beat withdrawn for more than one clock");
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({tvalid, tready, parse_valid}))
