@@ -542,8 +542,10 @@ the cell buffer and the descriptor blocks.
    * - ``0x0024C``
      - ``GROUP_FLOOR``
      - RO
-     - 0
-     - [15:0] free cells that best effort leaves in every group.
+     - see text
+     - [15:0] free cells that best effort leaves in every group, a quarter
+       of the unused part of every reserve plus the cells that neither the
+       reserves nor the shared pool take.
    * - ``0x00280 + 0x20p + 4c``
      - ``CLASS_USED``
      - RO
@@ -555,8 +557,8 @@ The accounts (``RESERVE_USED``, ``RECLAIM_USED``, ``SHARED_USED``,
 ``IN_FLIGHT`` and ``CLASS_USED``) read as 32-bit two's complement values.
 Only ``IN_FLIGHT`` is ever negative, and only for a few clocks. After
 initialization ``FREE_CELLS`` reads 4,096 in every group (256 in the layout
-build), and ``BLOCKS_USED`` reads 76, the blocks that the queue lists own
-after reset. Later, with nothing queued, ``BLOCKS_USED`` also counts the
+build), ``GROUP_FLOOR`` reads the same while no reserve or pool is set, and
+``BLOCKS_USED`` reads 76, the blocks that the queue lists own after reset. Later, with nothing queued, ``BLOCKS_USED`` also counts the
 spare blocks that the lists keep for their next block write.
 
 Cell occupancy
