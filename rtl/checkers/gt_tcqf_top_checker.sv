@@ -8,7 +8,9 @@ module gt_tcqf_top_checker
     input logic                 clk,
     input logic                 rst_n,
     input logic                 init_done,
+    input logic [NUM_PIPES-1:0] s_tvalid,
     input logic [NUM_PIPES-1:0] s_tready,
+    input logic [NUM_PIPES-1:0][DATA_W+KEEP_W+IN_USER_W:0] s_beat,
     input logic [NUM_PIPES-1:0] lane_tvalid,
     input logic [NUM_PIPES-1:0] lane_tready,
 
@@ -72,6 +74,25 @@ module gt_tcqf_top_checker
   a_no_beat_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> (lane_tvalid & lane_tready) == '0)
   else $error("ingress beat taken inside the subsystem before initialization ended");
+
+  // A beat moves inside on exactly the clocks the port transfers it, so a hold loses none
+  a_pipe_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lane_tvalid & lane_tready) == (s_tvalid & s_tready))
+  else $error("ingress transfer inside differs from the port: inside %b, port %b",
+              lane_tvalid & lane_tready, s_tvalid & s_tready);
+
+  a_pipe_valid_from_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_tvalid & ~s_tvalid) == '0)
+  else $error("ingress beat offered inside that the port does not offer");
+
+  // The source keeps a beat until the port takes it
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
+    m_source_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_tvalid[pipe] && !s_tready[pipe] |=> s_tvalid[pipe] && $stable(s_beat[pipe]))
+    else $error("ingress source on pipe %0d withdrew or changed a waiting beat", pipe);
+  end
 
   // Net cells reported allocated this clock
   always_comb begin
@@ -191,7 +212,10 @@ bind gt_tcqf_top gt_tcqf_top_checker u_tcqf_top_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .init_done      (cfg.init_done),
+    .s_tvalid       ({s3_tvalid, s2_tvalid, s1_tvalid, s0_tvalid}),
     .s_tready       ({s3_tready, s2_tready, s1_tready, s0_tready}),
+    .s_beat         ({{s3_tdata, s3_tkeep, s3_tlast, s3_tuser}, {s2_tdata, s2_tkeep, s2_tlast, s2_tuser},
+                      {s1_tdata, s1_tkeep, s1_tlast, s1_tuser}, {s0_tdata, s0_tkeep, s0_tlast, s0_tuser}}),
     .lane_tvalid    ({ingress[3].tvalid, ingress[2].tvalid, ingress[1].tvalid, ingress[0].tvalid}),
     .lane_tready    ({ingress[3].tready, ingress[2].tready, ingress[1].tready, ingress[0].tready}),
     .alloc_cells    (cell_event.alloc_cells),
