@@ -68,14 +68,14 @@ module tb_pipe_hold;
 
   // Source and write lane as the top level joins them: the hold closes tvalid, the
   // source keeps its beat until the port takes it
-  logic                   src_valid;
-  logic [   DATA_W-1:0]   src_data;
-  logic [   KEEP_W-1:0]   src_keep;
-  logic                   src_last;
-  logic [IN_USER_W-1:0]   src_user;
-  logic                   lane_ready;
-  logic                   hold;
-  logic                   port_ready;
+  logic                 src_valid;
+  logic [   DATA_W-1:0] src_data;
+  logic [   KEEP_W-1:0] src_keep;
+  logic                 src_last;
+  logic [IN_USER_W-1:0] src_user;
+  logic                 lane_ready;
+  logic                 hold;
+  logic                 port_ready;
 
   assign axis.tvalid = src_valid && !hold;
   assign axis.tdata  = src_data;
@@ -90,7 +90,7 @@ module tb_pipe_hold;
     forever #1 clk = ~clk;
   end
 
-  frame_t expected[$];
+  frame_t expected        [$];
   int     errors;
   int     checks;
   int     results;
@@ -157,8 +157,9 @@ module tb_pipe_hold;
     since_hold = HOLD_SPACING;
     forever begin
       @(posedge clk);
-      if (axis.tvalid && !axis.tready && (since_hold >= HOLD_SPACING) &&
-          ($urandom_range(99, 0) < HOLD_AFTER_STALL_PERCENT)) begin
+      if (axis.tvalid && !axis.tready && (since_hold >= HOLD_SPACING) && ($urandom_range(
+              99, 0
+          ) < HOLD_AFTER_STALL_PERCENT)) begin
         hold <= 1'b1;
         since_hold = 0;
         stall_then_hold++;
@@ -185,10 +186,10 @@ module tb_pipe_hold;
         check(1'b0, "parse result without a frame");
       end else begin
         frame = expected.pop_front();
-        check(parse.result.drop == DROP_NONE,
-              $sformatf("frame %0d dropped with reason %0d", results, parse.result.drop));
-        check(int'(parse.result.length) == frame.length,
-              $sformatf("frame %0d length %0d, sent %0d", results, parse.result.length, frame.length));
+        check(parse.result.drop == DROP_NONE, $sformatf(
+              "frame %0d dropped with reason %0d", results, parse.result.drop));
+        check(int'(parse.result.length) == frame.length, $sformatf(
+              "frame %0d length %0d, sent %0d", results, parse.result.length, frame.length));
         check(parse.result.port == frame.tuser[1:0], $sformatf("frame %0d port", results));
         check(parse.result.iface == frame.tuser[7:2], $sformatf("frame %0d interface", results));
         check(parse.result.flow == frame.tuser[17:8], $sformatf("frame %0d flow", results));

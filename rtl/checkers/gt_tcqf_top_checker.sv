@@ -5,19 +5,19 @@ module gt_tcqf_top_checker
 #(
     parameter int ACCT_W = CELL_CNT_W + 2
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 init_done,
-    input logic [NUM_PIPES-1:0] s_tvalid,
-    input logic [NUM_PIPES-1:0] s_tready,
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            init_done,
+    input logic [NUM_PIPES-1:0]                            s_tvalid,
+    input logic [NUM_PIPES-1:0]                            s_tready,
     input logic [NUM_PIPES-1:0][DATA_W+KEEP_W+IN_USER_W:0] s_beat,
-    input logic [NUM_PIPES-1:0] lane_tvalid,
-    input logic [NUM_PIPES-1:0] lane_tready,
+    input logic [NUM_PIPES-1:0]                            lane_tvalid,
+    input logic [NUM_PIPES-1:0]                            lane_tready,
 
     // Buffer manager cell reports
-    input logic [ NUM_PIPES-1:0][     1:0] alloc_cells,
-    input logic [2*NUM_PIPES:0]            free_valid,
-    input logic [2*NUM_PIPES:0][     2:0] free_cells,
+    input logic [ NUM_PIPES-1:0][    1:0] alloc_cells,
+    input logic [ 2*NUM_PIPES:0]          free_valid,
+    input logic [ 2*NUM_PIPES:0][    2:0] free_cells,
     input logic [NUM_GROUPS-1:0][ROW_W:0] group_free,
 
     // Admission accounts and verdicts
@@ -50,16 +50,16 @@ module gt_tcqf_top_checker
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  sum_t                            reported;
-  sum_t                            reported_q;
-  sum_t                            free_sum;
-  sum_t                            held_sum;
-  sum_t                            class_sum;
-  sum_t                            move_open_q;
-  sum_t                            denied_cells_q;
-  sum_t [NUM_PORTS-1:0]            refused_reserve;
-  sum_t                            refused_shared;
-  sum_t [NUM_PORTS-1:0]            cycle_queued;
+  sum_t                                     reported;
+  sum_t                                     reported_q;
+  sum_t                                     free_sum;
+  sum_t                                     held_sum;
+  sum_t                                     class_sum;
+  sum_t                                     move_open_q;
+  sum_t                                     denied_cells_q;
+  sum_t [NUM_PORTS-1:0]                     refused_reserve;
+  sum_t                                     refused_shared;
+  sum_t [NUM_PORTS-1:0]                     cycle_queued;
   logic [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] class_queued_ok;
 
   // Ingress closed in reset and until initialization ends
@@ -79,8 +79,12 @@ module gt_tcqf_top_checker
   a_pipe_transfer :
   assert property (@(posedge clk) disable iff (!rst_n)
       (lane_tvalid & lane_tready) == (s_tvalid & s_tready))
-  else $error("ingress transfer inside differs from the port: inside %b, port %b",
-              lane_tvalid & lane_tready, s_tvalid & s_tready);
+  else
+    $error(
+        "ingress transfer inside differs from the port: inside %b, port %b",
+        lane_tvalid & lane_tready,
+        s_tvalid & s_tready
+    );
 
   a_pipe_valid_from_port :
   assert property (@(posedge clk) disable iff (!rst_n) (lane_tvalid & ~s_tvalid) == '0)
@@ -90,7 +94,9 @@ module gt_tcqf_top_checker
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
     m_source_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
-        s_tvalid[pipe] && !s_tready[pipe] |=> s_tvalid[pipe] && $stable(s_beat[pipe]))
+        s_tvalid[pipe] && !s_tready[pipe] |=> s_tvalid[pipe] && $stable(
+        s_beat[pipe]
+    ))
     else $error("ingress source on pipe %0d withdrew or changed a waiting beat", pipe);
   end
 
@@ -140,8 +146,15 @@ module gt_tcqf_top_checker
   a_cells_conserved :
   assert property (@(posedge clk) disable iff (!rst_n || !init_done)
       free_sum + held_sum - move_open_q + reported + reported_q == sum_t'(BUF_CELLS))
-  else $error("cells not conserved: free %0d + accounts %0d - open move %0d + unbooked %0d != %0d",
-              free_sum, held_sum, move_open_q, reported + reported_q, BUF_CELLS);
+  else
+    $error(
+        "cells not conserved: free %0d + accounts %0d - open move %0d + unbooked %0d != %0d",
+        free_sum,
+        held_sum,
+        move_open_q,
+        reported + reported_q,
+        BUF_CELLS
+    );
 
   a_classes_make_shared :
   assert property (@(posedge clk) disable iff (!rst_n) class_sum == sum_t'(shared_used))
@@ -174,9 +187,11 @@ module gt_tcqf_top_checker
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_reserve_within :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sum_t'($signed(reserve_used[p])) - refused_reserve[p] <= sum_t'(reserve_cells[p]))
-    else $error("port %0d reserve use %0d over its %0d cells", p, reserve_used[p], reserve_cells[p]);
+    assert property (@(posedge clk) disable iff (!rst_n) sum_t'($signed(
+        reserve_used[p]
+    )) - refused_reserve[p] <= sum_t'(reserve_cells[p]))
+    else
+      $error("port %0d reserve use %0d over its %0d cells", p, reserve_used[p], reserve_cells[p]);
 
     a_accounts_not_negative :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -190,16 +205,22 @@ module gt_tcqf_top_checker
         cycle_queued[p] = cycle_queued[p] + sum_t'(queue_cells[p*QUEUES_PER_PORT+c]);
       end
       for (int c = 0; c < NUM_BE_CLASSES; c++) begin
-        class_queued_ok[p][c] = sum_t'(queue_cells[p*QUEUES_PER_PORT+MAX_N+c])
-                              <= sum_t'($signed(class_used[p][c]));
+        class_queued_ok[p][c] = sum_t'(queue_cells[p*QUEUES_PER_PORT+MAX_N+c]) <=
+            sum_t'($signed(class_used[p][c]));
       end
     end
 
     a_cycle_queues_charged :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        cycle_queued[p] <= sum_t'($signed(reserve_used[p])))
-    else $error("port %0d cycle queues hold %0d cells, reserve use %0d", p, cycle_queued[p],
-                reserve_used[p]);
+    assert property (@(posedge clk) disable iff (!rst_n) cycle_queued[p] <= sum_t'($signed(
+        reserve_used[p]
+    )))
+    else
+      $error(
+          "port %0d cycle queues hold %0d cells, reserve use %0d",
+          p,
+          cycle_queued[p],
+          reserve_used[p]
+      );
 
     a_class_queues_charged :
     assert property (@(posedge clk) disable iff (!rst_n) &class_queued_ok[p])
@@ -209,33 +230,37 @@ module gt_tcqf_top_checker
 endmodule
 
 bind gt_tcqf_top gt_tcqf_top_checker u_tcqf_top_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .init_done      (cfg.init_done),
-    .s_tvalid       ({s3_tvalid, s2_tvalid, s1_tvalid, s0_tvalid}),
-    .s_tready       ({s3_tready, s2_tready, s1_tready, s0_tready}),
-    .s_beat         ({{s3_tdata, s3_tkeep, s3_tlast, s3_tuser}, {s2_tdata, s2_tkeep, s2_tlast, s2_tuser},
-                      {s1_tdata, s1_tkeep, s1_tlast, s1_tuser}, {s0_tdata, s0_tkeep, s0_tlast, s0_tuser}}),
-    .lane_tvalid    ({ingress[3].tvalid, ingress[2].tvalid, ingress[1].tvalid, ingress[0].tvalid}),
-    .lane_tready    ({ingress[3].tready, ingress[2].tready, ingress[1].tready, ingress[0].tready}),
-    .alloc_cells    (cell_event.alloc_cells),
-    .free_valid     (cell_event.free_valid),
-    .free_cells     (cell_event.free_cells),
-    .group_free     (cell_event.group_free),
-    .inflight       (occupancy.inflight),
-    .reserve_used   (occupancy.reserve_used),
-    .shared_used    (occupancy.shared_used),
-    .class_used     (occupancy.class_used),
-    .reclaim_used   (occupancy.reclaim_used),
-    .drop_valid     (admit_drop_valid),
-    .drop_port      (admit_drop_port),
-    .drop_reason    (admit_drop_reason),
-    .verdict_cells  ({enq.desc[3].cells, enq.desc[2].cells, enq.desc[1].cells, enq.desc[0].cells}),
-    .move_req       (acct_move.req),
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(cfg.init_done),
+    .s_tvalid({s3_tvalid, s2_tvalid, s1_tvalid, s0_tvalid}),
+    .s_tready({s3_tready, s2_tready, s1_tready, s0_tready}),
+    .s_beat({
+      {s3_tdata, s3_tkeep, s3_tlast, s3_tuser},
+      {s2_tdata, s2_tkeep, s2_tlast, s2_tuser},
+      {s1_tdata, s1_tkeep, s1_tlast, s1_tuser},
+      {s0_tdata, s0_tkeep, s0_tlast, s0_tuser}
+    }),
+    .lane_tvalid({ingress[3].tvalid, ingress[2].tvalid, ingress[1].tvalid, ingress[0].tvalid}),
+    .lane_tready({ingress[3].tready, ingress[2].tready, ingress[1].tready, ingress[0].tready}),
+    .alloc_cells(cell_event.alloc_cells),
+    .free_valid(cell_event.free_valid),
+    .free_cells(cell_event.free_cells),
+    .group_free(cell_event.group_free),
+    .inflight(occupancy.inflight),
+    .reserve_used(occupancy.reserve_used),
+    .shared_used(occupancy.shared_used),
+    .class_used(occupancy.class_used),
+    .reclaim_used(occupancy.reclaim_used),
+    .drop_valid(admit_drop_valid),
+    .drop_port(admit_drop_port),
+    .drop_reason(admit_drop_reason),
+    .verdict_cells({enq.desc[3].cells, enq.desc[2].cells, enq.desc[1].cells, enq.desc[0].cells}),
+    .move_req(acct_move.req),
     .move_to_reclaim(acct_move.to_reclaim),
-    .move_cells     (acct_move.cells),
-    .move_deny      (acct_move.deny),
-    .reserve_cells  (cfg.global_cfg.reserve_cells),
-    .shared_cells   (cfg.global_cfg.shared_cells),
-    .queue_cells    (occupancy.queue_cells)
+    .move_cells(acct_move.cells),
+    .move_deny(acct_move.deny),
+    .reserve_cells(cfg.global_cfg.reserve_cells),
+    .shared_cells(cfg.global_cfg.shared_cells),
+    .queue_cells(occupancy.queue_cells)
 );

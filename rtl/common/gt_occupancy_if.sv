@@ -11,7 +11,7 @@ interface gt_occupancy_if (
   localparam int BLOCKS_W = 16;
 
   // Buffer manager
-  logic        [NUM_GROUPS-1:0][ROW_W:0] group_free;
+  logic        [NUM_GROUPS-1:0][           ROW_W:0]             group_free;
 
   // Admission accounts
   logic signed [    ACCT_W-1:0]                                 inflight;
@@ -23,10 +23,10 @@ interface gt_occupancy_if (
 
   // Queue manager; queue cells are watched by the top checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [NUM_QUEUES-1:0][CELL_CNT_W-1:0] queue_cells;
+  logic        [NUM_QUEUES-1:0][    CELL_CNT_W-1:0]             queue_cells;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [  BLOCKS_W-1:0]                 blocks_used;
-  logic                                         queue_fatal;
+  logic        [  BLOCKS_W-1:0]                                 blocks_used;
+  logic                                                         queue_fatal;
 
   modport regs(
       input group_free,

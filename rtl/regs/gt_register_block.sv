@@ -26,11 +26,11 @@ module gt_register_block
     output logic [            1:0] s_axil_rresp,
 
     // Units
-    gt_cfg_if.regs     cfg,
-    gt_cycle_if.user   cycle,
-    gt_table_if.regs   iface_table[NUM_PIPES],
-    gt_table_if.regs   flow_table [NUM_PIPES],
-    gt_counter_if.regs counters,
+    gt_cfg_if.regs       cfg,
+    gt_cycle_if.user     cycle,
+    gt_table_if.regs     iface_table[NUM_PIPES],
+    gt_table_if.regs     flow_table [NUM_PIPES],
+    gt_counter_if.regs   counters,
     gt_occupancy_if.regs occupancy,
 
     // Timer events
@@ -153,13 +153,13 @@ module gt_register_block
 
   // Error status and occupancy, sampled every clock
   typedef struct packed {
-    logic [NUM_GROUPS-1:0][ROW_W:0]                     group_free;
-    logic [NUM_PORTS-1:0][ACCT_W-1:0]                   reserve_used;
-    logic [NUM_PORTS-1:0][ACCT_W-1:0]                   reclaim_used;
-    logic [ACCT_W-1:0]                                  shared_used;
-    logic [ACCT_W-1:0]                                  inflight;
-    logic [15:0]                                        blocks_used;
-    logic [CELL_CNT_W-1:0]                              group_floor;
+    logic [NUM_GROUPS-1:0][ROW_W:0]                       group_free;
+    logic [NUM_PORTS-1:0][ACCT_W-1:0]                     reserve_used;
+    logic [NUM_PORTS-1:0][ACCT_W-1:0]                     reclaim_used;
+    logic [ACCT_W-1:0]                                    shared_used;
+    logic [ACCT_W-1:0]                                    inflight;
+    logic [15:0]                                          blocks_used;
+    logic [CELL_CNT_W-1:0]                                group_floor;
     logic [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][ACCT_W-1:0] class_used;
   } occupancy_t;
 
@@ -552,12 +552,19 @@ module gt_register_block
           n: cycle.n,
           bcount: cycle.bcount
       };
-  assign write_old = (aw_addr[19:8] == 12'h002)
-      ? occupancy_word(aw_addr[7:0], occupancy_q, error_status, error_mask, health_q)
-      : plain_word(aw_addr, status, port_cfg, global_cfg, swap_arm, swap_bcount);
-  assign read_plain = (ar_addr[19:8] == 12'h002)
-      ? occupancy_word(ar_addr[7:0], occupancy_q, error_status, error_mask, health_q)
-      : plain_word(ar_addr, status, port_cfg, global_cfg, swap_arm, swap_bcount);
+  // Decode the addresses of both accesses
+  always_comb begin
+    if (aw_addr[19:8] == 12'h002) begin
+      write_old = occupancy_word(aw_addr[7:0], occupancy_q, error_status, error_mask, health_q);
+    end else begin
+      write_old = plain_word(aw_addr, status, port_cfg, global_cfg, swap_arm, swap_bcount);
+    end
+    if (ar_addr[19:8] == 12'h002) begin
+      read_plain = occupancy_word(ar_addr[7:0], occupancy_q, error_status, error_mask, health_q);
+    end else begin
+      read_plain = plain_word(ar_addr, status, port_cfg, global_cfg, swap_arm, swap_bcount);
+    end
+  end
 
   // Sample the units' occupancy once a clock, so reads see flops only
   always_ff @(posedge clk) begin
@@ -579,7 +586,7 @@ module gt_register_block
     end
   end
   assign write_merged = (write_old.data & ~strobe_mask) | (w_data & strobe_mask);
-  assign plain_write = start_write && (write_region == REGION_PLAIN) && write_old.hit;
+  assign plain_write  = start_write && (write_region == REGION_PLAIN) && write_old.hit;
 
   // Apply a register write one clock after the merge, to keep the read multiplexer and
   // the field decode in separate clocks

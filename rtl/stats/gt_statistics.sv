@@ -119,12 +119,12 @@ module gt_statistics
   logic         [   NUM_PORTS-1:0][       COUNTER_W-1:0]                 demote_count;
   logic         [             2:0][     ECC_COUNT_W-1:0]                 ecc_seen;
   logic         [             2:0][       COUNTER_W-1:0]                 ecc_count;
-  logic         [    NUM_ERRORS-1:0]                                       error_seen;
-  logic         [     COUNTER_W-1:0]                                       lost_count;
-  logic         [     COUNTER_W-1:0]                                       overrun_count;
-  logic         [     COUNTER_W-1:0]                                       pairing_count;
-  logic                                                                    fatal_seen;
-  logic         [             2:0]                                         health;
+  logic         [  NUM_ERRORS-1:0]                                       error_seen;
+  logic         [   COUNTER_W-1:0]                                       lost_count;
+  logic         [   COUNTER_W-1:0]                                       overrun_count;
+  logic         [   COUNTER_W-1:0]                                       pairing_count;
+  logic                                                                  fatal_seen;
+  logic         [             2:0]                                       health;
 
   // Peak occupancy of each cycle queue since it was last read
   logic         [   NUM_PORTS-1:0][           MAX_N-1:0][CELL_CNT_W-1:0] peak_hold;

@@ -96,6 +96,8 @@ module gt_tcqf_top
     output logic                   irq
 );
 
+  localparam int BLOCKS_W = gt_qm_pkg::BLOCK_W + 1;
+
   // Unit boundaries
   gt_axis_if ingress[NUM_PIPES] (
       .clk  (clk),
@@ -215,7 +217,7 @@ module gt_tcqf_top
   logic         [ NUM_PORTS-1:0]                 swap_event;
   logic         [ NUM_PORTS-1:0]                 swap_break;
   logic         [ NUM_PORTS-1:0]                 resync_event;
-  logic         [gt_qm_pkg::BLOCK_W:0]           blocks_used;
+  logic         [  BLOCKS_W-1:0]                 blocks_used;
   logic                                          queue_lost;
   logic                                          queue_overrun;
   logic                                          pairing_error;
