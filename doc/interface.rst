@@ -412,11 +412,12 @@ with bit 4 set, on the next write to the memory chosen by bits 3:1.
      - Nothing is armed. The counters are kept without SECDED.
    * - 5
      - Error reporting
-     - No memory is changed. On the clock after ``s_axil_bvalid`` rises,
-       the lost-descriptor, block-overrun and pairing events are each raised
-       once, exactly as their units would raise them (bits 0, 1 and 3 of
-       ``ERROR_STATUS`` and their counters). Bit 4 is ignored, and nothing
-       is left armed.
+     - No memory is changed. On the clock ``s_axil_bvalid`` rises, the
+       lost-descriptor, block-overrun and pairing events are each raised
+       once, as their units would raise them. Bits 0, 1 and 3 of
+       ``ERROR_STATUS`` read as set, and their counters have counted one,
+       from the second clock after that. Bit 4 is ignored, and nothing is
+       left armed.
    * - 6, 7
      - None
      - Nothing is armed.
