@@ -675,7 +675,8 @@ No traffic reaches bits 0, 1 and 3 in a correct design. The queue manager
 and admission are sized so that they cannot happen, and no memory injection
 causes them. ``INJECT`` code 5 raises all three at once so that you can test
 the reporting path (status bits, mask, ``irq`` and counters). It sets no
-``HEALTH`` bit and changes no other state.
+``HEALTH`` bit and changes no other state. If a unit raises one of these
+events on the same clock, the counter counts one.
 
 To reach bit 2 and the pointer error counter through the descriptor-block
 memory:
