@@ -412,11 +412,12 @@ with bit 4 set, on the next write to the memory chosen by bits 3:1.
      - Nothing is armed. The counters are kept without SECDED.
    * - 5
      - Error reporting
-     - No memory is changed. On the clock after ``s_axil_bvalid`` rises,
-       the lost-descriptor, block-overrun and pairing events are each raised
-       once, exactly as their units would raise them (bits 0, 1 and 3 of
-       ``ERROR_STATUS`` and their counters). Bit 4 is ignored, and nothing
-       is left armed.
+     - No memory is changed. On the clock ``s_axil_bvalid`` rises, the
+       lost-descriptor, block-overrun and pairing events are each raised
+       once, as their units would raise them. Bits 0, 1 and 3 of
+       ``ERROR_STATUS`` read as set, and their counters have counted one,
+       from the second clock after that. Bit 4 is ignored, and nothing is
+       left armed.
    * - 6, 7
      - None
      - Nothing is armed.
@@ -542,8 +543,10 @@ the cell buffer and the descriptor blocks.
    * - ``0x0024C``
      - ``GROUP_FLOOR``
      - RO
-     - 0
-     - [15:0] free cells that best effort leaves in every group.
+     - see text
+     - [15:0] free cells that best effort leaves in every group, a quarter
+       of the unused part of every reserve plus the cells that neither the
+       reserves nor the shared pool take.
    * - ``0x00280 + 0x20p + 4c``
      - ``CLASS_USED``
      - RO
@@ -555,8 +558,8 @@ The accounts (``RESERVE_USED``, ``RECLAIM_USED``, ``SHARED_USED``,
 ``IN_FLIGHT`` and ``CLASS_USED``) read as 32-bit two's complement values.
 Only ``IN_FLIGHT`` is ever negative, and only for a few clocks. After
 initialization ``FREE_CELLS`` reads 4,096 in every group (256 in the layout
-build), and ``BLOCKS_USED`` reads 76, the blocks that the queue lists own
-after reset. Later, with nothing queued, ``BLOCKS_USED`` also counts the
+build), ``GROUP_FLOOR`` reads the same while no reserve or pool is set, and
+``BLOCKS_USED`` reads 76, the blocks that the queue lists own after reset. Later, with nothing queued, ``BLOCKS_USED`` also counts the
 spare blocks that the lists keep for their next block write.
 
 Cell occupancy
@@ -672,7 +675,8 @@ No traffic reaches bits 0, 1 and 3 in a correct design. The queue manager
 and admission are sized so that they cannot happen, and no memory injection
 causes them. ``INJECT`` code 5 raises all three at once so that you can test
 the reporting path (status bits, mask, ``irq`` and counters). It sets no
-``HEALTH`` bit and changes no other state.
+``HEALTH`` bit and changes no other state. If a unit raises one of these
+events on the same clock, the counter counts one.
 
 To reach bit 2 and the pointer error counter through the descriptor-block
 memory:
