@@ -52,6 +52,9 @@ typedef struct {
   long long decide_ns, decide_b, decide_bclock;
   int cells_min, cells_max, cells_budget, cells_length;
   long long admit_clock;
+  long long enqueue_clock;
+  int waiting;   /* admitted and charged, not yet enqueued */
+  long long open; /* cells by which its account may exceed what it holds */
   int be_origin; /* 1 for a frame demoted to best effort */
   int next;      /* next frame in its queue list, -1 at the tail */
   int depart_seen;
@@ -124,6 +127,11 @@ static struct {
   long long queued_cells[GTM_PORTS];
   long long shared_used;
   long long class_used[GTM_PORTS][GTM_CLASSES];
+  long long reserve_open[GTM_PORTS];
+  long long shared_open;
+  long long class_open[GTM_PORTS][GTM_CLASSES];
+  int waiting[1024];
+  int nwaiting;
   refund_t refunds[64];
   int nrefunds;
   refund_t recent[RECENT];
@@ -183,6 +191,23 @@ static int beats_of(int length) { return (length + GTM_BEAT_BYTES - 1) / GTM_BEA
 
 /* Cells charged to the accounts: the length-only count, or the cells stored */
 static long long charge_of(const frame_t *f) { return m.charge_by_length ? f->cells_length : f->v[GTM_V_CELLS]; }
+
+/* Add a frame's charge and open cells to the account it is in, or take them out */
+static void account(frame_t *f, int sign) {
+  int p = f->port;
+  long long cells = charge_of(f) * sign;
+  long long open = f->open * sign;
+  if (f->v[GTM_V_DETNET] && !f->be_origin) {
+    m.reserve_used[p] += cells;
+    m.reserve_open[p] += open;
+  } else {
+    int c = (int)f->v[GTM_V_QUEUE];
+    m.shared_used += cells;
+    m.shared_open += open;
+    m.class_used[p][c] += cells;
+    m.class_open[p][c] += open;
+  }
+}
 
 static long long wire_ticks(int port, int length) {
   bank_t *bk = active(port);
@@ -589,13 +614,7 @@ static void release(frame_t *f) {
   late->cells = (int)charge_of(f);
   late->stored = (int)f->v[GTM_V_CELLS];
   m.queued_cells[p] -= f->v[GTM_V_CELLS];
-  if (f->v[GTM_V_DETNET] && !f->be_origin) {
-    m.reserve_used[p] -= charge_of(f);
-  } else {
-    int c = (int)f->v[GTM_V_QUEUE];
-    m.shared_used -= charge_of(f);
-    m.class_used[p][c] -= charge_of(f);
-  }
+  account(f, -1);
 }
 
 /* Cells of a frame that no queue holds, freed some time after its fate */
@@ -625,14 +644,13 @@ static void leave_list(int p, int *ids, int count, int reason) {
   int demote = bk->demote && cells <= free_shared && m.class_used[p][c] + cells <= threshold;
   for (int i = 0; i < count; i++) {
     frame_t *f = &m.frames[ids[i]];
-    m.reserve_used[p] -= charge_of(f);
+    account(f, -1);
     f->in_seq = 0;
     if (demote) {
       f->be_origin = 1;
       f->v[GTM_V_FATE] = FATE_DEMOTED;
       f->v[GTM_V_QUEUE] = c;
-      m.shared_used += charge_of(f);
-      m.class_used[p][c] += charge_of(f);
+      account(f, 1);
       list_push(&m.port[p].be[c], ids[i]);
       f->in_be = 1;
       if (f->tag_kind == 1) {
@@ -681,7 +699,7 @@ static void close_cycle(int p, long long b) {
     frame_t *f = &m.frames[i];
     if (f->port != p || !f->v[GTM_V_DETNET] || f->be_origin) continue;
     if (f->v[GTM_V_DROP] != GTM_DROP_NONE || f->v[GTM_V_FATE] != FATE_QUEUED) continue;
-    if (f->v[GTM_V_TARGET_B] != b) continue;
+    if (f->v[GTM_V_TARGET_B] != b || f->waiting) continue;
     if (f->v[GTM_V_FIT] == FIT_MUST && !f->v[GTM_V_AMBIGUOUS]) {
       fail("port %d cycle b=%lld: frame %d (pipe %d, %d bytes, decided at clock %lld) was due to leave and did not",
            p, b, i, f->pipe, f->length, f->decide_clock);
@@ -843,7 +861,7 @@ static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
   if (f->v[GTM_V_DETNET]) {
     long long used = sc->base_reserve[p] + refund_pending(0, p, 0) + sc->reserve[p];
     long long pend = pending_cells(p);
-    long long lo = used - (pend < slack ? pend : slack);
+    long long lo = used - (pend < slack ? pend : slack) - m.reserve_open[p];
     sc->reserve[p] += cells;
     int hi_ok = used + recent_cells(0, p, 0) + cells <= m.reserve_cells[p];
     int lo_ok = lo + cells_min <= m.reserve_cells[p];
@@ -859,16 +877,16 @@ static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
   sc->shared += cells;
   sc->cls[p][c] += cells;
   long long free_hi = m.shared_cells - shared;
-  long long free_lo = free_hi + give;
+  long long free_lo = free_hi + give + m.shared_open;
   long long shared_late = recent_cells(1, -1, 0);
   long long used_late = recent_cells(1, p, c);
   free_hi -= shared_late;
   int pool_hi = shared + shared_late + cells <= m.shared_cells;
-  int pool_lo = shared - give + cells_min <= m.shared_cells;
+  int pool_lo = shared - give - m.shared_open + cells_min <= m.shared_cells;
   int floor_hi = group_floor_ok(shared + shared_late, 0);
-  int floor_lo = group_floor_ok(shared - give, 1);
+  int floor_lo = group_floor_ok(shared - give - m.shared_open, 1);
   int thr_hi = used + used_late + cells <= ((free_hi < 0 ? 0 : free_hi) << alpha_code(c)) >> 6;
-  int thr_lo = used - give + cells_min <= (free_lo << alpha_code(c)) >> 6;
+  int thr_lo = used - give - m.class_open[p][c] + cells_min <= (free_lo << alpha_code(c)) >> 6;
   int reason = !(pool_hi && floor_hi) ? GTM_DROP_POOL_FULL : !thr_hi ? GTM_DROP_CLASS_THRESHOLD : GTM_DROP_NONE;
   *ambiguous = (pool_hi && floor_hi && thr_hi) != (pool_lo && floor_lo && thr_lo) || m.be_open;
   if (reason != GTM_DROP_NONE) add_refund(1, p, c, cells);
@@ -1021,24 +1039,57 @@ static void decide(int id) {
   }
 }
 
-static void enqueue(int id) {
+/* Enqueue: the frame joins its queue, and its account now holds the cells
+   it took, which the model knows only between the fewest and the charge */
+static void place(int id) {
   frame_t *f = &m.frames[id];
   port_t *pt = &m.port[f->port];
-  f->v[GTM_V_FATE] = FATE_QUEUED;
+  f->waiting = 0;
   m.queued_cells[f->port] += f->v[GTM_V_CELLS];
+  if (m.charge_by_length) {
+    account(f, -1);
+    f->open = charge_of(f) - f->cells_min;
+    account(f, 1);
+  }
   if (!f->v[GTM_V_DETNET]) {
-    m.shared_used += charge_of(f);
-    m.class_used[f->port][f->cls] += charge_of(f);
     list_push(&pt->be[f->cls], id);
     f->in_be = 1;
     return;
   }
-  m.reserve_used[f->port] += charge_of(f);
   if (f->v[GTM_V_TARGET_B] == pt->seq_b) {
     fit_frame(f->port, id, m.now + (2LL * 5 * 65536) / 2);
   } else {
     list_push(&pt->cq[f->v[GTM_V_QUEUE]], id);
   }
+}
+
+/* Admission: the frame is charged now and enqueued at its enqueue clock */
+static void enqueue(int id) {
+  frame_t *f = &m.frames[id];
+  f->v[GTM_V_FATE] = FATE_QUEUED;
+  account(f, 1);
+  if (f->enqueue_clock <= m.clock) {
+    place(id);
+  } else if (m.nwaiting < (int)(sizeof(m.waiting) / sizeof(m.waiting[0]))) {
+    f->waiting = 1;
+    m.waiting[m.nwaiting++] = id;
+  } else {
+    fail("more than %d admitted frames waiting for their enqueue", m.nwaiting);
+  }
+}
+
+/* Enqueue of every admitted frame whose enqueue clock has come, oldest first */
+static void enqueue_due(void) {
+  int keep = 0;
+  for (int i = 0; i < m.nwaiting; i++) {
+    int id = m.waiting[i];
+    if (m.frames[id].enqueue_clock <= m.clock) {
+      if (m.frames[id].waiting) place(id);
+    } else {
+      m.waiting[keep++] = id;
+    }
+  }
+  m.nwaiting = keep;
 }
 
 static long long target_of(frame_t *f) { return f->v[GTM_V_TARGET_B]; }
@@ -1059,6 +1110,8 @@ static void decide_clock(void) {
       if (f->decide_clock == m.clock && f->pipe == pipe) decide(m.pending[i]);
     }
   }
+
+  enqueue_due();
 
   /* Admission of the frames whose decisions arrive on this clock, in pipe order */
   for (int pipe = 0; pipe < GTM_PIPES; pipe++) {
@@ -1166,7 +1219,8 @@ int gtm_frame(int pipe, long long last_clock, long long first_clock, int tuser, 
   f->first_clock = first_clock;
   f->last_clock = last_clock;
   f->decide_clock = last_clock + GTM_DECISION_POINT;
-  f->admit_clock = last_clock + m.enqueue_lag;
+  f->admit_clock = last_clock + GTM_LAT_DECISION;
+  f->enqueue_clock = last_clock + (m.enqueue_lag > GTM_LAT_DECISION ? m.enqueue_lag : GTM_LAT_DECISION);
   f->head_len = m.nbytes < HEADER_KEEP ? m.nbytes : HEADER_KEEP;
   memcpy(f->head, m.bytes, (size_t)f->head_len);
   f->next = -1;
@@ -1223,14 +1277,11 @@ static int resolve(frame_t *f, int id) {
   f->v[GTM_V_FATE] = FATE_QUEUED;
   f->v[GTM_V_CELLS] = f->cells_max;
   m.queued_cells[f->port] += f->cells_max;
+  account(f, 1);
   if (f->v[GTM_V_DETNET]) {
-    m.reserve_used[f->port] += charge_of(f);
     f->v[GTM_V_TAG_OFFSET] = f->tag_offset;
     f->v[GTM_V_EXPECT_KIND] = f->tag_kind;
     f->v[GTM_V_EXPECT_VALUE] = f->tag_kind == 1 ? f->v[GTM_V_QUEUE] : active(f->port)->c2dscp[f->v[GTM_V_QUEUE]];
-  } else {
-    m.shared_used += charge_of(f);
-    m.class_used[f->port][f->cls] += charge_of(f);
   }
   return 0;
 }
@@ -1258,6 +1309,10 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     return 1;
   }
   if (resolve(f, id)) return 1;
+  if (f->waiting) {
+    fail("frame %d left port %d before its enqueue at clock %lld", id, port, f->enqueue_clock);
+    return 1;
+  }
   if (f->v[GTM_V_FATE] == FATE_LEFT) {
     fail("frame %d left port %d after it was left at its boundary", id, port);
     return 1;
@@ -1387,6 +1442,10 @@ static long long in_flight(int port) {
     frame_t *f = &m.frames[m.pending[i]];
     if (port < 0 || f->port == port) cells += f->cells_max;
   }
+  for (int i = 0; i < m.nwaiting; i++) {
+    frame_t *f = &m.frames[m.waiting[i]];
+    if (f->waiting && (port < 0 || f->port == port)) cells += f->v[GTM_V_CELLS];
+  }
   for (int i = 0; i < count; i++) {
     refund_t *r = &m.recent[i];
     if (r->visible_clock > m.clock && (port < 0 || r->port == port)) cells += r->stored;
@@ -1429,7 +1488,7 @@ int gtm_check_accounts(void) {
     int fate = (int)f->v[GTM_V_FATE];
     if (!f->v[GTM_V_STATE] || f->v[GTM_V_DROP] != GTM_DROP_NONE || f->depart_seen) continue;
     if (fate != FATE_QUEUED && fate != FATE_DEMOTED) continue;
-    queued[f->port] += f->v[GTM_V_CELLS];
+    if (!f->waiting) queued[f->port] += f->v[GTM_V_CELLS];
     if (f->v[GTM_V_DETNET] && !f->be_origin) {
       reserve[f->port] += charge_of(f);
     } else {

@@ -528,21 +528,53 @@ static void case_contract_phase(void) {
   printf("  done\n");
 }
 
-/* Enqueue a set number of clocks after the last beat */
+/* Charge at the check, enqueue LAT_ENQUEUE = 96 clocks after the last beat */
 static void case_enqueue_lag(void) {
-  printf("case: admission and enqueue 12 clocks after the last beat\n");
+  printf("case: admission 8 clocks and enqueue 96 clocks after the last beat\n");
   base_config(4, 10000);
-  gtm_set(GTM_ENQUEUE_LAG, 0, 0, 12);
+  gtm_set(GTM_CHARGE_BY_LENGTH, 0, 0, 1);
+  gtm_set(GTM_SHORT_ONE_CELL, 0, 0, 1);
+  gtm_set(GTM_ENQUEUE_LAG, 0, 0, 96);
   gtm_set(GTM_IF_OFFSET, 0, 0, 1);
+  gtm_set(GTM_RESERVE_CELLS, 0, 0, 3);
   enable(0);
   run_to_ns(1002000);
   long long last = clock_now + 1;
   int id = send(0, 60, 0, tuser(0, 0, 0, 8));
-  while (clock_now < last + 11) run(1);
-  CHECK(gtm_reserve_used(0) == 0 && gtm_occupancy(GTM_OCC_IN_FLIGHT, 0) == 1, "not admitted 11 clocks on");
-  run(1);
-  CHECK(v(id, GTM_V_DROP) == 0 && gtm_reserve_used(0) == 1, "admitted 12 clocks on");
-  CHECK(gtm_occupancy(GTM_OCC_IN_FLIGHT, 0) == 0, "nothing in flight once queued");
+  while (clock_now < last + 8) run(1);
+  CHECK(v(id, GTM_V_DROP) == 0 && gtm_reserve_used(0) == 1, "admitted and charged 8 clocks on");
+  CHECK(gtm_occupancy(GTM_OCC_QUEUED, 0) == 0 && gtm_occupancy(GTM_OCC_IN_FLIGHT, 0) == 1,
+        "in flight, not queued, until the enqueue");
+  CHECK(gtm_check_accounts() == 0, "accounts agree while the frame waits: %s", gtm_error());
+  while (clock_now < last + 95) run(1);
+  CHECK(gtm_occupancy(GTM_OCC_QUEUED, 0) == 0, "not queued 95 clocks on");
+  int errors = gtm_errors();
+  CHECK(gtm_depart(id, 0, 0, time_ns, time_ns + 10, 0) != 0 && gtm_errors() == errors + 1,
+        "a departure before the enqueue is an error");
+
+  /* A 256-byte frame is charged 2 and may hold 1 once enqueued, so a later
+     check against a 3-cell reserve may go either way */
+  gtm_reset();
+  base_config(4, 10000);
+  gtm_set(GTM_CHARGE_BY_LENGTH, 0, 0, 1);
+  gtm_set(GTM_SHORT_ONE_CELL, 0, 0, 1);
+  gtm_set(GTM_ENQUEUE_LAG, 0, 0, 96);
+  gtm_set(GTM_IF_OFFSET, 0, 0, 1);
+  gtm_set(GTM_RESERVE_CELLS, 0, 0, 3);
+  enable(0);
+  run_to_ns(1002000);
+  int first = send(0, 256, 0, tuser(0, 0, 0, 8));
+  run(20);
+  int before = send(0, 129, 0, tuser(0, 0, 0, 8));
+  int before2 = send(1, 60, 0, tuser(0, 1, 0, 8));
+  run(100);
+  int after = send(0, 60, 0, tuser(0, 0, 0, 8));
+  run(20);
+  CHECK(v(first, GTM_V_DROP) == 0 && v(first, GTM_V_CHARGE) == 2, "256 bytes charged 2");
+  CHECK(v(before, GTM_V_DROP) == 0 && v(before, GTM_V_AMBIGUOUS) == 0, "2 + 1 <= 3 before the enqueue");
+  CHECK(v(before2, GTM_V_DROP) == GTM_DROP_RESERVE_FULL && v(before2, GTM_V_AMBIGUOUS) == 0,
+        "3 + 1 > 3 is refused for certain before the enqueue");
+  CHECK(v(after, GTM_V_AMBIGUOUS) == 1, "after the enqueue the 256-byte frame may hold one cell");
   gtm_reset();
   printf("  done\n");
 }

@@ -117,7 +117,7 @@ module tb_top;
   longint departed_bytes[int][4][longint];
   longint departed_flow_bytes[int][longint];
 
-  // Checks
+  // Checks: check(ok, message) counts a pass or reports a failure
   function automatic void pass_check();
     checks++;
   endfunction
@@ -250,7 +250,8 @@ module tb_top;
       departed_bytes[gtm_verdict(id, V_IFACE)][port][b] += gtm_verdict(id, V_LENGTH);
   endfunction
 
-  // Admitted DetNet frames that did not leave whole, which must be none
+  // Admitted DetNet frames that did not leave whole, which must be none.
+  // Each one is reported; call it after the last DetNet cycle has drained.
   function automatic int lost_detnet(output int admitted);
     int lost = 0;
     admitted = 0;
@@ -378,9 +379,16 @@ module tb_top;
   function automatic void set_window_phase();
     int shift = 0;
     void'($value$plusargs("WINDOW_SHIFT=%d", shift));
-    gtm_set(F_CELLS_EXACT, 0, 0, 1);
+    gtm_set(F_CELLS_EXACT, 0, 0, staged_placement() ? 0 : 1);
     gtm_set(F_WINDOW_OFFSET, 0, 0, ((2 + shift - (clock + 1)) % 4 + 4) % 4);
     for (int i = 0; i < 4; i++) npu[i].phase_zero = clock + 1;
+  endfunction
+
+  // Write placement of the buffer: 1 for short frames staged until their verdict
+  function automatic bit staged_placement();
+    int staged = 0;
+    void'($value$plusargs("STAGED_PLACEMENT=%d", staged));
+    return staged != 0;
   endfunction
 
   // Timing the model takes as given where the block may answer either way
@@ -408,11 +416,14 @@ module tb_top;
       gtm_set(F_RELEASE_DELAY, 0, 0, release_delay);
     end
 
-    // Cell charges and the enqueue latency of the write placement
+    // Cell charges and the enqueue latency of the write placement. With short
+    // frames staged until their verdict, a frame is charged the cells its
+    // length gives, a short frame takes one cell, a long frame's head position
+    // is not known, and every frame is enqueued 96 clocks after its last beat.
     begin
-      int by_length = 0;
-      int short_one_cell = 0;
-      int enqueue_lag = 8;
+      int by_length = staged_placement();
+      int short_one_cell = staged_placement();
+      int enqueue_lag = staged_placement() ? 96 : 8;
       void'($value$plusargs("CHARGE_BY_LENGTH=%d", by_length));
       void'($value$plusargs("SHORT_ONE_CELL=%d", short_one_cell));
       void'($value$plusargs("ENQUEUE_LAG=%d", enqueue_lag));
@@ -450,7 +461,10 @@ module tb_top;
     return (f + port) % n;
   endfunction
 
-  // Settings shared by every test
+  // Settings shared by every test: N, Tc and the transit window on every
+  // port and bank, interfaces 0 to ifaces - 1 on pipe f mod 4 with open
+  // budgets, reserves of 2,000 cells, a 6,000-cell shared pool, quanta of
+  // 1,536 (c + 1) bytes, and every port enabled. Returns with the grids running.
   task automatic base_setup(int n, int tc_ns, int dmin, int dmax, int ifaces);
     wait_init();
     for (int p = 0; p < 4; p++) begin
@@ -485,7 +499,9 @@ module tb_top;
     wait_clocks(200);
   endtask
 
-  // Hand a frame to its pipe with a fresh mark
+  // Hand a frame to its pipe with a fresh mark. The frame queues behind the
+  // pipe's earlier frames, after gap_before idle clocks, and starts only at
+  // start_phase of the 16-clock rotation when that is set.
   function automatic void offer(tb_frame f);
     f.set_tag(next_tag);
     sent[next_tag] = f;
@@ -493,6 +509,8 @@ module tb_top;
     npu[f.pipe].queue.push_back(f);
   endfunction
 
+  // Transit DetNet frame on interface f whose tag gives distance want_d from
+  // the port's cycle as its first beat goes in, with n cycle IDs
   function automatic tb_frame transit(int pipe, int port, int f, int length, int want_d, int n);
     tb_frame frame;
     int mode = mode_of(f);
@@ -510,6 +528,7 @@ module tb_top;
     return frame;
   endfunction
 
+  // Best-effort frame of class cls on interface = pipe
   function automatic tb_frame best_effort(int pipe, int port, int cls, int length);
     tb_frame frame = builder.any(length, 0, 0, 0);
     frame.pipe = pipe;
@@ -523,6 +542,7 @@ module tb_top;
     repeat (clocks) @(posedge clk);
   endtask
 
+  // Wait until every pipe has sent all it was offered, within a bound
   task automatic wait_idle(longint bound);
     longint start = clock;
     while (clock - start < bound) begin
@@ -629,7 +649,8 @@ module tb_top;
     check_occupancy(where);
   endtask
 
-  // End of a test: drain, compare, decode the captures
+  // End of a test: drain, compare, decode the captures. drain() alone lets a
+  // test add its own checks before conclude(), which ends the simulation.
   task automatic finish_test(longint drain_clocks);
     drain(drain_clocks);
     conclude();
