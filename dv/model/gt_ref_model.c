@@ -55,6 +55,8 @@ typedef struct {
   long long enqueue_clock;
   int waiting;   /* admitted and charged, not yet enqueued */
   long long open; /* cells by which its account may exceed what it holds */
+  long long dep_first_clock, dep_start_ns, dep_limit_ns, ready_clock;
+  int dep_bank;
   int be_origin; /* 1 for a frame demoted to best effort */
   int next;      /* next frame in its queue list, -1 at the tail */
   int depart_seen;
@@ -146,6 +148,9 @@ static struct {
   long long hist_clock[HIST];
 
   frame_t *frames;
+  int *be_log; /* best-effort departures in order, for the DWRR replay */
+  int be_nlog, be_cap;
+  int dwrr_lead, dwrr_min, dwrr_margin_ns, dwrr_queue_lag;
   int nframes, cap;
   int scan_from;
   int pending[256];
@@ -263,6 +268,7 @@ static slot_t *contract_slots(int pipe, int flow) { return &m.contract[((long lo
 /* Reset and configuration */
 void gtm_reset(void) {
   free(m.frames);
+  free(m.be_log);
   free(m.contract);
   free(m.flow_over);
   memset(&m, 0, sizeof(m));
@@ -300,6 +306,10 @@ void gtm_reset(void) {
   m.release_delay = 16;
   m.cells_exact = 0;
   m.enqueue_lag = GTM_LAT_DECISION;
+  m.dwrr_lead = 400;
+  m.dwrr_min = 8;
+  m.dwrr_margin_ns = 500;
+  m.dwrr_queue_lag = 16;
   m.bcount_start = 1;
   m.clock = -1;
 }
@@ -362,6 +372,10 @@ void gtm_set(int field, int a, int b, long long value) {
     case GTM_CHARGE_BY_LENGTH: m.charge_by_length = (int)value; break;
     case GTM_SHORT_ONE_CELL: m.short_one_cell = (int)value; break;
     case GTM_ENQUEUE_LAG: m.enqueue_lag = (int)value; break;
+    case GTM_DWRR_LEAD: m.dwrr_lead = (int)value; break;
+    case GTM_DWRR_MIN: m.dwrr_min = (int)value; break;
+    case GTM_DWRR_MARGIN_NS: m.dwrr_margin_ns = (int)value; break;
+    case GTM_DWRR_QUEUE_LAG: m.dwrr_queue_lag = (int)value; break;
     default: fail("unknown field %d", field); break;
   }
 }
@@ -650,6 +664,7 @@ static void leave_list(int p, int *ids, int count, int reason) {
       f->be_origin = 1;
       f->v[GTM_V_FATE] = FATE_DEMOTED;
       f->v[GTM_V_QUEUE] = c;
+      f->ready_clock = m.clock;
       account(f, 1);
       list_push(&m.port[p].be[c], ids[i]);
       f->in_be = 1;
@@ -1045,6 +1060,7 @@ static void place(int id) {
   frame_t *f = &m.frames[id];
   port_t *pt = &m.port[f->port];
   f->waiting = 0;
+  f->ready_clock = f->enqueue_clock;
   m.queued_cells[f->port] += f->v[GTM_V_CELLS];
   if (m.charge_by_length) {
     account(f, -1);
@@ -1286,6 +1302,24 @@ static int resolve(frame_t *f, int id) {
   return 0;
 }
 
+/* Keep a best-effort departure for the DWRR replay, with the end of its
+   cycle less the guard, by which the decision that sent it had to fit it */
+static void log_best_effort(int port, int id, long long first_clock, long long start_ns) {
+  frame_t *f = &m.frames[id];
+  port_t *pt = &m.port[port];
+  long long begun = gtm_boundary_ns(port, pt->b);
+  long long end = start_ns >= begun ? pt->next_ns : begun;
+  if (m.be_nlog == m.be_cap) {
+    m.be_cap = m.be_cap ? 2 * m.be_cap : 4096;
+    m.be_log = (int *)realloc(m.be_log, (size_t)m.be_cap * sizeof(int));
+  }
+  m.be_log[m.be_nlog++] = id;
+  f->dep_first_clock = first_clock;
+  f->dep_start_ns = start_ns;
+  f->dep_limit_ns = end - active(port)->guard;
+  f->dep_bank = pt->bank;
+}
+
 int gtm_depart(int id, int port, long long first_clock, long long start_ns, long long end_ns, int aborted) {
   if (id < 0 || id >= m.nframes) {
     fail("unknown frame %d left port %d", id, port);
@@ -1389,6 +1423,7 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     if (f->in_be) list_remove(q, id);
     f->in_be = 0;
     m.be_bytes[port][f->v[GTM_V_QUEUE]] += f->length;
+    log_best_effort(port, id, first_clock, start_ns);
   }
 
   f->v[GTM_V_FATE] = aborted ? FATE_LEFT : FATE_DEPARTED;
@@ -1433,6 +1468,121 @@ long long gtm_be_share_ppm(int port, int cls) {
 long long gtm_reserve_used(int port) { return m.reserve_used[port]; }
 long long gtm_shared_used(void) { return m.shared_used; }
 long long gtm_class_used(int port, int cls) { return m.class_used[port][cls]; }
+
+/* DWRR replay of a port's best-effort departures by the scheduler's rules.
+   With quanta of at least the largest frame every decision that reaches best
+   effort and finds an eligible class sends, so the departures are the sends
+   in order, and the pointer and turn follow from them. Deficits are kept as
+   ranges because a class may or may not have been empty after a send. A
+   class counts as eligible at a decision only when its next frame to leave
+   was enqueued before the earliest clock the decision can have had and would
+   have ended well before the cycle's end less the guard. */
+/* Next frame of a class after a departure: the next to leave, or else the
+   first still queued if it was certainly admitted */
+static frame_t *queued_head(int port, int cls, const int *list, int next_index) {
+  if (next_index >= 0) return &m.frames[list[next_index]];
+  int h = m.port[port].be[cls].head;
+  if (m.port[port].be[cls].count == 0 || h < 0 || m.frames[h].v[GTM_V_AMBIGUOUS]) return NULL;
+  return &m.frames[h];
+}
+
+int gtm_dwrr_replay(int port) {
+  int count = 0;
+  int bad = 0;
+  int pointer = 0;
+  int turn = 0;
+  long long lo[GTM_CLASSES] = {0};
+  long long hi[GTM_CLASSES] = {0};
+  int next_class[GTM_CLASSES];
+  int *list = (int *)malloc((size_t)(m.be_nlog + 1) * sizeof(int));
+  int *next = (int *)malloc((size_t)(m.be_nlog + 1) * GTM_CLASSES * sizeof(int));
+  for (int i = 0; i < m.be_nlog; i++)
+    if (m.frames[m.be_log[i]].port == port) list[count++] = m.be_log[i];
+
+  /* Next departure of each class after each departure */
+  for (int c = 0; c < GTM_CLASSES; c++) next_class[c] = -1;
+  for (int k = count - 1; k >= 0; k--) {
+    for (int c = 0; c < GTM_CLASSES; c++) next[k * GTM_CLASSES + c] = next_class[c];
+    next_class[m.frames[list[k]].v[GTM_V_QUEUE]] = k;
+  }
+
+  for (int k = 0; k < count; k++) {
+    frame_t *f = &m.frames[list[k]];
+    bank_t *bk = &m.bank[port][f->dep_bank];
+    int e = (int)f->v[GTM_V_QUEUE];
+    long long length = f->length;
+    long long quantum = bk->quantum[e];
+    long long oldest = f->dep_first_clock - m.dwrr_lead;
+    long long newest = f->dep_first_clock - m.dwrr_min;
+    int sure[GTM_CLASSES];
+    long long head[GTM_CLASSES];
+    for (int c = 0; c < GTM_CLASSES; c++) {
+      frame_t *hf = queued_head(port, c, list, next[k * GTM_CLASSES + c]);
+      sure[c] = 0;
+      head[c] = 0;
+      if (c == e || hf == NULL) continue;
+      long long wire_ns = ((long long)(hf->length + bk->overhead) * bk->byte_fs + 999999) / 1000000;
+      head[c] = hf->length;
+      sure[c] = hf->ready_clock + m.dwrr_queue_lag <= oldest &&
+                f->dep_start_ns + wire_ns + m.dwrr_margin_ns <= f->dep_limit_ns;
+    }
+
+    /* A class with the turn, eligible and within its deficit, sends */
+    if (turn && e != pointer && sure[pointer] && head[pointer] <= lo[pointer]) {
+      fail("DWRR on port %d: frame %d of class %d left while class %d had the turn and a %lld-byte head within "
+           "its deficit of at least %lld bytes",
+           port, list[k], e, pointer, head[pointer], lo[pointer]);
+      bad++;
+    }
+    if (turn && e == pointer && length <= lo[e]) {
+      lo[e] -= length;
+      hi[e] -= length;
+    } else if (turn && e == pointer && length <= hi[e]) {
+      /* Either the turn went on or a new one came round to the same class */
+      lo[e] = 0;
+      hi[e] = hi[e] - length > quantum - 1 ? hi[e] - length : quantum - 1;
+    } else {
+      /* A new turn: every class searched ahead of e was not eligible */
+      for (int j = turn ? pointer + 1 : pointer; j % GTM_CLASSES != e; j++) {
+        int c = j % GTM_CLASSES;
+        if (sure[c]) {
+          fail("DWRR on port %d: frame %d of class %d got a new turn although class %d, searched first from "
+               "pointer %d, was eligible with a %lld-byte head",
+               port, list[k], e, c, pointer, head[c]);
+          bad++;
+          break;
+        }
+      }
+      lo[e] += quantum;
+      hi[e] += quantum;
+      while (hi[e] < length && quantum > 0) {
+        lo[e] += quantum;
+        hi[e] += quantum;
+      }
+      lo[e] -= length;
+      hi[e] -= length;
+      pointer = e;
+      turn = 1;
+    }
+    if (lo[e] < 0) lo[e] = 0;
+
+    /* A send that leaves the queue empty clears the deficit */
+    {
+      frame_t *hf = queued_head(port, e, list, next[k * GTM_CLASSES + e]);
+      int empty = hf == NULL ? m.port[port].be[e].count == 0 : hf->ready_clock > newest + 2;
+      int kept = hf != NULL && hf->ready_clock + m.dwrr_queue_lag <= oldest + 2;
+      if (empty) {
+        lo[e] = 0;
+        hi[e] = 0;
+      } else if (!kept) {
+        lo[e] = 0;
+      }
+    }
+  }
+  free(list);
+  free(next);
+  return bad;
+}
 
 /* Occupancy */
 static long long in_flight(int port) {

@@ -110,7 +110,11 @@ enum gtm_field {
   GTM_BE_OPEN,          /* 1: every best-effort admission may go either way */
   GTM_CHARGE_BY_LENGTH, /* 1: budgets, contracts and accounts charge the cells the length alone gives */
   GTM_SHORT_ONE_CELL,   /* 1: a frame of up to three beats is stored in one cell */
-  GTM_ENQUEUE_LAG,      /* clocks from a frame's last beat to its admission check and enqueue */
+  GTM_ENQUEUE_LAG,      /* clocks from a frame's last beat to its enqueue */
+  GTM_DWRR_LEAD,        /* DWRR replay: most clocks from a decision to the frame's first beat at the MAC */
+  GTM_DWRR_MIN,         /* DWRR replay: fewest such clocks */
+  GTM_DWRR_MARGIN_NS,   /* DWRR replay: slack of the fit test a class must clear to count as eligible */
+  GTM_DWRR_QUEUE_LAG,   /* DWRR replay: most clocks from an enqueue until the scheduler sees the frame */
   GTM_NUM_FIELDS
 };
 
@@ -186,6 +190,10 @@ long long gtm_resyncs(int port);
 /* Best-effort bytes sent per class and the DWRR share the quanta give it, in parts per million */
 long long gtm_be_bytes(int port, int cls);
 long long gtm_be_share_ppm(int port, int cls);
+
+/* DWRR replay of the port's best-effort departures: the number that the
+   rules cannot explain, each reported through gtm_error() */
+int gtm_dwrr_replay(int port);
 
 /* Accounts as the model holds them */
 long long gtm_reserve_used(int port);

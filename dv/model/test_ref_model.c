@@ -614,6 +614,40 @@ static void case_occupancy(void) {
   printf("  done\n");
 }
 
+/* DWRR replay: sends of two backlogged classes with quanta of 1,000 bytes */
+static int dwrr_run(const int *order, int count) {
+  int id[2][8];
+  int used[2] = {0, 0};
+  base_config(4, 10000);
+  for (int c = 0; c < 8; c++) gtm_set(GTM_PORT_QUANTUM, 0, c, 1000);
+  enable(0);
+  run_to_ns(1001000);
+  for (int i = 0; i < 8; i++) {
+    id[0][i] = send(0, 500, 0, tuser(0, 0, 0, 0));
+    id[1][i] = send(1, 500, 0, tuser(0, 1, 0, 1));
+    run(1);
+  }
+  run(1000);
+  for (int k = 0; k < count; k++) {
+    int c = order[k];
+    CHECK(gtm_depart(id[c][used[c]++], 0, clock_now, time_ns, time_ns + 50, 0) == 0, "departure: %s", gtm_error());
+    run(20);
+  }
+  return gtm_dwrr_replay(0);
+}
+
+static void case_dwrr(void) {
+  printf("case: DWRR replay of two backlogged classes\n");
+  static const int good[8] = {0, 0, 1, 1, 0, 0, 1, 1};
+  static const int early[4] = {0, 1, 0, 1};
+  static const int again[5] = {0, 0, 1, 1, 1};
+  CHECK(dwrr_run(good, 8) == 0, "two frames a turn for each class: %s", gtm_error());
+  CHECK(dwrr_run(early, 4) > 0, "class 0 still within its deficit when class 1 sends is caught");
+  CHECK(dwrr_run(again, 5) > 0, "a new turn for class 1 past an eligible class 0 is caught");
+  gtm_reset();
+  printf("  done\n");
+}
+
 int main(void) {
   case_three_buffers();
   case_departure();
@@ -630,6 +664,7 @@ int main(void) {
   case_contract_phase();
   case_enqueue_lag();
   case_occupancy();
+  case_dwrr();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

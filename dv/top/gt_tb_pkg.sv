@@ -33,6 +33,7 @@ package gt_tb_pkg;
   import "DPI-C" function int gtm_finish(input longint clock);
   import "DPI-C" function longint gtm_occupancy(input int kind, input int port);
   import "DPI-C" function int gtm_check_accounts();
+  import "DPI-C" function int gtm_dwrr_replay(input int port);
 
   // Model settings, numbered as in the model
   localparam int F_PORT_N = 0;
@@ -85,7 +86,11 @@ package gt_tb_pkg;
   localparam int F_CHARGE_BY_LENGTH = 47;
   localparam int F_SHORT_ONE_CELL = 48;
   localparam int F_ENQUEUE_LAG = 49;
-  localparam int F_NUM = 50;
+  localparam int F_DWRR_LEAD = 50;
+  localparam int F_DWRR_MIN = 51;
+  localparam int F_DWRR_MARGIN_NS = 52;
+  localparam int F_DWRR_QUEUE_LAG = 53;
+  localparam int F_NUM = 54;
 
   localparam int V_STATE = 0;
   localparam int V_DROP = 1;

@@ -1035,6 +1035,21 @@ module tb_top;
     conclude();
   endtask
 
+  // Best-effort departures of a port against the DWRR rules, replayed by the
+  // model once the port's best effort has drained
+  task automatic dwrr_order(int port);
+    int unexplained;
+    longint start;
+    wait_idle(2000000);
+    start = clock;
+    while (clock - last_progress < 2000 && clock - start < 2000000) @(posedge clk);
+    unexplained = gtm_dwrr_replay(port);
+    $display("tb_top: DWRR replay of port %0d: %0d best-effort departures the rules cannot explain", port,
+             unexplained);
+    check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
+                                      gtm_error()));
+  endtask
+
   // Best effort at saturation on port 0: DWRR shares over 50 cycles and the
   // share of the time that best effort fills
   task automatic test_dwrr(int cycles);
@@ -1095,6 +1110,7 @@ module tb_top;
       $display("tb_top: port 0 wire busy %0d ppm of the time", busy * 1000000 / span);
       check(busy * 100 >= span * 95, $sformatf("best effort filled %0d ppm of the wire time", busy * 1000000 / span));
     end
+    dwrr_order(0);
     finish_test(40000);
   endtask
 
@@ -1200,6 +1216,7 @@ module tb_top;
     check(lost == 0, $sformatf("%0d admitted DetNet frames lost", lost));
     check(margin_count > 0 && worst_margin_ns >= 0, $sformatf("worst margin %0d ns", worst_margin_ns));
     track_margin = 0;
+    dwrr_order(0);
     finish_test(100);
   endtask
 
