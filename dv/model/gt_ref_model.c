@@ -1625,6 +1625,20 @@ long long gtm_occupancy(int kind, int port) {
   }
 }
 
+/* Cells by which an account may hold less than the model's charge */
+long long gtm_account_open(int kind, int port, int cls) {
+  long long sum = 0;
+  switch (kind) {
+    case 0:
+      for (int p = 0; p < GTM_PORTS; p++)
+        if (port < 0 || p == port) sum += m.reserve_open[p];
+      return sum;
+    case 1: return m.shared_open;
+    case 2: return m.class_open[port][cls];
+    default: return -1;
+  }
+}
+
 /* Recount the accounts from the frames that queues hold */
 int gtm_check_accounts(void) {
   long long queued[GTM_PORTS] = {0};

@@ -216,6 +216,12 @@ enum gtm_occ {
 };
 long long gtm_occupancy(int kind, int port);
 
+/* Cells by which an account may hold less than the model's charge, because
+   a long frame's cells are known only once it is placed: kind 0 the reserve
+   of the port (every port with port -1), 1 the shared pool, 2 class cls of
+   the port */
+long long gtm_account_open(int kind, int port, int cls);
+
 /* Whether the accounts agree with the queued frames: 0 if so, else an error code with gtm_error() */
 int gtm_check_accounts(void);
 

@@ -34,6 +34,8 @@ package gt_tb_pkg;
   import "DPI-C" function longint gtm_occupancy(input int kind, input int port);
   import "DPI-C" function int gtm_check_accounts();
   import "DPI-C" function int gtm_dwrr_replay(input int port);
+  import "DPI-C" function longint gtm_account_open(input int kind, input int port, input int cls);
+  import "DPI-C" function longint gtm_class_used(input int port, input int cls);
 
   // Model settings, numbered as in the model
   localparam int F_PORT_N = 0;
@@ -144,6 +146,12 @@ package gt_tb_pkg;
   localparam bit [19:0] REG_ALPHA = 20'h00030;
   localparam bit [19:0] REG_IFACE_PIPE = 20'h00040;
   localparam bit [19:0] REG_SWAP = 20'h00100;
+  localparam bit [19:0] REG_FREE_CELLS = 20'h00210;
+  localparam bit [19:0] REG_RESERVE_USED = 20'h00220;
+  localparam bit [19:0] REG_RECLAIM_USED = 20'h00230;
+  localparam bit [19:0] REG_SHARED_USED = 20'h00240;
+  localparam bit [19:0] REG_IN_FLIGHT = 20'h00244;
+  localparam bit [19:0] REG_CLASS_USED = 20'h00280;
   localparam bit [19:0] REG_BANKED = 20'h10000;
   localparam bit [19:0] REG_IFACE_TABLE = 20'h20000;
   localparam bit [19:0] REG_FLOW_TABLE = 20'h40000;

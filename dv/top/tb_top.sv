@@ -640,6 +640,65 @@ module tb_top;
                                                               free_cells, queued, in_flight, total));
     $display("tb_top: %s: model holds %0d cells queued (reserve %0d, shared %0d), %0d free", where, queued,
              gtm_occupancy(OCC_RESERVE, -1), gtm_occupancy(OCC_SHARED, -1), free_cells);
+    if (occupancy_registers()) compare_occupancy(where);
+  endtask
+
+  // The block's occupancy registers are read at quiet points when asked
+  function automatic bit occupancy_registers();
+    int on = 0;
+    void'($value$plusargs("OCCUPANCY_REGS=%d", on));
+    return on != 0;
+  endfunction
+
+  // Occupancy registers at a quiet point: the cells add up to the buffer,
+  // nothing is in flight or waiting for reclaim, and every account matches
+  // the model, which knows a long frame's cells only up to its charge
+  task automatic compare_occupancy(string where);
+    bit [31:0] value;
+    longint free_sum = 0;
+    longint held = 0;
+    longint reclaim = 0;
+    longint shared;
+    longint in_flight;
+    for (int g = 0; g < 4; g++) begin
+      axil.read_ok(REG_FREE_CELLS + 20'(4 * g), value);
+      free_sum += value[15:0];
+    end
+    for (int p = 0; p < 4; p++) begin
+      longint model_cells = gtm_occupancy(OCC_RESERVE, p);
+      longint open = gtm_account_open(0, p, 0);
+      axil.read_ok(REG_RESERVE_USED + 20'(4 * p), value);
+      held += longint'(signed'(value));
+      check(longint'(signed'(value)) <= model_cells && longint'(signed'(value)) >= model_cells - open,
+            $sformatf("%s: reserve of port %0d holds %0d cells, model %0d (open %0d)", where, p, signed'(value),
+                      model_cells, open));
+      axil.read_ok(REG_RECLAIM_USED + 20'(4 * p), value);
+      reclaim += longint'(signed'(value));
+      for (int c = 0; c < 8; c++) begin
+        longint class_cells = gtm_class_used(p, c);
+        longint class_open = gtm_account_open(2, p, c);
+        axil.read_ok(REG_CLASS_USED + 20'('h20 * p + 4 * c), value);
+        check(longint'(signed'(value)) <= class_cells && longint'(signed'(value)) >= class_cells - class_open,
+              $sformatf("%s: port %0d class %0d holds %0d cells, model %0d (open %0d)", where, p, c, signed'(value),
+                        class_cells, class_open));
+      end
+    end
+    axil.read_ok(REG_SHARED_USED, value);
+    shared = longint'(signed'(value));
+    begin
+      longint model_shared = gtm_occupancy(OCC_SHARED, -1);
+      check(shared <= model_shared && shared >= model_shared - gtm_account_open(1, -1, 0),
+            $sformatf("%s: shared pool holds %0d cells, model %0d", where, shared, model_shared));
+    end
+    axil.read_ok(REG_IN_FLIGHT, value);
+    in_flight = longint'(signed'(value));
+    $display("tb_top: %s: registers show %0d free, %0d reserved, %0d shared, %0d to reclaim, %0d in flight", where,
+             free_sum, held, shared, reclaim, in_flight);
+    check(in_flight == 0 && reclaim == 0, $sformatf("%s: %0d cells in flight and %0d to reclaim at a quiet point",
+                                                    where, in_flight, reclaim));
+    check(free_sum + held + shared + reclaim + in_flight == gtm_occupancy(OCC_TOTAL, -1),
+          $sformatf("%s: %0d free + %0d reserved + %0d shared + %0d to reclaim + %0d in flight != %0d cells", where,
+                    free_sum, held, shared, reclaim, in_flight, gtm_occupancy(OCC_TOTAL, -1)));
   endtask
 
   // Wait, within a bound, until the model has nothing in flight, then check
