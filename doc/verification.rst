@@ -54,10 +54,19 @@ that every frame it sent in is counted exactly once as sent or dropped, and
 then runs ``dv/scripts/check_pcap.py``. That script decodes the captures with
 tshark and checks, frame by frame, the MPLS TC or DSCP that the model
 expects, every other TC, DSCP and ECN value, every TTL and hop limit, and
-every IPv4 header checksum that verified as sent. The cell accounts are not
-visible through the registers, so cell conservation is left to the unit
-testbenches and the checkers. Its exit status is one of the test's checks, so a
-missing tshark or an unreadable capture fails the test.
+every IPv4 header checksum that verified as sent. Its exit status is one of
+the test's checks, so a missing tshark or an unreadable capture fails the test.
+
+Cell conservation is checked at every quiet point, which is the end of the
+drain and any pause a test makes with nothing in flight. The model's accounts
+must equal a recount from its queued frames, and its free, queued and
+in-flight cells must add up to the buffer. With ``+OCCUPANCY_REGS=1`` the
+testbench also reads the occupancy registers of the interface page there. The
+free cells of the four groups, the reserves, the shared pool, the reclaim
+accounts and the in-flight account must add up to the buffer, with nothing in
+flight or waiting for reclaim, and every reserve and class account must lie
+between the model's charge and the charge less the cells that the model
+cannot know (a long frame's cells depend on its head position).
 
 A test passes when it ends with ``TEST PASSED checks=<n>``. Every mismatch is
 reported with ``$error``.
@@ -96,23 +105,23 @@ is accepted either way.
    * - Mapper
      - Wrong pipe, disabled interface, stopped port, outgoing cycle, distance
        ``d``, late and early against the window, target count, and the byte
-       and cell budget of each (interface, port, cycle), charged with the
-       cells of the worst placement when the mapper passes the frame.
+       and cell budget of each (interface, port, cycle), charged when the
+       mapper passes the frame.
    * - Regulator
      - Earliest cycle from PE dmin to the look-ahead with room in the flow's
        byte and cell contract, over contract, and flow bound to another port.
    * - Admission
      - Reserve, shared pool, class threshold with α, checks in pipe order
        against the start-of-clock value less earlier lanes, and refunds seen
-       two clocks later. The cells of a frame follow from the write position
-       of its first beat.
+       two clocks later. The enqueue follows the check by the placement's
+       latency.
    * - Departures
      - Per port and cycle, the DetNet frames of the cycle in queue order, and
        for each whether it must leave, may leave or cannot fit, from the
        guard, allowance, overhead and byte time. Best-effort and demoted
        frames in decision order within their class queue. The wire start and
        the end of the FCS of every DetNet frame lie inside its cycle in node
-       time.
+       time. The best-effort departures of a port follow the DWRR rules.
    * - Marking
      - Outgoing TC, or the port's DSCP for the cycle, and the demotion marks.
    * - Counters
@@ -138,20 +147,39 @@ counters are compared within the number of such frames. This happens for:
   its threshold and the clock on which the buffer reports a free is not
   specified.
 
+Frames are charged by one of two rules, which the testbench picks with
+``+STAGED_PLACEMENT``. With the write placement of the buffer manager page
+(``+STAGED_PLACEMENT=1``), budgets, contracts and accounts charge a frame the
+cells its length gives (one for one to three beats, ``ceil((B + 3) / 4)`` for
+B beats otherwise), a short frame takes one cell, and a frame is enqueued
+``LAT_ENQUEUE`` (96) clocks after its last beat. From its enqueue an account
+may hold fewer cells than the charge, and checks near the limit are accepted
+either way. With ``+STAGED_PLACEMENT=0`` the model charges the worst
+placement, takes a frame's cells from the write position of its first beat,
+and enqueues a frame ``LAT_DECISION`` clocks after its last beat.
+
 The model does not predict the time at which a frame leaves, only the cycle
-it must leave in and its order, nor DWRR order within a cycle. It predicts
-the DWRR shares over a long run only from the quanta. It has no model of
-ECC errors, error injection, the reclaim engine's timing or interrupts.
+it must leave in and its order. It predicts the DWRR shares over a long run
+from the quanta, and replays the best-effort departures of a port against
+the DWRR rules of the egress page. Quanta of at least the largest frame make
+every departure one send, so the pointer and turn follow from the departures,
+and each deficit is kept as a range because a class may or may not have been
+empty after a send. A departure fails the replay when a class that was surely
+eligible should have been served instead: its next frame was enqueued before
+the earliest clock the decision can have had (400 clocks before the first
+beat at the MAC, plus 16 for the queue manager) and would have ended at least
+500 ns before the cycle's end less the guard. The model has no model of ECC
+errors, error injection, the reclaim engine's timing or interrupts.
 
 The model has its own test, ``dv/model/test_ref_model.c``, which checks it
 on cases worked by hand from the requirements: the sender's cycle 1 landing
 in the receiver's cycle 3 with N = 3, window drops, a 9,216-byte frame at
 ``d = dmax`` one byte over its budget, regulator placement, same-clock
-admission with refunds, the guard, the parser, the class threshold, PTP steps
-and a change of N at a swap. Run it with::
-
-   gcc -O2 -Wall -o build/test_ref_model dv/model/test_ref_model.c dv/model/gt_ref_model.c
-   build/test_ref_model
+admission with refunds, the guard, the parser, the class threshold, PTP steps,
+a change of N at a swap, length-only charges, a flow at exactly its contract
+in 256-byte frames, the enqueue latency, occupancy through admission and
+release, and the DWRR replay of sequences that keep and break the rules. Run
+it with ``make model-check``.
 
 Frames
 ------
@@ -239,13 +267,38 @@ Tc is 4 µs unless stated.
      - Best effort of all eight classes on port 0 at about four times line
        rate, 60 to 1,514 bytes, Tc = 10 µs, measured over 50 cycles.
      - Each class within 2 % of quantum over the sum of quanta, best effort
-       on the wire at least 95 % of the time, order within each class.
+       on the wire at least 95 % of the time, order within each class, and
+       the DWRR replay.
    * - ``top_swap_n4_n5``
      - N from 4 to 5 at a bank swap on every port, at a cycle where both ID
        sequences restart at 0, with every cycle queue occupied (window
        [1, 3]).
      - Departures and tags under both N, no loss at the swap, new bank and
        N in ``PORT_STATUS``.
+   * - ``top_bank_pattern_64``, ``top_bank_pattern_128``,
+       ``top_bank_pattern_133``
+     - Design review case 12 on port 0, Tc = 10 µs, N = 4, window [1, 1].
+       Every 16 clocks each pipe sends one DetNet frame whose first beat has
+       the phase that puts its head at position 0 of group 0 under a
+       placement by slot, and three best-effort frames behind it, all of 64,
+       128 or 133 bytes. Interface budgets hold DetNet to half the port.
+     - No admitted DetNet frame lost, each one's FCS ends inside its cycle,
+       DetNet on at least 49 % of the wire time, best effort on at least
+       95 % of the rest.
+   * - ``top_round_robin_64``
+     - Design review case 10: each pipe sends port 0 one 64-byte frame every
+       16 clocks at that phase, three in four DetNet (50 % of the port).
+     - No DetNet frame refused, lost or late.
+   * - ``top_contract_phase``
+     - Design review case 14: one PE flow at exactly its byte and cell
+       contract (ten 256-byte frames a cycle), two cycles at each of the 16
+       phases of the buffer's rotation.
+     - Every frame of the flow admitted and sent.
+   * - ``top_dwrr_detnet``
+     - As ``top_dwrr_share``, with DetNet paced at 50 % of port 0's wire time
+       (60 to 1,514 bytes) over four interfaces.
+     - As ``top_dwrr_share``, and no DetNet frame lost. Best effort must fill
+       95 % of the time that DetNet leaves free.
 
 The MPLS-only build runs ``top_mpls_transit``, ``top_mpls_parse_errors``,
 ``top_mpls_reference_n3``, ``top_mpls_line_rate_64``, ``top_mpls_reset_mid``
