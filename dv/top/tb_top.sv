@@ -117,7 +117,7 @@ module tb_top;
   longint departed_bytes[int][4][longint];
   longint departed_flow_bytes[int][longint];
 
-  // Checks
+  // Checks: check(ok, message) counts a pass or reports a failure
   function automatic void pass_check();
     checks++;
   endfunction
@@ -250,7 +250,8 @@ module tb_top;
       departed_bytes[gtm_verdict(id, V_IFACE)][port][b] += gtm_verdict(id, V_LENGTH);
   endfunction
 
-  // Admitted DetNet frames that did not leave whole, which must be none
+  // Admitted DetNet frames that did not leave whole, which must be none.
+  // Each one is reported; call it after the last DetNet cycle has drained.
   function automatic int lost_detnet(output int admitted);
     int lost = 0;
     admitted = 0;
@@ -378,9 +379,16 @@ module tb_top;
   function automatic void set_window_phase();
     int shift = 0;
     void'($value$plusargs("WINDOW_SHIFT=%d", shift));
-    gtm_set(F_CELLS_EXACT, 0, 0, 1);
+    gtm_set(F_CELLS_EXACT, 0, 0, staged_placement() ? 0 : 1);
     gtm_set(F_WINDOW_OFFSET, 0, 0, ((2 + shift - (clock + 1)) % 4 + 4) % 4);
     for (int i = 0; i < 4; i++) npu[i].phase_zero = clock + 1;
+  endfunction
+
+  // Write placement of the buffer: 1 for short frames staged until their verdict
+  function automatic bit staged_placement();
+    int staged = 0;
+    void'($value$plusargs("STAGED_PLACEMENT=%d", staged));
+    return staged != 0;
   endfunction
 
   // Timing the model takes as given where the block may answer either way
@@ -408,11 +416,14 @@ module tb_top;
       gtm_set(F_RELEASE_DELAY, 0, 0, release_delay);
     end
 
-    // Cell charges and the enqueue latency of the write placement
+    // Cell charges and the enqueue latency of the write placement. With short
+    // frames staged until their verdict, a frame is charged the cells its
+    // length gives, a short frame takes one cell, a long frame's head position
+    // is not known, and every frame is enqueued 96 clocks after its last beat.
     begin
-      int by_length = 0;
-      int short_one_cell = 0;
-      int enqueue_lag = 8;
+      int by_length = staged_placement();
+      int short_one_cell = staged_placement();
+      int enqueue_lag = staged_placement() ? 96 : 8;
       void'($value$plusargs("CHARGE_BY_LENGTH=%d", by_length));
       void'($value$plusargs("SHORT_ONE_CELL=%d", short_one_cell));
       void'($value$plusargs("ENQUEUE_LAG=%d", enqueue_lag));
@@ -450,7 +461,10 @@ module tb_top;
     return (f + port) % n;
   endfunction
 
-  // Settings shared by every test
+  // Settings shared by every test: N, Tc and the transit window on every
+  // port and bank, interfaces 0 to ifaces - 1 on pipe f mod 4 with open
+  // budgets, reserves of 2,000 cells, a 6,000-cell shared pool, quanta of
+  // 1,536 (c + 1) bytes, and every port enabled. Returns with the grids running.
   task automatic base_setup(int n, int tc_ns, int dmin, int dmax, int ifaces);
     wait_init();
     for (int p = 0; p < 4; p++) begin
@@ -485,7 +499,9 @@ module tb_top;
     wait_clocks(200);
   endtask
 
-  // Hand a frame to its pipe with a fresh mark
+  // Hand a frame to its pipe with a fresh mark. The frame queues behind the
+  // pipe's earlier frames, after gap_before idle clocks, and starts only at
+  // start_phase of the 16-clock rotation when that is set.
   function automatic void offer(tb_frame f);
     f.set_tag(next_tag);
     sent[next_tag] = f;
@@ -493,6 +509,8 @@ module tb_top;
     npu[f.pipe].queue.push_back(f);
   endfunction
 
+  // Transit DetNet frame on interface f whose tag gives distance want_d from
+  // the port's cycle as its first beat goes in, with n cycle IDs
   function automatic tb_frame transit(int pipe, int port, int f, int length, int want_d, int n);
     tb_frame frame;
     int mode = mode_of(f);
@@ -510,6 +528,7 @@ module tb_top;
     return frame;
   endfunction
 
+  // Best-effort frame of class cls on interface = pipe
   function automatic tb_frame best_effort(int pipe, int port, int cls, int length);
     tb_frame frame = builder.any(length, 0, 0, 0);
     frame.pipe = pipe;
@@ -523,6 +542,7 @@ module tb_top;
     repeat (clocks) @(posedge clk);
   endtask
 
+  // Wait until every pipe has sent all it was offered, within a bound
   task automatic wait_idle(longint bound);
     longint start = clock;
     while (clock - start < bound) begin
@@ -620,6 +640,65 @@ module tb_top;
                                                               free_cells, queued, in_flight, total));
     $display("tb_top: %s: model holds %0d cells queued (reserve %0d, shared %0d), %0d free", where, queued,
              gtm_occupancy(OCC_RESERVE, -1), gtm_occupancy(OCC_SHARED, -1), free_cells);
+    if (occupancy_registers()) compare_occupancy(where);
+  endtask
+
+  // The block's occupancy registers are read at quiet points when asked
+  function automatic bit occupancy_registers();
+    int on = 0;
+    void'($value$plusargs("OCCUPANCY_REGS=%d", on));
+    return on != 0;
+  endfunction
+
+  // Occupancy registers at a quiet point: the cells add up to the buffer,
+  // nothing is in flight or waiting for reclaim, and every account matches
+  // the model, which knows a long frame's cells only up to its charge
+  task automatic compare_occupancy(string where);
+    bit [31:0] value;
+    longint free_sum = 0;
+    longint held = 0;
+    longint reclaim = 0;
+    longint shared;
+    longint in_flight;
+    for (int g = 0; g < 4; g++) begin
+      axil.read_ok(REG_FREE_CELLS + 20'(4 * g), value);
+      free_sum += value[15:0];
+    end
+    for (int p = 0; p < 4; p++) begin
+      longint model_cells = gtm_occupancy(OCC_RESERVE, p);
+      longint open = gtm_account_open(0, p, 0);
+      axil.read_ok(REG_RESERVE_USED + 20'(4 * p), value);
+      held += longint'(signed'(value));
+      check(longint'(signed'(value)) <= model_cells && longint'(signed'(value)) >= model_cells - open,
+            $sformatf("%s: reserve of port %0d holds %0d cells, model %0d (open %0d)", where, p, signed'(value),
+                      model_cells, open));
+      axil.read_ok(REG_RECLAIM_USED + 20'(4 * p), value);
+      reclaim += longint'(signed'(value));
+      for (int c = 0; c < 8; c++) begin
+        longint class_cells = gtm_class_used(p, c);
+        longint class_open = gtm_account_open(2, p, c);
+        axil.read_ok(REG_CLASS_USED + 20'('h20 * p + 4 * c), value);
+        check(longint'(signed'(value)) <= class_cells && longint'(signed'(value)) >= class_cells - class_open,
+              $sformatf("%s: port %0d class %0d holds %0d cells, model %0d (open %0d)", where, p, c, signed'(value),
+                        class_cells, class_open));
+      end
+    end
+    axil.read_ok(REG_SHARED_USED, value);
+    shared = longint'(signed'(value));
+    begin
+      longint model_shared = gtm_occupancy(OCC_SHARED, -1);
+      check(shared <= model_shared && shared >= model_shared - gtm_account_open(1, -1, 0),
+            $sformatf("%s: shared pool holds %0d cells, model %0d", where, shared, model_shared));
+    end
+    axil.read_ok(REG_IN_FLIGHT, value);
+    in_flight = longint'(signed'(value));
+    $display("tb_top: %s: registers show %0d free, %0d reserved, %0d shared, %0d to reclaim, %0d in flight", where,
+             free_sum, held, shared, reclaim, in_flight);
+    check(in_flight == 0 && reclaim == 0, $sformatf("%s: %0d cells in flight and %0d to reclaim at a quiet point",
+                                                    where, in_flight, reclaim));
+    check(free_sum + held + shared + reclaim + in_flight == gtm_occupancy(OCC_TOTAL, -1),
+          $sformatf("%s: %0d free + %0d reserved + %0d shared + %0d to reclaim + %0d in flight != %0d cells", where,
+                    free_sum, held, shared, reclaim, in_flight, gtm_occupancy(OCC_TOTAL, -1)));
   endtask
 
   // Wait, within a bound, until the model has nothing in flight, then check
@@ -629,7 +708,8 @@ module tb_top;
     check_occupancy(where);
   endtask
 
-  // End of a test: drain, compare, decode the captures
+  // End of a test: drain, compare, decode the captures. drain() alone lets a
+  // test add its own checks before conclude(), which ends the simulation.
   task automatic finish_test(longint drain_clocks);
     drain(drain_clocks);
     conclude();
@@ -1014,6 +1094,21 @@ module tb_top;
     conclude();
   endtask
 
+  // Best-effort departures of a port against the DWRR rules, replayed by the
+  // model once the port's best effort has drained
+  task automatic dwrr_order(int port);
+    int unexplained;
+    longint start;
+    wait_idle(2000000);
+    start = clock;
+    while (clock - last_progress < 2000 && clock - start < 2000000) @(posedge clk);
+    unexplained = gtm_dwrr_replay(port);
+    $display("tb_top: DWRR replay of port %0d: %0d best-effort departures the rules cannot explain", port,
+             unexplained);
+    check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
+                                      gtm_error()));
+  endtask
+
   // Best effort at saturation on port 0: DWRR shares over 50 cycles and the
   // share of the time that best effort fills
   task automatic test_dwrr(int cycles);
@@ -1074,6 +1169,7 @@ module tb_top;
       $display("tb_top: port 0 wire busy %0d ppm of the time", busy * 1000000 / span);
       check(busy * 100 >= span * 95, $sformatf("best effort filled %0d ppm of the wire time", busy * 1000000 / span));
     end
+    dwrr_order(0);
     finish_test(40000);
   endtask
 
@@ -1179,6 +1275,7 @@ module tb_top;
     check(lost == 0, $sformatf("%0d admitted DetNet frames lost", lost));
     check(margin_count > 0 && worst_margin_ns >= 0, $sformatf("worst margin %0d ns", worst_margin_ns));
     track_margin = 0;
+    dwrr_order(0);
     finish_test(100);
   endtask
 
