@@ -7,7 +7,19 @@
   localparam int R_POOL_FULL = 16;
   localparam int R_CLASS_THRESHOLD = 17;
   localparam int R_BOUNDARY = 18;
-  localparam int ENQUEUE_CLOCKS = 10;
+  localparam int ENQUEUE_CLOCKS = gt_pkg::LAT_DECISION + 2;
+  localparam bit [19:0] REG_FREE_CELLS = 20'h00210;
+  localparam bit [19:0] REG_RESERVE_USED = 20'h00220;
+  localparam bit [19:0] REG_RECLAIM_USED = 20'h00230;
+  localparam bit [19:0] REG_SHARED_USED = 20'h00240;
+  localparam bit [19:0] REG_IN_FLIGHT = 20'h00244;
+  localparam bit [19:0] REG_CLASS_USED = 20'h00280;
+
+  // Occupancy sampled through the control port while traffic runs
+  bit sampling;
+  int samples;
+  longint shared_peak;
+  longint reserve_peak[4];
 
   // Bytes placed by the model per target count, for the frames a filter picks
   function automatic void placed_by_count(int cls, int pipe, int flow, int iface, int port,
@@ -51,6 +63,65 @@
       check(seen == placed[b], $sformatf("%s: %0d bytes left in count %0d, %0d placed", name, seen, b, placed[b]));
     end
   endfunction
+
+  task automatic read_drops(int port, int reason, output longint value);
+    axil.read64(REG_DROPS + 20'('h100 * port + 8 * reason), value);
+  endtask
+
+  // Read the accounts in turn, as often as the control port allows. Apart
+  // from the cells of frames refused on the clock of the read, a reserve
+  // never exceeds its size and the shared pool never exceeds its own.
+  task automatic sample_occupancy(int reserve_cells, int shared_cells, int refused_slack);
+    bit [31:0] value;
+    int index = 0;
+    samples = 0;
+    shared_peak = 0;
+    foreach (reserve_peak[p]) reserve_peak[p] = 0;
+    while (sampling) begin
+      if (index == 4) begin
+        axil.read_ok(REG_SHARED_USED, value);
+        if (longint'(signed'(value)) > shared_peak) shared_peak = longint'(signed'(value));
+        check(signed'(value) <= shared_cells + refused_slack,
+              $sformatf("SHARED_USED %0d at clock %0d, pool %0d", signed'(value), clock, shared_cells));
+      end else begin
+        axil.read_ok(REG_RESERVE_USED + 20'(4 * index), value);
+        if (longint'(signed'(value)) > reserve_peak[index]) reserve_peak[index] = longint'(signed'(value));
+        check(signed'(value) <= reserve_cells,
+              $sformatf("RESERVE_USED[%0d] %0d at clock %0d, reserve %0d", index, signed'(value), clock,
+                        reserve_cells));
+      end
+      samples++;
+      index = (index + 1) % 5;
+    end
+  endtask
+
+  // With every port drained, every cell is free and every account empty
+  task automatic check_buffer_idle();
+    bit [31:0] value;
+    longint free = 0;
+    longint classes = 0;
+    for (int g = 0; g < 4; g++) begin
+      axil.read_ok(REG_FREE_CELLS + 20'(4 * g), value);
+      free += value[15:0];
+    end
+    check(free == gt_pkg::BUF_CELLS, $sformatf("%0d cells free after the drain, %0d in the buffer", free,
+                                               gt_pkg::BUF_CELLS));
+    for (int p = 0; p < 4; p++) begin
+      axil.read_ok(REG_RESERVE_USED + 20'(4 * p), value);
+      check(value == 0, $sformatf("RESERVE_USED[%0d] %0d after the drain", p, signed'(value)));
+      axil.read_ok(REG_RECLAIM_USED + 20'(4 * p), value);
+      check(value == 0, $sformatf("RECLAIM_USED[%0d] %0d after the drain", p, signed'(value)));
+      for (int c = 0; c < 8; c++) begin
+        axil.read_ok(REG_CLASS_USED + 20'('h20 * p + 4 * c), value);
+        classes += signed'(value);
+      end
+    end
+    axil.read_ok(REG_SHARED_USED, value);
+    check(value == 0 && classes == 0, $sformatf("SHARED_USED %0d and class use %0d after the drain", signed'(value),
+                                                classes));
+    axil.read_ok(REG_IN_FLIGHT, value);
+    check(value == 0, $sformatf("IN_FLIGHT %0d after the drain", signed'(value)));
+  endtask
 
   function automatic void check_ready(int pipe, longint clocks);
     $display("tb_top: pipe %0d tready low on %0d of %0d clocks with a frame waiting", pipe, ready_low[pipe], clocks);
@@ -157,15 +228,21 @@
     int right_sent = 0;
     int wrong_total = 0;
     longint value;
+    bit [31:0] build;
     base_setup(n, tc, 1, 2, 8);
+    axil.read_ok(REG_BUILD, build);
     for (int bank = 0; bank < 2; bank++) begin
       for (int p = 0; p < 4; p++)
         cfg.iface(iface, p, bank, 1, mode_of(iface), offset_of(iface, p, n), per_round * length, 16383);
-      cfg.flow_contract(bound, flow, bank, 100000, 4000);
-      cfg.flow_contract(other, flow, bank, 100000, 4000);
+      if (build[0]) begin
+        cfg.flow_contract(bound, flow, bank, 100000, 4000);
+        cfg.flow_contract(other, flow, bank, 100000, 4000);
+      end
     end
-    cfg.flow_port(bound, flow, port);
-    cfg.flow_port(other, flow, port);
+    if (build[0]) begin
+      cfg.flow_port(bound, flow, port);
+      cfg.flow_port(other, flow, port);
+    end
     for (int i = 0; i < 4; i++) npu[i].avoid_boundaries = 1;
 
     // Each round starts early in a cycle of the port and targets d = 2
@@ -208,19 +285,23 @@
         offer(pe_wrong);
         offer(native);
         wrong_sent[be_wrong.port]++;
-        wrong_sent[port]++;
-        right_sent += 3;
+        if (build[0]) wrong_sent[port]++;
+        right_sent += build[0] ? 3 : 2;
       end
       wait_idle(4000);
     end
     drain(4 * tc * 2 / 5);
 
-    // Frame by frame: the other pipe's frames of the interface are wrong pipe, the rest leave
+    // Frame by frame: the other pipe's frames of the interface are wrong pipe,
+    // the rest leave, and without the regulator the parser drops PE frames first
     foreach (sent[tag]) begin
       tb_frame f = sent[tag];
       int id = f.model_id;
       bit wrong = f.iface == iface && f.pipe == other;
-      if (wrong) begin
+      if (f.cls == 9 && !build[0]) begin
+        check(gtm_verdict(id, V_DROP) == 6, $sformatf("PE frame %0d without the regulator: reason %0d", id,
+                                                      gtm_verdict(id, V_DROP)));
+      end else if (wrong) begin
         wrong_total++;
         check(gtm_verdict(id, V_DROP) == R_WRONG_PIPE,
               $sformatf("frame %0d of interface %0d on pipe %0d (class %0d): reason %0d, wrong pipe expected", id,
@@ -235,7 +316,7 @@
 
     // The counters count exactly the frames sent on the wrong pipe
     for (int p = 0; p < 4; p++) begin
-      axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_WRONG_PIPE), value);
+      read_drops(p, R_WRONG_PIPE, value);
       check(value == wrong_sent[p], $sformatf("port %0d: %0d wrong-pipe drops counted, %0d sent", p, value,
                                               wrong_sent[p]));
     end
@@ -332,10 +413,10 @@
 
     // Boundary drops just before and just after the swap, and the swap clock of each port
     while (!(gtm_bcount(0) == target - 1 && !gtm_quiet(0, clock + 300, 300))) @(posedge clk);
-    for (int p = 0; p < 4; p++) axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_BOUNDARY), left_before[p]);
+    for (int p = 0; p < 4; p++) read_drops(p, R_BOUNDARY, left_before[p]);
     watch_swap(before_swap, after_swap);
     wait_clocks(200);
-    for (int p = 0; p < 4; p++) axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_BOUNDARY), left_after[p]);
+    for (int p = 0; p < 4; p++) read_drops(p, R_BOUNDARY, left_after[p]);
     for (int p = 0; p < 4; p++)
       $display("tb_top: port %0d swapped between clocks %0d and %0d, %0d frames left at the boundary", p,
                before_swap[p], after_swap[p], left_after[p] - left_before[p]);
@@ -528,6 +609,7 @@
     int half_port = tc * 125 / 10 / 2 / 4;
     int byte_budget = half_port * 6 / 5;
     int alpha_code[8] = '{9, 9, 9, 9, 9, 8, 6, 3};
+    int refused_cells = (1514 + 63) / 64 / 4 + 1;
     longint per_clock_milli = longint'(half_port) * 1080 / (tc * 2 / 5);
     longint credit_milli[4][4];
     int next_length[4][4];
@@ -539,6 +621,8 @@
     longint class_full = 0;
     longint pool_open = 0;
     longint class_open = 0;
+    longint pool_full_seen = 0;
+    longint class_full_seen = 0;
     bit feeding = 1;
     int lost;
     int admitted;
@@ -577,6 +661,10 @@
         @(posedge clk);
       end
     join_none
+    sampling = 1;
+    fork
+      sample_occupancy(reserve, shared, 4 * refused_cells);
+    join_none
     wait_clocks(2 * tc * 2 / 5);
     for (int p = 0; p < 4; p++) begin
       detnet_bytes_start[p] = gtm_sent_bytes(p, 0);
@@ -595,37 +683,52 @@
     end
     feeding = 0;
     wait_idle(2000000);
+    sampling = 0;
+    wait fork;
+    $display("tb_top: %0d occupancy samples, peak shared use %0d of %0d, peak reserve use %0d %0d %0d %0d of %0d",
+             samples, shared_peak, shared, reserve_peak[0], reserve_peak[1], reserve_peak[2], reserve_peak[3],
+             reserve);
+    check(samples > 1000, "occupancy sampled too rarely");
     wait_clocks(longint'(dmax + 2) * tc * 2 / 5);
     lost = lost_detnet(admitted);
     $display("tb_top: %0d admitted DetNet frames, %0d lost, worst margin %0d ns", admitted, lost, worst_margin_ns);
     check(lost == 0 && admitted > 0, $sformatf("%0d of %0d admitted DetNet frames lost", lost, admitted));
-    drain(100);
-    track_margin = 0;
 
-    // The pool was exhausted, refusals are counted by reason, and no DetNet frame met a full reserve
+    // The pool holds about 2 MiB of best effort, which takes 50 us to leave
+    drain(60000);
+    track_margin = 0;
+    check_buffer_idle();
+
+    // Refusals by reason: the counters were compared with the model, which
+    // leaves open every admission near a limit, so the block's own counts
+    // must also show both best-effort reasons and no full reserve
     for (int p = 0; p < 4; p++) begin
       longint value;
+      read_drops(p, R_POOL_FULL, value);
+      pool_full_seen += value;
+      read_drops(p, R_CLASS_THRESHOLD, value);
+      class_full_seen += value;
       pool_full += gtm_drops(p, R_POOL_FULL);
       class_full += gtm_drops(p, R_CLASS_THRESHOLD);
       pool_open += gtm_drops_open(p, R_POOL_FULL);
       class_open += gtm_drops_open(p, R_CLASS_THRESHOLD);
-      axil.read64(REG_DROPS + 20'('h100 * p + 8 * R_RESERVE_FULL), value);
+      read_drops(p, R_RESERVE_FULL, value);
       check(value == 0 && gtm_drops(p, R_RESERVE_FULL) == 0,
             $sformatf("port %0d: %0d DetNet frames refused as reserve full, model %0d", p, value,
                       gtm_drops(p, R_RESERVE_FULL)));
     end
-    $display("tb_top: model refused %0d best-effort frames as pool full (%0d open) and %0d at a class threshold (%0d open)",
-             pool_full, pool_open, class_full, class_open);
-    check(pool_full > pool_open, "the shared pool was never certainly full");
-    check(class_full > class_open, "no class certainly met its threshold");
+    $display("tb_top: pool full counted %0d, model %0d with %0d open; class threshold counted %0d, model %0d with %0d open",
+             pool_full_seen, pool_full, pool_open, class_full_seen, class_full, class_open);
+    check(pool_full_seen > 0, "no best-effort frame was refused as pool full");
+    check(class_full_seen > 0, "no best-effort frame was refused at a class threshold");
     conclude();
   endtask
 
   // Everything at once: all pipes, transit, PE and best effort, frames of
   // 64 to 9,216 bytes, MAC backpressure, PTP steps, a swap and a reset
-  task automatic setup_random(int n, int tc, int flow);
+  task automatic setup_random(int n, int tc, int flow, int contract_bytes);
     base_setup(n, tc, 1, 3, 24);
-    setup_flows(flow, 30000, 400);
+    setup_flows(flow, contract_bytes, 400);
     for (int c = 0; c < 8; c++) cfg.alpha(c, 4 + c % 6);
     for (int p = 0; p < 4; p++) begin
       cfg.port_window(p, 1, 1, 2, 1, 2);
@@ -662,10 +765,11 @@
     int tc = 4000;
     int flow = 11;
     int first_part = frames / 4;
-    int total = 0;
+    int contract_bytes = 8000;
+    longint flow_bytes[4][longint];
     longint cells = 0;
     longint target;
-    setup_random(n, tc, flow);
+    setup_random(n, tc, flow, contract_bytes);
 
     // First part with a forward step in mid-cycle
     $display("tb_top: first part, %0d frames", first_part);
@@ -696,7 +800,7 @@
     bus_quiet_in_reset = 0;
     running = 1;
     last_progress = clock;
-    setup_random(n, tc, flow);
+    setup_random(n, tc, flow, contract_bytes);
 
     // Second part, long enough to wrap every free list, with a swap and two steps
     $display("tb_top: second part, %0d frames", frames - first_part);
@@ -714,11 +818,21 @@
     wait_idle(4000000);
     drain(6 * tc * 2 / 5);
 
-    // The second part alone stored more cells than the buffer holds
+    // The second part alone stored more cells than the buffer holds, and no
+    // flow got more than its contract out in one cycle
     foreach (sent[tag]) begin
-      int id = sent[tag].model_id;
-      total++;
+      tb_frame f = sent[tag];
+      int id = f.model_id;
       if (id >= 0 && gtm_verdict(id, V_DROP) == 0) cells += gtm_verdict(id, V_CELLS);
+      if (id >= 0 && f.cls == 9 && gtm_verdict(id, V_FATE) == 1 && gtm_verdict(id, V_DETNET) != 0)
+        flow_bytes[f.pipe][gtm_verdict(id, V_TARGET_B)] += f.length();
+    end
+    for (int pipe = 0; pipe < 4; pipe++) begin
+      check(flow_bytes[pipe].num() > 0, $sformatf("no frame of the flow of pipe %0d left", pipe));
+      foreach (flow_bytes[pipe][b])
+        check(flow_bytes[pipe][b] <= contract_bytes,
+              $sformatf("flow %0d of pipe %0d sent %0d bytes in count %0d, contract %0d", flow, pipe,
+                        flow_bytes[pipe][b], b, contract_bytes));
     end
     $display("tb_top: %0d frames in both parts, %0d cells admitted after the reset", frames, cells);
     check(frames > 16384 && cells > 16384, "the free lists wrapped");
