@@ -753,6 +753,16 @@ The testbench is made of these parts:
        over-budget counters of an interface and the matching drops. The peak
        of a cycle queue after ten 60-byte DetNet frames passed through it
        (ten cells), then 0 after its clearing read.
+   * - ``regs_handshakes``
+     - Write data before its address and the address before its data, each
+       answered 3 clocks after the later of the two. A read while a write
+       has only its address answers first with the old value. Write and read
+       responses, OKAY and SLVERR, held for 12 clocks by ``bready`` or
+       ``rready`` low stay unchanged, and the next access offered meanwhile
+       is taken only after the held response. A write and a read together,
+       on a register and on a counter, are served write first. Throughout,
+       ``awready``, ``wready`` and ``arready`` stay low while their access is
+       open.
 
 You run one test with ``make test TESTS=regs_irq``, and each takes under a
 minute in the simulator. The testbench also builds under Verilator for

@@ -1519,6 +1519,270 @@ module tb_regs;
     check(status[3:0] == 0, $sformatf("resynchronization bits 0x%01h without a step", status[3:0]));
   endtask
 
+  // Control port monitor: transfer clocks, held responses and closed readies
+  bit axil_rules;
+  longint aw_taken;
+  longint w_taken;
+  longint ar_taken;
+  longint b_taken;
+  longint r_taken;
+  bit write_address_open;
+  bit write_data_open;
+  bit read_open;
+  logic held_b;
+  logic [1:0] held_bresp;
+  logic held_r;
+  logic [31:0] held_rdata;
+  logic [1:0] held_rresp;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_address_open = 0;
+      write_data_open = 0;
+      read_open = 0;
+      held_b = 0;
+      held_r = 0;
+    end else begin
+      if (axil_rules) begin
+        // A response held by the master stays, unchanged
+        if (held_b)
+          check(axil_bvalid && axil_bresp == held_bresp, $sformatf("write response changed while held: bvalid %0d bresp %0d",
+                                                                   axil_bvalid, axil_bresp));
+        if (held_r)
+          check(axil_rvalid && axil_rdata == held_rdata && axil_rresp == held_rresp,
+                $sformatf("read response changed while held: rvalid %0d rdata 0x%08h", axil_rvalid, axil_rdata));
+
+        // Readies stay low while their access is open
+        if (write_address_open) check(!axil_awready, $sformatf("awready high at clock %0d with a write open", clock));
+        if (write_data_open) check(!axil_wready, $sformatf("wready high at clock %0d with a write open", clock));
+        if (read_open) check(!axil_arready, $sformatf("arready high at clock %0d with a read open", clock));
+      end
+      held_b = axil_bvalid && !axil_bready;
+      held_bresp = axil_bresp;
+      held_r = axil_rvalid && !axil_rready;
+      held_rdata = axil_rdata;
+      held_rresp = axil_rresp;
+      if (axil_awvalid && axil_awready) begin
+        aw_taken = clock;
+        write_address_open = 1;
+      end
+      if (axil_wvalid && axil_wready) begin
+        w_taken = clock;
+        write_data_open = 1;
+      end
+      if (axil_arvalid && axil_arready) begin
+        ar_taken = clock;
+        read_open = 1;
+      end
+      if (axil_bvalid && axil_bready) begin
+        b_taken = clock;
+        write_address_open = 0;
+        write_data_open = 0;
+      end
+      if (axil_rvalid && axil_rready) begin
+        r_taken = clock;
+        read_open = 0;
+      end
+    end
+  end
+
+  // Single channel transfers, each starting and ending on a falling edge
+  task automatic wait_bounded(longint start, string what);
+    if (clock - start > ACCESS_TIMEOUT) begin
+      $display("TEST FAILED %s got no handshake", what);
+      $fatal(1, "%s got no handshake in %0d clocks", what, ACCESS_TIMEOUT);
+    end
+  endtask
+
+  task automatic send_address(bit [19:0] addr);
+    longint start = clock;
+    axil_awvalid = 1;
+    axil_awaddr = addr;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, "write address");
+    end while (!axil_awready);
+    @(negedge clk);
+    axil_awvalid = 0;
+  endtask
+
+  task automatic send_data(bit [31:0] data);
+    longint start = clock;
+    axil_wvalid = 1;
+    axil_wdata = data;
+    axil_wstrb = 4'hF;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, "write data");
+    end while (!axil_wready);
+    @(negedge clk);
+    axil_wvalid = 0;
+  endtask
+
+  task automatic send_read_address(bit [19:0] addr);
+    longint start = clock;
+    axil_arvalid = 1;
+    axil_araddr = addr;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, "read address");
+    end while (!axil_arready);
+    @(negedge clk);
+    axil_arvalid = 0;
+  endtask
+
+  task automatic take_write_response(output bit [1:0] resp);
+    longint start = clock;
+    axil_bready = 1;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, "write response");
+    end while (!axil_bvalid);
+    resp = axil_bresp;
+    @(negedge clk);
+    axil_bready = 0;
+  endtask
+
+  task automatic take_read_response(output bit [31:0] data, output bit [1:0] resp);
+    longint start = clock;
+    axil_rready = 1;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, "read response");
+    end while (!axil_rvalid);
+    data = axil_rdata;
+    resp = axil_rresp;
+    @(negedge clk);
+    axil_rready = 0;
+  endtask
+
+  // Wait with ready low until a response is offered
+  task automatic wait_offered(bit read, string what);
+    longint start = clock;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, what);
+    end while (!(read ? axil_rvalid : axil_bvalid));
+    @(negedge clk);
+  endtask
+
+  // Test 5: control port handshakes
+  task automatic test_handshakes();
+    bit [31:0] value;
+    bit [1:0] resp;
+    wait_init();
+    axil_rules = 1;
+
+    // Data before address: the write answers 3 clocks after its address
+    $display("tb_regs: write data before its address, clock %0d", clock);
+    @(negedge clk);
+    send_data(32'h0000_1111);
+    repeat (4) @(negedge clk);
+    send_address(A_SHARED_CELLS);
+    take_write_response(resp);
+    check(resp == OKAY && w_taken < aw_taken && b_taken - aw_taken == LAT_REG_WRITE,
+          $sformatf("data taken at %0d, address at %0d, response %0d at %0d", w_taken, aw_taken, resp, b_taken));
+    expect_reg(A_SHARED_CELLS, '1, 32'h1111, "SHARED_CELLS after a write with its data first");
+
+    // Address before data: the write answers 3 clocks after its data
+    $display("tb_regs: write address before its data, clock %0d", clock);
+    send_address(A_SHARED_CELLS);
+    repeat (4) @(negedge clk);
+    send_data(32'h0000_2222);
+    take_write_response(resp);
+    check(resp == OKAY && aw_taken < w_taken && b_taken - w_taken == LAT_REG_WRITE,
+          $sformatf("address taken at %0d, data at %0d, response %0d at %0d", aw_taken, w_taken, resp, b_taken));
+    expect_reg(A_SHARED_CELLS, '1, 32'h2222, "SHARED_CELLS after a write with its address first");
+
+    // A half write lets a read go first, which sees the old value
+    $display("tb_regs: read while a write waits for its data, clock %0d", clock);
+    send_address(A_SHARED_CELLS);
+    send_read_address(A_SHARED_CELLS);
+    take_read_response(value, resp);
+    check(resp == OKAY && value == 32'h2222 && r_taken - ar_taken == LAT_REG_READ,
+          $sformatf("read beside a half write answered %0d with 0x%08h after %0d clocks", resp, value,
+                    r_taken - ar_taken));
+    send_data(32'h0000_3333);
+    take_write_response(resp);
+    check(resp == OKAY, "write completed after a read answered an error");
+    expect_reg(A_SHARED_CELLS, '1, 32'h3333, "SHARED_CELLS after the completed write");
+
+    // Held write responses, OKAY and SLVERR, keep the next write out
+    for (int k = 0; k < 2; k++) begin
+      bit [19:0] addr = k == 0 ? A_SHARED_CELLS : 20'h000FC;
+      longint held_taken;
+      $display("tb_regs: write response to 0x%05h held, clock %0d", addr, clock);
+      fork
+        send_address(addr);
+        send_data(32'h0000_4444 + k);
+      join
+      wait_offered(0, "held write response");
+      check(axil_bresp == (k == 0 ? OKAY : SLVERR), $sformatf("held write to 0x%05h answers %0d", addr, axil_bresp));
+      held_taken = aw_taken;
+      axil_awvalid = 1;
+      axil_awaddr = A_SHARED_CELLS;
+      axil_wvalid = 1;
+      axil_wdata = 32'h0000_5555 + k;
+      repeat (12) @(negedge clk);
+      check(aw_taken == held_taken && axil_bvalid, "next write taken while a response was held");
+      take_write_response(resp);
+      check(resp == (k == 0 ? OKAY : SLVERR), $sformatf("held write response changed to %0d", resp));
+      fork
+        send_address(A_SHARED_CELLS);
+        send_data(32'h0000_5555 + k);
+      join
+      check(aw_taken > b_taken && w_taken > b_taken, $sformatf(
+            "next write taken at %0d and %0d, the held response at %0d", aw_taken, w_taken, b_taken));
+      take_write_response(resp);
+      check(resp == OKAY, "write behind a held response answered an error");
+      expect_reg(A_SHARED_CELLS, '1, 32'h5555 + k, "SHARED_CELLS from the write behind a held response");
+    end
+
+    // Held read responses, OKAY and SLVERR, keep the next read out
+    for (int k = 0; k < 2; k++) begin
+      bit [19:0] addr = k == 0 ? A_ID : 20'h000FC;
+      longint held_taken;
+      $display("tb_regs: read response of 0x%05h held, clock %0d", addr, clock);
+      send_read_address(addr);
+      wait_offered(1, "held read response");
+      check(axil_rresp == (k == 0 ? OKAY : SLVERR) && axil_rdata == (k == 0 ? 32'h4754_4346 : 32'h0),
+            $sformatf("held read of 0x%05h answers %0d with 0x%08h", addr, axil_rresp, axil_rdata));
+      held_taken = ar_taken;
+      axil_arvalid = 1;
+      axil_araddr = A_SHARED_CELLS;
+      repeat (12) @(negedge clk);
+      check(ar_taken == held_taken && axil_rvalid, "next read taken while a read response was held");
+      take_read_response(value, resp);
+      check(resp == (k == 0 ? OKAY : SLVERR), $sformatf("held read response changed to %0d", resp));
+      send_read_address(A_SHARED_CELLS);
+      check(ar_taken > r_taken, $sformatf("next read taken at %0d, the held response at %0d", ar_taken, r_taken));
+      take_read_response(value, resp);
+      check(resp == OKAY && value == 32'h5556, $sformatf("read behind a held response answered %0d with 0x%08h",
+                                                          resp, value));
+    end
+
+    // A whole write and a read together: the write first, and the read sees it
+    $display("tb_regs: write and read together, clock %0d", clock);
+    for (int k = 0; k < 2; k++) begin
+      bit [19:0] addr = k == 0 ? A_ALPHA : A_CNT_SENT;
+      bit [1:0] wresp;
+      bit [1:0] rresp;
+      bit [31:0] rdata;
+      int wlat;
+      int rlat;
+      fork
+        axil_write_full(addr, 32'h1234_5678, 4'hF, 0, wresp, wlat);
+        axil_read_full(addr, 0, rdata, rresp, rlat);
+      join
+      check(wresp == OKAY && rresp == OKAY && last_r_clock > last_b_clock,
+            $sformatf("write and read of 0x%05h: responses %0d and %0d, at clocks %0d and %0d", addr, wresp, rresp,
+                      last_b_clock, last_r_clock));
+      check(rdata == (k == 0 ? 32'h1234_5678 : 32'h0), $sformatf("read beside a write of 0x%05h returns 0x%08h", addr,
+                                                                 rdata));
+    end
+    axil_rules = 0;
+  endtask
+
   // Test selection
   initial begin
     rst_n = 0;
@@ -1529,6 +1793,7 @@ module tb_regs;
     pending_step_ns = 0;
     drive_enable = 0;
     check_reset_levels = 0;
+    axil_rules = 0;
     for (int i = 0; i < 4; i++) begin
       s_tvalid[i] = 0;
       s_tdata[i] = '0;
@@ -1554,6 +1819,7 @@ module tb_regs;
       "regs_irq": test_irq();
       "regs_first_clock": test_first_clock();
       "regs_counters": test_counters();
+      "regs_handshakes": test_handshakes();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
