@@ -763,6 +763,17 @@ The testbench is made of these parts:
        on a register and on a counter, are served write first. Throughout,
        ``awready``, ``wready`` and ``arready`` stay low while their access is
        open.
+   * - ``regs_drops``
+     - Frames for every drop reason that traffic reaches in the default
+       build: bad ``tkeep``, giant, bad class, a missing tag and a
+       cycle not below N, wrong pipe, disabled interface, PE flow bound to
+       another port and PE contract of 0, over budget (two 60-byte frames
+       fit a byte budget of 150), late, reserve full, pool full and class
+       threshold. Every drop counter of every port then reads the count the
+       testbench sent for it, and 0 elsewhere. Late frames of one
+       interface sent on pipe 1 and, after ``IFACE_PIPE`` binds it to pipe
+       2, on pipe 2 are counted once in its late counter. Two frames of
+       9,212 bytes leave, and a frame of 9,300 is a giant.
 
 You run one test with ``make test TESTS=regs_irq``, and each takes under a
 minute in the simulator. The testbench also builds under Verilator for

@@ -220,6 +220,7 @@ module tb_regs;
     byte unsigned data[];
     bit [21:0] tuser;
     int port;
+    bit bad_keep;
   endclass
 
   tb_frame pipe_queue[4][$];
@@ -320,6 +321,8 @@ module tb_regs;
           s_tdata[i][8*k+:8] = base + k < size ? current[i].data[base+k] : 8'h00;
           s_tkeep[i][k] = base + k < size;
         end
+        // A hole in the first beat breaks the stream rules
+        if (current[i].bad_keep && beat_index[i] == 0) s_tkeep[i][63] = 1'b0;
       end
     end
   end
@@ -1783,6 +1786,121 @@ module tb_regs;
     axil_rules = 0;
   endtask
 
+  // Drops expected per port and reason, from what the testbench sent
+  longint expected_drops[4][22];
+
+  task automatic offer_counted(int pipe, tb_frame frame, int reason);
+    offer(pipe, frame);
+    if (reason != 0) expected_drops[frame.port][reason]++;
+  endtask
+
+  function automatic tb_frame make_pe(int length, int port, int iface, int flow, int mark);
+    tb_frame frame = make_mpls(length, port, iface, 0, mark);
+    frame.tuser = {4'd9, 10'(flow), 6'(iface), 2'(port)};
+    return frame;
+  endfunction
+
+  // Wait for the middle of a 10 us cycle and return the transmit cycle of a port
+  task automatic mid_cycle(int port, output int cycle);
+    bit [31:0] word;
+    longint start = clock;
+    while (!((ptp_ns % 10000) > 1000 && (ptp_ns % 10000) < 3000) && clock - start < 10000) @(posedge clk);
+    read_ok(A_SWAP + 20'(32'h20 * port + 8), word);
+    cycle = int'(word[6:4]);
+  endtask
+
+  // Test 6: drop reasons and interface counters from traffic
+  task automatic test_drops();
+    int cycle;
+    longint value;
+    wait_init();
+    setup_ports(4, 10000, 0, 3);
+    clear_traffic_counts();
+    foreach (expected_drops[p, r]) expected_drops[p][r] = 0;
+    for (int b = 0; b < 2; b++) begin
+      write_entry(b, 1, 1, 32'h3FFF_0001, 32'h00FF_FFFF);
+      write_entry(b, 3, 3, 32'h0064_0001, 32'h0000_0096);
+      write_entry(b, 5, 2, 32'h3FFF_0001, 32'h00FF_FFFF);
+      write_ok(port_reg(2, b, 'h00C), 32'h0201_0201);
+    end
+    drive_enable = 1;
+
+    // Parser drops and wrong pipe on pipe 1
+    $display("tb_regs: parser and wrong-pipe drops, clock %0d", clock);
+    for (int k = 0; k < 3; k++) begin
+      tb_frame frame = make_frame(200, 1, 1, k, 0, 100 + k);
+      frame.bad_keep = 1;
+      offer_counted(1, frame, 3);
+    end
+    for (int k = 0; k < 2; k++) offer_counted(1, make_frame(9300, 1, 1, 2, 0, 110 + k), 2);
+    for (int k = 0; k < 2; k++) offer_counted(1, make_frame(9212, 1, 1, 3, 0, 120 + k), 0);
+    for (int k = 0; k < 3; k++) offer_counted(1, make_frame(100, 1, 1, 8, 0, 130 + k), 5);
+    for (int k = 0; k < 4; k++) offer_counted(1, make_mpls(100, 1, 1, 5 + k % 3, 140 + k), 5);
+    for (int k = 0; k < 5; k++) offer_counted(1, make_frame(100, 1, 0, k, 0, 150 + k), 14);
+    for (int k = 0; k < 3; k++) offer_counted(1, make_frame(80, 1, 1, 13, 0, 160 + k), 4);
+
+    // Disabled interface, and regulator drops of PE frames
+    for (int k = 0; k < 4; k++) offer_counted(2, make_mpls(100, 2, 2, k, 200 + k), 13);
+    for (int k = 0; k < 3; k++) offer_counted(0, make_pe(100, 1, 0, 3, 300 + k), 9);
+    for (int k = 0; k < 2; k++) offer_counted(0, make_pe(100, 0, 0, 3, 310 + k), 8);
+    drain(2000);
+
+    // Budget of interface 3 to port 3: two 60-byte frames fit in 150 bytes
+    $display("tb_regs: interface budget, clock %0d", clock);
+    mid_cycle(3, cycle);
+    for (int k = 0; k < 4; k++) offer_counted(3, make_mpls(60, 3, 3, (cycle + 2) % 4, 400 + k), k < 2 ? 0 : 12);
+    wait_clocks(3 * 4000);
+    drain(500);
+
+    // Late frames of interface 5 on pipe 1, then on pipe 2 after a rebinding
+    $display("tb_regs: interface counters across pipes, clock %0d", clock);
+    write_ok(A_IFACE_PIPE, 32'h0000_04E4);
+    mid_cycle(2, cycle);
+    for (int k = 0; k < 3; k++) offer_counted(1, make_mpls(80, 2, 5, cycle, 500 + k), 10);
+    drain(300);
+    write_ok(A_IFACE_PIPE, 32'h0000_08E4);
+    mid_cycle(2, cycle);
+    for (int k = 0; k < 2; k++) offer_counted(2, make_mpls(80, 2, 5, cycle, 510 + k), 10);
+    offer_counted(1, make_mpls(80, 2, 5, cycle, 520), 14);
+    drain(300);
+    write_ok(A_IFACE_PIPE, 32'h0000_00E4);
+
+    // Admission: reserve, pool and class threshold
+    $display("tb_regs: admission drops, clock %0d", clock);
+    write_ok(A_RESERVE_CELLS + 20'h4, 0);
+    for (int k = 0; k < 3; k++) offer_counted(1, make_mpls(100, 1, 1, k, 600 + k), 15);
+    drain(300);
+    write_ok(A_RESERVE_CELLS + 20'h4, 2000);
+    write_ok(A_SHARED_CELLS, 0);
+    for (int k = 0; k < 4; k++) offer_counted(0, make_frame(100, 0, 0, k, 0, 700 + k), 16);
+    drain(300);
+    write_ok(A_SHARED_CELLS, 64);
+    write_ok(A_ALPHA, 32'h8888_8880);
+    for (int k = 0; k < 3; k++) offer_counted(0, make_frame(1000, 0, 0, 0, 0, 800 + k), 17);
+    drain(300);
+    write_ok(A_SHARED_CELLS, 6000);
+    write_ok(A_ALPHA, 32'h8888_8888);
+
+    // Every drop counter, and the sent counters
+    $display("tb_regs: reading every drop counter, clock %0d", clock);
+    for (int p = 0; p < 4; p++)
+      for (int r = 1; r < 22; r++)
+        expect_counter(A_CNT_DROP + 20'(32'h100 * p + 8 * r), expected_drops[p][r],
+                       $sformatf("drops of port %0d for reason %0d", p, r));
+    expect_counter(A_CNT_IFACE + 20'(32'h80 * 3 + 32'h20 * 3 + 16), 2, "over-budget frames of interface 3 to port 3");
+    expect_counter(A_CNT_IFACE + 20'(32'h80 * 5 + 32'h20 * 2), 5, "late frames of interface 5 to port 2, two pipes");
+    expect_counter(A_CNT_IFACE + 20'(32'h80 * 5 + 32'h20 * 2 + 8), 0, "early frames of interface 5 to port 2");
+    expect_counter(A_CNT_SENT + 20'(32'h40 * 1 + 32'h20), 2, "best-effort frames sent on port 1");
+    expect_counter(A_CNT_SENT + 20'(32'h40 * 1 + 32'h28), 2 * 9212, "best-effort bytes sent on port 1");
+    expect_counter(A_CNT_SENT + 20'(32'h40 * 3), 2, "DetNet frames sent on port 3");
+    for (int p = 0; p < 4; p++) begin
+      read64(A_CNT_SENT + 20'(32'h40 * p), value);
+      check(egress_count[p] == value + (p == 1 ? 2 : 0) && egress_aborts[p] == 0,
+            $sformatf("port %0d: %0d frames and %0d aborts at the MAC, %0d DetNet frames counted", p, egress_count[p],
+                      egress_aborts[p], value));
+    end
+  endtask
+
   // Test selection
   initial begin
     rst_n = 0;
@@ -1820,6 +1938,7 @@ module tb_regs;
       "regs_first_clock": test_first_clock();
       "regs_counters": test_counters();
       "regs_handshakes": test_handshakes();
+      "regs_drops": test_drops();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
