@@ -27,11 +27,12 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 FLIST = [sys.executable, os.path.join(HERE, "flist.py")]
 HOOK = os.path.join(HERE, "coverage_hook.sh")
 SHIPPED_LISTS = ["rtl/gt_tcqf.f", "rtl/gt_tcqf_mpls.f"]
-# The model is compiled at -O1, which builds the top-level testbenches in about
-# half the time of the default -Os and runs them nearly as fast
+# The model is compiled at -O1, which builds in about half the time of the
+# default -Os. Output groups are off, because with one build job Verilator
+# would join the whole model into one file of over 100 MB.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
              "--x-assign", "unique", "--x-initial", "unique",
-             "--coverage-line", "--coverage-user", "-j", "1",
+             "--coverage-line", "--coverage-user", "-j", "1", "--output-groups", "0",
              "-MAKEFLAGS", "OPT_FAST=-O1"]
 COVER_MODULE = "dv/coverage/gt_tb_cover.sv"
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
