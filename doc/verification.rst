@@ -774,6 +774,28 @@ The testbench is made of these parts:
        interface sent on pipe 1 and, after ``IFACE_PIPE`` binds it to pipe
        2, on pipe 2 are counted once in its late counter. Two frames of
        9,212 bytes leave, and a frame of 9,300 is a giant.
+   * - ``regs_errors``
+     - ``ERROR_STATUS``, ``ERROR_MASK``, ``HEALTH`` and the three error
+       counters at reset. ``INJECT`` code 5, three times and once with bit 4
+       set, raises bits 0, 1 and 3 once each, counts one in each counter and
+       leaves ``HEALTH`` and ``IRQ_STATUS`` alone. ``irq`` follows every mask
+       and clear write of ``ERROR_STATUS`` and ``ERROR_MASK`` on the next
+       clock, also while ``IRQ_STATUS`` is clear. Forty one-beat DetNet
+       frames through one cycle queue: after a single-bit block injection
+       all leave in order and bit 8 and the corrected counter show one
+       error, and after a double-bit injection only the 8 of the head block
+       leave, with ``ERROR_STATUS`` bit 2, ``IRQ_STATUS`` bit 10, ``HEALTH``
+       bit 0 and one pointer error. Reset clears them all.
+   * - ``regs_occupancy``
+     - Every occupancy register after initialization, unchanged by writes,
+       with SLVERR on the unlisted addresses of the range. The group floor
+       follows its formula from the settings and ``RESERVE_USED``. Thirty
+       one-beat DetNet frames waiting for a later cycle are charged 30 cells
+       to their port's reserve and missing from the free cells. Best effort
+       of one class behind a stalled MAC is charged equally to
+       ``SHARED_USED`` and its ``CLASS_USED``, and the free cells make up
+       the rest of the buffer. ``IN_FLIGHT`` reads 0 at every quiet point,
+       and every account returns to 0 once the frames have left.
 
 You run one test with ``make test TESTS=regs_irq``, and each takes under a
 minute in the simulator. The testbench also builds under Verilator for

@@ -1901,6 +1901,277 @@ module tb_regs;
     end
   endtask
 
+  // Error status, health and occupancy
+  localparam bit [19:0] A_ERROR_STATUS = 20'h00200;
+  localparam bit [19:0] A_ERROR_MASK = 20'h00204;
+  localparam bit [19:0] A_HEALTH = 20'h00208;
+  localparam bit [19:0] A_FREE_CELLS = 20'h00210;
+  localparam bit [19:0] A_RESERVE_USED = 20'h00220;
+  localparam bit [19:0] A_RECLAIM_USED = 20'h00230;
+  localparam bit [19:0] A_SHARED_USED = 20'h00240;
+  localparam bit [19:0] A_IN_FLIGHT = 20'h00244;
+  localparam bit [19:0] A_BLOCKS_USED = 20'h00248;
+  localparam bit [19:0] A_GROUP_FLOOR = 20'h0024C;
+  localparam bit [19:0] A_CLASS_USED = 20'h00280;
+  localparam bit [19:0] A_CNT_LOST_DESCRIPTOR = 20'h80560;
+  localparam bit [19:0] A_CNT_BLOCK_OVERRUN = 20'h80568;
+  localparam bit [19:0] A_CNT_PAIRING = 20'h80570;
+  localparam int BLOCKS_AFTER_RESET = 76;
+
+  function automatic int group_cells();
+`ifdef GT_LAYOUT_BUILD
+    return 256;
+`else
+    return 4096;
+`endif
+  endfunction
+
+  // Group floor from the settings and the reserve accounts
+  function automatic int group_floor(int reserve[4], int shared_cells, int reserve_used[4]);
+    int unused = 0;
+    int total = 0;
+    int headroom;
+    for (int p = 0; p < 4; p++) begin
+      unused += reserve[p] > reserve_used[p] ? reserve[p] - reserve_used[p] : 0;
+      total += reserve[p];
+    end
+    headroom = 4 * group_cells() - total - shared_cells;
+    if (headroom < 0) headroom = 0;
+    return (unused + headroom) / 4;
+  endfunction
+
+  // Occupancy registers against expected accounts; free cells by their sum
+  task automatic expect_occupancy(int reserve_used[4], int shared_used, int class_used[4][8], int reserve[4],
+                                  int shared_cells, string when);
+    bit [31:0] value;
+    int free_sum = 0;
+    for (int g = 0; g < 4; g++) begin
+      read_ok(A_FREE_CELLS + 20'(4 * g), value);
+      check(value <= group_cells(), $sformatf("%s: FREE_CELLS[%0d] reads %0d", when, g, value));
+      free_sum += int'(value);
+    end
+    check(free_sum == 4 * group_cells() - shared_used - reserve_used[0] - reserve_used[1] - reserve_used[2] -
+          reserve_used[3], $sformatf("%s: free cells sum to %0d", when, free_sum));
+    for (int p = 0; p < 4; p++) begin
+      expect_reg(A_RESERVE_USED + 20'(4 * p), '1, 32'(reserve_used[p]), $sformatf("%s: RESERVE_USED[%0d]", when, p));
+      expect_reg(A_RECLAIM_USED + 20'(4 * p), '1, 0, $sformatf("%s: RECLAIM_USED[%0d]", when, p));
+      for (int c = 0; c < 8; c++)
+        expect_reg(A_CLASS_USED + 20'(32'h20 * p + 4 * c), '1, 32'(class_used[p][c]),
+                   $sformatf("%s: CLASS_USED[%0d][%0d]", when, p, c));
+    end
+    expect_reg(A_SHARED_USED, '1, 32'(shared_used), {when, ": SHARED_USED"});
+    expect_reg(A_IN_FLIGHT, '1, 0, {when, ": IN_FLIGHT"});
+    expect_reg(A_GROUP_FLOOR, 32'hFFFF, 32'(group_floor(reserve, shared_cells, reserve_used)), {when, ": GROUP_FLOOR"});
+    expect_reg(A_HEALTH, '1, 0, {when, ": HEALTH"});
+  endtask
+
+  // Test 7: occupancy registers at reset and at quiet points of known traffic
+  task automatic test_occupancy();
+    int reserve[4] = '{0, 0, 0, 0};
+    int reserve_used[4] = '{0, 0, 0, 0};
+    int class_used[4][8];
+    int cycle;
+    bit [31:0] value;
+    bit [31:0] shared_used;
+    bit [31:0] class_three;
+    int free_sum;
+    foreach (class_used[p, c]) class_used[p][c] = 0;
+    wait_init();
+
+    // Reset values, and writes that change nothing
+    $display("tb_regs: occupancy after initialization, clock %0d", clock);
+    for (int g = 0; g < 4; g++)
+      expect_reg(A_FREE_CELLS + 20'(4 * g), '1, 32'(group_cells()), $sformatf("FREE_CELLS[%0d] after reset", g));
+    expect_reg(A_BLOCKS_USED, '1, BLOCKS_AFTER_RESET, "BLOCKS_USED after reset");
+    expect_occupancy(reserve_used, 0, class_used, reserve, 0, "after reset");
+    for (bit [19:0] a = A_ERROR_STATUS + 8; a < A_CLASS_USED + 20'h80; a += 4) begin
+      bit [1:0] resp;
+      int latency;
+      bit listed = a == A_HEALTH || (a >= A_FREE_CELLS && a < A_FREE_CELLS + 16) ||
+          (a >= A_RESERVE_USED && a <= A_GROUP_FLOOR) || a >= A_CLASS_USED;
+      axil_write_full(a, 32'hFFFF_FFFF, 4'hF, 0, resp, latency);
+      check(resp == (listed ? OKAY : SLVERR), $sformatf("write to 0x%05h answered %0d", a, resp));
+      axil_read_full(a, 0, value, resp, latency);
+      check(resp == (listed ? OKAY : SLVERR) && (listed || value == 0),
+            $sformatf("read of 0x%05h answered %0d with 0x%08h", a, resp, value));
+      check(!listed || latency == LAT_REG_READ, $sformatf("read of 0x%05h took %0d clocks", a, latency));
+    end
+    expect_occupancy(reserve_used, 0, class_used, reserve, 0, "after writes to read-only registers");
+
+    // Settings alone move the group floor
+    setup_ports(4, 10000, 0, 3);
+    reserve = '{2000, 2000, 2000, 2000};
+    expect_occupancy(reserve_used, 0, class_used, reserve, 6000, "after the settings");
+    for (int b = 0; b < 2; b++) write_entry(b, 0, 2, 32'h3FFF_0001, 32'h00FF_FFFF);
+    clear_traffic_counts();
+    drive_enable = 1;
+
+    // DetNet frames of one beat, one cell each, wait in their cycle queue
+    $display("tb_regs: DetNet frames held for a later cycle, clock %0d", clock);
+    mid_cycle(2, cycle);
+    for (int k = 0; k < 30; k++) offer(0, make_mpls(64, 2, 0, (cycle + 3) % 4, 900 + k));
+    wait_clocks(300);
+    reserve_used[2] = 30;
+    check(egress_count[2] == 0, "DetNet frames left before their cycle");
+    expect_occupancy(reserve_used, 0, class_used, reserve, 6000, "30 frames queued on port 2");
+    read_ok(A_BLOCKS_USED, value);
+    check(value >= BLOCKS_AFTER_RESET, $sformatf("BLOCKS_USED reads %0d with frames queued", value));
+    wait_clocks(3 * 4000);
+    drain(500);
+    reserve_used[2] = 0;
+    check(egress_count[2] == 30, $sformatf("%0d of 30 DetNet frames left", egress_count[2]));
+    expect_occupancy(reserve_used, 0, class_used, reserve, 6000, "after the DetNet frames left");
+
+    // Best effort behind a stalled MAC, then released
+    $display("tb_regs: best effort behind a stalled MAC, clock %0d", clock);
+    @(negedge clk);
+    m_tready[1] = 0;
+    for (int k = 0; k < 200; k++) offer(1, make_frame(60, 1, 1, 3, 0, 2000 + k));
+    wait_clocks(300);
+    read_ok(A_SHARED_USED, shared_used);
+    read_ok(A_CLASS_USED + 20'h2C, class_three);
+    free_sum = 0;
+    for (int g = 0; g < 4; g++) begin
+      read_ok(A_FREE_CELLS + 20'(4 * g), value);
+      free_sum += int'(value);
+    end
+    $display("tb_regs: %0d cells charged to class 3 of port 1 with the MAC stalled", shared_used);
+    check(shared_used == class_three && shared_used > 0 && shared_used <= 200,
+          $sformatf("SHARED_USED %0d and CLASS_USED[1][3] %0d with 200 one-cell frames held", shared_used, class_three));
+    check(free_sum + int'(shared_used) == 4 * group_cells(), $sformatf("free cells %0d and shared %0d", free_sum,
+                                                                      shared_used));
+    expect_reg(A_IN_FLIGHT, '1, 0, "IN_FLIGHT with the MAC stalled");
+    expect_reg(A_GROUP_FLOOR, 32'hFFFF, 32'(group_floor(reserve, 6000, reserve_used)), "GROUP_FLOOR, MAC stalled");
+    @(negedge clk);
+    m_tready[1] = 1;
+    drain(500);
+    check(egress_count[1] == 200, $sformatf("%0d of 200 best-effort frames left", egress_count[1]));
+    expect_occupancy(reserve_used, 0, class_used, reserve, 6000, "after the best-effort frames left");
+  endtask
+
+  // Frames of one cycle queue through the descriptor blocks
+  task automatic send_block_frames(int count, int mark, output int cycle);
+    mid_cycle(0, cycle);
+    for (int k = 0; k < count; k++) offer(0, make_mpls(64, 0, 0, (cycle + 2) % 4, mark + k));
+    wait_clocks(3 * 4000);
+    drain(500);
+  endtask
+
+  // Test 8: error causes, their mask, counters and health
+  task automatic test_errors();
+    bit [31:0] value;
+    int cycle;
+    wait_init();
+
+    // Reset values
+    expect_reg(A_ERROR_STATUS, '1, 0, "ERROR_STATUS after reset");
+    expect_reg(A_ERROR_MASK, '1, 32'hF, "ERROR_MASK after reset");
+    expect_reg(A_HEALTH, '1, 0, "HEALTH after reset");
+    expect_counter(A_CNT_LOST_DESCRIPTOR, 0, "lost descriptors after reset");
+    expect_counter(A_CNT_BLOCK_OVERRUN, 0, "block overruns after reset");
+    expect_counter(A_CNT_PAIRING, 0, "pairing errors after reset");
+    write_ok(A_ERROR_MASK, 32'hFFFF_FFFF);
+    expect_reg(A_ERROR_MASK, '1, 32'hF, "ERROR_MASK writable bits");
+    write_ok(A_ERROR_STATUS, 32'hFFFF_FFFF);
+    expect_reg(A_ERROR_STATUS, '1, 0, "ERROR_STATUS after writing ones");
+    write_ok(A_IRQ_STATUS, IRQ_ALL);
+    write_ok(A_IRQ_MASK, 32'h0);
+    check_irq_level("every interrupt unmasked and clear");
+
+    // Injected reporting events, masked at first
+    $display("tb_regs: injected error reports, clock %0d", clock);
+    for (int round = 1; round <= 3; round++) begin
+      write_ok(A_INJECT, round == 2 ? 32'h1B : 32'h0B);
+      expect_reg(A_INJECT, '1, round == 2 ? 32'h1A : 32'h0A, "INJECT after go with code 5");
+      expect_reg(A_ERROR_STATUS, '1, 32'hB, "ERROR_STATUS after the injected reports");
+      expect_reg(A_HEALTH, '1, 0, "HEALTH after the injected reports");
+      expect_reg(A_IRQ_STATUS, '1, 0, "IRQ_STATUS after the injected reports");
+      expect_counter(A_CNT_LOST_DESCRIPTOR, round, "lost descriptors");
+      expect_counter(A_CNT_BLOCK_OVERRUN, round, "block overruns");
+      expect_counter(A_CNT_PAIRING, round, "pairing errors");
+      check(irq == 0, "irq high with every error cause masked");
+      if (round == 1) begin
+        write_irq_step(A_ERROR_MASK, 32'hE, 0, 1, "unmask error bit 0");
+        write_irq_step(A_ERROR_STATUS, 32'h1, 1, 0, "clear error bit 0");
+        expect_reg(A_ERROR_STATUS, '1, 32'hA, "ERROR_STATUS after clearing bit 0");
+        write_irq_step(A_ERROR_MASK, 32'h0, 0, 1, "unmask every error bit");
+        write_irq_step(A_ERROR_STATUS, 32'h4, 1, 1, "write 1 to clear bit 2");
+        write_irq_step(A_ERROR_STATUS, 32'h2, 1, 1, "clear bit 1 with bit 3 set");
+        write_irq_step(A_ERROR_MASK, 32'h8, 1, 0, "mask bit 3");
+        write_irq_step(A_ERROR_MASK, 32'h0, 0, 1, "unmask bit 3");
+        write_irq_step(A_ERROR_STATUS, 32'h8, 1, 0, "clear bit 3");
+      end else begin
+        write_irq_step(A_ERROR_MASK, 32'h0, 0, 1, "unmask every error bit");
+        write_irq_step(A_ERROR_STATUS, 32'hB, 1, 0, "clear every error bit");
+      end
+      expect_reg(A_ERROR_STATUS, '1, 0, "ERROR_STATUS after the clears");
+      write_ok(A_ERROR_MASK, 32'hF);
+    end
+
+    // Both status registers drive irq
+    write_ok(A_ERROR_MASK, 32'h0);
+    write_ok(A_INJECT, 32'h0B);
+    write_irq_step(A_INJECT, 32'h0, 1, 1, "INJECT write with the error bits set");
+    write_ok(A_IRQ_MASK, 32'h0);
+    setup_ports(4, 10000, 0, 3);
+    for (int b = 0; b < 2; b++) write_entry(b, 0, 0, 32'h3FFF_0001, 32'h00FF_FFFF);
+    write_irq_step(A_ERROR_STATUS, 32'hB, 1, 0, "clear the error bits with no interrupt bit set");
+    clear_traffic_counts();
+    drive_enable = 1;
+
+    // A single-bit error in a descriptor block is corrected
+    $display("tb_regs: single-bit error in a descriptor block, clock %0d", clock);
+    write_ok(A_INJECT, 32'h07);
+    send_block_frames(40, 1100, cycle);
+    check(egress_count[0] == 40 && egress_aborts[0] == 0,
+          $sformatf("%0d of 40 frames left, %0d aborted, after a single-bit block error", egress_count[0],
+                    egress_aborts[0]));
+    for (int k = 0; k < egress_frames[0].size(); k++) begin
+      tb_frame frame = egress_frames[0][k];
+      check(frame.data.size() == 64 && {frame.data[8], frame.data[9], frame.data[10], frame.data[11]} == 32'(1100 + k),
+            $sformatf("frame %0d after a single-bit block error is out of order or changed", k));
+    end
+    expect_reg(A_IRQ_STATUS, '1, 32'h100, "IRQ_STATUS after a corrected block error");
+    expect_counter(A_CNT_ECC_CORRECTED, 1, "corrected errors after a block error");
+    expect_reg(A_ERROR_STATUS, '1, 0, "ERROR_STATUS after a corrected block error");
+    expect_reg(A_HEALTH, '1, 0, "HEALTH after a corrected block error");
+    write_irq_step(A_IRQ_STATUS, 32'h100, 1, 0, "clear the corrected-error bit");
+
+    // A double-bit error in a descriptor block stops the queue manager
+    $display("tb_regs: double-bit error in a descriptor block, clock %0d", clock);
+    clear_traffic_counts();
+    write_ok(A_INJECT, 32'h17);
+    send_block_frames(40, 1200, cycle);
+    read_ok(A_ERROR_STATUS, value);
+    check(value == 32'h4, $sformatf("ERROR_STATUS 0x%01h after a double-bit block error", value));
+    read_ok(A_IRQ_STATUS, value);
+    check(value == 32'h400, $sformatf("IRQ_STATUS 0x%03h after a double-bit block error", value));
+    expect_reg(A_HEALTH, '1, 32'h1, "HEALTH after a double-bit block error");
+    expect_counter(A_CNT_ECC_FATAL, 1, "pointer errors after a double-bit block error");
+    check(irq == 1, "irq low after a double-bit block error");
+    $display("tb_regs: %0d of 40 frames left after a double-bit block error", egress_count[0]);
+    check(egress_count[0] == 8, $sformatf("%0d frames left, expected the 8 of the head block", egress_count[0]));
+    for (int k = 0; k < egress_frames[0].size(); k++) begin
+      tb_frame frame = egress_frames[0][k];
+      check({frame.data[8], frame.data[9], frame.data[10], frame.data[11]} == 32'(1200 + k),
+            $sformatf("frame %0d ahead of the bad block is out of order", k));
+    end
+    write_irq_step(A_ERROR_STATUS, 32'h4, 1, 1, "clear error bit 2 with interrupt bit 10 set");
+    expect_reg(A_HEALTH, '1, 32'h1, "HEALTH after clearing the error bit");
+
+    // Reset clears the health and the counters
+    reset_dut(8);
+    wait_init();
+    expect_reg(A_ERROR_STATUS, '1, 0, "ERROR_STATUS after reset");
+    expect_reg(A_ERROR_MASK, '1, 32'hF, "ERROR_MASK after reset");
+    expect_reg(A_HEALTH, '1, 0, "HEALTH after reset");
+    expect_counter(A_CNT_ECC_FATAL, 0, "pointer errors after reset");
+    expect_counter(A_CNT_LOST_DESCRIPTOR, 0, "lost descriptors after reset");
+    expect_counter(A_CNT_BLOCK_OVERRUN, 0, "block overruns after reset");
+    expect_counter(A_CNT_PAIRING, 0, "pairing errors after reset");
+    check(irq == 0, "irq after reset");
+  endtask
+
   // Test selection
   initial begin
     rst_n = 0;
@@ -1939,6 +2210,8 @@ module tb_regs;
       "regs_counters": test_counters();
       "regs_handshakes": test_handshakes();
       "regs_drops": test_drops();
+      "regs_occupancy": test_occupancy();
+      "regs_errors": test_errors();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
