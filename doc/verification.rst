@@ -796,6 +796,14 @@ The testbench is made of these parts:
        ``SHARED_USED`` and its ``CLASS_USED``, and the free cells make up
        the rest of the buffer. ``IN_FLIGHT`` reads 0 at every quiet point,
        and every account returns to 0 once the frames have left.
+   * - ``regs_reset_held``
+     - Reset 300 clocks into initialization, with an interface table write
+       waiting for it. After reset the first-clock write and read complete,
+       initialization runs again and sets bit 11 once, and the waiting
+       write never reaches the table. Then resets while a write response,
+       and then a read response, is held by ``bready`` or ``rready`` low:
+       the reset monitor sees every valid and ready low, and the first-clock
+       access gets its own response.
 
 You run one test with ``make test TESTS=regs_irq``, and each takes under a
 minute in the simulator. The testbench also builds under Verilator for

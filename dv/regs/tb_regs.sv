@@ -2172,6 +2172,61 @@ module tb_regs;
     check(irq == 0, "irq after reset");
   endtask
 
+  // Test 9: reset during initialization and with responses held
+  task automatic test_reset_held();
+    bit [31:0] value;
+    bit [1:0] resp;
+    check_reset_levels = 1;
+    axil_rules = 1;
+
+    // Reset in the middle of initialization, with a table write waiting for it
+    $display("tb_regs: reset during initialization, clock %0d", clock);
+    wait_clocks(300);
+    expect_reg(A_INIT_STATUS, '1, 0, "INIT_STATUS 300 clocks after reset");
+    @(negedge clk);
+    axil_awvalid = 1;
+    axil_awaddr = iface_entry(1, 7, 1) + 4;
+    axil_wvalid = 1;
+    axil_wdata = 32'h00AB_CDEF;
+    axil_wstrb = 4'hF;
+    axil_bready = 1;
+    @(negedge clk);
+    axil_awvalid = 0;
+    axil_wvalid = 0;
+    wait_clocks(100);
+    check(!axil_bvalid && write_address_open, "table write answered before initialization ended");
+    write_ok(A_IRQ_MASK, IRQ_ALL & ~(32'h1 << IRQ_INIT_DONE));
+    reset_dut(6);
+    first_clock_access(32'h0000_0A5A);
+    expect_reg(A_INIT_STATUS, '1, 0, "INIT_STATUS after a reset during initialization");
+    wait_init();
+    expect_reg(A_IRQ_STATUS, '1, 32'h800, "IRQ_STATUS once initialization ends again");
+    expect_reg(iface_entry(1, 7, 1), 32'h71, 0, "entry whose write waited when reset came");
+    check(irq == 0, "irq high with the initialization bit masked again by reset");
+
+    // Reset with a write response held, then with a read response held
+    for (int k = 0; k < 2; k++) begin
+      $display("tb_regs: reset with a %s response held, clock %0d", k == 0 ? "write" : "read", clock);
+      if (k == 0) begin
+        fork
+          send_address(A_ALPHA);
+          send_data(32'h6666_6666);
+        join
+        wait_offered(0, "write response before reset");
+      end else begin
+        send_read_address(A_ID);
+        wait_offered(1, "read response before reset");
+      end
+      wait_clocks(5);
+      reset_dut(3);
+      check(!axil_bvalid && !axil_rvalid, "a response held before reset is still offered after it");
+      first_clock_access(32'h0000_0B00 + k);
+      wait_init();
+      expect_reg(A_ALPHA, '1, 0, "ALPHA after a reset");
+    end
+    axil_rules = 0;
+  endtask
+
   // Test selection
   initial begin
     rst_n = 0;
@@ -2212,6 +2267,7 @@ module tb_regs;
       "regs_drops": test_drops();
       "regs_occupancy": test_occupancy();
       "regs_errors": test_errors();
+      "regs_reset_held": test_reset_held();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
