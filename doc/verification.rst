@@ -863,6 +863,57 @@ The testbench is made of these parts:
        over-budget counters of an interface and the matching drops. The peak
        of a cycle queue after ten 60-byte DetNet frames passed through it
        (ten cells), then 0 after its clearing read.
+   * - ``regs_handshakes``
+     - Write data before its address and the address before its data, each
+       answered 3 clocks after the later of the two. A read while a write
+       has only its address answers first with the old value. Write and read
+       responses, OKAY and SLVERR, held for 12 clocks by ``bready`` or
+       ``rready`` low stay unchanged, and the next access offered meanwhile
+       is taken only after the held response. A write and a read together,
+       on a register and on a counter, are served write first. Throughout,
+       ``awready``, ``wready`` and ``arready`` stay low while their access is
+       open.
+   * - ``regs_drops``
+     - Frames for every drop reason that traffic reaches in the default
+       build: bad ``tkeep``, giant, bad class, a missing tag and a
+       cycle not below N, wrong pipe, disabled interface, PE flow bound to
+       another port and PE contract of 0, over budget (two 60-byte frames
+       fit a byte budget of 150), late, reserve full, pool full and class
+       threshold. Every drop counter of every port then reads the count the
+       testbench sent for it, and 0 elsewhere. Late frames of one
+       interface sent on pipe 1 and, after ``IFACE_PIPE`` binds it to pipe
+       2, on pipe 2 are counted once in its late counter. Two frames of
+       9,212 bytes leave, and a frame of 9,300 is a giant.
+   * - ``regs_errors``
+     - ``ERROR_STATUS``, ``ERROR_MASK``, ``HEALTH`` and the three error
+       counters at reset. ``INJECT`` code 5, three times and once with bit 4
+       set, raises bits 0, 1 and 3 once each, counts one in each counter and
+       leaves ``HEALTH`` and ``IRQ_STATUS`` alone. ``irq`` follows every mask
+       and clear write of ``ERROR_STATUS`` and ``ERROR_MASK`` on the next
+       clock, also while ``IRQ_STATUS`` is clear. Forty one-beat DetNet
+       frames through one cycle queue: after a single-bit block injection
+       all leave in order and bit 8 and the corrected counter show one
+       error, and after a double-bit injection only the 8 of the head block
+       leave, with ``ERROR_STATUS`` bit 2, ``IRQ_STATUS`` bit 10, ``HEALTH``
+       bit 0 and one pointer error. Reset clears them all.
+   * - ``regs_occupancy``
+     - Every occupancy register after initialization, unchanged by writes,
+       with SLVERR on the unlisted addresses of the range. The group floor
+       follows its formula from the settings and ``RESERVE_USED``. Thirty
+       one-beat DetNet frames waiting for a later cycle are charged 30 cells
+       to their port's reserve and missing from the free cells. Best effort
+       of one class behind a stalled MAC is charged equally to
+       ``SHARED_USED`` and its ``CLASS_USED``, and the free cells make up
+       the rest of the buffer. ``IN_FLIGHT`` reads 0 at every quiet point,
+       and every account returns to 0 once the frames have left.
+   * - ``regs_reset_held``
+     - Reset 300 clocks into initialization, with an interface table write
+       waiting for it. After reset the first-clock write and read complete,
+       initialization runs again and sets bit 11 once, and the waiting
+       write never reaches the table. Then resets while a write response,
+       and then a read response, is held by ``bready`` or ``rready`` low:
+       the reset monitor sees every valid and ready low, and the first-clock
+       access gets its own response.
 
 You run one test with ``make test TESTS=regs_irq``, and each takes under a
 minute in the simulator. The testbench also builds under Verilator for
