@@ -302,6 +302,8 @@ Tc is 4 µs unless stated.
 
 The requirement cases below each take one corner of the requirements through
 the top-level ports, on a fixed seed, against the model and the checkers.
+After its drain, each case also reads ``FREE_CELLS`` and the accounts, which
+must show every cell of the buffer free and every account at 0.
 
 .. list-table::
    :header-rows: 1
@@ -332,9 +334,10 @@ the top-level ports, on a fixed seed, against the model and the checkers.
        sequences restart at 0. The cycle before the swap is overfilled, and
        frames for the three cycles after it are sent before it.
      - The clock of the swap from ``PORT_STATUS``, read in turn on every
-       port. Boundary drops counted across it (queue 3 occupied), and frames
-       of queues 0 to 2 enqueued before it that leave in their cycles after
-       it. Swap interrupts without a break of the sequence.
+       port. Boundary drops counted across it and a peak of queue 3 of at
+       least that many cells (queue 3 occupied), and frames of queues 0 to 2
+       enqueued before it that leave in their cycles after it. Swap
+       interrupts without a break of the sequence.
    * - ``top_pool_exhaust``
      - Best effort of 60 to 1,514 bytes from all four pipes whenever a pipe
        runs short, DetNet at 54 % of every port within budgets from the
@@ -342,7 +345,10 @@ the top-level ports, on a fixed seed, against the model and the checkers.
        Tc = 10 µs.
      - No admitted DetNet frame lost, no reserve-full drop, best effort
        refused as pool full and at a class threshold, drop counters by
-       reason.
+       reason. ``RESERVE_USED`` and ``SHARED_USED`` read in turn all
+       through the run: a reserve never above its size, the pool never
+       above its size but for four refused frames, and the pool's peak
+       within 5 % of its size.
    * - ``top_reset_detnet``
      - Reset with DetNet queued, frames half through a pipe and a port,
        then a flow table write presented on the first clock after reset,

@@ -27,11 +27,13 @@
     foreach (sent[tag]) begin
       tb_frame f = sent[tag];
       int id = f.model_id;
+      longint target;
       if (id < 0 || f.cls != cls || f.pipe != pipe || f.port != port) continue;
       if (cls == 9 && f.flow != flow) continue;
       if (cls == 8 && f.iface != iface) continue;
       if (gtm_verdict(id, V_DROP) != 0) continue;
-      bytes[gtm_verdict(id, V_TARGET_B)] += f.length();
+      target = gtm_verdict(id, V_TARGET_B);
+      bytes[target] += f.length();
     end
   endfunction
 
@@ -182,6 +184,7 @@
     check_ready(transit_pipe, clocks);
     drain(4 * tc * 2 / 5);
     track_margin = 0;
+    check_buffer_idle();
 
     // Every PE frame is placed or over contract, and each count full
     foreach (sent[tag]) begin
@@ -291,6 +294,7 @@
       wait_idle(4000);
     end
     drain(4 * tc * 2 / 5);
+    check_buffer_idle();
 
     // Frame by frame: the other pipe's frames of the interface are wrong pipe,
     // the rest leave, and without the regulator the parser drops PE frames first
@@ -363,6 +367,8 @@
     longint after_swap[4];
     longint left_before[4];
     longint left_after[4];
+    longint peak_before[4];
+    longint peak_after[4];
     bit [31:0] irq_status;
     bit [31:0] status;
     base_setup(4, tc, 1, 3, 8);
@@ -405,6 +411,7 @@
     while (gtm_bcount(0) < target - 1) @(posedge clk);
     wait_clocks(100);
     axil.write_ok(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    for (int p = 0; p < 4; p++) axil.read64(REG_PEAKS + 20'('h40 * p + 8 * 3), peak_before[p]);
     for (int k = 0; k < 48; k++) begin
       tb_frame f = transit(k % 4, (k / 4) % 4, k % 4, 300, 1 + (k / 16), 4);
       offer(f);
@@ -417,9 +424,10 @@
     watch_swap(before_swap, after_swap);
     wait_clocks(200);
     for (int p = 0; p < 4; p++) read_drops(p, R_BOUNDARY, left_after[p]);
+    for (int p = 0; p < 4; p++) axil.read64(REG_PEAKS + 20'('h40 * p + 8 * 3), peak_after[p]);
     for (int p = 0; p < 4; p++)
-      $display("tb_top: port %0d swapped between clocks %0d and %0d, %0d frames left at the boundary", p,
-               before_swap[p], after_swap[p], left_after[p] - left_before[p]);
+      $display("tb_top: port %0d swapped between clocks %0d and %0d, %0d frames left at the boundary, queue 3 peak %0d cells",
+               p, before_swap[p], after_swap[p], left_after[p] - left_before[p], peak_after[p]);
     axil.read_ok(REG_IRQ_STATUS, irq_status);
     check(irq_status[7:4] == 4'hF, $sformatf("IRQ_STATUS 0x%08h: not every port reported its swap", irq_status));
     check(irq_status[3:0] == 4'h0, $sformatf("IRQ_STATUS 0x%08h: a swap broke the cycle sequence", irq_status));
@@ -429,12 +437,16 @@
     for (int p = 0; p < 4; p++) grid_n[p] = 5;
     offer_backlog(frames / 2, 5, 1, 3);
     drain(8 * tc * 2 / 5);
+    check_buffer_idle();
 
     // Queue 3 held frames at the boundary, queues 0 to 2 held frames enqueued
     // before the swap clock that left in their cycles after it
     for (int p = 0; p < 4; p++) begin
       int held[4];
       check(left_after[p] > left_before[p], $sformatf("port %0d: queue 3 was empty at the swap boundary", p));
+      check(peak_after[p] >= left_after[p] - left_before[p],
+            $sformatf("port %0d: queue 3 peaked at %0d cells with %0d frames left at the swap", p, peak_after[p],
+                      left_after[p] - left_before[p]));
       foreach (sent[tag]) begin
         tb_frame f = sent[tag];
         int id = f.model_id;
@@ -593,7 +605,9 @@
     base_setup(4, 4000, 1, 3, 8);
     setup_flows(flow, 200000, 8000);
     offer_mixed(frames, 4, 9212, flow);
-    finish_test(6 * 4000 * 2 / 5);
+    drain(6 * 4000 * 2 / 5);
+    check_buffer_idle();
+    conclude();
   endtask
 
   // Best effort exhausting the shared pool from all four pipes while DetNet
@@ -689,6 +703,8 @@
              samples, shared_peak, shared, reserve_peak[0], reserve_peak[1], reserve_peak[2], reserve_peak[3],
              reserve);
     check(samples > 1000, "occupancy sampled too rarely");
+    check(shared_peak * 100 >= longint'(shared) * 95, $sformatf("shared use peaked at %0d of %0d", shared_peak,
+                                                                shared));
     wait_clocks(longint'(dmax + 2) * tc * 2 / 5);
     lost = lost_detnet(admitted);
     $display("tb_top: %0d admitted DetNet frames, %0d lost, worst margin %0d ns", admitted, lost, worst_margin_ns);
@@ -817,6 +833,7 @@
     ptp_jump(tc / 4);
     wait_idle(4000000);
     drain(6 * tc * 2 / 5);
+    check_buffer_idle();
 
     // The second part alone stored more cells than the buffer holds, and no
     // flow got more than its contract out in one cycle
@@ -824,8 +841,10 @@
       tb_frame f = sent[tag];
       int id = f.model_id;
       if (id >= 0 && gtm_verdict(id, V_DROP) == 0) cells += gtm_verdict(id, V_CELLS);
-      if (id >= 0 && f.cls == 9 && gtm_verdict(id, V_FATE) == 1 && gtm_verdict(id, V_DETNET) != 0)
-        flow_bytes[f.pipe][gtm_verdict(id, V_TARGET_B)] += f.length();
+      if (id >= 0 && f.cls == 9 && gtm_verdict(id, V_FATE) == 1 && gtm_verdict(id, V_DETNET) != 0) begin
+        longint target = gtm_verdict(id, V_TARGET_B);
+        flow_bytes[f.pipe][target] += f.length();
+      end
     end
     for (int pipe = 0; pipe < 4; pipe++) begin
       check(flow_bytes[pipe].num() > 0, $sformatf("no frame of the flow of pipe %0d left", pipe));
