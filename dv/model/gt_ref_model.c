@@ -151,6 +151,7 @@ static struct {
   int *be_log; /* best-effort departures in order, for the DWRR replay */
   int be_nlog, be_cap;
   int dwrr_lead, dwrr_min, dwrr_margin_ns, dwrr_queue_lag;
+  long long dwrr_checks;
   int nframes, cap;
   int scan_from;
   int pending[256];
@@ -1477,6 +1478,8 @@ long long gtm_class_used(int port, int cls) { return m.class_used[port][cls]; }
    class counts as eligible at a decision only when its next frame to leave
    was enqueued before the earliest clock the decision can have had and would
    have ended well before the cycle's end less the guard. */
+long long gtm_dwrr_checks(void) { return m.dwrr_checks; }
+
 /* Next frame of a class after a departure: the next to leave, or else the
    first still queued if it was certainly admitted */
 static frame_t *queued_head(int port, int cls, const int *list, int next_index) {
@@ -1494,6 +1497,7 @@ int gtm_dwrr_replay(int port) {
   long long lo[GTM_CLASSES] = {0};
   long long hi[GTM_CLASSES] = {0};
   int next_class[GTM_CLASSES];
+  m.dwrr_checks = 0;
   int *list = (int *)malloc((size_t)(m.be_nlog + 1) * sizeof(int));
   int *next = (int *)malloc((size_t)(m.be_nlog + 1) * GTM_CLASSES * sizeof(int));
   for (int i = 0; i < m.be_nlog; i++)
@@ -1528,6 +1532,7 @@ int gtm_dwrr_replay(int port) {
     }
 
     /* A class with the turn, eligible and within its deficit, sends */
+    if (turn && e != pointer && sure[pointer]) m.dwrr_checks++;
     if (turn && e != pointer && sure[pointer] && head[pointer] <= lo[pointer]) {
       fail("DWRR on port %d: frame %d of class %d left while class %d had the turn and a %lld-byte head within "
            "its deficit of at least %lld bytes",
@@ -1545,6 +1550,7 @@ int gtm_dwrr_replay(int port) {
       /* A new turn: every class searched ahead of e was not eligible */
       for (int j = turn ? pointer + 1 : pointer; j % GTM_CLASSES != e; j++) {
         int c = j % GTM_CLASSES;
+        m.dwrr_checks++;
         if (sure[c]) {
           fail("DWRR on port %d: frame %d of class %d got a new turn although class %d, searched first from "
                "pointer %d, was eligible with a %lld-byte head",

@@ -195,6 +195,10 @@ long long gtm_be_share_ppm(int port, int cls);
    rules cannot explain, each reported through gtm_error() */
 int gtm_dwrr_replay(int port);
 
+/* Classes the last replay found passed over at a decision, each of which
+   had to be shown not surely eligible */
+long long gtm_dwrr_checks(void);
+
 /* Accounts as the model holds them */
 long long gtm_reserve_used(int port);
 long long gtm_shared_used(void);

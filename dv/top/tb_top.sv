@@ -1103,10 +1103,11 @@ module tb_top;
     start = clock;
     while (clock - last_progress < 2000 && clock - start < 2000000) @(posedge clk);
     unexplained = gtm_dwrr_replay(port);
-    $display("tb_top: DWRR replay of port %0d: %0d best-effort departures the rules cannot explain", port,
-             unexplained);
+    $display("tb_top: DWRR replay of port %0d: %0d passed-over classes checked, %0d departures the rules cannot explain",
+             port, gtm_dwrr_checks(), unexplained);
     check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
                                       gtm_error()));
+    check(gtm_dwrr_checks() > 0, $sformatf("port %0d: the DWRR replay found no class it could judge", port));
   endtask
 
   // Best effort at saturation on port 0: DWRR shares over 50 cycles and the
