@@ -8,6 +8,7 @@ module tb_chain;
   localparam int HOPS = 3;
   localparam int LANES = 4 * HOPS;
   localparam int FLOWS = 8;
+  localparam int BUF_CELLS = 16384;
   localparam int N = 4;
   localparam int TC_NS = 4000;
   localparam int OFFSET = 2;
@@ -411,6 +412,40 @@ module tb_chain;
     $display("tb_chain: node %0d DetNet drop counters total %0d", h, total);
   endtask
 
+  // Occupancy registers of one node once every port has been still for
+  // 1,000 clocks: the cells add up to the buffer with nothing in flight
+  task automatic check_node_occupancy(int h);
+    bit [31:0] value;
+    longint total = 0;
+    longint in_flight;
+    longint still = 0;
+    longint start = clock;
+    while (still < 1000 && clock - start < 400000) begin
+      bit moved = 0;
+      @(posedge clk);
+      for (int k = 0; k < LANES; k++) moved |= m_vif[k].tvalid && m_vif[k].tready;
+      still = moved ? 0 : still + 1;
+    end
+    for (int g = 0; g < 4; g++) begin
+      axil[h].read_ok(REG_FREE_CELLS + 20'(4 * g), value);
+      total += value[15:0];
+    end
+    for (int p = 0; p < 4; p++) begin
+      axil[h].read_ok(REG_RESERVE_USED + 20'(4 * p), value);
+      total += longint'(signed'(value));
+      axil[h].read_ok(REG_RECLAIM_USED + 20'(4 * p), value);
+      total += longint'(signed'(value));
+    end
+    axil[h].read_ok(REG_SHARED_USED, value);
+    total += longint'(signed'(value));
+    axil[h].read_ok(REG_IN_FLIGHT, value);
+    in_flight = longint'(signed'(value));
+    total += in_flight;
+    $display("tb_chain: node %0d occupancy registers add up to %0d cells, %0d in flight", h, total, in_flight);
+    check(total == BUF_CELLS && in_flight == 0, $sformatf("node %0d: cells add up to %0d with %0d in flight", h, total,
+                                                      in_flight));
+  endtask
+
   initial begin
     longint first_cycle;
     longint bound_ns;
@@ -510,6 +545,8 @@ module tb_chain;
     $display("tb_chain: worst spread %0d ns against 2 Tc plus one %0d-byte serialization = %0d ns", worst_spread,
              MAX_FRAME + 4, bound_ns);
     for (int h = 0; h < HOPS; h++) check_node_drops(h);
+    if ($test$plusargs("OCCUPANCY_REGS=1"))
+      for (int h = 0; h < HOPS; h++) check_node_occupancy(h);
     for (int h = 0; h < HOPS; h++) check(axil[h].errors == 0, $sformatf("node %0d: AXI4-Lite accesses failed", h));
 
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
