@@ -73,6 +73,7 @@ module gt_statistics
   localparam logic [AXIL_ADDR_W-1:0] ADDR_DEMOTED = 20'h80520;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_ECC = 20'h80540;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_ERROR = 20'h80560;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_PEAK = 20'h80600;
 
   // Error causes, in the bit order of the error status register
   localparam int ERR_LOST = 0;
@@ -80,7 +81,6 @@ module gt_statistics
   localparam int ERR_FATAL = 2;
   localparam int ERR_PAIRING = 3;
   localparam int NUM_ERRORS = 4;
-  localparam logic [AXIL_ADDR_W-1:0] ADDR_PEAK = 20'h80600;
 
   typedef enum logic [1:0] {
     GROUP_DROP,
