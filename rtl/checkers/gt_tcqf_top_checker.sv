@@ -42,7 +42,12 @@ module gt_tcqf_top_checker
     input logic [RESERVE_W-1:0]                shared_cells,
 
     // Queue manager
-    input logic [NUM_QUEUES-1:0][CELL_CNT_W-1:0] queue_cells
+    input logic [NUM_QUEUES-1:0][CELL_CNT_W-1:0] queue_cells,
+
+    // Errors that no traffic may cause
+    input logic queue_lost,
+    input logic queue_overrun,
+    input logic pairing_error
 );
 
   localparam int NUM_FREE_SRC = 2 * NUM_PIPES + 1;
@@ -99,6 +104,19 @@ module gt_tcqf_top_checker
     ))
     else $error("ingress source on pipe %0d withdrew or changed a waiting beat", pipe);
   end
+
+  // Errors that only a design fault raises
+  a_no_lost_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_lost)
+  else $error("queue manager lost a descriptor");
+
+  a_no_block_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_overrun)
+  else $error("descriptor block lost to a full block free list");
+
+  a_no_pairing_error :
+  assert property (@(posedge clk) disable iff (!rst_n) !pairing_error)
+  else $error("admission paired a decision and a stored frame of different frames");
 
   // Net cells reported allocated this clock
   always_comb begin
@@ -262,5 +280,8 @@ bind gt_tcqf_top gt_tcqf_top_checker u_tcqf_top_checker (
     .move_deny(acct_move.deny),
     .reserve_cells(cfg.global_cfg.reserve_cells),
     .shared_cells(cfg.global_cfg.shared_cells),
-    .queue_cells(occupancy.queue_cells)
+    .queue_cells(occupancy.queue_cells),
+    .queue_lost(queue_lost),
+    .queue_overrun(queue_overrun),
+    .pairing_error(pairing_error)
 );
