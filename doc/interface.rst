@@ -591,8 +591,7 @@ In flight
   without a verdict, less the cells that admitted frames were charged at
   their verdict but have not taken yet. A short frame (one to three beats)
   waits in its write lane's staging until its verdict, which names its
-  queue, and takes its one cell only when it is placed, up to five write
-  slots later. Until then it is charged to its account and counts −1 here,
+  queue, and takes its one cell only when it is placed. Until then it is charged to its account and counts −1 here,
   which is why ``IN_FLIGHT`` can be negative. A refused frame's cells stay
   in flight until its write lane frees them, and a refused short frame
   never takes a cell.
@@ -656,7 +655,8 @@ the bit set.
      - Queue manager fatal
      - Set on the clock the queue manager enters its fatal state, after an
        uncorrectable error in a descriptor block or a block free-list entry,
-       or a block overrun. A queue that read a bad block stops following its
+       or a block overrun. The state lasts until reset, so the bit is set
+       only once. A queue that read a bad block stops following its
        chain, so its later frames never leave and their cells and blocks are
        never freed. ``HEALTH`` bit 0 is set until reset.
    * - 3
@@ -666,7 +666,7 @@ the bit set.
        unreliable from then on, and ``HEALTH`` bit 2 is set until reset.
 
 An uncorrectable error in a cell link or a buffer free-list entry sets
-``IRQ_STATUS`` bit 10, as before, and also ``HEALTH`` bit 1, because the
+``IRQ_STATUS`` bit 10 and also ``HEALTH`` bit 1, because the
 cells behind the pointer are lost until reset. An uncorrectable error in a
 descriptor block or a block free-list entry sets ``IRQ_STATUS`` bit 10 and
 ``ERROR_STATUS`` bit 2 and counts once in the pointer error counter.
