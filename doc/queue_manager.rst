@@ -39,7 +39,7 @@ Output                   Width              Meaning
 ``queue_frames[64]``     15                 Frames held by each visible queue
 ``queue_cells[64]``      15                 Cells of those frames
 ``queue_bytes[64]``      23                 Bytes of those frames
-``peak_valid[4]``        1                  Event: a cycle queue of the port was detached
+``peak_valid[4]``        1                  Event, a clock late: a cycle queue was detached
 ``peak_cycle[4]``        3                  Cycle queue of that event
 ``peak_cells[4]``        15                 Largest ``queue_cells`` since its last detach
 ``stale_drop_valid[4]``  1                  Event: a head was removed with ``DEQ_DROP``

@@ -51,6 +51,7 @@ module gt_qm_list
 );
 
   localparam int VPOS_W = 5;
+  localparam int ENTRY_W = $clog2(BLOCK_DESCS);
   localparam logic [VPOS_W-1:0] ACTIVE_BASE = VPOS_W'(BLOCK_DESCS);
   localparam logic [VPOS_W-1:0] OTHER_BASE = VPOS_W'(2 * BLOCK_DESCS);
   localparam logic [VPOS_W-1:0] END_BASE = VPOS_W'(3 * BLOCK_DESCS);
@@ -82,8 +83,8 @@ module gt_qm_list
 
   // Show the head block
   for (genvar i = 0; i < MAX_POP; i++) begin : g_head
-    logic [2:0] index;
-    assign index = st.head_rd[2:0] + 3'(i);
+    logic [ENTRY_W-1:0] index;
+    assign index = st.head_rd[ENTRY_W-1:0] + ENTRY_W'(i);
     assign head_desc[i] = st.head[index];
   end
   assign head_avail = st.head_cnt - st.head_rd;
@@ -184,11 +185,11 @@ module gt_qm_list
     for (int k = 0; k < NUM_LANES; k++) begin
       if (lane_placed[k]) begin
         if (lane_pos[k] < ACTIVE_BASE) begin
-          nx.head[lane_pos[k][2:0]] = lane_desc[k];
+          nx.head[lane_pos[k][ENTRY_W-1:0]] = lane_desc[k];
         end else if (lane_pos[k] < OTHER_BASE) begin
-          nx.tail[nx.active][lane_pos[k][2:0]] = lane_desc[k];
+          nx.tail[nx.active][lane_pos[k][ENTRY_W-1:0]] = lane_desc[k];
         end else begin
-          nx.tail[!nx.active][lane_pos[k][2:0]] = lane_desc[k];
+          nx.tail[!nx.active][lane_pos[k][ENTRY_W-1:0]] = lane_desc[k];
         end
         add_frames = add_frames + 1'b1;
         add_cells  = add_cells + COUNT_W'(lane_desc[k].cells);

@@ -153,6 +153,13 @@ module gt_queue_manager
   logic        [      NUM_PORTS-1:0]                                   merge_grant;
   logic                                                                merge_any;
   logic        [         PORT_W-1:0]                                   merge_port;
+  logic                                                                merge_pick;
+  // The registered port selects the slot, so the one-hot pick is left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [      NUM_PORTS-1:0]                                   merge_pick_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [         PORT_W-1:0]                                   merge_pick_port;
+  logic                                                                merge_turn_q;
   logic        [         LIST_W-1:0]                                   merge_target;
   logic        [          POP_W-1:0]                                   merge_count;
   logic        [      NUM_PORTS-1:0][         FILL_W-1:0]              merge_room;
@@ -363,6 +370,7 @@ module gt_queue_manager
     logic               stale_ready;
     logic [   QIDX_W:0] candidate;
     logic               candidate_valid;
+    logic [COUNT_W-1:0] peak_found;
     logic               candidate_busy;
 
     always_comb begin
@@ -445,14 +453,26 @@ module gt_queue_manager
       end
     end
 
+    // Register the report, its compare would otherwise reach the port
     always_comb begin
-      peak_cells[p] = peak_q[p][detach_local_q[p][CYCLE_W-1:0]];
-      if (load_state[SLOT].cells > peak_cells[p]) begin
-        peak_cells[p] = load_state[SLOT].cells;
+      peak_found = peak_q[p][detach_local_q[p][CYCLE_W-1:0]];
+      if (load_state[SLOT].cells > peak_found) begin
+        peak_found = load_state[SLOT].cells;
       end
     end
-    assign peak_valid[p] = detach_flush[p];
-    assign peak_cycle[p] = detach_local_q[p][CYCLE_W-1:0];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        peak_valid[p] <= 1'b0;
+      end else begin
+        peak_valid[p] <= detach_flush[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      peak_cycle[p] <= detach_local_q[p][CYCLE_W-1:0];
+      peak_cells[p] <= peak_found;
+    end
   end
 
   // Track flushes and slots
@@ -698,6 +718,8 @@ module gt_queue_manager
     end
   end
 
+  // Choose the slot that merges on the next clock, so no arbitration reaches a list; the chosen
+  // slot checks its request again when it merges
   gt_qm_rr_arbiter #(
       .NUM(NUM_PORTS)
   ) u_merge_arbiter (
@@ -705,10 +727,26 @@ module gt_queue_manager
       .rst_n(rst_n),
       .req(merge_req),
       .advance(1'b1),
-      .grant_valid(merge_any),
-      .grant(merge_grant),
-      .grant_index(merge_port)
+      .grant_valid(merge_pick),
+      .grant(merge_pick_onehot),
+      .grant_index(merge_pick_port)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_turn_q <= 1'b0;
+      merge_port   <= '0;
+    end else begin
+      merge_turn_q <= merge_pick;
+      merge_port   <= merge_pick_port;
+    end
+  end
+
+  assign merge_any = merge_turn_q && merge_req[merge_port];
+  always_comb begin
+    merge_grant = '0;
+    merge_grant[merge_port] = merge_any;
+  end
 
   always_comb begin
     merge_target = slot_target_q[merge_port];
