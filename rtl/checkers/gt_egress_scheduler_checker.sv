@@ -28,12 +28,17 @@ module gt_egress_scheduler_checker
     input logic                  push_valid,
     input logic                  commit_push_ready,
     input logic                  step_forward,
-    input logic                  check_hold
+    input logic                  check_hold,
+    input logic    [  TAG_W-1:0] deq_head_tag,
+    input logic    [  TAG_W-1:0] cur_tag
 );
 
   localparam logic [2:0] ST_STOP = 3'd0;
   localparam logic [2:0] ST_RUN = 3'd1;
   localparam int SLACK_CLOCKS = 4;
+  localparam int COMMIT_SLOTS = 4;
+  localparam int REACH_CLOCKS = 2;
+  localparam int AGE_W = 16;
 
   // One decision every two clocks
   a_decision_rate :
@@ -111,6 +116,69 @@ module gt_egress_scheduler_checker
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> commit_push_ready)
   else $error("commit buffer overflow");
 
+  // A DetNet frame leaves its cycle queue only in that queue's cycle, with a current tag
+  a_detnet_in_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_valid && !deq_queue[QIDX_W-1] && (deq_op == DEQ_SEND) |->
+      (deq_queue[CYCLE_W-1:0] == cur_id) && (deq_head_tag == cur_tag))
+  else $error("DetNet frame of queue %0d with tag %0d sent in cycle %0d, tag %0d", deq_queue,
+              deq_head_tag, cur_id, cur_tag);
+
+  a_commit_in_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && (commit_data.rewrite == REWRITE_CYCLE) && !commit_data.discard |->
+      (commit_data.desc.tag == cur_tag))
+  else $error("DetNet commit with tag %0d handed on in tag %0d", commit_data.desc.tag, cur_tag);
+
+  // Follow the age of every commit in the buffer, and the clocks the read lane held it back
+  logic [COMMIT_SLOTS-1:0][AGE_W-1:0] slot_age;
+  logic [COMMIT_SLOTS-1:0][AGE_W-1:0] slot_stalls;
+  int slot_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_count <= 0;
+      slot_age <= '0;
+      slot_stalls <= '0;
+    end else begin
+      logic [COMMIT_SLOTS-1:0][AGE_W-1:0] age;
+      logic [COMMIT_SLOTS-1:0][AGE_W-1:0] stalls;
+      int count;
+      age = slot_age;
+      stalls = slot_stalls;
+      count = slot_count;
+      for (int i = 0; i < COMMIT_SLOTS; i++) begin
+        age[i] = age[i] + 1'b1;
+        if (commit_valid && !commit_ready) stalls[i] = stalls[i] + 1'b1;
+      end
+      if (commit_valid && commit_ready && (count > 0)) begin
+        for (int i = 0; i < COMMIT_SLOTS - 1; i++) begin
+          age[i] = age[i+1];
+          stalls[i] = stalls[i+1];
+        end
+        count--;
+      end
+      if (push_valid && (count < COMMIT_SLOTS)) begin
+        age[count] = '0;
+        stalls[count] = '0;
+        count++;
+      end
+      slot_age <= age;
+      slot_stalls <= stalls;
+      slot_count <= count;
+    end
+  end
+
+  // A commit reaches its read lane within two clocks of its push, plus the clocks held back
+  a_commit_reach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_count > 0) |-> commit_valid && (slot_age[0] <= slot_stalls[0] + AGE_W'(REACH_CLOCKS)))
+  else $error("commit waited %0d clocks, %0d of them held back", slot_age[0], slot_stalls[0]);
+
+  a_commit_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> (slot_count <= 2))
+  else $error("commit pushed behind %0d others", slot_count);
+
   c_stale :
   cover property (@(posedge clk) disable iff (!rst_n) deq_valid && (deq_op != DEQ_SEND));
 
@@ -149,5 +217,7 @@ bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_check
     .push_valid       (push_valid),
     .commit_push_ready(commit_push_ready),
     .step_forward     (step_forward),
-    .check_hold       (depart.check_hold)
+    .check_hold       (depart.check_hold),
+    .deq_head_tag     (queues.head[queues.deq_queue].tag),
+    .cur_tag          (cur_bcount[TAG_W-1:0])
 );
