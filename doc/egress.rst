@@ -359,6 +359,11 @@ Commits
 
 A sent frame's commit reaches ``commit.valid[PORT]`` 2 clocks after its
 decision, from a four-entry buffer, and is held until ``commit.ready[PORT]``.
+A decision is made only while the buffer holds at most two commits, so a
+commit is taken by the read lane no later than 4 clocks after its decision
+plus one clock for every clock that the lane holds ``ready`` low while a
+commit waits. With ``ready`` never low for more than three clocks in a row,
+that is at most 13 clocks.
 
 .. list-table::
    :header-rows: 1
@@ -525,6 +530,34 @@ Statistics
      - Rewriter (``sent_valid``), clock after the last beat of a frame that
        is not aborted is taken. Kind 0 DetNet, 1 demoted, 2 best effort.
        Bytes are ``L``.
+
+Proofs
+------
+
+Two properties of the scheduler are proved by ``make formal`` (proof
+``scheduler``, task ``bmc``) with the transmit model left free, so they hold
+whatever the model decides, and are checked as assertions in every
+simulation. The proof is bounded at 24 clocks from reset, and its task
+``cover`` shows a DetNet send from the cycle queue by the 10th clock and a
+commit waiting behind two others by the 17th. The queue manager is assumed to
+keep each head and ``nonempty`` unchanged except on the second clock after a
+dequeue of that queue, while the queue is empty, and for a cycle queue from a
+flush until the clock after ``flush_done``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - DetNet in its cycle
+     - A ``DEQ_SEND`` from a cycle queue names the current cycle queue and
+       its head carries the tag ``b mod 16``. A ``REWRITE_CYCLE`` commit
+       offered to the read lane without ``discard`` carries ``b mod 16``.
+   * - Commit reach
+     - A commit has at most two commits ahead of it when it is pushed, and
+       is taken by the read lane within 2 clocks of the clock after its push
+       plus the clocks that ``ready`` was low meanwhile.
 
 Where requests meet
 -------------------
