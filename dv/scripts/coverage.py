@@ -14,6 +14,7 @@ import argparse
 import fnmatch
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -27,13 +28,14 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 FLIST = [sys.executable, os.path.join(HERE, "flist.py")]
 HOOK = os.path.join(HERE, "coverage_hook.sh")
 SHIPPED_LISTS = ["rtl/gt_tcqf.f", "rtl/gt_tcqf_mpls.f"]
-# The model is compiled at -O1, which builds in about half the time of the
-# default -Os. Output groups are off, because with one build job Verilator
-# would join the whole model into one file of over 100 MB.
+# Modules are not inlined, so that every instance of a unit shares its code,
+# and the model is compiled without optimization, which builds several times
+# faster than the default -Os. Output groups are off, because with one build
+# job Verilator would join the whole model into one file of over 100 MB.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
              "--x-assign", "unique", "--x-initial", "unique",
-             "--coverage-line", "--coverage-user", "-j", "1", "--output-groups", "0",
-             "-MAKEFLAGS", "OPT_FAST=-O1"]
+             "--coverage-line", "--coverage-user", "-fno-inline",
+             "-j", "1", "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=-O0"]
 COVER_MODULE = "dv/coverage/gt_tb_cover.sv"
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 UNCOVERED_SHOWN = 20
@@ -297,7 +299,9 @@ def main():
         for name in sorted(results):
             status, reason, seconds = results[name]
             handle.write(f"{name}\t{status}\t{seconds:.1f}\t{reason}\n")
-    say(f"Builds took {build_seconds:.0f} s and tests {test_seconds:.0f} s of job time")
+    cpu = resource.getrusage(resource.RUSAGE_CHILDREN)
+    say(f"Builds took {build_seconds:.0f} s and tests {test_seconds:.0f} s of job time, "
+        f"{cpu.ru_utime + cpu.ru_stime:.0f} s of processor time")
 
     # Collect the data of every test that ran
     data_files = []
