@@ -38,22 +38,42 @@ case $sim in
     fi
     ;;
   verilator)
-    # Build C models apart so that they keep C linkage
-    objects=()
-    for model in $($flist models "$filelist"); do
-      object="$(cd "$work" && pwd)/$(basename "${model%.*}").o"
-      gcc -O2 -c "$model" -o "$object" >>"$log" 2>&1 || exit 2
-      objects+=("$object")
-    done
-    $flist split "$filelist" "$work/sources.f"
-    verilator --binary --timing --assert -Wno-fatal \
-      --x-assign unique --x-initial unique \
-      -f "$work/sources.f" "${objects[@]}" --top-module "$top" \
-      -Mdir "$work/obj" -j 2 >>"$log" 2>&1 || exit 2
+    # Build once per file list and top module, shared by the tests of that
+    # build; the lock makes parallel tests wait for one build
+    build="$(dirname "$work")/builds/$(echo "$filelist" | tr '/.' '__')__$top"
+    mkdir -p "$build"
+    exec 9>"$build/lock"
+    flock 9
+    binary="$build/obj/V$top"
+    sources=$($flist sources "$filelist"; $flist models "$filelist")
+    if [ ! -x "$binary" ] || [ -n "$(find $sources "$filelist" -newer "$binary" 2>/dev/null)" ]; then
+      rm -f "$binary"
+      {
+        # Build C models apart so that they keep C linkage
+        objects=()
+        for model in $($flist models "$filelist"); do
+          object="$(cd "$build" && pwd)/$(basename "${model%.*}").o"
+          gcc -O2 -c "$model" -o "$object" || exit 2
+          objects+=("$object")
+        done
+        $flist split "$filelist" "$build/sources.f"
+        verilator --binary --timing --assert -Wno-fatal \
+          --x-assign unique --x-initial unique \
+          -f "$build/sources.f" "${objects[@]}" --top-module "$top" \
+          -Mdir "$build/obj" -j 2
+      } >"$build/build.log" 2>&1
+    fi
+    flock -u 9
+    if [ ! -x "$binary" ]; then
+      tail -n 40 "$build/build.log" >>"$log"
+      echo "TEST FAILED Verilator build of $top failed, log $build/build.log" >>"$log"
+      exit 2
+    fi
+    echo "Verilator build of $top in $build" >>"$log"
     # Seed 0 makes Verilator draw its own seed, so map it to 1
     vseed=$seed
     [ "$seed" = 0 ] && vseed=1
-    "$work/obj/V$top" +verilator+seed+"$vseed" +verilator+rand+reset+2 \
+    "$binary" +verilator+seed+"$vseed" +verilator+rand+reset+2 \
       +seed="$seed" "$@" >>"$log" 2>&1
     status=$?
     [ "$status" -ne 0 ] && status=1
