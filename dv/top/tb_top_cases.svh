@@ -8,12 +8,6 @@
   localparam int R_CLASS_THRESHOLD = 17;
   localparam int R_BOUNDARY = 18;
   localparam int ENQUEUE_CLOCKS = gt_pkg::LAT_DECISION + 2;
-  localparam bit [19:0] REG_FREE_CELLS = 20'h00210;
-  localparam bit [19:0] REG_RESERVE_USED = 20'h00220;
-  localparam bit [19:0] REG_RECLAIM_USED = 20'h00230;
-  localparam bit [19:0] REG_SHARED_USED = 20'h00240;
-  localparam bit [19:0] REG_IN_FLIGHT = 20'h00244;
-  localparam bit [19:0] REG_CLASS_USED = 20'h00280;
 
   // Occupancy sampled through the control port while traffic runs
   bit sampling;
