@@ -50,8 +50,13 @@ typedef struct {
   int tag_kind, tag_offset, in_cycle, tc_value, dscp_value;
   long long v[GTM_NUM_VFIELDS];
   long long decide_ns, decide_b, decide_bclock;
-  int cells_min, cells_max, cells_budget;
+  int cells_min, cells_max, cells_budget, cells_length;
   long long admit_clock;
+  long long enqueue_clock;
+  int waiting;   /* admitted and charged, not yet enqueued */
+  long long open; /* cells by which its account may exceed what it holds */
+  long long dep_first_clock, dep_start_ns, dep_limit_ns, ready_clock;
+  int dep_bank;
   int be_origin; /* 1 for a frame demoted to best effort */
   int next;      /* next frame in its queue list, -1 at the tail */
   int depart_seen;
@@ -95,8 +100,9 @@ typedef struct {
 
 typedef struct {
   long long visible_clock;
-  int kind; /* 0 reserve, 1 shared */
+  int kind; /* 0 reserve, 1 shared, 2 reclaim of a refused frame */
   int port, cls, cells;
+  int stored; /* cells the frame holds in the buffer */
 } refund_t;
 
 static struct {
@@ -123,12 +129,18 @@ static struct {
   long long queued_cells[GTM_PORTS];
   long long shared_used;
   long long class_used[GTM_PORTS][GTM_CLASSES];
+  long long reserve_open[GTM_PORTS];
+  long long shared_open;
+  long long class_open[GTM_PORTS][GTM_CLASSES];
+  int waiting[1024];
+  int nwaiting;
   refund_t refunds[64];
   int nrefunds;
   refund_t recent[RECENT];
   int nrecent;
   int release_delay;
   int be_open;
+  int charge_by_length, short_one_cell, enqueue_lag;
 
   long long clock;
   long long now; /* 1/65536 ns */
@@ -136,6 +148,10 @@ static struct {
   long long hist_clock[HIST];
 
   frame_t *frames;
+  int *be_log; /* best-effort departures in order, for the DWRR replay */
+  int be_nlog, be_cap;
+  int dwrr_lead, dwrr_min, dwrr_margin_ns, dwrr_queue_lag;
+  long long dwrr_checks;
   int nframes, cap;
   int scan_from;
   int pending[256];
@@ -178,6 +194,26 @@ static long long mod(long long a, long long b) {
 static bank_t *active(int port) { return &m.bank[port][m.port[port].bank]; }
 
 static int beats_of(int length) { return (length + GTM_BEAT_BYTES - 1) / GTM_BEAT_BYTES; }
+
+/* Cells charged to the accounts: the length-only count, or the cells stored */
+static long long charge_of(const frame_t *f) { return m.charge_by_length ? f->cells_length : f->v[GTM_V_CELLS]; }
+
+/* Add a frame's charge and open cells to the account it is in, or take them out */
+static void account(frame_t *f, int sign) {
+  int p = f->port;
+  long long cells = charge_of(f) * sign;
+  long long open = f->open * sign;
+  if (f->v[GTM_V_DETNET] && !f->be_origin) {
+    m.reserve_used[p] += cells;
+    m.reserve_open[p] += open;
+  } else {
+    int c = (int)f->v[GTM_V_QUEUE];
+    m.shared_used += cells;
+    m.shared_open += open;
+    m.class_used[p][c] += cells;
+    m.class_open[p][c] += open;
+  }
+}
 
 static long long wire_ticks(int port, int length) {
   bank_t *bk = active(port);
@@ -233,6 +269,7 @@ static slot_t *contract_slots(int pipe, int flow) { return &m.contract[((long lo
 /* Reset and configuration */
 void gtm_reset(void) {
   free(m.frames);
+  free(m.be_log);
   free(m.contract);
   free(m.flow_over);
   memset(&m, 0, sizeof(m));
@@ -269,6 +306,11 @@ void gtm_reset(void) {
   m.refund_lag = 2;
   m.release_delay = 16;
   m.cells_exact = 0;
+  m.enqueue_lag = GTM_LAT_DECISION;
+  m.dwrr_lead = 400;
+  m.dwrr_min = 8;
+  m.dwrr_margin_ns = 500;
+  m.dwrr_queue_lag = 16;
   m.bcount_start = 1;
   m.clock = -1;
 }
@@ -328,6 +370,13 @@ void gtm_set(int field, int a, int b, long long value) {
     case GTM_SETTLE: m.settle = (int)value; break;
     case GTM_RELEASE_DELAY: m.release_delay = (int)value; break;
     case GTM_BE_OPEN: m.be_open = (int)value; break;
+    case GTM_CHARGE_BY_LENGTH: m.charge_by_length = (int)value; break;
+    case GTM_SHORT_ONE_CELL: m.short_one_cell = (int)value; break;
+    case GTM_ENQUEUE_LAG: m.enqueue_lag = (int)value; break;
+    case GTM_DWRR_LEAD: m.dwrr_lead = (int)value; break;
+    case GTM_DWRR_MIN: m.dwrr_min = (int)value; break;
+    case GTM_DWRR_MARGIN_NS: m.dwrr_margin_ns = (int)value; break;
+    case GTM_DWRR_QUEUE_LAG: m.dwrr_queue_lag = (int)value; break;
     default: fail("unknown field %d", field); break;
   }
 }
@@ -577,15 +626,21 @@ static void release(frame_t *f) {
   late->kind = f->v[GTM_V_DETNET] && !f->be_origin ? 0 : 1;
   late->port = p;
   late->cls = (int)f->v[GTM_V_QUEUE];
-  late->cells = (int)f->v[GTM_V_CELLS];
+  late->cells = (int)charge_of(f);
+  late->stored = (int)f->v[GTM_V_CELLS];
   m.queued_cells[p] -= f->v[GTM_V_CELLS];
-  if (f->v[GTM_V_DETNET] && !f->be_origin) {
-    m.reserve_used[p] -= f->v[GTM_V_CELLS];
-  } else {
-    int c = (int)f->v[GTM_V_QUEUE];
-    m.shared_used -= f->v[GTM_V_CELLS];
-    m.class_used[p][c] -= f->v[GTM_V_CELLS];
-  }
+  account(f, -1);
+}
+
+/* Cells of a frame that no queue holds, freed some time after its fate */
+static void reclaim(frame_t *f) {
+  refund_t *late = &m.recent[m.nrecent++ % RECENT];
+  late->visible_clock = m.clock + m.release_delay;
+  late->kind = 2;
+  late->port = f->port;
+  late->cls = 0;
+  late->cells = 0;
+  late->stored = f->cells_max;
 }
 
 static void count_drop(frame_t *f, int reason) {
@@ -597,21 +652,21 @@ static void count_drop(frame_t *f, int reason) {
 static void leave_list(int p, int *ids, int count, int reason) {
   bank_t *bk = active(p);
   long long cells = 0;
-  for (int i = 0; i < count; i++) cells += m.frames[ids[i]].v[GTM_V_CELLS];
+  for (int i = 0; i < count; i++) cells += charge_of(&m.frames[ids[i]]);
   int c = bk->demote_class;
   long long free_shared = m.shared_cells - m.shared_used;
   long long threshold = ((free_shared < 0 ? 0 : free_shared) << alpha_code(c)) >> 6;
   int demote = bk->demote && cells <= free_shared && m.class_used[p][c] + cells <= threshold;
   for (int i = 0; i < count; i++) {
     frame_t *f = &m.frames[ids[i]];
-    m.reserve_used[p] -= f->v[GTM_V_CELLS];
+    account(f, -1);
     f->in_seq = 0;
     if (demote) {
       f->be_origin = 1;
       f->v[GTM_V_FATE] = FATE_DEMOTED;
       f->v[GTM_V_QUEUE] = c;
-      m.shared_used += f->v[GTM_V_CELLS];
-      m.class_used[p][c] += f->v[GTM_V_CELLS];
+      f->ready_clock = m.clock;
+      account(f, 1);
       list_push(&m.port[p].be[c], ids[i]);
       f->in_be = 1;
       if (f->tag_kind == 1) {
@@ -622,6 +677,7 @@ static void leave_list(int p, int *ids, int count, int reason) {
     } else {
       f->v[GTM_V_FATE] = FATE_LEFT;
       m.queued_cells[p] -= f->v[GTM_V_CELLS];
+      reclaim(f);
       count_drop(f, reason);
       if (f->step_hit) {
         m.drops_open[p][GTM_DROP_BOUNDARY]++;
@@ -659,7 +715,7 @@ static void close_cycle(int p, long long b) {
     frame_t *f = &m.frames[i];
     if (f->port != p || !f->v[GTM_V_DETNET] || f->be_origin) continue;
     if (f->v[GTM_V_DROP] != GTM_DROP_NONE || f->v[GTM_V_FATE] != FATE_QUEUED) continue;
-    if (f->v[GTM_V_TARGET_B] != b) continue;
+    if (f->v[GTM_V_TARGET_B] != b || f->waiting) continue;
     if (f->v[GTM_V_FIT] == FIT_MUST && !f->v[GTM_V_AMBIGUOUS]) {
       fail("port %d cycle b=%lld: frame %d (pipe %d, %d bytes, decided at clock %lld) was due to leave and did not",
            p, b, i, f->pipe, f->length, f->decide_clock);
@@ -720,9 +776,18 @@ static void parse(frame_t *f, int tag_mode) {
 /* Cells of a frame between the fewest and the most the write lane can take */
 static void frame_cells(frame_t *f) {
   int beats = beats_of(f->length);
-  /* Budgets and contracts charge the worst placement */
-  f->cells_budget = beats <= 1 ? 1 : (beats + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL + 1;
-  if (m.cells_exact) {
+  int cells = (beats + GTM_BEATS_PER_CELL - 1) / GTM_BEATS_PER_CELL;
+
+  /* A short frame fits one cell, a long one is charged its worst placement */
+  f->cells_length = beats <= 3 ? 1 : (beats + GTM_BEATS_PER_CELL - 1 + 3) / GTM_BEATS_PER_CELL;
+  if (m.charge_by_length) {
+    f->cells_budget = f->cells_length;
+  } else {
+    f->cells_budget = beats <= 1 ? 1 : cells + 1;
+  }
+  if (m.short_one_cell && beats <= 3) {
+    f->cells_min = f->cells_max = 1;
+  } else if (m.cells_exact) {
     int pos = (int)mod(f->first_clock + m.window_offset, GTM_BEATS_PER_CELL);
     int first = GTM_BEATS_PER_CELL - pos;
     int rest = beats > first ? beats - first : 0;
@@ -806,15 +871,16 @@ static int group_floor_ok(long long shared, int optimistic) {
 
 static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
   int p = f->port;
-  int cells = f->cells_max;
+  int cells = (int)charge_of(f);
+  int cells_min = m.charge_by_length ? cells : f->cells_min;
   long long slack = m.release_slack;
   if (f->v[GTM_V_DETNET]) {
     long long used = sc->base_reserve[p] + refund_pending(0, p, 0) + sc->reserve[p];
     long long pend = pending_cells(p);
-    long long lo = used - (pend < slack ? pend : slack);
+    long long lo = used - (pend < slack ? pend : slack) - m.reserve_open[p];
     sc->reserve[p] += cells;
     int hi_ok = used + recent_cells(0, p, 0) + cells <= m.reserve_cells[p];
-    int lo_ok = lo + f->cells_min <= m.reserve_cells[p];
+    int lo_ok = lo + cells_min <= m.reserve_cells[p];
     *ambiguous = hi_ok != lo_ok;
     if (!hi_ok) add_refund(0, p, 0, cells);
     return hi_ok ? GTM_DROP_NONE : GTM_DROP_RESERVE_FULL;
@@ -827,16 +893,16 @@ static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
   sc->shared += cells;
   sc->cls[p][c] += cells;
   long long free_hi = m.shared_cells - shared;
-  long long free_lo = free_hi + give;
+  long long free_lo = free_hi + give + m.shared_open;
   long long shared_late = recent_cells(1, -1, 0);
   long long used_late = recent_cells(1, p, c);
   free_hi -= shared_late;
   int pool_hi = shared + shared_late + cells <= m.shared_cells;
-  int pool_lo = shared - give + f->cells_min <= m.shared_cells;
+  int pool_lo = shared - give - m.shared_open + cells_min <= m.shared_cells;
   int floor_hi = group_floor_ok(shared + shared_late, 0);
-  int floor_lo = group_floor_ok(shared - give, 1);
+  int floor_lo = group_floor_ok(shared - give - m.shared_open, 1);
   int thr_hi = used + used_late + cells <= ((free_hi < 0 ? 0 : free_hi) << alpha_code(c)) >> 6;
-  int thr_lo = used - give + f->cells_min <= (free_lo << alpha_code(c)) >> 6;
+  int thr_lo = used - give - m.class_open[p][c] + cells_min <= (free_lo << alpha_code(c)) >> 6;
   int reason = !(pool_hi && floor_hi) ? GTM_DROP_POOL_FULL : !thr_hi ? GTM_DROP_CLASS_THRESHOLD : GTM_DROP_NONE;
   *ambiguous = (pool_hi && floor_hi && thr_hi) != (pool_lo && floor_lo && thr_lo) || m.be_open;
   if (reason != GTM_DROP_NONE) add_refund(1, p, c, cells);
@@ -975,6 +1041,7 @@ static void decide(int id) {
   f->v[GTM_V_TARGET_B] = target;
   f->v[GTM_V_TAG] = target >= 0 ? mod(target, GTM_TAG_MOD) : 0;
   f->v[GTM_V_CELLS] = f->cells_max;
+  f->v[GTM_V_CHARGE] = charge_of(f);
   f->v[GTM_V_FIT] = FIT_UNKNOWN;
 
   /* Egress marking of a DetNet frame */
@@ -988,24 +1055,58 @@ static void decide(int id) {
   }
 }
 
-static void enqueue(int id) {
+/* Enqueue: the frame joins its queue, and its account now holds the cells
+   it took, which the model knows only between the fewest and the charge */
+static void place(int id) {
   frame_t *f = &m.frames[id];
   port_t *pt = &m.port[f->port];
-  f->v[GTM_V_FATE] = FATE_QUEUED;
+  f->waiting = 0;
+  f->ready_clock = f->enqueue_clock;
   m.queued_cells[f->port] += f->v[GTM_V_CELLS];
+  if (m.charge_by_length) {
+    account(f, -1);
+    f->open = charge_of(f) - f->cells_min;
+    account(f, 1);
+  }
   if (!f->v[GTM_V_DETNET]) {
-    m.shared_used += f->v[GTM_V_CELLS];
-    m.class_used[f->port][f->cls] += f->v[GTM_V_CELLS];
     list_push(&pt->be[f->cls], id);
     f->in_be = 1;
     return;
   }
-  m.reserve_used[f->port] += f->v[GTM_V_CELLS];
   if (f->v[GTM_V_TARGET_B] == pt->seq_b) {
     fit_frame(f->port, id, m.now + (2LL * 5 * 65536) / 2);
   } else {
     list_push(&pt->cq[f->v[GTM_V_QUEUE]], id);
   }
+}
+
+/* Admission: the frame is charged now and enqueued at its enqueue clock */
+static void enqueue(int id) {
+  frame_t *f = &m.frames[id];
+  f->v[GTM_V_FATE] = FATE_QUEUED;
+  account(f, 1);
+  if (f->enqueue_clock <= m.clock) {
+    place(id);
+  } else if (m.nwaiting < (int)(sizeof(m.waiting) / sizeof(m.waiting[0]))) {
+    f->waiting = 1;
+    m.waiting[m.nwaiting++] = id;
+  } else {
+    fail("more than %d admitted frames waiting for their enqueue", m.nwaiting);
+  }
+}
+
+/* Enqueue of every admitted frame whose enqueue clock has come, oldest first */
+static void enqueue_due(void) {
+  int keep = 0;
+  for (int i = 0; i < m.nwaiting; i++) {
+    int id = m.waiting[i];
+    if (m.frames[id].enqueue_clock <= m.clock) {
+      if (m.frames[id].waiting) place(id);
+    } else {
+      m.waiting[keep++] = id;
+    }
+  }
+  m.nwaiting = keep;
 }
 
 static long long target_of(frame_t *f) { return f->v[GTM_V_TARGET_B]; }
@@ -1026,6 +1127,8 @@ static void decide_clock(void) {
       if (f->decide_clock == m.clock && f->pipe == pipe) decide(m.pending[i]);
     }
   }
+
+  enqueue_due();
 
   /* Admission of the frames whose decisions arrive on this clock, in pipe order */
   for (int pipe = 0; pipe < GTM_PIPES; pipe++) {
@@ -1059,6 +1162,7 @@ static void decide_clock(void) {
     if (f->v[GTM_V_DROP] != GTM_DROP_NONE) {
       int r = (int)f->v[GTM_V_DROP];
       f->v[GTM_V_FATE] = FATE_DROPPED;
+      reclaim(f);
       count_drop(f, r);
       if (r == GTM_DROP_LATE) m.if_count[f->iface][f->port][0]++;
       if (r == GTM_DROP_EARLY) m.if_count[f->iface][f->port][1]++;
@@ -1133,6 +1237,7 @@ int gtm_frame(int pipe, long long last_clock, long long first_clock, int tuser, 
   f->last_clock = last_clock;
   f->decide_clock = last_clock + GTM_DECISION_POINT;
   f->admit_clock = last_clock + GTM_LAT_DECISION;
+  f->enqueue_clock = last_clock + (m.enqueue_lag > GTM_LAT_DECISION ? m.enqueue_lag : GTM_LAT_DECISION);
   f->head_len = m.nbytes < HEADER_KEEP ? m.nbytes : HEADER_KEEP;
   memcpy(f->head, m.bytes, (size_t)f->head_len);
   f->next = -1;
@@ -1189,16 +1294,31 @@ static int resolve(frame_t *f, int id) {
   f->v[GTM_V_FATE] = FATE_QUEUED;
   f->v[GTM_V_CELLS] = f->cells_max;
   m.queued_cells[f->port] += f->cells_max;
+  account(f, 1);
   if (f->v[GTM_V_DETNET]) {
-    m.reserve_used[f->port] += f->cells_max;
     f->v[GTM_V_TAG_OFFSET] = f->tag_offset;
     f->v[GTM_V_EXPECT_KIND] = f->tag_kind;
     f->v[GTM_V_EXPECT_VALUE] = f->tag_kind == 1 ? f->v[GTM_V_QUEUE] : active(f->port)->c2dscp[f->v[GTM_V_QUEUE]];
-  } else {
-    m.shared_used += f->cells_max;
-    m.class_used[f->port][f->cls] += f->cells_max;
   }
   return 0;
+}
+
+/* Keep a best-effort departure for the DWRR replay, with the end of its
+   cycle less the guard, by which the decision that sent it had to fit it */
+static void log_best_effort(int port, int id, long long first_clock, long long start_ns) {
+  frame_t *f = &m.frames[id];
+  port_t *pt = &m.port[port];
+  long long begun = gtm_boundary_ns(port, pt->b);
+  long long end = start_ns >= begun ? pt->next_ns : begun;
+  if (m.be_nlog == m.be_cap) {
+    m.be_cap = m.be_cap ? 2 * m.be_cap : 4096;
+    m.be_log = (int *)realloc(m.be_log, (size_t)m.be_cap * sizeof(int));
+  }
+  m.be_log[m.be_nlog++] = id;
+  f->dep_first_clock = first_clock;
+  f->dep_start_ns = start_ns;
+  f->dep_limit_ns = end - active(port)->guard;
+  f->dep_bank = pt->bank;
 }
 
 int gtm_depart(int id, int port, long long first_clock, long long start_ns, long long end_ns, int aborted) {
@@ -1224,6 +1344,10 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     return 1;
   }
   if (resolve(f, id)) return 1;
+  if (f->waiting) {
+    fail("frame %d left port %d before its enqueue at clock %lld", id, port, f->enqueue_clock);
+    return 1;
+  }
   if (f->v[GTM_V_FATE] == FATE_LEFT) {
     fail("frame %d left port %d after it was left at its boundary", id, port);
     return 1;
@@ -1300,6 +1424,7 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     if (f->in_be) list_remove(q, id);
     f->in_be = 0;
     m.be_bytes[port][f->v[GTM_V_QUEUE]] += f->length;
+    log_best_effort(port, id, first_clock, start_ns);
   }
 
   f->v[GTM_V_FATE] = aborted ? FATE_LEFT : FATE_DEPARTED;
@@ -1344,6 +1469,223 @@ long long gtm_be_share_ppm(int port, int cls) {
 long long gtm_reserve_used(int port) { return m.reserve_used[port]; }
 long long gtm_shared_used(void) { return m.shared_used; }
 long long gtm_class_used(int port, int cls) { return m.class_used[port][cls]; }
+
+/* DWRR replay of a port's best-effort departures by the scheduler's rules.
+   With quanta of at least the largest frame every decision that reaches best
+   effort and finds an eligible class sends, so the departures are the sends
+   in order, and the pointer and turn follow from them. Deficits are kept as
+   ranges because a class may or may not have been empty after a send. A
+   class counts as eligible at a decision only when its next frame to leave
+   was enqueued before the earliest clock the decision can have had and would
+   have ended well before the cycle's end less the guard. */
+long long gtm_dwrr_checks(void) { return m.dwrr_checks; }
+
+/* Next frame of a class after a departure: the next to leave, or else the
+   first still queued if it was certainly admitted */
+static frame_t *queued_head(int port, int cls, const int *list, int next_index) {
+  if (next_index >= 0) return &m.frames[list[next_index]];
+  int h = m.port[port].be[cls].head;
+  if (m.port[port].be[cls].count == 0 || h < 0 || m.frames[h].v[GTM_V_AMBIGUOUS]) return NULL;
+  return &m.frames[h];
+}
+
+int gtm_dwrr_replay(int port) {
+  int count = 0;
+  int bad = 0;
+  int pointer = 0;
+  int turn = 0;
+  long long lo[GTM_CLASSES] = {0};
+  long long hi[GTM_CLASSES] = {0};
+  int next_class[GTM_CLASSES];
+  m.dwrr_checks = 0;
+  int *list = (int *)malloc((size_t)(m.be_nlog + 1) * sizeof(int));
+  int *next = (int *)malloc((size_t)(m.be_nlog + 1) * GTM_CLASSES * sizeof(int));
+  for (int i = 0; i < m.be_nlog; i++)
+    if (m.frames[m.be_log[i]].port == port) list[count++] = m.be_log[i];
+
+  /* Next departure of each class after each departure */
+  for (int c = 0; c < GTM_CLASSES; c++) next_class[c] = -1;
+  for (int k = count - 1; k >= 0; k--) {
+    for (int c = 0; c < GTM_CLASSES; c++) next[k * GTM_CLASSES + c] = next_class[c];
+    next_class[m.frames[list[k]].v[GTM_V_QUEUE]] = k;
+  }
+
+  for (int k = 0; k < count; k++) {
+    frame_t *f = &m.frames[list[k]];
+    bank_t *bk = &m.bank[port][f->dep_bank];
+    int e = (int)f->v[GTM_V_QUEUE];
+    long long length = f->length;
+    long long quantum = bk->quantum[e];
+    long long oldest = f->dep_first_clock - m.dwrr_lead;
+    long long newest = f->dep_first_clock - m.dwrr_min;
+    int sure[GTM_CLASSES];
+    long long head[GTM_CLASSES];
+    for (int c = 0; c < GTM_CLASSES; c++) {
+      frame_t *hf = queued_head(port, c, list, next[k * GTM_CLASSES + c]);
+      sure[c] = 0;
+      head[c] = 0;
+      if (c == e || hf == NULL) continue;
+      long long wire_ns = ((long long)(hf->length + bk->overhead) * bk->byte_fs + 999999) / 1000000;
+      head[c] = hf->length;
+      sure[c] = hf->ready_clock + m.dwrr_queue_lag <= oldest &&
+                f->dep_start_ns + wire_ns + m.dwrr_margin_ns <= f->dep_limit_ns;
+    }
+
+    /* A class with the turn, eligible and within its deficit, sends */
+    if (turn && e != pointer && sure[pointer]) m.dwrr_checks++;
+    if (turn && e != pointer && sure[pointer] && head[pointer] <= lo[pointer]) {
+      fail("DWRR on port %d: frame %d of class %d left while class %d had the turn and a %lld-byte head within "
+           "its deficit of at least %lld bytes",
+           port, list[k], e, pointer, head[pointer], lo[pointer]);
+      bad++;
+    }
+    if (turn && e == pointer && length <= lo[e]) {
+      lo[e] -= length;
+      hi[e] -= length;
+    } else if (turn && e == pointer && length <= hi[e]) {
+      /* Either the turn went on or a new one came round to the same class */
+      lo[e] = 0;
+      hi[e] = hi[e] - length > quantum - 1 ? hi[e] - length : quantum - 1;
+    } else {
+      /* A new turn: every class searched ahead of e was not eligible */
+      for (int j = turn ? pointer + 1 : pointer; j % GTM_CLASSES != e; j++) {
+        int c = j % GTM_CLASSES;
+        m.dwrr_checks++;
+        if (sure[c]) {
+          fail("DWRR on port %d: frame %d of class %d got a new turn although class %d, searched first from "
+               "pointer %d, was eligible with a %lld-byte head",
+               port, list[k], e, c, pointer, head[c]);
+          bad++;
+          break;
+        }
+      }
+      lo[e] += quantum;
+      hi[e] += quantum;
+      while (hi[e] < length && quantum > 0) {
+        lo[e] += quantum;
+        hi[e] += quantum;
+      }
+      lo[e] -= length;
+      hi[e] -= length;
+      pointer = e;
+      turn = 1;
+    }
+    if (lo[e] < 0) lo[e] = 0;
+
+    /* A send that leaves the queue empty clears the deficit */
+    {
+      frame_t *hf = queued_head(port, e, list, next[k * GTM_CLASSES + e]);
+      int empty = hf == NULL ? m.port[port].be[e].count == 0 : hf->ready_clock > newest + 2;
+      int kept = hf != NULL && hf->ready_clock + m.dwrr_queue_lag <= oldest + 2;
+      if (empty) {
+        lo[e] = 0;
+        hi[e] = 0;
+      } else if (!kept) {
+        lo[e] = 0;
+      }
+    }
+  }
+  free(list);
+  free(next);
+  return bad;
+}
+
+/* Occupancy */
+static long long in_flight(int port) {
+  long long cells = 0;
+  int count = m.nrecent < RECENT ? m.nrecent : RECENT;
+  for (int i = 0; i < m.npending; i++) {
+    frame_t *f = &m.frames[m.pending[i]];
+    if (port < 0 || f->port == port) cells += f->cells_max;
+  }
+  for (int i = 0; i < m.nwaiting; i++) {
+    frame_t *f = &m.frames[m.waiting[i]];
+    if (f->waiting && (port < 0 || f->port == port)) cells += f->v[GTM_V_CELLS];
+  }
+  for (int i = 0; i < count; i++) {
+    refund_t *r = &m.recent[i];
+    if (r->visible_clock > m.clock && (port < 0 || r->port == port)) cells += r->stored;
+  }
+  return cells;
+}
+
+long long gtm_occupancy(int kind, int port) {
+  long long sum = 0;
+  switch (kind) {
+    case GTM_OCC_TOTAL: return GTM_BUF_CELLS;
+    case GTM_OCC_FREE: return GTM_BUF_CELLS - gtm_occupancy(GTM_OCC_QUEUED, -1) - in_flight(-1);
+    case GTM_OCC_QUEUED:
+      for (int p = 0; p < GTM_PORTS; p++)
+        if (port < 0 || p == port) sum += m.queued_cells[p];
+      return sum;
+    case GTM_OCC_RESERVE:
+      for (int p = 0; p < GTM_PORTS; p++)
+        if (port < 0 || p == port) sum += m.reserve_used[p];
+      return sum;
+    case GTM_OCC_SHARED:
+      if (port < 0) return m.shared_used;
+      for (int c = 0; c < GTM_CLASSES; c++) sum += m.class_used[port][c];
+      return sum;
+    case GTM_OCC_IN_FLIGHT: return in_flight(port);
+    default: return -1;
+  }
+}
+
+/* Cells by which an account may hold less than the model's charge */
+long long gtm_account_open(int kind, int port, int cls) {
+  long long sum = 0;
+  switch (kind) {
+    case 0:
+      for (int p = 0; p < GTM_PORTS; p++)
+        if (port < 0 || p == port) sum += m.reserve_open[p];
+      return sum;
+    case 1: return m.shared_open;
+    case 2: return m.class_open[port][cls];
+    default: return -1;
+  }
+}
+
+/* Recount the accounts from the frames that queues hold */
+int gtm_check_accounts(void) {
+  long long queued[GTM_PORTS] = {0};
+  long long reserve[GTM_PORTS] = {0};
+  long long cls[GTM_PORTS][GTM_CLASSES];
+  long long shared = 0;
+  int bad = 0;
+  memset(cls, 0, sizeof(cls));
+  for (int i = 0; i < m.nframes; i++) {
+    frame_t *f = &m.frames[i];
+    int fate = (int)f->v[GTM_V_FATE];
+    if (!f->v[GTM_V_STATE] || f->v[GTM_V_DROP] != GTM_DROP_NONE || f->depart_seen) continue;
+    if (fate != FATE_QUEUED && fate != FATE_DEMOTED) continue;
+    if (!f->waiting) queued[f->port] += f->v[GTM_V_CELLS];
+    if (f->v[GTM_V_DETNET] && !f->be_origin) {
+      reserve[f->port] += charge_of(f);
+    } else {
+      cls[f->port][f->v[GTM_V_QUEUE]] += charge_of(f);
+      shared += charge_of(f);
+    }
+  }
+  for (int p = 0; p < GTM_PORTS && !bad; p++) {
+    if (queued[p] != m.queued_cells[p] || reserve[p] != m.reserve_used[p]) {
+      fail("port %d holds %lld queued cells and %lld reserve cells in its frames, accounts show %lld and %lld", p,
+           queued[p], reserve[p], m.queued_cells[p], m.reserve_used[p]);
+      bad = 1;
+    }
+    for (int c = 0; c < GTM_CLASSES && !bad; c++) {
+      if (cls[p][c] != m.class_used[p][c]) {
+        fail("port %d class %d holds %lld cells in its frames, account shows %lld", p, c, cls[p][c],
+             m.class_used[p][c]);
+        bad = 1;
+      }
+    }
+  }
+  if (!bad && shared != m.shared_used) {
+    fail("best-effort frames hold %lld cells, shared account shows %lld", shared, m.shared_used);
+    bad = 1;
+  }
+  return bad;
+}
 
 int gtm_finish(long long clock) {
   int missing = 0;

@@ -43,6 +43,7 @@ module gt_queue_manager
     // Health
     output logic [BLOCK_W:0] blocks_used,
     output logic             tail_overflow,
+    output logic             block_overrun,
     output logic             ecc_single,
     output logic             ecc_double,
     output logic             fatal
@@ -153,6 +154,13 @@ module gt_queue_manager
   logic        [      NUM_PORTS-1:0]                                   merge_grant;
   logic                                                                merge_any;
   logic        [         PORT_W-1:0]                                   merge_port;
+  logic                                                                merge_pick;
+  // The registered port selects the slot, so the one-hot pick is left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [      NUM_PORTS-1:0]                                   merge_pick_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [         PORT_W-1:0]                                   merge_pick_port;
+  logic                                                                merge_turn_q;
   logic        [         LIST_W-1:0]                                   merge_target;
   logic        [          POP_W-1:0]                                   merge_count;
   logic        [      NUM_PORTS-1:0][         FILL_W-1:0]              merge_room;
@@ -185,6 +193,8 @@ module gt_queue_manager
   logic        [     WB_COUNT_W-1:0]                                   wb_count;
   logic        [NUM_QUEUE_LISTS-1:0]                                   write_take;
   logic        [      NUM_LISTS-1:0]                                   read_grant;
+  logic        [      NUM_LISTS-1:0]                                   rd_visible;
+  logic        [      NUM_LISTS-1:0]                                   rd_short;
   logic                                                                read_valid;
   logic        [         LIST_W-1:0]                                   read_list;
   logic        [        BLOCK_W-1:0]                                   read_addr;
@@ -361,6 +371,7 @@ module gt_queue_manager
     logic               stale_ready;
     logic [   QIDX_W:0] candidate;
     logic               candidate_valid;
+    logic [COUNT_W-1:0] peak_found;
     logic               candidate_busy;
 
     always_comb begin
@@ -443,14 +454,26 @@ module gt_queue_manager
       end
     end
 
+    // Register the report, its compare would otherwise reach the port
     always_comb begin
-      peak_cells[p] = peak_q[p][detach_local_q[p][CYCLE_W-1:0]];
-      if (load_state[SLOT].cells > peak_cells[p]) begin
-        peak_cells[p] = load_state[SLOT].cells;
+      peak_found = peak_q[p][detach_local_q[p][CYCLE_W-1:0]];
+      if (load_state[SLOT].cells > peak_found) begin
+        peak_found = load_state[SLOT].cells;
       end
     end
-    assign peak_valid[p] = detach_flush[p];
-    assign peak_cycle[p] = detach_local_q[p][CYCLE_W-1:0];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        peak_valid[p] <= 1'b0;
+      end else begin
+        peak_valid[p] <= detach_flush[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      peak_cycle[p] <= detach_local_q[p][CYCLE_W-1:0];
+      peak_cells[p] <= peak_found;
+    end
   end
 
   // Track flushes and slots
@@ -696,6 +719,8 @@ module gt_queue_manager
     end
   end
 
+  // Choose the slot that merges on the next clock, so no arbitration reaches a list; the chosen
+  // slot checks its request again when it merges
   gt_qm_rr_arbiter #(
       .NUM(NUM_PORTS)
   ) u_merge_arbiter (
@@ -703,10 +728,26 @@ module gt_queue_manager
       .rst_n(rst_n),
       .req(merge_req),
       .advance(1'b1),
-      .grant_valid(merge_any),
-      .grant(merge_grant),
-      .grant_index(merge_port)
+      .grant_valid(merge_pick),
+      .grant(merge_pick_onehot),
+      .grant_index(merge_pick_port)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_turn_q <= 1'b0;
+      merge_port   <= '0;
+    end else begin
+      merge_turn_q <= merge_pick;
+      merge_port   <= merge_pick_port;
+    end
+  end
+
+  assign merge_any = merge_turn_q && merge_req[merge_port];
+  always_comb begin
+    merge_grant = '0;
+    merge_grant[merge_port] = merge_any;
+  end
 
   always_comb begin
     merge_target = slot_target_q[merge_port];
@@ -796,14 +837,18 @@ module gt_queue_manager
     end
   end
 
-  // Grant one prefetch read a clock
-  gt_qm_rr_arbiter #(
-      .NUM(NUM_LISTS)
-  ) u_read_arbiter (
+  // Grant one prefetch read a clock, visible queues with short heads first
+  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_read_tier
+    assign rd_visible[l] = (l < NUM_QUEUE_LISTS) && ((l % LISTS_PER_PORT) < QUEUES_PER_PORT);
+    assign rd_short[l]   = (head_avail[l] <= FILL_W'(SHORT_HEAD));
+  end
+
+  gt_qm_read_arbiter u_read_arbiter (
       .clk(clk),
       .rst_n(rst_n),
       .req(rd_req),
-      .advance(1'b1),
+      .visible(rd_visible),
+      .short_head(rd_short),
       .grant_valid(read_valid),
       .grant(read_grant),
       .grant_index(read_list)
@@ -864,6 +909,7 @@ module gt_queue_manager
     end
   end
 
+  assign block_overrun = free_overrun;
   assign ecc_single = store_single;
   assign ecc_double = store_double;
   assign fatal = fatal_q;
