@@ -345,7 +345,8 @@ must show every cell of the buffer free and every account at 0.
        Tc = 10 µs.
      - No admitted DetNet frame lost, no reserve-full drop, best effort
        refused as pool full and at a class threshold, drop counters by
-       reason. ``RESERVE_USED`` and ``SHARED_USED`` read in turn all
+       reason. On each port the best-effort frames sent in equal those sent
+       out plus the pool-full and class-threshold drops. ``RESERVE_USED`` and ``SHARED_USED`` read in turn all
        through the run: a reserve never above its size, the pool never
        above its size but for four refused frames, and the pool's peak
        within 5 % of its size.

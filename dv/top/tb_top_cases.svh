@@ -714,10 +714,22 @@
     // must also show both best-effort reasons and no full reserve
     for (int p = 0; p < 4; p++) begin
       longint value;
-      read_drops(p, R_POOL_FULL, value);
-      pool_full_seen += value;
-      read_drops(p, R_CLASS_THRESHOLD, value);
-      class_full_seen += value;
+      longint pool_port;
+      longint class_port;
+      longint be_sent;
+      longint be_in = 0;
+      foreach (sent[tag])
+        if (sent[tag].cls < 8 && sent[tag].port == p && sent[tag].model_id >= 0) be_in++;
+      read_drops(p, R_POOL_FULL, pool_port);
+      read_drops(p, R_CLASS_THRESHOLD, class_port);
+      axil.read64(REG_SENT + 20'('h40 * p + 'h10 * 2), be_sent);
+      pool_full_seen += pool_port;
+      class_full_seen += class_port;
+
+      // Every best-effort frame left or was refused for one of the two best-effort reasons
+      check(be_in == be_sent + pool_port + class_port,
+            $sformatf("port %0d: %0d best-effort frames in, %0d sent, %0d pool full, %0d over a class threshold", p,
+                      be_in, be_sent, pool_port, class_port));
       pool_full += gtm_drops(p, R_POOL_FULL);
       class_full += gtm_drops(p, R_CLASS_THRESHOLD);
       pool_open += gtm_drops_open(p, R_POOL_FULL);
