@@ -110,31 +110,31 @@ Second review
        never written is enqueued and read.
      - High
      - A write lane accepts a beat only when its cell, and the next cell where a link is due, are already held, so a decided frame is always fully written. Admission refuses best effort when any group's free count falls below its share of the unused reserves and headroom.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``1
+     - ``bm_fill_read``, ``adm_group_floor``
    * - 12
      - A swap from N = 8 to N = 4 leaves frames in cycle queues 4 to 7,
        which are never served again and hold reserve cells.
      - Medium
      - The swap flushes every cycle queue at or above the new N, and the scheduler keeps flushing such a queue whenever it refills, by the port's drop or demote rule.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``2
+     - ``tb_egress_swap_lower_n``, ``timer_swap_n8_n4``
    * - 13
      - The reserve rule ignored the PE look-ahead, so a flow at three times
        its contract could fill every cycle up to the look-ahead and starve
        other flows of reserve.
      - Medium
      - The configuration rule is now interface cell budgets times (dmax + 1) plus flow cell contracts times (look-ahead + 1) plus the cells of committed frames not yet read, within the reserve.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``3
+     - ``pe_three_times``, ``top_isolation_flow``
    * - 14
      - A MAC that holds ``tready`` low before a boundary lets committed DetNet
        frames leave in the next cycle, because the transmit model never sees
        the stall.
      - High
      - The transmit model adds bytes the MAC has not taken. Each DetNet frame is checked again before its first beat and dropped if late, and a started frame that overruns is aborted.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``4
+     - ``tb_egress_mac_stall``
    * - 15
      - Demoting one frame at each boundary into a slow best-effort class
        leaves nearly empty descriptor blocks in the chain until the block
        memory runs out while cells are free.
      - High
      - A detached list is merged into its class queue one descriptor at a time through the normal tail block, so only full blocks reach the block memory.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``5
+     - ``qm_demote_blocks``
