@@ -19,6 +19,8 @@ module gt_cycle_timer_checker
     input logic [     N_W-1:0] act_n,
     input logic [     N_W-1:0] oth_n,
     input logic [         3:0] div_state,
+    input logic [         1:0] div_kind,
+    input logic [        49:0] step_acc,
     input logic                step_start,
     input logic                step_seen,
     input logic [         4:0] skips,
@@ -28,6 +30,7 @@ module gt_cycle_timer_checker
 
   localparam logic [3:0] DIV_FIRST = 4'd1;
   localparam logic [3:0] DIV_RESULT = 4'd7;
+  localparam logic [1:0] KIND_STEP = 2'd1;
 
   // Boundary count moves by one per boundary taken
   a_bcount_step :
@@ -78,6 +81,12 @@ module gt_cycle_timer_checker
       (div_state == DIV_FIRST) |-> ##[1:DIVIDE_MAX_CLOCKS] (div_state == DIV_RESULT))
   else $error("derivation took more than %0d clocks", DIVIDE_MAX_CLOCKS);
 
+  // Steps add up only while a step derivation runs
+  a_step_sum_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((div_state != '0) && (div_kind == KIND_STEP)) |-> (step_acc == '0))
+  else $error("step sum %0d held outside a step derivation", $sampled(step_acc));
+
   // A step only ever shortens the time left shown to the scheduler
   a_remain_now :
   assert property (@(posedge clk) disable iff (!rst_n) remain_now_ns <= remain_ns)
@@ -121,6 +130,8 @@ bind gt_cycle_timer gt_cycle_timer_checker u_gt_cycle_timer_checker (
     .act_n        (act_n),
     .oth_n        (oth_n),
     .div_state    (div_state),
+    .div_kind     (div_kind),
+    .step_acc     (step_acc),
     .step_start   (step_start),
     .step_seen    (step_seen),
     .skips        (skips),

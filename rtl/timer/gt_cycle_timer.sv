@@ -350,12 +350,11 @@ module gt_cycle_timer
           div_tc     <= act_tc;
           div_n      <= act_n;
           div_phase  <= act_phase;
-          if (div_busy && (div_kind == DIV_STEP)) begin
+          // Add up the steps of one step derivation. The sum is zero outside one, so the
+          // adder needs no operand select behind the divider state.
+          if (running) begin
             step_acc <= step_acc + $signed(step_small);
             acc_huge <= acc_huge || step_huge;
-          end else begin
-            step_acc <= $signed(step_small);
-            acc_huge <= step_huge;
           end
         end else if (start_enable) begin
           div_kind  <= DIV_ENABLE;
@@ -461,6 +460,8 @@ module gt_cycle_timer
             div_state <= DS_IDLE;
           end
           default: begin
+            step_acc  <= '0;
+            acc_huge  <= 1'b0;
             div_state <= DS_IDLE;
           end
         endcase
@@ -652,7 +653,7 @@ module gt_cycle_timer
 
   // Show the time left in the new time base while a forward step is derived, because the
   // cycle in force ends no later than that whatever the derivation finds
-  assign step_cut = div_busy && (div_kind == DIV_STEP) && !step_acc[ACC_W-1];
+  assign step_cut = !step_acc[ACC_W-1];
   assign remain_view = $signed(ACC_W'(remain)) - (step_cut ? step_acc : '0);
 
   always_ff @(posedge clk) begin
