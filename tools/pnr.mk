@@ -3,6 +3,7 @@
 
 PNR_TOOL := $(shell command -v laypnr)
 FLOW_VARIANT := base
+PNR_CORES ?= 4
 RESULTS = $(abspath $(OUT))/flow/results/asap7/gt_tcqf/$(FLOW_VARIANT)
 LOGS = $(abspath $(OUT))/flow/logs/asap7/gt_tcqf/$(FLOW_VARIANT)
 
@@ -11,13 +12,13 @@ pnr:
 	@rm -rf $(OUT) && mkdir -p $(OUT)
 	@$(MAKE) --no-print-directory -f tools/synth.mk DESIGN_NAME=$(DESIGN_NAME) \
 	  FILELIST=$(FILELIST) OUT=$(OUT)/synth MACRO_MODELS=$(MACRO_MODELS) \
-	  EXTRA_DEFINES=-DGT_LAYOUT_BUILD SYNTH_GATESYN_STAGES=$(abspath $(OUT))/synth/stages
+	  EXTRA_DEFINES=-DGT_LAYOUT_BUILD NUM_CORES=$(PNR_CORES) SYNTH_GATESYN_STAGES=$(abspath $(OUT))/synth/stages
 	@echo "-- layout of $(DESIGN_NAME), log in $(OUT)/flow.log"
 	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(OUT))/flow \
 	  OPENROAD_EXE=$(PNR_TOOL) DESIGN_NAME=$(DESIGN_NAME) \
 	  SYNTH_NETLIST_FILES=$(abspath $(OUT))/synth/$(DESIGN_NAME).v \
-	  NUM_CORES=$(shell nproc) > $(OUT)/flow.log 2>&1 || { tail -n 30 $(OUT)/flow.log; exit 1; }
+	  NUM_CORES=$(PNR_CORES) > $(OUT)/flow.log 2>&1 || { tail -n 30 $(OUT)/flow.log; exit 1; }
 	@# Check routing, wiring and timing at both corners
 	@ROUTED_DB=$(RESULTS)/6_final.odb $(PNR_TOOL) -exit tools/pnr_wiring.tcl > $(OUT)/wiring.log 2>&1; \
 	  tail -n 1 $(OUT)/wiring.log
