@@ -426,10 +426,10 @@ is compared with the model on these points:
      - Exactly 4 clocks after the first clock whose node time is at or past
        the boundary.
    * - Clock of a skipped or jump boundary
-     - The first exactly 78 clocks after the last step clock. Each further
+     - The first exactly 79 clocks after the last step clock. Each further
        one rises on the clock after the previous one was taken. The first
        one after a skip that was held when a step's outcome was ready rises
-       exactly 5 clocks after that skip was taken.
+       exactly 6 clocks after that skip was taken.
    * - Clock of a start boundary
      - Exactly 72 clocks after the clock on which ``port_enable`` is first
        seen high. Ports are enabled 3 clocks or more after reset, because

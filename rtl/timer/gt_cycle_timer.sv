@@ -45,9 +45,10 @@ module gt_cycle_timer
     DS_DIVIDE   = 4'd5,
     DS_TO_NEXT  = 4'd6,
     DS_RESULT   = 4'd7,
-    DS_DISTANCE = 4'd8,
-    DS_CLASSIFY = 4'd9,
-    DS_APPLY    = 4'd10
+    DS_GAP      = 4'd8,
+    DS_DISTANCE = 4'd9,
+    DS_CLASSIFY = 4'd10,
+    DS_APPLY    = 4'd11
   } div_state_e;
 
   typedef enum logic [2:0] {
@@ -138,6 +139,7 @@ module gt_cycle_timer
   logic signed [     REM_W-1:0] remain_new;
   logic signed [     ACC_W-1:0] step_acc;
   logic                         acc_huge;
+  logic signed [       REM_W:0] gap;
   logic signed [     ACC_W-1:0] distance;
   logic        [           3:0] class_hit;
   logic signed [           4:0] class_j;
@@ -261,8 +263,8 @@ module gt_cycle_timer
       ((bcount + 32'd2) == cfg.swap_bcount[PORT]);
   assign swap_now_based = (skips != '0) || jump_pending;
   assign due = !remain[REM_W-1] ? (remain == '0) : 1'b1;
-  assign in_classify = (div_state == DS_DISTANCE) || (div_state == DS_CLASSIFY) ||
-      (div_state == DS_APPLY);
+  assign in_classify = (div_state == DS_GAP) || (div_state == DS_DISTANCE) ||
+      (div_state == DS_CLASSIFY) || (div_state == DS_APPLY);
   assign accept = bnd_valid && tmr.boundary_ready;
 
   // Add new skips behind the pending ones, which already count in the distance
@@ -321,6 +323,7 @@ module gt_cycle_timer
       to_next      <= '0;
       step_acc     <= '0;
       acc_huge     <= 1'b0;
+      gap          <= '0;
       distance     <= '0;
       class_ok_q   <= 1'b0;
       class_j_q    <= '0;
@@ -437,16 +440,22 @@ module gt_cycle_timer
             end else if (div_kind == DIV_ENABLE) begin
               div_state <= DS_IDLE;
             end else begin
-              div_state <= DS_DISTANCE;
+              div_state <= DS_GAP;
             end
           end
 
           // Classify the step once no boundary is held
-          DS_DISTANCE: begin
+          // Both time-left registers fall by the same advance from here to the outcome, so
+          // their gap taken a clock early still holds when the step sum is added.
+          DS_GAP: begin
             if (!bnd_valid) begin
-              distance  <= ACC_W'(remain_new) - ACC_W'(remain) + step_acc;
-              div_state <= DS_CLASSIFY;
+              gap       <= (REM_W + 1)'(remain_new) - (REM_W + 1)'(remain);
+              div_state <= DS_DISTANCE;
             end
+          end
+          DS_DISTANCE: begin
+            distance  <= ACC_W'(gap) + step_acc;
+            div_state <= DS_CLASSIFY;
           end
           DS_CLASSIFY: begin
             class_ok_q  <= class_ok;
@@ -573,7 +582,7 @@ module gt_cycle_timer
         // Issue the next skipped boundary on the clock after this one is taken. A step outcome
         // that waits to be classified goes first, because it may still drop the skips.
         if ((bnd_kind == BK_SKIP) && (skips > SKIP_W'(1)) && !swap_hit_after && !bnd_swap &&
-            (div_state != DS_DISTANCE)) begin
+            (div_state != DS_GAP)) begin
           bnd_valid  <= 1'b1;
           bnd_id     <= next_id(bnd_id, act_n);
           bnd_mask   <= MAX_N'(1) << bnd_id;
