@@ -6,6 +6,7 @@ FLOW_VARIANT := base
 PNR_CORES ?= 4
 RESULTS = $(abspath $(OUT))/flow/results/asap7/gt_tcqf/$(FLOW_VARIANT)
 LOGS = $(abspath $(OUT))/flow/logs/asap7/gt_tcqf/$(FLOW_VARIANT)
+REPORTS = $(abspath $(OUT))/flow/reports/asap7/gt_tcqf/$(FLOW_VARIANT)
 
 .PHONY: pnr
 pnr:
@@ -17,25 +18,18 @@ pnr:
 	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(OUT))/flow \
 	  OPENROAD_EXE=$(PNR_TOOL) DESIGN_NAME=$(DESIGN_NAME) \
+	  POST_FINAL_REPORT_TCL=$(abspath tools/pnr_signoff.tcl) \
 	  SYNTH_NETLIST_FILES=$(abspath $(OUT))/synth/$(DESIGN_NAME).v \
 	  NUM_CORES=$(PNR_CORES) > $(OUT)/flow.log 2>&1 || { tail -n 30 $(OUT)/flow.log; exit 1; }
-	@# Check routing, wiring and timing at both corners
-	@ROUTED_DB=$(RESULTS)/6_final.odb $(PNR_TOOL) -exit tools/pnr_wiring.tcl > $(OUT)/wiring.log 2>&1; \
-	  tail -n 1 $(OUT)/wiring.log
-	@python3 -c 'import json, sys; \
-	  route = json.load(open(sys.argv[1])); final = json.load(open(sys.argv[2])); \
-	  figures = {"router DRC violations": route["detailedroute__route__drc_errors"], \
-	    "worst setup slack": final["finish__timing__setup__ws"], \
-	    "worst hold slack": final["finish__timing__hold__ws"]}; \
-	  [print(name, value) for name, value in figures.items()]; \
-	  bad = figures["router DRC violations"] != 0 or figures["worst setup slack"] < 0 \
-	    or figures["worst hold slack"] < 0; \
-	  sys.exit("layout checks failed" if bad else 0)' \
-	  $(LOGS)/5_2_route.json $(LOGS)/6_report.json
-	@grep -q 'wiring faults 0$$' $(OUT)/wiring.log || { echo "layout checks failed: open wiring"; exit 1; }
+	@$(MAKE) --no-print-directory -f tools/pnr.mk check OUT=$(OUT)
 	@echo "layout done: $(RESULTS)/6_final.gds"
 	@$(MAKE) --no-print-directory -f tools/pnr.mk equivalence DESIGN_NAME=$(DESIGN_NAME) \
 	  FILELIST=$(FILELIST) OUT=$(OUT) MACRO_MODELS=$(MACRO_MODELS)
+
+# Check routing, wiring and timing at both corners
+.PHONY: check
+check:
+	@python3 syn/layout_report.py --reports $(REPORTS) --logs $(LOGS) --corners WC BC
 
 # Prove the routed netlist equal to the RTL; the checker wants its inputs one
 # folder below the folder it runs in
