@@ -25,6 +25,9 @@ pnr:
 	@echo "layout done: $(RESULTS)/6_final.gds"
 	@$(MAKE) --no-print-directory -f tools/pnr.mk equivalence DESIGN_NAME=$(DESIGN_NAME) \
 	  FILELIST=$(FILELIST) OUT=$(OUT) MACRO_MODELS=$(MACRO_MODELS)
+	@if [ $(DESIGN_NAME) = gt_tcqf_top ]; then \
+	  $(MAKE) --no-print-directory -f tools/pnr.mk gatesim DESIGN_NAME=$(DESIGN_NAME) \
+	    OUT=$(OUT) MACRO_MODELS=$(MACRO_MODELS); fi
 
 # Check routing, wiring and timing at both corners
 .PHONY: check
@@ -61,3 +64,28 @@ equivalence:
 	  echo "budget_wall_s: 1800"; } > $(EQ)/job.yaml
 	@cd $(EQ) && eqcheck --config job.yaml > check.log 2>&1; status=$$?; \
 	  grep -h 'Verdict' check.log | sed 's/.*Verdict/Verdict/' | cut -c 1-120; exit $$status
+
+# Run the synthesized netlist from unknown state: the reset check and one
+# top-level test, with the kit's cell models and no timing
+GATE = $(OUT)/gate
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
+GATE_SEED ?= 11
+GATE_TEST ?= +TEST=transit +FRAMES=40
+TOP_BENCH = dv/top/gt_tb_if.sv dv/top/gt_tb_pkg.sv dv/top/tb_top.sv dv/model/gt_ref_model.c
+
+.PHONY: gatesim
+gatesim:
+	@echo "-- netlist simulation of $(DESIGN_NAME) from unknown state, logs in $(GATE)"
+	@rm -rf $(GATE) && mkdir -p $(GATE)
+	@{ echo $(abspath $(OUT))/synth/$(DESIGN_NAME).v; ls $(abspath $(MACRO_MODELS))/*.sv; \
+	  for model in $(CELL_MODELS); do echo $$model; done; } > $(GATE)/netlist.f
+	@poppy sim -f $(GATE)/netlist.f dv/gate/tb_gate_reset.sv --top tb_gate_reset \
+	  -nospecify --seed 1 --threads 1 > $(GATE)/reset.log 2>&1; \
+	  grep -q '^TEST PASSED' $(GATE)/reset.log || { tail -n 25 $(GATE)/reset.log; echo "reset from unknown state failed"; exit 1; }
+	@grep '^TEST PASSED' $(GATE)/reset.log | sed 's/^/reset from unknown state: /'
+	@poppy sim -f $(GATE)/netlist.f $(TOP_BENCH) --top tb_top -nospecify \
+	  --seed $(GATE_SEED) --threads 1 +seed=$(GATE_SEED) $(GATE_TEST) +OUT=$(abspath $(GATE))/top \
+	  > $(GATE)/top.log 2>&1; \
+	  grep -q '^TEST PASSED' $(GATE)/top.log && ! grep -Eq '^(ERROR|FATAL)|TEST FAILED' $(GATE)/top.log \
+	  || { tail -n 25 $(GATE)/top.log; echo "netlist test failed: $(GATE_TEST)"; exit 1; }
+	@grep '^TEST PASSED' $(GATE)/top.log | sed 's/^/netlist test $(GATE_TEST): /'

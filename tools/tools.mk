@@ -17,7 +17,8 @@ ELAB_UNIT_OPTIONS := $(subst --rules chip,--rules bsv,$(ELAB_OPTIONS))
 
 # Synthesis
 SYNTH := $(MAKE) --no-print-directory -f tools/synth.mk
-SYNTH_OUT ?= build/synth
+BUILD ?= gt_tcqf
+SYNTH_OUT ?= build/synth$(if $(filter-out gt_tcqf,$(BUILD)),-$(BUILD))
 PNR_OUT ?= build/pnr
 ELAB_OUT ?= build/elab
 
@@ -54,10 +55,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  echo "elab $$top clean"; \
 	done
 
-# Synthesize the full-size default build, or the module named by TOP
+# Synthesize the full-size default build, the build named by BUILD, or the
+# module named by TOP
 synth:
-	@$(FLIST) check rtl/gt_tcqf.f
-	@$(SYNTH) DESIGN_NAME=$(TOP) FILELIST=rtl/gt_tcqf.f OUT=$(SYNTH_OUT) MACRO_MODELS=$(MACRO_MODELS)
+	@$(FLIST) check rtl/$(BUILD).f
+	@$(SYNTH) DESIGN_NAME=$(TOP) FILELIST=rtl/$(BUILD).f OUT=$(SYNTH_OUT) MACRO_MODELS=$(MACRO_MODELS)
 
 # Lay out the reduced build, or the module named by TOP
 pnr:
