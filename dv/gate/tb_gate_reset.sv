@@ -84,12 +84,12 @@ module tb_gate_reset;
   assign s_tvalid = '0;
   assign m_tready = '1;
 
-  // Check one control output
-  task automatic expect_known(input string name, input logic [3:0] value, input int width);
+  // Check one control output, given in the low bits and padded with zeros
+  task automatic expect_known(input string name, input logic [3:0] value);
     checks++;
-    if ($isunknown(value[width-1:0])) begin
+    if ($isunknown(value)) begin
       errors++;
-      if (errors <= 20) $display("ERROR: %s is %b after reset", name, value[width-1:0]);
+      if (errors <= 20) $display("ERROR: %s is %b after reset", name, value);
     end
   endtask
 
@@ -104,15 +104,15 @@ module tb_gate_reset;
     $display("progress: reset released, watching control outputs for %0d clocks", WATCH_CLOCKS);
     repeat (WATCH_CLOCKS) begin
       @(negedge clk);
-      expect_known("s*_tready", s_tready, 4);
-      expect_known("m*_tvalid", m_tvalid, 4);
-      expect_known("m*_tlast", m_tlast & m_tvalid, 4);
-      expect_known("s_axil_awready", {3'b0, awready}, 1);
-      expect_known("s_axil_wready", {3'b0, wready}, 1);
-      expect_known("s_axil_bvalid", {3'b0, bvalid}, 1);
-      expect_known("s_axil_arready", {3'b0, arready}, 1);
-      expect_known("s_axil_rvalid", {3'b0, rvalid}, 1);
-      expect_known("irq", {3'b0, irq}, 1);
+      expect_known("s*_tready", s_tready);
+      expect_known("m*_tvalid", m_tvalid);
+      expect_known("m*_tlast", m_tlast & m_tvalid);
+      expect_known("s_axil_awready", {3'b0, awready});
+      expect_known("s_axil_wready", {3'b0, wready});
+      expect_known("s_axil_bvalid", {3'b0, bvalid});
+      expect_known("s_axil_arready", {3'b0, arready});
+      expect_known("s_axil_rvalid", {3'b0, rvalid});
+      expect_known("irq", {3'b0, irq});
     end
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
