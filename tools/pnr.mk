@@ -3,7 +3,7 @@
 
 PNR_TOOL := $(shell command -v laypnr)
 FLOW_VARIANT := base
-PNR_CORES ?= 4
+PNR_CORES ?= $(shell nproc)
 RESULTS = $(abspath $(OUT))/flow/results/asap7/gt_tcqf/$(FLOW_VARIANT)
 LOGS = $(abspath $(OUT))/flow/logs/asap7/gt_tcqf/$(FLOW_VARIANT)
 REPORTS = $(abspath $(OUT))/flow/reports/asap7/gt_tcqf/$(FLOW_VARIANT)
