@@ -243,6 +243,11 @@ Where requests meet
      - The derivation restarts with the new ``Ts``. The steps add up, and the
        outcome is classified once, against the schedule that ran before the
        first of them.
+   * - Step while the port starts
+     - Up to the clock on which the start boundary would be raised, the start
+       derivation restarts with the new ``Ts``, and the start boundary rises
+       72 clocks after the restart. A step seen once the start boundary is
+       raised is an ordinary step, classified after that boundary is taken.
    * - Step while a boundary is held or due
      - The boundary of the old schedule is issued as usual. The step is
        classified against the state after it.

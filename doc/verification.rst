@@ -517,7 +517,14 @@ that the specification leaves free.
        2 and 4 cycles (skips added behind), 8 and 9 cycles (pending skips
        dropped, one jump), a third of a cycle back (cycle kept) and exactly
        7 cycles (9 skips, since ``k'`` is ``k + N - 1``). The boundary after
-       the held skip rises 5 clocks after it is taken.
+       the held skip rises 6 clocks after it is taken.
+   * - ``timer_step_start``
+     - N = 5. A step of -2 to 4 cycles and a third while the port starts,
+       from 2 clocks before enable to 70 clocks after it, with every clock
+       from 63 to 70. Up to the clock after the start derivation ends the
+       start derivation restarts and the start boundary rises 72 clocks
+       after the restart, on the grid of the new time. Later steps are
+       ordinary steps.
 
 When a derivation holds forward and backward steps, the specification reads
 either as each forward step ("drops by every forward step") or as their sum

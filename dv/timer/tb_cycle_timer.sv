@@ -11,6 +11,7 @@ module tb_cycle_timer;
   localparam int STEP_EFFECT = 78;
   localparam int STEP_BOUNDARY = 79;
   localparam int STEP_REPORT = 4;
+  localparam int STEP_START = 3;
   localparam int STEP_TRACK = 5;
   localparam int BOUNDARY_LATENCY = 4;
   localparam int SKIP_GAP = 1;
@@ -290,6 +291,28 @@ module tb_cycle_timer;
       expected[1].chain = 1'b1;
       expected[1].gap   = SKIP_WAIT_GAP;
     end
+  endfunction
+
+  // A step restarts the start derivation until the clock after it ends
+  function automatic bit start_open();
+    if (!m_starting && !(m_running && expected.size() > 0 && expected[0].kind == "start"
+                         && !tmr.running)) begin
+      return 1'b0;
+    end
+    return clock + STEP_START > m_start_clock && clock + STEP_START < m_start_clock + START_CLOCKS;
+  endfunction
+
+  function automatic void restart_start();
+    if (!m_starting) begin
+      void'(expected.pop_back());
+      m_b--;
+    end
+    $display("progress: step at start clock %0d restarts the start derivation",
+             clock - m_start_clock);
+    m_running = 1'b0;
+    m_starting = 1'b1;
+    m_start_clock = clock + STEP_START;
+    m_start_time = now_u;
   endfunction
 
   // Start the grid at enable
@@ -590,7 +613,9 @@ module tb_cycle_timer;
         $display("progress: PTP step of %0d ns at clock %0d, b=%0d", floor_div(pending_step_u, UNIT),
                  clock, m_b);
         step_total += pending_step_u;
-        if (m_running && !m_starting) begin
+        if (start_open()) begin
+          restart_start();
+        end else if (m_running && !m_starting) begin
           if (!m_deriving) m_offset = 0;
           m_offset += pending_step_u;
           m_deriving = 1'b1;
@@ -911,6 +936,40 @@ module tb_cycle_timer;
     wait_boundaries(3);
   endtask
 
+  // Steps while the port starts, up to the clock after the start derivation ends
+  task automatic test_step_start();
+    int offsets[12];
+    longint tc_u;
+    longint offset;
+    set_bank(m_bank, 5, 3000 + $urandom_range(3000), longint'($urandom_range(1_000_000)));
+    offsets = '{-2, 1, 20, 50, 63, 64, 65, 66, 67, 68, 69, 70};
+    foreach (offsets[round]) begin
+      $display("progress: step %0d clocks after enable, round %0d", offsets[round], round);
+      tc_u = bank_tc(m_bank);
+      do begin
+        @(negedge clk);
+        offset = floor_mod(now_u - bank_phase(m_bank), tc_u);
+      end while (offset < tc_u / 10 || offset > tc_u / 4);
+      cfg.global_cfg.port_enable[0] = 1'b1;
+      enable_fall = -1;
+      @(posedge clk);
+      m_starting = 1'b1;
+      m_start_clock = clock;
+      m_start_time = now_u;
+
+      // Step by whole cycles and a third, forward or back, onto mid-cycle
+      while (clock < m_start_clock + offsets[round] - 1) @(negedge clk);
+      pending_step_u = longint'($urandom_range(6)) * tc_u - 2 * tc_u + tc_u / 3;
+      @(negedge clk);
+      while (pending_step_u != 0) @(negedge clk);
+      wait_quiet();
+      check(tmr.running, "running low after the start boundary");
+      wait_boundaries(2);
+      disable_port();
+      repeat (10) @(negedge clk);
+    end
+  endtask
+
   // A step while skipped boundaries wait for the scheduler
   task automatic test_step_skips();
     longint second[6];
@@ -1047,6 +1106,7 @@ module tb_cycle_timer;
       "swap_refused": test_swap_refused();
       "disable_step": test_disable_step();
       "step_skips": test_step_skips();
+      "step_start": test_step_start();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_quiet();

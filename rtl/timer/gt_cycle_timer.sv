@@ -270,8 +270,8 @@ module gt_cycle_timer
   // Add new skips behind the pending ones, which already count in the distance
   assign skip_total = {1'b0, skips} + (SKIP_W + 1)'(class_hit_q);
 
-  // Start derivations: a step restarts whatever runs
-  assign step_start = step_seen && (running || div_busy);
+  // Start derivations: a step restarts whatever runs, and a start not yet raised
+  assign step_start = step_seen && (running || div_busy || start_pending);
   assign div_busy = (div_state != DS_IDLE);
   assign start_enable = enabled && !running && !start_pending && (warm == 2'd3) && !div_busy;
   assign start_swap = running && swap_hit && !swap_ready && !div_busy && !start_pending &&
@@ -533,11 +533,14 @@ module gt_cycle_timer
       // Lower the time left every clock
       remain       <= remain - adv_q;
 
-      // Take the start derivation
-      if ((div_state == DS_RESULT) && (div_kind == DIV_ENABLE)) begin
+      // Take the start derivation, unless a step restarts it
+      if ((div_state == DS_RESULT) && (div_kind == DIV_ENABLE) && !step_start) begin
         remain        <= to_next - elapsed - adv_q;
         pending_id    <= div_id;
         start_pending <= 1'b1;
+      end
+      if (step_start && !running) begin
+        start_pending <= 1'b0;
       end
 
       // Apply a classified step
@@ -600,7 +603,7 @@ module gt_cycle_timer
 
       // Issue the next boundary
       if (!bnd_valid && !in_classify) begin
-        if (start_pending) begin
+        if (start_pending && !step_start) begin
           bnd_valid  <= 1'b1;
           bnd_kind   <= BK_START;
           bnd_swap   <= 1'b0;
