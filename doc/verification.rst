@@ -54,10 +54,19 @@ that every frame it sent in is counted exactly once as sent or dropped, and
 then runs ``dv/scripts/check_pcap.py``. That script decodes the captures with
 tshark and checks, frame by frame, the MPLS TC or DSCP that the model
 expects, every other TC, DSCP and ECN value, every TTL and hop limit, and
-every IPv4 header checksum that verified as sent. The cell accounts are not
-visible through the registers, so cell conservation is left to the unit
-testbenches and the checkers. Its exit status is one of the test's checks, so a
-missing tshark or an unreadable capture fails the test.
+every IPv4 header checksum that verified as sent. Its exit status is one of
+the test's checks, so a missing tshark or an unreadable capture fails the test.
+
+Cell conservation is checked at every quiet point, which is the end of the
+drain and any pause a test makes with nothing in flight. The model's accounts
+must equal a recount from its queued frames, and its free, queued and
+in-flight cells must add up to the buffer. With ``+OCCUPANCY_REGS=1`` the
+testbench also reads the occupancy registers of the interface page there. The
+free cells of the four groups, the reserves, the shared pool, the reclaim
+accounts and the in-flight account must add up to the buffer, with nothing in
+flight or waiting for reclaim, and every reserve and class account must lie
+between the model's charge and the charge less the cells that the model
+cannot know (a long frame's cells depend on its head position).
 
 A test passes when it ends with ``TEST PASSED checks=<n>``. Every mismatch is
 reported with ``$error``.
@@ -96,23 +105,23 @@ is accepted either way.
    * - Mapper
      - Wrong pipe, disabled interface, stopped port, outgoing cycle, distance
        ``d``, late and early against the window, target count, and the byte
-       and cell budget of each (interface, port, cycle), charged with the
-       cells of the worst placement when the mapper passes the frame.
+       and cell budget of each (interface, port, cycle), charged when the
+       mapper passes the frame.
    * - Regulator
      - Earliest cycle from PE dmin to the look-ahead with room in the flow's
        byte and cell contract, over contract, and flow bound to another port.
    * - Admission
      - Reserve, shared pool, class threshold with α, checks in pipe order
        against the start-of-clock value less earlier lanes, and refunds seen
-       two clocks later. The cells of a frame follow from the write position
-       of its first beat.
+       two clocks later. The enqueue follows the check by the placement's
+       latency.
    * - Departures
      - Per port and cycle, the DetNet frames of the cycle in queue order, and
        for each whether it must leave, may leave or cannot fit, from the
        guard, allowance, overhead and byte time. Best-effort and demoted
        frames in decision order within their class queue. The wire start and
        the end of the FCS of every DetNet frame lie inside its cycle in node
-       time.
+       time. The best-effort departures of a port follow the DWRR rules.
    * - Marking
      - Outgoing TC, or the port's DSCP for the cycle, and the demotion marks.
    * - Counters
@@ -138,20 +147,39 @@ counters are compared within the number of such frames. This happens for:
   its threshold and the clock on which the buffer reports a free is not
   specified.
 
+Frames are charged by one of two rules, which the testbench picks with
+``+STAGED_PLACEMENT``. With the write placement of the buffer manager page
+(``+STAGED_PLACEMENT=1``), budgets, contracts and accounts charge a frame the
+cells its length gives (one for one to three beats, ``ceil((B + 3) / 4)`` for
+B beats otherwise), a short frame takes one cell, and a frame is enqueued
+``LAT_ENQUEUE`` (96) clocks after its last beat. From its enqueue an account
+may hold fewer cells than the charge, and checks near the limit are accepted
+either way. With ``+STAGED_PLACEMENT=0`` the model charges the worst
+placement, takes a frame's cells from the write position of its first beat,
+and enqueues a frame ``LAT_DECISION`` clocks after its last beat.
+
 The model does not predict the time at which a frame leaves, only the cycle
-it must leave in and its order, nor DWRR order within a cycle. It predicts
-the DWRR shares over a long run only from the quanta. It has no model of
-ECC errors, error injection, the reclaim engine's timing or interrupts.
+it must leave in and its order. It predicts the DWRR shares over a long run
+from the quanta, and replays the best-effort departures of a port against
+the DWRR rules of the egress page. Quanta of at least the largest frame make
+every departure one send, so the pointer and turn follow from the departures,
+and each deficit is kept as a range because a class may or may not have been
+empty after a send. A departure fails the replay when a class that was surely
+eligible should have been served instead: its next frame was enqueued before
+the earliest clock the decision can have had (400 clocks before the first
+beat at the MAC, plus 16 for the queue manager) and would have ended at least
+500 ns before the cycle's end less the guard. The model has no model of ECC
+errors, error injection, the reclaim engine's timing or interrupts.
 
 The model has its own test, ``dv/model/test_ref_model.c``, which checks it
 on cases worked by hand from the requirements: the sender's cycle 1 landing
 in the receiver's cycle 3 with N = 3, window drops, a 9,216-byte frame at
 ``d = dmax`` one byte over its budget, regulator placement, same-clock
-admission with refunds, the guard, the parser, the class threshold, PTP steps
-and a change of N at a swap. Run it with::
-
-   gcc -O2 -Wall -o build/test_ref_model dv/model/test_ref_model.c dv/model/gt_ref_model.c
-   build/test_ref_model
+admission with refunds, the guard, the parser, the class threshold, PTP steps,
+a change of N at a swap, length-only charges, a flow at exactly its contract
+in 256-byte frames, the enqueue latency, occupancy through admission and
+release, and the DWRR replay of sequences that keep and break the rules. Run
+it with ``make model-check``.
 
 Frames
 ------
@@ -239,13 +267,101 @@ Tc is 4 µs unless stated.
      - Best effort of all eight classes on port 0 at about four times line
        rate, 60 to 1,514 bytes, Tc = 10 µs, measured over 50 cycles.
      - Each class within 2 % of quantum over the sum of quanta, best effort
-       on the wire at least 95 % of the time, order within each class.
+       on the wire at least 95 % of the time, order within each class, and
+       the DWRR replay.
    * - ``top_swap_n4_n5``
      - N from 4 to 5 at a bank swap on every port, at a cycle where both ID
        sequences restart at 0, with every cycle queue occupied (window
        [1, 3]).
      - Departures and tags under both N, no loss at the swap, new bank and
        N in ``PORT_STATUS``.
+   * - ``top_bank_pattern_64``, ``top_bank_pattern_128``,
+       ``top_bank_pattern_133``
+     - Design review case 12 on port 0, Tc = 10 µs, N = 4, window [1, 1].
+       Every 16 clocks each pipe sends one DetNet frame whose first beat has
+       the phase that puts its head at position 0 of group 0 under a
+       placement by slot, and three best-effort frames behind it, all of 64,
+       128 or 133 bytes. Interface budgets hold DetNet to half the port.
+     - No admitted DetNet frame lost, each one's FCS ends inside its cycle,
+       DetNet on at least 49 % of the wire time, best effort on at least
+       95 % of the rest.
+   * - ``top_round_robin_64``
+     - Design review case 10: each pipe sends port 0 one 64-byte frame every
+       16 clocks at that phase, three in four DetNet (50 % of the port).
+     - No DetNet frame refused, lost or late.
+   * - ``top_contract_phase``
+     - Design review case 14: one PE flow at exactly its byte and cell
+       contract (ten 256-byte frames a cycle), two cycles at each of the 16
+       phases of the buffer's rotation.
+     - Every frame of the flow admitted and sent.
+   * - ``top_dwrr_detnet``
+     - As ``top_dwrr_share``, with DetNet paced at 50 % of port 0's wire time
+       (60 to 1,514 bytes) over four interfaces.
+     - As ``top_dwrr_share``, and no DetNet frame lost. Best effort must fill
+       95 % of the time that DetNet leaves free.
+
+The requirement cases below each take one corner of the requirements through
+the top-level ports, on a fixed seed, against the model and the checkers.
+After its drain, each case also reads ``FREE_CELLS`` and the accounts, which
+must show every cell of the buffer free and every account at 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 32
+
+   * - Test
+     - Stimulus and checks
+     - Model prediction used
+   * - ``top_pe_line_rate_64``
+     - One DetNet-PE flow and one transit interface, each with a 64-byte
+       frame on every clock of its own pipe for four cycles, N = 8. The flow
+       has a contract of 3,000 bytes and 60 cells with PE dmin 1 and
+       look-ahead 3, and the interface a budget of the same size.
+     - Every PE frame placed or over contract. Every target count filled to
+       exactly the contract or budget but the last, and the bytes that leave
+       per count equal to those placed. ``tready`` low on at most one clock
+       in 1,024.
+   * - ``top_wrong_pipe``
+     - Interface 5, bound to pipe 1, sends transit, PE and best effort on
+       pipe 1 and on pipe 3, next to interface 7, which is bound to pipe 3.
+       The interface budget fits exactly the frames of pipe 1.
+     - Every frame of interface 5 on pipe 3 dropped as wrong pipe, also one
+       that would be late. Every other frame leaves. The wrong-pipe counters
+       equal the frames sent on pipe 3, and the interface's late, early and
+       over-budget counters stay 0.
+   * - ``top_swap_occupied``
+     - N from 4 to 5 at a swap on every port, at a cycle where both ID
+       sequences restart at 0. The cycle before the swap is overfilled, and
+       frames for the three cycles after it are sent before it.
+     - The clock of the swap from ``PORT_STATUS``, read in turn on every
+       port. Boundary drops counted across it and a peak of queue 3 of at
+       least that many cells (queue 3 occupied), and frames of queues 0 to 2
+       enqueued before it that leave in their cycles after it. Swap
+       interrupts without a break of the sequence.
+   * - ``top_pool_exhaust``
+     - Best effort of 60 to 1,514 bytes from all four pipes whenever a pipe
+       runs short, DetNet at 54 % of every port within budgets from the
+       reserve rule, reserves of 2,000 cells and a shared pool of 8,384,
+       Tc = 10 µs.
+     - No admitted DetNet frame lost, no reserve-full drop, best effort
+       refused as pool full and at a class threshold, drop counters by
+       reason. ``RESERVE_USED`` and ``SHARED_USED`` read in turn all
+       through the run: a reserve never above its size, the pool never
+       above its size but for four refused frames, and the pool's peak
+       within 5 % of its size.
+   * - ``top_reset_detnet``
+     - Reset with DetNet queued, frames half through a pipe and a port,
+       then a flow table write presented on the first clock after reset,
+       which waits for initialization.
+     - A fresh model after the reset. The write answered OKAY only after
+       initialization, and read back. Traffic again, and no frame from
+       before the reset leaves.
+   * - ``top_long_random``
+     - 20,000 frames of 64 to 9,216 bytes from all four pipes, transit, PE
+       and best effort, MAC stalls, PTP steps, a swap to a bank with a
+       narrower window and demotion, and a reset after the first quarter.
+     - Everything the model predicts. The second part alone stores more
+       cells than the buffer holds.
 
 The MPLS-only build runs ``top_mpls_transit``, ``top_mpls_parse_errors``,
 ``top_mpls_reference_n3``, ``top_mpls_line_rate_64``, ``top_mpls_reset_mid``
@@ -760,6 +876,57 @@ The testbench is made of these parts:
        over-budget counters of an interface and the matching drops. The peak
        of a cycle queue after ten 60-byte DetNet frames passed through it
        (ten cells), then 0 after its clearing read.
+   * - ``regs_handshakes``
+     - Write data before its address and the address before its data, each
+       answered 3 clocks after the later of the two. A read while a write
+       has only its address answers first with the old value. Write and read
+       responses, OKAY and SLVERR, held for 12 clocks by ``bready`` or
+       ``rready`` low stay unchanged, and the next access offered meanwhile
+       is taken only after the held response. A write and a read together,
+       on a register and on a counter, are served write first. Throughout,
+       ``awready``, ``wready`` and ``arready`` stay low while their access is
+       open.
+   * - ``regs_drops``
+     - Frames for every drop reason that traffic reaches in the default
+       build: bad ``tkeep``, giant, bad class, a missing tag and a
+       cycle not below N, wrong pipe, disabled interface, PE flow bound to
+       another port and PE contract of 0, over budget (two 60-byte frames
+       fit a byte budget of 150), late, reserve full, pool full and class
+       threshold. Every drop counter of every port then reads the count the
+       testbench sent for it, and 0 elsewhere. Late frames of one
+       interface sent on pipe 1 and, after ``IFACE_PIPE`` binds it to pipe
+       2, on pipe 2 are counted once in its late counter. Two frames of
+       9,212 bytes leave, and a frame of 9,300 is a giant.
+   * - ``regs_errors``
+     - ``ERROR_STATUS``, ``ERROR_MASK``, ``HEALTH`` and the three error
+       counters at reset. ``INJECT`` code 5, three times and once with bit 4
+       set, raises bits 0, 1 and 3 once each, counts one in each counter and
+       leaves ``HEALTH`` and ``IRQ_STATUS`` alone. ``irq`` follows every mask
+       and clear write of ``ERROR_STATUS`` and ``ERROR_MASK`` on the next
+       clock, also while ``IRQ_STATUS`` is clear. Forty one-beat DetNet
+       frames through one cycle queue: after a single-bit block injection
+       all leave in order and bit 8 and the corrected counter show one
+       error, and after a double-bit injection only the 8 of the head block
+       leave, with ``ERROR_STATUS`` bit 2, ``IRQ_STATUS`` bit 10, ``HEALTH``
+       bit 0 and one pointer error. Reset clears them all.
+   * - ``regs_occupancy``
+     - Every occupancy register after initialization, unchanged by writes,
+       with SLVERR on the unlisted addresses of the range. The group floor
+       follows its formula from the settings and ``RESERVE_USED``. Thirty
+       one-beat DetNet frames waiting for a later cycle are charged 30 cells
+       to their port's reserve and missing from the free cells. Best effort
+       of one class behind a stalled MAC is charged equally to
+       ``SHARED_USED`` and its ``CLASS_USED``, and the free cells make up
+       the rest of the buffer. ``IN_FLIGHT`` reads 0 at every quiet point,
+       and every account returns to 0 once the frames have left.
+   * - ``regs_reset_held``
+     - Reset 300 clocks into initialization, with an interface table write
+       waiting for it. After reset the first-clock write and read complete,
+       initialization runs again and sets bit 11 once, and the waiting
+       write never reaches the table. Then resets while a write response,
+       and then a read response, is held by ``bready`` or ``rready`` low:
+       the reset monitor sees every valid and ready low, and the first-clock
+       access gets its own response.
 
 You run one test with ``make test TESTS=regs_irq``, and each takes under a
 minute in the simulator. The testbench also builds under Verilator for
@@ -854,3 +1021,104 @@ The free lists and the bank rotation of the buffer manager are not proved.
 Their sizes come from the package (4,096 rows a group), with no parameter
 to shrink them, and a bounded run at that size would only reach rows that
 were never handed out.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and the cover
+points below under Verilator. It builds each testbench once per file list,
+with every C model linked, runs every test of ``dv/tests.list`` on that
+build with the test's seed and plusargs, and merges the data of all tests.
+The RTL counted is every file under ``rtl/`` except the bound checkers, in
+the default build and in the MPLS-only build, so the lines that only the
+MPLS-only build compiles are counted too. A line or branch of a file that
+several instances share is hit when any instance hits it.
+
+The target fails when lines or branches are below 90 % in total, when a
+test does not build, times out, or fails without a line in
+``dv/known_failures.list``, when a cover point is never hit, and when an
+exclusion matches no code or matches code that a test reached. Every
+exclusion in ``dv/coverage/exclusions.txt`` names a file with a line range
+or a function and gives its reason. The report in
+``build/coverage/summary.txt`` gives the figures per unit folder and per
+file, the largest runs of lines never reached and the count of every cover
+point, and ``build/coverage/annotated`` holds the RTL sources with their
+counts.
+
+The cover points of the top level are written in ``dv/coverage/gt_tb_cover.sv``,
+a module bound to ``gt_tcqf_top`` that sees only its ports. Every top-level
+and register testbench lists it. The cover properties of the bound checkers
+count as cover points too.
+
+.. list-table:: Cover points at the top level
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Hit when
+   * - ``ingress_frame_cg``
+     - A frame starts on each pipe in each class group: best effort (0 to
+       7), DetNet-transit, DetNet-PE and an error class (10 to 15). The
+       cross of pipe and class has 16 bins.
+   * - ``ingress_length_cg``
+     - A frame of each length group is taken: under 60 bytes, 60 to 64,
+       65 to 1,518, 1,519 to 9,211, exactly 9,212, and over 9,212.
+   * - ``c_ingress_stall``
+     - A pipe holds a beat that ``s<i>_tready`` refuses after initialization.
+   * - ``c_ingress_pause``
+     - A pipe pauses inside a frame.
+   * - ``c_four_last_beats``
+     - The last beats of four frames are taken on one clock.
+   * - ``c_reset_mid_frame``, ``c_reset_mid_egress``
+     - Reset comes while a frame is half taken on a pipe, or half sent on a
+       port.
+   * - ``c_egress_stall``
+     - A MAC holds ``m<p>_tready`` low while a frame waits to start.
+   * - ``c_egress_abort``
+     - A frame leaves with ``m<p>_tuser`` set on its last beat.
+   * - ``c_egress_back_to_back``
+     - A frame starts on the clock after the last beat of the one before.
+   * - ``c_axil_write_and_read``
+     - A write and a read are presented together and both addresses are
+       taken.
+   * - ``c_axil_data_before_address``
+     - Write data is taken on a clock without a write address.
+   * - ``c_axil_partial_strobes``
+     - Write data is taken with a strobe clear.
+   * - ``c_axil_write_slverr``, ``c_axil_read_slverr``
+     - A write or a read answers SLVERR.
+   * - ``c_axil_write_response_held``, ``c_axil_read_response_held``
+     - The master holds ``bready`` or ``rready`` low against a response.
+   * - ``c_axil_first_clock``
+     - An access is presented on the first clock after reset.
+   * - ``c_reset_access_open``
+     - Reset comes while an access has been taken and not yet answered.
+   * - ``c_irq_rise``, ``c_irq_fall``
+     - ``irq`` rises, and falls.
+   * - ``c_ptp_step_forward``, ``c_ptp_step_back``
+     - The node time steps forward, and back.
+
+.. list-table:: Cover points of the bound checkers
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Hit when
+   * - ``gt_header_rewriter_checker.c_hold``
+     - A frame's check holds the read lane.
+   * - ``gt_header_rewriter_checker.c_abort``
+     - The MAC takes a last beat with the abort flag.
+   * - ``gt_cycle_timer_checker.c_divide_done``
+     - A step derivation reaches its result.
+   * - ``gt_cycle_timer_checker.c_resync``
+     - A boundary is accepted as a resynchronization without a swap.
+   * - ``gt_cycle_timer_checker.c_swap``
+     - A boundary is accepted with a bank swap.
+   * - ``gt_cycle_timer_checker.c_skips_stacked``
+     - Pending skipped boundaries reach N.
+   * - ``gt_egress_scheduler_checker.c_stale``
+     - The scheduler removes a head without sending it.
+   * - ``gt_egress_scheduler_checker.c_discard``
+     - A commit carries ``discard``.
+   * - ``gt_egress_scheduler_checker.c_stop``
+     - A port is stopped and runs again.

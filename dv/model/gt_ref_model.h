@@ -108,6 +108,13 @@ enum gtm_field {
   GTM_SETTLE,           /* clocks after a boundary before the model closes the old cycle */
   GTM_RELEASE_DELAY,    /* clocks after a frame leaves the MAC during which its cells may still be held */
   GTM_BE_OPEN,          /* 1: every best-effort admission may go either way */
+  GTM_CHARGE_BY_LENGTH, /* 1: budgets, contracts and accounts charge the cells the length alone gives */
+  GTM_SHORT_ONE_CELL,   /* 1: a frame of up to three beats is stored in one cell */
+  GTM_ENQUEUE_LAG,      /* clocks from a frame's last beat to its enqueue */
+  GTM_DWRR_LEAD,        /* DWRR replay: most clocks from a decision to the frame's first beat at the MAC */
+  GTM_DWRR_MIN,         /* DWRR replay: fewest such clocks */
+  GTM_DWRR_MARGIN_NS,   /* DWRR replay: slack of the fit test a class must clear to count as eligible */
+  GTM_DWRR_QUEUE_LAG,   /* DWRR replay: most clocks from an enqueue until the scheduler sees the frame */
   GTM_NUM_FIELDS
 };
 
@@ -135,6 +142,7 @@ enum gtm_vfield {
   GTM_V_CLASS,
   GTM_V_IFACE,
   GTM_V_TAG_OFFSET,  /* byte offset of the label or IP header that carries the tag */
+  GTM_V_CHARGE,      /* cells charged to budgets, contracts and accounts */
   GTM_NUM_VFIELDS
 };
 
@@ -183,10 +191,43 @@ long long gtm_resyncs(int port);
 long long gtm_be_bytes(int port, int cls);
 long long gtm_be_share_ppm(int port, int cls);
 
+/* DWRR replay of the port's best-effort departures: the number that the
+   rules cannot explain, each reported through gtm_error() */
+int gtm_dwrr_replay(int port);
+
+/* Classes the last replay found passed over at a decision, each of which
+   had to be shown not surely eligible */
+long long gtm_dwrr_checks(void);
+
 /* Accounts as the model holds them */
 long long gtm_reserve_used(int port);
 long long gtm_shared_used(void);
 long long gtm_class_used(int port, int cls);
+
+/* Occupancy of the buffer, for gtm_occupancy(kind, port). Queued cells are
+   those of admitted frames not yet released, in flight those of frames taken
+   in and not yet decided plus those of recent departures that may still be
+   held. Both are exact only at a quiet point, after every frame has been
+   decided and every departure is older than the release delay. */
+enum gtm_occ {
+  GTM_OCC_TOTAL = 0, /* cells of the buffer */
+  GTM_OCC_FREE,      /* total less queued and in flight */
+  GTM_OCC_QUEUED,    /* queued cells of the port, or of every port with port -1 */
+  GTM_OCC_RESERVE,   /* queued cells charged to the port's reserve, or every reserve with port -1 */
+  GTM_OCC_SHARED,    /* queued cells charged to the shared pool by the port, or by every port with port -1 */
+  GTM_OCC_IN_FLIGHT, /* cells of the port, or of every port with port -1, in flight */
+  GTM_NUM_OCC
+};
+long long gtm_occupancy(int kind, int port);
+
+/* Cells by which an account may hold less than the model's charge, because
+   a long frame's cells are known only once it is placed: kind 0 the reserve
+   of the port (every port with port -1), 1 the shared pool, 2 class cls of
+   the port */
+long long gtm_account_open(int kind, int port, int cls);
+
+/* Whether the accounts agree with the queued frames: 0 if so, else an error code with gtm_error() */
+int gtm_check_accounts(void);
 
 /* End of traffic: frames still open, and a check that nothing predicted certain is missing */
 int gtm_finish(long long clock);
