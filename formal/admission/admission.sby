@@ -1,0 +1,27 @@
+[tasks]
+accounts
+
+[options]
+mode prove
+depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+prep -top gt_admission_formal
+
+[files]
+../../rtl/common/gt_pkg.sv
+../../rtl/common/gt_decision_if.sv
+../../rtl/common/gt_store_if.sv
+../../rtl/common/gt_cell_event_if.sv
+../../rtl/common/gt_acct_move_if.sv
+../../rtl/common/gt_enq_if.sv
+../../rtl/common/gt_cfg_if.sv
+../../rtl/admission/gt_admission.sv
+../../rtl/checkers/gt_admission_accounts_checker.sv
+gt_ram_1r1w_word.sv
+gt_fifo_one.sv
+gt_admission_formal.sv

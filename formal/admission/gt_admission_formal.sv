@@ -1,0 +1,143 @@
+// Admission accounts proof harness
+
+// Every input of admission is a free input of the harness. The harness only holds reset for the
+// first clocks and keeps stream lengths within the frame limit. The bound ledger checker asserts
+// that every account equals the cells charged, refunded, corrected at enqueue, freed and moved on
+// the interfaces.
+module gt_admission_formal
+  import gt_pkg::*;
+(
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic        [NUM_PIPES-1:0]              in_dec_valid,
+    input decision_t   [NUM_PIPES-1:0]              in_dec,
+    input logic        [NUM_PIPES-1:0]              in_frame_valid,
+    input logic        [NUM_PIPES-1:0]              in_place_valid,
+    input logic        [NUM_PIPES-1:0]              in_place_release,
+    input wframe_t     [NUM_PIPES-1:0]              in_place,
+    input logic        [NUM_PIPES-1:0][        1:0] in_alloc_cells,
+    input logic        [2*NUM_PIPES:0]              in_free_valid,
+    input acct_t       [2*NUM_PIPES:0]              in_free_acct,
+    input logic        [2*NUM_PIPES:0][        2:0] in_free_cells,
+    input logic        [NUM_GROUPS-1:0][ROW_W:0]    in_group_free,
+    input logic                                     in_move_req,
+    input logic                                     in_move_to_reclaim,
+    input logic        [PORT_W-1:0]                 in_move_port,
+    input logic        [BE_CLASS_W-1:0]             in_move_cls,
+    input logic                                     in_move_from_shared,
+    input logic        [CELL_CNT_W-1:0]             in_move_cells,
+    input global_cfg_t                              in_global_cfg
+);
+
+  localparam int ACCT_W = CELL_CNT_W + 2;
+  localparam int RESET_CLOCKS = 3;
+
+  logic        [NUM_PIPES-1:0]                                 drop_valid;
+  logic        [NUM_PIPES-1:0][PORT_W-1:0]                     drop_port;
+  drop_reason_e [NUM_PIPES-1:0]                                drop_reason;
+  logic        [NUM_PIPES-1:0][ LEN_W-1:0]                     drop_bytes;
+  logic        [NUM_PIPES-1:0]                                 admit_valid;
+  logic signed [   ACCT_W-1:0]                                 inflight_cells;
+  logic        [NUM_PORTS-1:0][ACCT_W-1:0]                     reserve_used;
+  logic signed [   ACCT_W-1:0]                                 shared_used;
+  logic        [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][ACCT_W-1:0] class_used;
+  logic        [NUM_PORTS-1:0][ACCT_W-1:0]                     reclaim_cells;
+  logic        [CELL_CNT_W-1:0]                                group_floor;
+  logic                                                        align_error;
+
+  gt_decision_if decision[NUM_PIPES] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_store_if store (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_cell_event_if cell_event (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_acct_move_if acct_move (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_enq_if enq (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  gt_cfg_if cfg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Drive every interface input from the harness inputs
+  for (genvar k = 0; k < NUM_PIPES; k++) begin : g_decision
+    assign decision[k].valid = in_dec_valid[k];
+    assign decision[k].decision = in_dec[k];
+  end
+
+  assign store.frame_valid = in_frame_valid;
+  assign store.place_valid = in_place_valid;
+  assign store.place_release = in_place_release;
+  assign store.place = in_place;
+  assign cell_event.alloc_cells = in_alloc_cells;
+  assign cell_event.free_valid = in_free_valid;
+  assign cell_event.free_acct = in_free_acct;
+  assign cell_event.free_cells = in_free_cells;
+  assign cell_event.group_free = in_group_free;
+  assign acct_move.req = in_move_req;
+  assign acct_move.to_reclaim = in_move_to_reclaim;
+  assign acct_move.port = in_move_port;
+  assign acct_move.cls = in_move_cls;
+  assign acct_move.from_shared = in_move_from_shared;
+  assign acct_move.cells = in_move_cells;
+  assign cfg.global_cfg = in_global_cfg;
+
+  gt_admission u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .decision      (decision),
+      .store         (store),
+      .cell_event    (cell_event),
+      .acct_move     (acct_move),
+      .enq           (enq),
+      .cfg           (cfg),
+      .drop_valid    (drop_valid),
+      .drop_port     (drop_port),
+      .drop_reason   (drop_reason),
+      .drop_bytes    (drop_bytes),
+      .admit_valid   (admit_valid),
+      .inflight_cells(inflight_cells),
+      .reserve_used  (reserve_used),
+      .shared_used   (shared_used),
+      .class_used    (class_used),
+      .reclaim_cells (reclaim_cells),
+      .group_floor   (group_floor),
+      .align_error   (align_error)
+  );
+
+`ifdef FORMAL
+  logic [1:0] reset_count = '0;
+
+  // Hold reset for the first clocks, so that every unreset pipeline stage is loaded
+  always_ff @(posedge clk) begin
+    if (reset_count != 2'(RESET_CLOCKS)) begin
+      reset_count <= reset_count + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (reset_count != 2'(RESET_CLOCKS)) begin
+      assume (!rst_n);
+    end
+  end
+
+  // Keep every decision within the frame limit
+  for (genvar k = 0; k < NUM_PIPES; k++) begin : g_length
+    always_comb begin
+      assume (in_dec[k].length <= LEN_W'(MAX_FRAME_BYTES));
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,388 @@
+// Admission account ledger checker
+
+module gt_admission_accounts_checker
+  import gt_pkg::*;
+#(
+    parameter int ACCT_W = CELL_CNT_W + 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Requests
+    input logic      [NUM_PIPES-1:0] dec_valid,
+    input decision_t [NUM_PIPES-1:0] dec,
+    input logic      [NUM_PIPES-1:0] frame_valid,
+    input logic      [NUM_PORTS-1:0] port_enable,
+    input logic      [NUM_PIPES-1:0] admit_valid,
+
+    // Cell events
+    input logic  [   NUM_PIPES-1:0][1:0] alloc_cells,
+    input logic  [ 2*NUM_PIPES:0]        free_valid,
+    input acct_t [ 2*NUM_PIPES:0]        free_acct,
+    input logic  [ 2*NUM_PIPES:0][2:0]   free_cells,
+
+    // Account moves
+    input logic                  move_req,
+    input logic                  move_to_reclaim,
+    input logic [    PORT_W-1:0] move_port,
+    input logic [BE_CLASS_W-1:0] move_cls,
+    input logic                  move_from_shared,
+    input logic [CELL_CNT_W-1:0] move_cells,
+    input logic                  move_grant,
+    input logic                  move_deny,
+
+    // Enqueues
+    input logic  [NUM_PIPES-1:0] enq_valid,
+    input qid_t  [NUM_PIPES-1:0] enq_qid,
+    input desc_t [NUM_PIPES-1:0] enq_desc,
+
+    // Accounts
+    input logic [   ACCT_W-1:0]                                 inflight_cells,
+    input logic [NUM_PORTS-1:0][        ACCT_W-1:0]             reserve_used,
+    input logic [   ACCT_W-1:0]                                 shared_used,
+    input logic [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][ACCT_W-1:0] class_used,
+    input logic [NUM_PORTS-1:0][        ACCT_W-1:0]             reclaim_cells
+);
+
+  localparam int NUM_FREE_SRC = 2 * NUM_PIPES + 1;
+  localparam int DELAY = LAT_DECISION - LAT_WFRAME;
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+
+  typedef logic [ACCT_W-1:0] value_t;
+
+  // One charge, refund or enqueue correction on a frame's account
+  typedef struct packed {
+    logic              valid;
+    logic              detnet;
+    logic [PORT_W-1:0] port;
+    logic [2:0]        index;
+    value_t            cells;
+  } entry_t;
+
+  logic   [NUM_PIPES-1:0][DELAY-1:0]                      frame_delay_q;
+  logic   [NUM_PORTS-1:0]                                 enable_q;
+  entry_t [NUM_PIPES-1:0]                                 request;
+  entry_t [NUM_PIPES-1:0]                                 check_q;
+  entry_t [NUM_PIPES-1:0]                                 verdict_q;
+  entry_t [NUM_PIPES-1:0]                                 excess;
+  entry_t [NUM_PIPES-1:0]                                 excess_q;
+  logic   [NUM_PIPES-1:0][1:0]                            alloc_q;
+  logic   [NUM_FREE_SRC-1:0]                              free_valid_q;
+  acct_t  [NUM_FREE_SRC-1:0]                              free_acct_q;
+  logic   [NUM_FREE_SRC-1:0][2:0]                         free_cells_q;
+  logic                                                   demote_q;
+  logic                                                   reclaim_move_q;
+  logic                                                   move_from_shared_q;
+  logic   [PORT_W-1:0]                                    move_port_q;
+  logic   [BE_CLASS_W-1:0]                                move_cls_q;
+  value_t                                                 move_cells_q;
+  value_t                                                 move_value;
+
+  // Ledger of every account
+  value_t                                                 inflight_q;
+  value_t [NUM_PORTS-1:0]                                 reserve_q;
+  value_t                                                 shared_q;
+  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             class_q;
+  value_t [NUM_PORTS-1:0]                                 reclaim_q;
+  value_t                                                 inflight_d;
+  value_t [NUM_PORTS-1:0]                                 reserve_d;
+  value_t                                                 shared_d;
+  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             class_d;
+  value_t [NUM_PORTS-1:0]                                 reclaim_d;
+
+  // Return the cells of a frame by its length alone, ceil((B + 3) / 4) for B beats over three
+  function automatic value_t length_cells(input logic [LEN_W-1:0] length);
+    logic [LEN_W:0] beats;
+    beats = ((LEN_W + 1)'(length) + (LEN_W + 1)'(BEAT_BYTES - 1)) >> BEAT_SHIFT;
+    if (beats <= (LEN_W + 1)'(3)) begin
+      return value_t'(1);
+    end
+    return value_t'((beats + (LEN_W + 1)'(3 + BEATS_PER_CELL - 1)) >> $clog2(BEATS_PER_CELL));
+  endfunction
+
+  assign move_value = value_t'(move_cells);
+
+  // Pair each decision with the frame end of its lane
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_delay_q <= '0;
+    end else begin
+      for (int k = 0; k < NUM_PIPES; k++) begin
+        frame_delay_q[k] <= {frame_delay_q[k][DELAY-2:0], frame_valid[k]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    enable_q <= port_enable;
+  end
+
+  // Build the charge of each request that reaches the account checks
+  always_comb begin
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      request[k].valid = dec_valid[k] && frame_delay_q[k][DELAY-1] && (dec[k].drop == DROP_NONE) &&
+          enable_q[dec[k].port];
+      request[k].detnet = dec[k].detnet;
+      request[k].port = dec[k].port;
+      request[k].index = dec[k].index;
+      request[k].cells = length_cells(dec[k].length);
+    end
+  end
+
+  // Take back at enqueue what the charge held beyond the cells placed
+  always_comb begin
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      excess[k].valid = enq_valid[k];
+      excess[k].detnet = enq_desc[k].detnet;
+      excess[k].port = enq_qid[k].port;
+      excess[k].index = enq_qid[k].index;
+      excess[k].cells = length_cells(enq_desc[k].length) - value_t'(enq_desc[k].cells);
+    end
+  end
+
+  // Delay events to the clock their accounts change
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_q <= '0;
+      verdict_q <= '0;
+      excess_q <= '0;
+      alloc_q <= '0;
+      free_valid_q <= '0;
+      demote_q <= 1'b0;
+      reclaim_move_q <= 1'b0;
+    end else begin
+      check_q <= request;
+      verdict_q <= check_q;
+      excess_q <= excess;
+      alloc_q <= alloc_cells;
+      free_valid_q <= free_valid;
+      demote_q <= move_req && !move_to_reclaim;
+      reclaim_move_q <= move_req && move_to_reclaim;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    free_acct_q <= free_acct;
+    free_cells_q <= free_cells;
+    move_from_shared_q <= move_from_shared;
+    move_port_q <= move_port;
+    move_cls_q <= move_cls;
+    move_cells_q <= move_value;
+  end
+
+  // Return the cells of the entries on one account: DetNet on a port, or best effort on a port and
+  // class, or best effort on any port when whole_pool is set
+  function automatic value_t entry_sum(input entry_t [NUM_PIPES-1:0] entries,
+                                       input logic [NUM_PIPES-1:0] taken, input logic detnet,
+                                       input logic whole_pool, input logic [PORT_W-1:0] port,
+                                       input logic [2:0] index);
+    value_t sum;
+    sum = '0;
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      if (taken[k] && entries[k].valid && (entries[k].detnet == detnet) &&
+          (whole_pool || ((entries[k].port == port) && (detnet || (entries[k].index == index))))) begin
+        sum = sum + entries[k].cells;
+      end
+    end
+    return sum;
+  endfunction
+
+  // Return the cells freed from one account
+  function automatic value_t free_sum(input logic [NUM_FREE_SRC-1:0] valid,
+                                      input acct_t [NUM_FREE_SRC-1:0] acct,
+                                      input logic [NUM_FREE_SRC-1:0][2:0] cells,
+                                      input acct_kind_e kind, input logic whole_pool,
+                                      input logic [PORT_W-1:0] port,
+                                      input logic [BE_CLASS_W-1:0] cls);
+    value_t sum;
+    sum = '0;
+    for (int src = 0; src < NUM_FREE_SRC; src++) begin
+      if (valid[src] && (acct[src].kind == kind) &&
+          (whole_pool || ((acct[src].port == port) && ((kind != ACCT_SHARED) || (acct[src].cls == cls))))) begin
+        sum = sum + value_t'(cells[src]);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Apply every event of this clock to the ledger
+  always_comb begin
+    logic [NUM_PIPES-1:0] refused;
+    logic [NUM_PIPES-1:0] every;
+    refused = ~admit_valid;
+    every = '1;
+
+    // Charges leave the in-flight account, refunds and enqueue corrections return to it
+    inflight_d = inflight_q - entry_sum(check_q, every, 1'b1, 1'b1, '0, '0) -
+        entry_sum(check_q, every, 1'b0, 1'b1, '0, '0) +
+        entry_sum(verdict_q, refused, 1'b1, 1'b1, '0, '0) +
+        entry_sum(verdict_q, refused, 1'b0, 1'b1, '0, '0) +
+        entry_sum(excess_q, every, 1'b1, 1'b1, '0, '0) +
+        entry_sum(excess_q, every, 1'b0, 1'b1, '0, '0) -
+        free_sum(free_valid_q, free_acct_q, free_cells_q, ACCT_INFLIGHT, 1'b1, '0, '0);
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      inflight_d = inflight_d + value_t'(alloc_q[k]);
+    end
+
+    shared_d = shared_q + entry_sum(check_q, every, 1'b0, 1'b1, '0, '0) -
+        entry_sum(verdict_q, refused, 1'b0, 1'b1, '0, '0) -
+        entry_sum(excess_q, every, 1'b0, 1'b1, '0, '0) -
+        free_sum(free_valid_q, free_acct_q, free_cells_q, ACCT_SHARED, 1'b1, '0, '0);
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      reserve_d[p] = reserve_q[p] + entry_sum(check_q, every, 1'b1, 1'b0, PORT_W'(p), '0) -
+          entry_sum(verdict_q, refused, 1'b1, 1'b0, PORT_W'(p), '0) -
+          entry_sum(excess_q, every, 1'b1, 1'b0, PORT_W'(p), '0) -
+          free_sum(free_valid_q, free_acct_q, free_cells_q, ACCT_RESERVE, 1'b0, PORT_W'(p), '0);
+      reclaim_d[p] = reclaim_q[p] -
+          free_sum(free_valid_q, free_acct_q, free_cells_q, ACCT_RECLAIM, 1'b0, PORT_W'(p), '0);
+      for (int b = 0; b < NUM_BE_CLASSES; b++) begin
+        class_d[p][b] = class_q[p][b] +
+            entry_sum(check_q, every, 1'b0, 1'b0, PORT_W'(p), 3'(b)) -
+            entry_sum(verdict_q, refused, 1'b0, 1'b0, PORT_W'(p), 3'(b)) -
+            entry_sum(excess_q, every, 1'b0, 1'b0, PORT_W'(p), 3'(b)) -
+            free_sum(free_valid_q, free_acct_q, free_cells_q, ACCT_SHARED, 1'b0, PORT_W'(p),
+                     BE_CLASS_W'(b));
+      end
+    end
+
+    // Charge a demotion on its request, then settle it by its answer
+    if (move_req && !move_to_reclaim) begin
+      shared_d = shared_d + move_value;
+      class_d[move_port][move_cls] = class_d[move_port][move_cls] + move_value;
+    end
+    if (demote_q && move_grant) begin
+      reserve_d[move_port_q] = reserve_d[move_port_q] - move_cells_q;
+    end
+    if (demote_q && move_deny) begin
+      shared_d = shared_d - move_cells_q;
+      class_d[move_port_q][move_cls_q] = class_d[move_port_q][move_cls_q] - move_cells_q;
+    end
+
+    // Move a reclaimed list out of its account
+    if (reclaim_move_q) begin
+      reclaim_d[move_port_q] = reclaim_d[move_port_q] + move_cells_q;
+      if (move_from_shared_q) begin
+        shared_d = shared_d - move_cells_q;
+        class_d[move_port_q][move_cls_q] = class_d[move_port_q][move_cls_q] - move_cells_q;
+      end else begin
+        reserve_d[move_port_q] = reserve_d[move_port_q] - move_cells_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+      reserve_q <= '0;
+      shared_q <= '0;
+      class_q <= '0;
+      reclaim_q <= '0;
+    end else begin
+      inflight_q <= inflight_d;
+      reserve_q <= reserve_d;
+      shared_q <= shared_d;
+      class_q <= class_d;
+      reclaim_q <= reclaim_d;
+    end
+  end
+
+`ifdef FORMAL
+  // Compare every account with the ledger
+  always_comb begin
+    if (rst_n) begin
+      assert (inflight_cells == inflight_q);
+      assert (shared_used == shared_q);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        assert (reserve_used[p] == reserve_q[p]);
+        assert (reclaim_cells[p] == reclaim_q[p]);
+        for (int b = 0; b < NUM_BE_CLASSES; b++) begin
+          assert (class_used[p][b] == class_q[p][b]);
+        end
+      end
+    end
+  end
+
+  // Admit only a charged request, and answer every demotion once
+  always_comb begin
+    if (rst_n) begin
+      for (int k = 0; k < NUM_PIPES; k++) begin
+        assert (!admit_valid[k] || verdict_q[k].valid);
+      end
+      assert ((move_grant || move_deny) == demote_q);
+      assert (!(move_grant && move_deny));
+    end
+  end
+`else
+  a_inflight_ledger :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_cells == inflight_q)
+  else $error("in-flight account %0d, ledger %0d", inflight_cells, inflight_q);
+
+  a_shared_ledger :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_used == shared_q)
+  else $error("shared account %0d, ledger %0d", shared_used, shared_q);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_reserve_ledger :
+    assert property (@(posedge clk) disable iff (!rst_n) reserve_used[p] == reserve_q[p])
+    else $error("port %0d reserve account %0d, ledger %0d", p, reserve_used[p], reserve_q[p]);
+
+    a_reclaim_ledger :
+    assert property (@(posedge clk) disable iff (!rst_n) reclaim_cells[p] == reclaim_q[p])
+    else $error("port %0d reclaim account %0d, ledger %0d", p, reclaim_cells[p], reclaim_q[p]);
+
+    for (genvar b = 0; b < NUM_BE_CLASSES; b++) begin : g_class
+      a_class_ledger :
+      assert property (@(posedge clk) disable iff (!rst_n) class_used[p][b] == class_q[p][b])
+      else $error("port %0d class %0d account %0d, ledger %0d", p, b, class_used[p][b],
+                  class_q[p][b]);
+    end
+  end
+
+  for (genvar k = 0; k < NUM_PIPES; k++) begin : g_lane
+    a_admit_charged :
+    assert property (@(posedge clk) disable iff (!rst_n) admit_valid[k] |-> verdict_q[k].valid)
+    else $error("lane %0d admitted a frame that was never charged", k);
+  end
+
+  a_demotion_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((move_grant || move_deny) == demote_q) && !(move_grant && move_deny))
+  else $error("demotion answered %0b/%0b, asked %0b", move_grant, move_deny, demote_q);
+`endif
+
+endmodule
+
+bind gt_admission gt_admission_accounts_checker #(
+    .ACCT_W(ACCT_W)
+) u_admission_accounts_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dec_valid({decision[3].valid, decision[2].valid, decision[1].valid, decision[0].valid}),
+    .dec({
+      decision[3].decision, decision[2].decision, decision[1].decision, decision[0].decision
+    }),
+    .frame_valid(store.frame_valid),
+    .port_enable(cfg.global_cfg.port_enable),
+    .admit_valid(admit_valid),
+    .alloc_cells(cell_event.alloc_cells),
+    .free_valid(cell_event.free_valid),
+    .free_acct(cell_event.free_acct),
+    .free_cells(cell_event.free_cells),
+    .move_req(acct_move.req),
+    .move_to_reclaim(acct_move.to_reclaim),
+    .move_port(acct_move.port),
+    .move_cls(acct_move.cls),
+    .move_from_shared(acct_move.from_shared),
+    .move_cells(acct_move.cells),
+    .move_grant(acct_move.grant),
+    .move_deny(acct_move.deny),
+    .enq_valid(enq.valid),
+    .enq_qid(enq.qid),
+    .enq_desc(enq.desc),
+    .inflight_cells(inflight_cells),
+    .reserve_used(reserve_used),
+    .shared_used(shared_used),
+    .class_used(class_used),
+    .reclaim_cells(reclaim_cells)
+);
