@@ -48,41 +48,67 @@ freed before the queue manager's reclaim move for it arrives.
 Pipeline
 --------
 
-A frame's decision arrives on clock D, ``LAT_DECISION`` clocks after its
-last beat. Its stored-frame record arrives ``LAT_WFRAME`` clocks after the
-last beat, so admission delays each pipe's records by
-``LAT_DECISION - LAT_WFRAME`` (6) clocks to pair them.
+A frame's decision arrives on clock D, ``LAT_DECISION`` (8) clocks after its
+last beat. The write lane's ``frame_valid`` pulse for the same frame came
+``LAT_WFRAME`` (2) clocks after the last beat, and admission delays it by
+``LAT_DECISION - LAT_WFRAME`` (6) clocks to check that the two arrive
+together.
 
-=====  ==============================================================
-Clock  Step
-=====  ==============================================================
-D      Decision and delayed record paired, request built, prefix sums
-D + 1  Check against the accounts, every request charged
-D + 2  ``enq`` request, verdict to ``store``, drop and admit events,
-       refunds of refused requests applied
-=====  ==============================================================
+=========  ==============================================================
+Clock      Step
+=========  ==============================================================
+D          Decision and delayed ``frame_valid`` paired, request built with
+           the length-only cells, prefix sums
+D + 1      Check against the accounts, every request charged
+D + 2      Verdict and queue to ``store``, drop and admit events,
+           refunds of refused requests applied
+D + 2 ..   The write lane places the frame and returns its placement
+D + 83     record, at most ``PLACE_LIMIT`` (81) clocks after the verdict
+D + 88     ``enq`` request with the descriptor from the placement record
+=========  ==============================================================
 
-An admitted frame is therefore enqueued ``LAT_DECISION + 2`` clocks after its
-last beat, the same for every pipe and frame. Verdicts of one lane come in
-frame order with ``verdict_valid`` high. ``release_frame`` is high with the
-verdict of a refused frame, including frames the mapper or parser dropped.
+An admitted frame is therefore enqueued ``LAT_ENQUEUE`` (96) clocks after its
+last beat, the same for every pipe and frame, so queue order follows decision
+order. ``LAT_ENQUEUE`` covers the decision latency, the check, the longest
+wait of a short frame in the write lane's staging and the record's return.
+Verdicts of one lane come in frame order with ``verdict_valid`` high.
+``release_frame`` is high with the verdict of a refused frame, including
+frames the mapper or parser dropped, and ``verdict_queue`` is the queue of an
+admitted frame.
 
 The descriptor is built as follows.
 
 ========================================  ==================================================
 Field                                     Source
 ========================================  ==================================================
-``head_cell``, ``start_pos``              Stored-frame record of the lane
-``first_beats_m1``, ``cells``             Stored-frame record of the lane
+``head_cell``, ``start_pos``              Placement record of the lane
+``first_beats_m1``, ``cells``             Placement record of the lane
 ``length``, ``tag``, ``tag_loc``          Decision
 ``detnet``                                Decision
 Queue                                     ``{port, !detnet, index}``, where ``index`` is the
                                           cycle ID for DetNet and the class for best effort
 ========================================  ==================================================
 
-If a decision arrives without a record on its lane, or a record without a
-decision, ``align_error`` is raised. A record without a decision is released.
-A decision without a record gives no verdict.
+Admission holds each lane's placement records in a FIFO of 32 and takes the
+oldest at each enqueue of that lane. ``align_error`` is raised when a
+decision arrives without the delayed ``frame_valid`` of its lane or the
+reverse, and when an enqueue finds no placement record. A ``frame_valid``
+without a decision is released. A decision without one gives no verdict.
+
+Frame cells
+-----------
+
+Budgets, contracts and the reserve checks charge a frame the cells its
+length alone gives, whatever slot the write lane picks. With
+``B = ceil(length / 64)`` stream beats, a frame is charged
+
+* one cell when ``B`` is at most 3 (a short frame always takes one cell),
+* ``ceil((B + 3) / 4)`` cells otherwise, which is the most a long frame can
+  take (head cell at position 3).
+
+The mapper, the regulator and admission use this count, and so does the
+reference model. The accounts themselves count cells actually allocated
+(see Charges and refunds).
 
 Admission rules
 ---------------
@@ -114,17 +140,26 @@ above 9 act as 9 (alpha = 8).
 Charges and refunds
 -------------------
 
-Every request checked on clock t (rules 3 to 5) moves its cells from the
-in-flight account to its own account at the end of clock t, whatever its
+Write ``c_k`` for the length-only cells of a request and ``a_k`` for the
+cells in its placement record. Every request checked on clock t (rules 3 to
+5) adds ``c_k`` to its own account at the end of clock t, whatever its
 verdict. A DetNet request is charged to ``R[p]``, and a best-effort request
-to both ``S`` and ``C[p][b]``. A refused request's cells move back to the
-in-flight account at the end of clock t + 1. So a check on clock t + 1 still
-sees the refused cells, and a check on clock t + 2 no longer does. This keeps
-the account update free of the verdicts, and the rules can only refuse more,
-never admit more.
+to both ``S`` and ``C[p][b]``. A refused request's ``c_k`` is taken back at
+the end of clock t + 1. So a check on clock t + 1 still sees the refused
+cells, and a check on clock t + 2 no longer does. This keeps the account
+update free of the verdicts, and the rules can only refuse more, never admit
+more.
+
+The in-flight account holds the cells allocated to frames that are not yet
+enqueued or released. An enqueue on clock E moves ``a_k`` out of the in-flight
+account and adds ``a_k - c_k`` (zero or less) to the frame's own account at
+the end of clock E + 1. From then on the frame's account holds exactly the
+cells it took. Between its check and its enqueue an account holds ``c_k``,
+which is never less than ``a_k``.
 
 Allocations reported on ``cell_event`` on clock t are added to the in-flight
-account at the end of clock t + 1. Frees reported on clock t are taken from
+account at the end of clock t + 1. A short frame's cell is allocated after its
+verdict and before its enqueue. Frees reported on clock t are taken from
 the account that ``free_acct`` names at the end of clock t + 1. A free of a
 shared cell is taken from ``S`` and from ``C[port][cls]``. A check on clock t
 therefore sees allocations and frees reported up to clock t - 2.

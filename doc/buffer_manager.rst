@@ -118,79 +118,135 @@ the write lane that owns group ``g`` in the current window.
 Write lanes
 -----------
 
-Slots and placement
-~~~~~~~~~~~~~~~~~~~
+A write lane takes one beat a clock from its pipe into a staging buffer and
+writes one beat a clock from the staging buffer into the bank of the current
+slot. The slot is the clock on which a beat is written. Slot ``s`` has
+position ``s mod 4`` and lies in the group the lane owns in window ``s / 4``,
+so slot phase ``s mod 16`` names one of the 16 banks, and the 16 phases of a
+lane are the 16 banks. The lane decides on clock ``t`` what slot ``t + 2``
+writes. A beat accepted on clock ``a`` is staged from clock ``a + 1``.
 
-A write lane plans each beat in the clock it is accepted. The beat gets a
-slot, which is the clock on which it will be written, and the slot fixes the
-group, position and row. A beat accepted on clock ``t`` is written on clock
-``t + d`` with ``2 <= d <= 8``, so every data and link write of a frame is
-done eight clocks after its last beat at the latest.
+Short and long frames
+~~~~~~~~~~~~~~~~~~~~~
 
-The lane keeps a next slot ``S``. A beat is in time when ``S >= t + 2``.
+A frame of one to three beats (up to 196 bytes with the FCS) is short, and
+every other frame is long. A lane knows which it is when the fourth beat or
+the last beat is staged.
 
-* The first beat of a frame takes slot ``max(S, t + 2)`` and starts the head
-  cell there, at whatever position that slot has. The head cell takes a row
-  of the slot's group.
-* A later beat in time takes slot ``S``. If that slot has position 0, the
-  beat starts the frame's next cell, which is the cell reserved for it (see
-  below). Otherwise it goes into the same cell as the previous beat.
-* A later beat that is not in time (the source paused inside the frame) takes
-  the first slot at or after ``t + 2`` that is ``S`` plus a multiple of 16.
-  That slot has the same group and position, so a pause never changes where
-  the frame's beats go.
+A short frame always takes exactly one cell. Its beats go to consecutive
+positions of one cell, so a two-beat frame starts at position 0, 1 or 2 and a
+three-beat frame at position 0 or 1. A short frame is written only after its
+verdict, which names its queue. A refused short frame leaves the staging
+buffer without taking a cell.
 
-A frame of ``B`` beats whose head cell starts at position ``p`` therefore
-holds ``n = min(B, 4 - p)`` beats in its head cell and has
-``1 + ceil((B - n) / 4)`` cells. Every cell after the head is filled from
-position 0, and every cell but the last holds four beats. Consecutive beats
-in time take consecutive slots, so the lane writes one beat a clock for
-back-to-back frames of any size, including one 64-byte frame a clock.
+A long frame is written as its beats come, before its verdict. Its head cell
+starts at the slot where its first beat is written, at any position, and its
+further beats take consecutive slots, so each later cell is filled from
+position 0 of the next window. A frame of ``B`` beats whose head cell starts
+at position ``p`` holds ``n = min(B, 4 - p)`` beats in its head cell and takes
+``1 + ceil((B - n) / 4)`` cells, at most ``ceil((B + 3) / 4)``. If the next
+beat is not staged when its slot comes (the source paused inside the frame),
+it waits for the same phase 16 slots later, which is the same bank and row, so
+a pause never changes where the frame's beats go.
 
-When a lane plans the first beat of a cell and the beat is not the last of
-its frame, it reserves the first cell of its pool for the next group and
-writes that cell's id as the link of the new cell, together with the first
-beat. The reservation becomes the frame's next cell if the frame crosses into
-the next window. If the frame ends inside the cell, the reserved cell stays
-in the pool and the link is never followed.
+Placement rule
+~~~~~~~~~~~~~~
 
-Cell pools and ``tready``
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Each lane keeps a history for each of the 64 queues: the phases at which that
+queue's last three short frames from this lane started. A decided short frame
+is eligible at a slot when
+
+* no frame is being continued in that slot,
+* its beats fit the cell from the slot's position,
+* the slot's phase is not in its queue's history, and
+* the lane holds a cell of the slot's group.
+
+Each slot with no frame to continue starts the oldest frame (in arrival
+order) that may start there:
+
+* a long frame may start only when every older frame has been written or
+  refused, its first beat is staged and the lane holds a cell of the slot's
+  group (and of the next group when the frame goes on past the head cell);
+* a short frame may start when it is eligible, or when it is forced and fits.
+
+Once a frame starts, the following slots continue it to its end, and nothing
+else starts while a long frame is being written or is paused. If no frame
+may start, the slot idles. Younger short frames may overtake an older short
+frame that is not eligible, and this is what spreads a queue whose frames
+arrive at one phase. Long frames never overtake.
+
+A fit slot of a short frame is a slot whose position fits its beats, whatever
+else happens there. A decided short frame is forced from the sixth fit slot
+after its verdict reached the lane. It is also forced when it is the oldest
+unwritten frame and the staging buffer spans more than ``FORCE_SPAN`` (24)
+beats. A forced frame ignores the history.
+
+On an idle lane a decided short frame is never forced. At most three fit slots
+in a row can have a phase in its history, so the fourth fit slot is eligible.
+A short frame therefore waits on an idle lane at most three slots for one
+beat, five slots for two beats and seven slots for three beats (from position
+2, two positions that do not fit, then the history at positions 0 and 1, two
+more that do not fit, and the history again at position 0). Five fit slots
+take at most 5, 7 and 11 clocks for one, two and three beats.
+
+Every short frame start updates its queue's history, forced or not, and
+long frames do not. Without forced starts, any four consecutive short frames
+of one queue from one lane therefore start in four different banks.
+
+Staging and ``tready``
+~~~~~~~~~~~~~~~~~~~~~~
+
+The staging buffer holds ``STAGE_BEATS`` (32) beats in a ring, in arrival
+order, and up to 32 frames. Its span is the distance from the oldest beat not
+yet written (or refused) to the newest beat. ``tready`` is registered and is
+high when the span and the frames held leave room for two more beats and a
+frame. The lane sustains one beat a clock for back-to-back frames of any
+mix, one 64-byte frame a clock included, because a slot idles only where no
+staged beat may go and the span stays near the verdict latency.
+Back-to-back three-beat frames alone are the exception. A cell takes one of
+them, so the lane writes three beats in every four clocks and ``tready``
+drops once the span is full.
+
+Bound on the wait
+~~~~~~~~~~~~~~~~~
+
+Write ``V`` for the clock a frame's verdict reaches the lane (``LAT_DECISION +
+2`` clocks after its last beat). Every frame that is older than a short frame
+X was decided before it, so from ``V + 12`` every older short frame and X
+itself is forced. From then on, in every window the slots at positions where
+X fits (at least two) go to X or to older frames, because a younger frame
+started at a position where X does not fit ends inside that cell. The
+older frames hold at most ``STAGE_BEATS - 1`` beats, so X's last beat is
+written by ``V + 12 + 2 x (STAGE_BEATS + 2) = V + 80``. A long frame's last
+beat is written at most ``STAGE_BEATS + 3`` clocks after it is accepted. The
+bound holds while the lane holds a cell of every group. A group whose free
+list is empty stalls the lane's windows on that group, and the bound is then
+not guaranteed. This is a limit of the design.
+
+The lane returns placement records in verdict order, so a frame's record
+leaves at most one clock after the bound of its own verdict.
+
+Cell pools
+~~~~~~~~~~
 
 Each write lane holds a pool of up to eight cells for each group. A frame
-takes its cells from the lane's pools at planning time, so a beat is accepted
-only when its cell, and its next cell where a link is due, are already held.
-The stored-frame record is therefore exact when it leaves, and no beat of a
-decided frame is ever unwritten. Free list ``g`` refills the pool of the
-lane that owns group ``g`` in the current window, one cell a clock.
+takes its cells from the pools when it is planned. A long frame that goes on
+past a cell reserves the first cell of the next group's pool and writes its
+id as the link of the cell, with the cell's first beat. Nothing else takes
+from that pool until the frame's next cell starts, because nothing else
+starts while a long frame is in progress. A frame that would need more than
+``MAX_FRAME_CELLS`` cells (only a giant, which the parser flags) keeps its
+cells up to that limit, and its further beats are taken and not written.
 
-``tready`` is registered. It rises on the clock after ``init_done`` rises, and
-from then on it is high exactly when the lane could plan the next beat,
-whatever that beat is:
+Verdicts and placement records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* for a first beat, the pools of the slot's group and of the next group hold
-  a cell each;
-* for a later beat whose slot has position 0, the pool of the group after the
-  reserved cell's group holds a cell;
-* for a later beat, its slot lies within eight clocks;
-* the lane's list of undecided cells (64 entries) and of undecided frames (32
-  entries) have room.
-
-With frames back to back and cells in every group, ``tready`` stays high. It
-drops when a pool that the next beat may need is empty, which in steady
-operation means the group's free list is empty. After a pause of the source
-inside a frame it stays low until the paused slot comes round again, at most
-16 clocks.
-
-A frame that would need more than ``MAX_FRAME_CELLS`` cells (only a giant,
-which the parser flags) keeps its cells up to that limit. Its further beats
-are accepted and not written, and its record shows ``MAX_FRAME_CELLS``.
-
-Stored frames and verdicts
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``store.frame_valid[w]`` is high for one clock ``LAT_WFRAME`` (2) clocks after
-the clock the frame's last beat is accepted, with ``store.frame[w]``:
+``store.frame_valid[w]`` pulses ``LAT_WFRAME`` (2) clocks after the clock a
+frame's last beat is accepted, for every frame. Admission answers each frame
+once, in frame order, with ``store.verdict_valid[w]``, ``release_frame`` set
+for a refused frame, and ``verdict_queue`` naming the queue of an admitted
+frame. For each admitted frame the lane then returns, in verdict order,
+``store.place_valid[w]`` with ``store.place[w]``:
 
 .. list-table::
    :header-rows: 1
@@ -207,14 +263,13 @@ the clock the frame's last beat is accepted, with ``store.frame[w]``:
    * - ``cells``
      - Cells taken by the frame.
 
-The lane keeps every cell of an undecided frame in a list, in order.
-Admission answers each stored frame once, in the order of the lane's frames,
-with ``store.verdict_valid[w]`` and ``store.release_frame[w]`` set when the
-frame is refused. A verdict may come on the clock of its ``frame_valid`` or
-later, and at most one per clock. Up to two accepted frames leave the list
-each clock. A refused frame's cells go back to the free lists from the list,
-one a clock while the free list takes them, starting the clock after the
-verdict, without reading any RAM.
+A record leaves at most ``PLACE_LIMIT`` (81) clocks after its verdict, and
+every write of the frame is done two clocks after its record leaves.
+
+The lane keeps the cells of undecided long frames in a list, in order. A
+refused long frame's cells go back to the free lists from the list, one a
+clock while the free list takes them, without reading any RAM. Short frames
+never enter the list.
 
 Read lanes
 ----------
@@ -231,14 +286,13 @@ The frame has ``ceil(length / 64)`` beats. Its head cell holds
 ``first_beats_m1 + 1`` of them from ``start_pos``, each later cell four from
 position 0, and the last cell the rest.
 
-A commit must come at least nine clocks after the frame's last beat was
-accepted, which the decision latency and the queue manager guarantee, so that
-every write of the frame has been done.
+Every write of a frame is done before admission enqueues it, so any commit
+finds the frame's cells written.
 
 Fetch and reorder
 ~~~~~~~~~~~~~~~~~
 
-Up to sixteen frames of a port are fetched at once, each in a context taken in
+Up to ``NUM_CTX`` (32) frames of a port are fetched at once, each in a context taken in
 commit order. A commit with ``discard`` set takes no context and goes to the
 reclaim walker. On every clock the lane reads the three positions it may read
 in its group. Each position goes to the oldest context whose current cell is
@@ -288,29 +342,36 @@ Read rate
 ~~~~~~~~~
 
 A read lane can read each bank three times in every 16 clocks (the clocks of
-its window on that group other than the bank's write clock), which is 12
-reads a window from one group. A frame whose cells are full uses the four
-banks of a group evenly, so any placement of such frames reads at 0.75 beats
-a clock, and every frame of four beats or more reaches the 0.70 beats a clock
-that line rate needs at 69 bytes. Frames of one to three beats that all sit
-in one bank are read at three per 16 clocks (0.19 a clock), and this bound
-cannot be raised by placement. Because the write position is the clock
-number, a lane writing one 64-byte frame a clock has no slot to spare, and
-the target cycle of a DetNet frame is chosen after the frame is written, so
-no write-side rotation keeps one cycle queue's frames apart.
+its window on that group other than the bank's write clock), 12 reads a
+window from one group. A frame whose cells are full uses the four banks of a
+group evenly, so every frame of four beats or more is read at 0.75 beats a
+clock, above the 0.70 that line rate needs at 69 bytes. Long frames come at
+most 0.144 a clock at line rate, below one bank's 0.1875, so their head
+positions need no spreading.
 
-The guaranteed rate of a port is therefore line rate for frames of four beats
-or more at any placement, and for smaller frames three beats per bank per 16
-clocks. With frames spread over the banks, as the write lanes place them in
-ordinary traffic, the lane reads well above line rate: about 0.8 frames a
-clock for 64-byte frames and 0.95 beats a clock for two-beat frames.
+Short frames need spreading, because a port at line rate takes 0.372
+one-beat frames, 0.211 two-beat frames or 0.199 three-beat frames a clock.
+The placement rule bounds how many of one queue's short frames sit in one
+bank. In any run of K consecutive short frames of one queue, lane w
+contributes k_w of them, and at most ``ceil(k_w / 4)`` of those start in one
+bank when none was forced. Over the four lanes one bank therefore holds at
+most ``K / 4 + 3 + F`` of them, where F counts the forced starts among them.
 
-When a port's small frames sit in one bank, the lane reads them slower than
-the scheduler's transmit model assumes, and a frame can start
-later than the model says. A DetNet load of 50 % of a port in 64-byte frames
-(0.186 frames a clock) stays just within the single-bank bound, so the
-reserved DetNet rate holds, but best effort in the same bank at line rate
-does not. This is a limit of the rotation.
+A read lane fetches up to ``NUM_CTX`` (32) frames ahead of the one it sends.
+At 64 bytes and line rate, 32 frames last 86 clocks, in which the lane reads
+every bank at least 12 times even after losing a rotation to its phase, so a
+bank may hold up to 12 of every 32 frames. The rule gives at most
+32 / 4 + 3 = 11, which leaves room for one forced start of the queue in that
+bank. With 16 contexts the same count would be 7 frames in one bank against
+3 reads, which is why the depth was doubled. Two-beat and three-beat frames
+come slower and give more margin. The rate therefore holds for any arrival
+pattern as long as no more than one of any 32 consecutive short frames of a
+queue in one bank was forced.
+
+The guarantee is per queue. A port whose scheduler alternates between queues
+frame by frame (best-effort classes with quanta below two frames) reads a
+stream whose frames from different queues may share a bank, and it holds
+only while one bank holds at most 12 of any 32 frames of that stream.
 
 Frees
 ~~~~~

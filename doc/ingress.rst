@@ -256,9 +256,9 @@ passes and
 - slot bytes + frame length ≤ byte budget, and
 - slot cells + frame cells ≤ cell budget.
 
-Frame cells are the cells the frame can take in its worst placement in the
-buffer: 1 for a frame of one beat, and ceil(B / 4) + 1 for a frame of B beats
-otherwise. Bytes are stream bytes. The charge stays even if admission later
+Frame cells are the cells that the frame's length alone gives, as the
+admission specification defines them: 1 for a frame of up to three beats,
+and ceil((B + 3) / 4) for a frame of B beats otherwise. Bytes are stream bytes. The charge stays even if admission later
 refuses the frame, so admitted bytes never exceed a budget. The counters
 live in a read-modify-write pipeline with forwarding, so frames of one
 (interface, port) on consecutive clocks, on every clock, see each other's

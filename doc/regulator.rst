@@ -128,9 +128,9 @@ that the port shows at the decision point. An empty window (PE dmin above the
 look-ahead or above N − 1) drops every frame as over contract.
 
 The frame's length is in stream bytes, without the FCS, so a 64-byte frame
-counts 60 and a 9,216-byte frame 9,212. Frame cells are the cells of the
-worst placement in the buffer, as for interface budgets: 1 for a frame of one
-beat, and ceil(B / 4) + 1 for a frame of B beats. A 9,212-byte frame has 144
+counts 60 and a 9,216-byte frame 9,212. Frame cells are the length-only
+cells, as for interface budgets: 1 for a frame of up to three beats, and
+ceil((B + 3) / 4) for a frame of B beats otherwise. A 9,212-byte frame has 144
 beats and counts 37 cells.
 
 .. list-table:: Decision of a placed frame
