@@ -31,6 +31,9 @@ module gt_buffer_manager
   localparam int ARM_FREE = 2;
   localparam int INIT_W = $clog2(INIT_CLOCKS + 1);
 
+  // Frames a read lane fetches ahead, sized from the worst spread of one queue's short frames
+  localparam int READ_CONTEXTS = 32;
+
   typedef logic [GROUP_W-1:0] group_t;
 
   // Rotation
@@ -38,6 +41,7 @@ module gt_buffer_manager
   logic [GROUP_W-1:0] window;
   logic [POS_W-1:0] write_pos;
   logic [INIT_W-1:0] init_count;
+  logic cells_low;
 
   // Write lanes
   logic [NUM_PIPES-1:0] lane_refill_ready;
@@ -145,9 +149,23 @@ module gt_buffer_manager
     end
   end
 
+  // Stop the write lanes while any free list is down to the floor
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cells_low <= 1'b1;
+    end else begin
+      cells_low <= 1'b0;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (list_free_count[g] < (ROW_W + 1)'(FREE_FLOOR)) begin
+          cells_low <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Write lanes
   for (genvar w = 0; w < NUM_PIPES; w++) begin : g_write
-    wframe_t frame;
+    wframe_t place;
     acct_t   release_acct;
 
     gt_write_lane #(
@@ -158,11 +176,15 @@ module gt_buffer_manager
         .rst_n(rst_n),
         .phase(phase),
         .init_done(init_done),
+        .cells_low(cells_low),
         .ingress(ingress[w]),
         .frame_valid(store.frame_valid[w]),
-        .frame(frame),
         .verdict_valid(store.verdict_valid[w]),
         .release_frame(store.release_frame[w]),
+        .verdict_queue(store.verdict_queue[w]),
+        .place_valid(store.place_valid[w]),
+        .place_release(store.place_release[w]),
+        .place(place),
         .refill_ready(lane_refill_ready[w]),
         .refill_valid(lane_refill_valid[w]),
         .refill_row(lane_refill_row[w]),
@@ -179,7 +201,7 @@ module gt_buffer_manager
         .pool_count(lane_pool_count[w])
     );
 
-    assign store.frame[w] = frame;
+    assign store.place[w] = place;
     assign src_acct[NUM_PORTS+w] = release_acct;
 
     // Refill from the free list of the group this lane owns
@@ -194,7 +216,8 @@ module gt_buffer_manager
     acct_t lane_discard_acct;
 
     gt_read_lane #(
-        .LANE(r)
+        .LANE(r),
+        .NUM_CTX(READ_CONTEXTS)
     ) u_lane (
         .clk(clk),
         .rst_n(rst_n),

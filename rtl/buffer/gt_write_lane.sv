@@ -13,14 +13,18 @@ module gt_write_lane
     input logic       rst_n,
     input logic [3:0] phase,
     input logic       init_done,
+    input logic       cells_low,
 
     gt_axis_if.dst ingress,
 
-    // Stored frames and verdicts
+    // Frame ends, verdicts and placement records
     output logic    frame_valid,
-    output wframe_t frame,
     input  logic    verdict_valid,
     input  logic    release_frame,
+    input  qid_t    verdict_queue,
+    output logic    place_valid,
+    output logic    place_release,
+    output wframe_t place,
 
     // Pool refill from the free list of the owned group
     output logic             refill_ready,
@@ -44,17 +48,24 @@ module gt_write_lane
     output logic [NUM_GROUPS-1:0][POOL_CNT_W-1:0] pool_count
 );
 
-  localparam int STAGE_DEPTH = 8;
-  localparam int STAGE_W = $clog2(STAGE_DEPTH);
-  localparam int MIN_OFFSET = 2;
-  localparam int MAX_OFFSET = 8;
+  localparam int RING_W = $clog2(STAGE_BEATS);
+  localparam int SLOT_W = $clog2(STAGE_FRAMES);
   localparam int POOL_PTR_W = $clog2(POOL_DEPTH);
   localparam int LIST_PTR_W = $clog2(LIST_DEPTH);
   localparam int LIST_CNT_W = $clog2(LIST_DEPTH + 1);
   localparam int FRAME_PTR_W = $clog2(FRAME_DEPTH);
   localparam int FRAME_CNT_W = $clog2(FRAME_DEPTH + 1);
+  localparam int COUNT_W = 8;
+  localparam int WAIT_W = 3;
+  localparam int HISTORY = 3;
   localparam logic [GROUP_W-1:0] LANE_GROUP = GROUP_W'(LANE);
   localparam logic [FRAME_CELLS_W-1:0] CELL_LIMIT = FRAME_CELLS_W'(MAX_FRAME_CELLS);
+
+  // Start phases of a queue's last short frames, newest first
+  typedef struct packed {
+    logic [HISTORY-1:0]      valid;
+    logic [HISTORY-1:0][3:0] phase;
+  } history_t;
 
   typedef struct packed {
     logic [FRAME_CELLS_W-1:0] cells;
@@ -67,18 +78,85 @@ module gt_write_lane
   in_user_t user;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Slot planner state
-  logic [3:0] backlog;
-  logic [3:0] next_slot;
-  logic in_frame;
-  logic overflow;
-  logic [GROUP_W-1:0] cur_group;
+  // Staged frames, in arrival order
+  logic     [STAGE_FRAMES-1:0]                    slot_valid;
+  logic     [STAGE_FRAMES-1:0][       RING_W-1:0] slot_first;
+  logic     [STAGE_FRAMES-1:0][      COUNT_W-1:0] slot_beats;
+  logic     [STAGE_FRAMES-1:0]                    slot_last;
+  logic     [STAGE_FRAMES-1:0]                    slot_long;
+  logic     [STAGE_FRAMES-1:0]                    slot_decided;
+  logic     [STAGE_FRAMES-1:0]                    slot_admit;
+  logic     [STAGE_FRAMES-1:0]                    slot_done;
+  logic     [STAGE_FRAMES-1:0]                    slot_forced;
+  logic     [STAGE_FRAMES-1:0][       WAIT_W-1:0] slot_wait;
+  qid_t     [STAGE_FRAMES-1:0]                    slot_queue;
+  history_t [STAGE_FRAMES-1:0]                    slot_history;
+  wframe_t  [STAGE_FRAMES-1:0]                    slot_record;
+  logic     [STAGE_FRAMES-1:0][       PORT_W-1:0] slot_port;
+  logic     [STAGE_FRAMES-1:0][   BE_CLASS_W-1:0] slot_cls;
+  logic     [       SLOT_W:0]                     alloc_ptr;
+  logic     [       SLOT_W:0]                     retire_ptr;
+  logic     [       SLOT_W:0]                     verdict_ptr;
+  logic     [       SLOT_W:0]                     plan_head;
+  logic     [       SLOT_W:0]                     oldest_open;
+  logic     [   SLOT_W-1:0]                       arrive_slot;
+  logic                                           arriving;
+  logic     [       RING_W:0]                     ring_wr;
+  logic     [NUM_QUEUES-1:0][HISTORY-1:0]         queue_valid;
+  logic     [NUM_QUEUES-1:0][HISTORY-1:0][3:0]    queue_phase;
+
+  // This clock's arrival
+  logic fire;
+  logic first_beat;
+
+  // This clock's slot
+  logic [3:0] slot_phase;
+  logic [POS_W-1:0] slot_pos;
+  logic [GROUP_W-1:0] slot_group;
+  logic [GROUP_W-1:0] owned_group;
+  logic [STAGE_FRAMES-1:0] fits;
+  logic [STAGE_FRAMES-1:0] short_ready;
+  logic [STAGE_FRAMES-1:0] rotated;
+  logic pick_found;
+  logic [SLOT_W-1:0] pick;
+  logic [SLOT_W-1:0] head_slot;
+  logic [RING_W:0] oldest_beat;
+  logic [RING_W:0] span;
+  logic span_over;
+
+  // Short run in progress
+  logic run_active;
+  logic [1:0] run_left;
+  logic [RING_W-1:0] run_beat;
+  logic [ROW_W-1:0] run_row;
+
+  // Long frame in progress
+  logic long_active;
+  logic [SLOT_W-1:0] long_slot;
+  logic [COUNT_W-1:0] long_taken;
+  logic [RING_W-1:0] long_beat;
+  logic [3:0] long_phase;
+  logic long_overflow;
   logic [ROW_W-1:0] cur_row;
   logic head_open;
-  wframe_t record;
-  logic [PORT_W-1:0] frame_port;
-  logic [BE_CLASS_W-1:0] frame_cls;
-  logic ready_q;
+  wframe_t long_record;
+  logic long_staged;
+  logic long_last;
+
+  // This clock's plan
+  logic start_short;
+  logic start_long;
+  logic plan_beat;
+  logic plan_drop;
+  logic [RING_W-1:0] plan_ring;
+  logic new_cell;
+  logic take_cell;
+  logic want_link;
+  logic [ROW_W-1:0] take_row;
+  logic [ROW_W-1:0] beat_row;
+  logic frame_end;
+  qid_t start_queue;
+  history_t start_history;
 
   // Pools, one per group
   logic [NUM_GROUPS-1:0][POOL_DEPTH-1:0][ROW_W-1:0] pool_row;
@@ -87,57 +165,26 @@ module gt_write_lane
   logic [NUM_GROUPS-1:0][ROW_W-1:0] pool_first;
   logic [NUM_GROUPS-1:0] pool_pop;
   logic [NUM_GROUPS-1:0] pool_push;
-  logic [NUM_GROUPS-1:0][POOL_CNT_W-1:0] pool_count_next;
+  logic [NUM_GROUPS-1:0] pool_has;
 
-  // This clock's plan
-  logic fire;
-  logic first_beat;
-  logic in_time;
-  logic [3:0] offset;
-  logic [3:0] slot;
-  logic [GROUP_W-1:0] slot_group;
-  logic [GROUP_W-1:0] owned_group;
-  logic new_cell;
-  logic take_cell;
-  logic drop_beat;
-  logic [GROUP_W-1:0] take_group;
-  logic [ROW_W-1:0] take_row;
-  logic [ROW_W-1:0] beat_row;
-  logic want_link;
-  logic [GROUP_W-1:0] link_group;
-
-  // Next planner state
-  logic [3:0] backlog_next;
-  logic [3:0] next_slot_next;
-  logic in_frame_next;
-  logic overflow_next;
-  logic [GROUP_W-1:0] cur_group_next;
-  wframe_t record_next;
-  logic ready_next;
-
-  // Plan stage and staging ring
+  // Write pipeline: plan, staging read, bank write
+  logic stage_wr_valid;
+  logic [RING_W-1:0] stage_wr_index;
+  logic [DATA_W-1:0] stage_wr_data;
+  logic [BEAT_STORE_W-1:0] stage_wr_code;
   logic plan_valid;
-  logic [STAGE_W-1:0] plan_index;
   logic [ROW_W-1:0] plan_row;
-  logic [DATA_W-1:0] plan_data;
   logic plan_link;
   logic [CELL_W-1:0] plan_link_cell;
-  logic [BEAT_STORE_W-1:0] plan_code;
-  logic [STAGE_DEPTH-1:0] stage_valid;
-  logic [STAGE_DEPTH-1:0] stage_link;
-  logic [ROW_W-1:0] stage_row[STAGE_DEPTH];
+  logic [RING_W-1:0] plan_index;
   logic [BEAT_STORE_W-1:0] stage_rd_code;
-  logic [STAGE_W-1:0] read_index;
-  logic bypass_q;
-  logic [BEAT_STORE_W-1:0] bypass_code_q;
-  logic [CELL_W-1:0] stage_link_cell[STAGE_DEPTH];
-  logic [STAGE_W-1:0] write_index;
+  logic ready_q;
+  logic ready_next;
 
-  // Stored-frame record
-  logic record_done;
-  wframe_t record_done_value;
+  // Frame-end pulse
+  logic [LAT_WFRAME-1:0] end_q;
 
-  // Cell list and frame list
+  // Long-frame cell list and verdicts
   logic [CELL_W-1:0] list_cell[LIST_DEPTH];
   logic [LIST_PTR_W-1:0] list_wr_ptr;
   logic [LIST_PTR_W-1:0] list_rd_ptr;
@@ -155,6 +202,8 @@ module gt_write_lane
   logic [FRAME_DEPTH-1:0] verdict_release;
   logic [FRAME_PTR_W-1:0] verdict_wr_ptr;
   logic [FRAME_CNT_W-1:0] verdict_count;
+  logic long_verdict;
+  logic long_refused;
   logic releasing;
   logic [FRAME_CELLS_W-1:0] release_left;
   logic release_start;
@@ -165,38 +214,156 @@ module gt_write_lane
   logic head_decided;
   logic second_accepted;
 
+  // Retirement
+  logic [SLOT_W-1:0] retire_slot;
+  logic retire;
+
   assign user = in_user_t'(ingress.tuser);
   assign owned_group = LANE_GROUP + phase[3:2];
   assign ingress.tready = rst_n && ready_q;
   assign fire = ingress.tvalid && ready_q;
+  assign first_beat = !arriving;
 
-  // Read the pools
+  // Name the slot planned this clock
+  assign slot_phase = phase + 4'd2;
+  assign slot_pos = slot_phase[1:0];
+  assign slot_group = LANE_GROUP + slot_phase[3:2];
+
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_pool_first
     assign pool_first[g] = pool_row[g][pool_head[g]];
+    assign pool_has[g]   = (pool_count[g] != '0);
   end
 
-  // Plan the slot of this clock's beat
+  // Find the oldest frame not yet written or refused, starting from last clock's
   always_comb begin
-    first_beat = !in_frame;
-    in_time = (backlog >= 4'(MIN_OFFSET));
-    if (first_beat) begin
-      offset = in_time ? backlog : 4'(MIN_OFFSET);
-    end else if (in_time) begin
-      offset = backlog;
-    end else begin
-      // A late beat waits for its own slot to come round, so pauses never change the layout
-      offset = next_slot - phase - 4'(MIN_OFFSET) + 4'(MIN_OFFSET);
+    logic [STAGE_FRAMES-1:0] open;
+    logic [STAGE_FRAMES-1:0] open_rotated;
+    logic [SLOT_W:0] step;
+    for (int e = 0; e < STAGE_FRAMES; e++) begin
+      open[e] = !slot_done[e];
     end
-    slot = phase + offset;
-    slot_group = LANE_GROUP + slot[3:2];
-    new_cell = first_beat || (slot[1:0] == '0);
-    drop_beat = overflow || (!first_beat && new_cell && (record.cells == CELL_LIMIT));
-    take_cell = fire && new_cell && !drop_beat;
-    take_group = first_beat ? slot_group : cur_group + 1'b1;
-    take_row = pool_first[take_group];
-    beat_row = new_cell ? take_row : cur_row;
-    link_group = take_group + 1'b1;
-    want_link = take_cell && !ingress.tlast;
+    open_rotated = (open >> plan_head[SLOT_W-1:0]) |
+        (open << (STAGE_FRAMES - 32'(plan_head[SLOT_W-1:0])));
+    step = (SLOT_W + 1)'(STAGE_FRAMES);
+    for (int e = STAGE_FRAMES - 1; e >= 0; e--) begin
+      if (open_rotated[e]) begin
+        step = (SLOT_W + 1)'(e);
+      end
+    end
+    if ((SLOT_W + 1)'(alloc_ptr - plan_head) < step) begin
+      step = alloc_ptr - plan_head;
+    end
+    oldest_open = plan_head + step;
+  end
+
+  // Find the oldest unwritten beat, so the span covers every beat still needed
+  assign head_slot = oldest_open[SLOT_W-1:0];
+  always_comb begin
+    if (oldest_open == alloc_ptr) begin
+      oldest_beat = ring_wr;
+    end else if (long_active && (long_slot == head_slot)) begin
+      oldest_beat = {ring_wr[RING_W] ^ (long_beat > ring_wr[RING_W-1:0]), long_beat};
+    end else begin
+      oldest_beat = {ring_wr[RING_W] ^ (slot_first[head_slot] > ring_wr[RING_W-1:0]),
+                     slot_first[head_slot]};
+    end
+    span = ring_wr - oldest_beat;
+    span_over = (span > (RING_W + 1)'(FORCE_SPAN));
+  end
+
+  // Decide which decided short frames may start in this slot
+  always_comb begin
+    for (int e = 0; e < STAGE_FRAMES; e++) begin
+      logic in_history;
+      logic is_short;
+      in_history = 1'b0;
+      for (int h = 0; h < HISTORY; h++) begin
+        if (slot_history[e].valid[h] && (slot_history[e].phase[h] == slot_phase)) begin
+          in_history = 1'b1;
+        end
+      end
+      is_short = slot_last[e] && !slot_long[e];
+      fits[e] = (32'(slot_pos) + 32'(slot_beats[e]) <= BEATS_PER_CELL);
+      short_ready[e] = slot_valid[e] && slot_decided[e] && slot_admit[e] && is_short &&
+          !slot_done[e] && fits[e] &&
+          (!in_history || slot_forced[e] || (span_over && (SLOT_W'(e) == head_slot)));
+    end
+  end
+
+  // Pick the oldest ready short frame, counting from the oldest unwritten frame
+  always_comb begin
+    rotated = (short_ready >> head_slot) | (short_ready << (STAGE_FRAMES - 32'(head_slot)));
+    pick_found = 1'b0;
+    pick = '0;
+    for (int e = STAGE_FRAMES - 1; e >= 0; e--) begin
+      if (rotated[e]) begin
+        pick_found = 1'b1;
+        pick = SLOT_W'(e) + head_slot;
+      end
+    end
+  end
+
+  // Plan this clock's slot: continue a run, else start the oldest frame that may go
+  always_comb begin
+    logic head_long;
+    head_long = (oldest_open != alloc_ptr) && slot_valid[head_slot] && slot_long[head_slot] &&
+        !slot_done[head_slot];
+    long_staged = (long_taken != slot_beats[long_slot]);
+    long_last = slot_last[long_slot] && (long_taken + 1'b1 == slot_beats[long_slot]);
+    start_short = 1'b0;
+    start_long = 1'b0;
+    plan_beat = 1'b0;
+    plan_drop = 1'b0;
+    plan_ring = run_beat;
+    new_cell = 1'b0;
+    want_link = 1'b0;
+    frame_end = 1'b0;
+    if (run_active) begin
+      plan_beat = 1'b1;
+      plan_ring = run_beat;
+    end else if (long_active) begin
+      plan_ring = long_beat;
+      if (long_overflow) begin
+        plan_drop = long_staged;
+        frame_end = long_staged && long_last;
+      end else if (long_staged && (slot_phase == long_phase)) begin
+        new_cell = (slot_pos == '0);
+        if (new_cell && (long_record.cells == CELL_LIMIT)) begin
+          plan_drop = 1'b1;
+          frame_end = long_last;
+        end else if (!new_cell || long_last || pool_has[slot_group+1'b1]) begin
+          plan_beat = 1'b1;
+          want_link = new_cell && !long_last;
+          frame_end = long_last;
+        end else begin
+          new_cell = 1'b0;
+        end
+      end
+    end else if (head_long) begin
+      if (pool_has[slot_group] && pool_has[slot_group+1'b1]) begin
+        start_long = 1'b1;
+        plan_beat  = 1'b1;
+        plan_ring  = slot_first[head_slot];
+        new_cell   = 1'b1;
+        want_link  = 1'b1;
+      end
+    end else if (pick_found && pool_has[slot_group]) begin
+      start_short = 1'b1;
+      plan_beat   = 1'b1;
+      plan_ring   = slot_first[pick];
+      new_cell    = 1'b1;
+      frame_end   = (slot_beats[pick] == COUNT_W'(1));
+    end
+    take_cell = plan_beat && new_cell;
+    take_row  = pool_first[slot_group];
+    beat_row  = new_cell ? take_row : (run_active ? run_row : cur_row);
+  end
+
+  // Pass the new start phase into the queue's history
+  assign start_queue = slot_queue[pick];
+  always_comb begin
+    start_history.valid = {queue_valid[start_queue][HISTORY-2:0], 1'b1};
+    start_history.phase = {queue_phase[start_queue][HISTORY-2:0], slot_phase};
   end
 
   // Take and refill pool cells
@@ -204,119 +371,15 @@ module gt_write_lane
     pool_pop  = '0;
     pool_push = '0;
     if (take_cell) begin
-      pool_pop[take_group] = 1'b1;
+      pool_pop[slot_group] = 1'b1;
     end
     if (refill_valid && refill_ready) begin
       pool_push[owned_group] = 1'b1;
     end
   end
 
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_pool_count
-    assign pool_count_next[g] = pool_count[g] - POOL_CNT_W'(pool_pop[g]) + POOL_CNT_W'(pool_push[g]);
-  end
-
   assign refill_ready = rst_n && (pool_count[owned_group] < POOL_CNT_W'(POOL_DEPTH));
 
-  // Compute the next planner state
-  always_comb begin
-    backlog_next   = (backlog == '0) ? '0 : backlog - 1'b1;
-    next_slot_next = next_slot;
-    in_frame_next  = in_frame;
-    overflow_next  = overflow;
-    cur_group_next = cur_group;
-    record_next    = record;
-    if (fire) begin
-      in_frame_next = !ingress.tlast;
-      overflow_next = drop_beat && !ingress.tlast;
-      if (!drop_beat) begin
-        backlog_next   = offset;
-        next_slot_next = slot + 1'b1;
-      end
-      if (first_beat) begin
-        record_next.head_cell      = {take_group, take_row};
-        record_next.start_pos      = slot[1:0];
-        record_next.first_beats_m1 = '0;
-        record_next.cells          = FRAME_CELLS_W'(1);
-        cur_group_next             = take_group;
-      end else if (take_cell) begin
-        record_next.cells = record.cells + 1'b1;
-        cur_group_next    = take_group;
-      end else if (!drop_beat && head_open) begin
-        record_next.first_beats_m1 = record.first_beats_m1 + 1'b1;
-      end
-    end
-  end
-
-  // Decide whether any next beat could be placed
-  always_comb begin
-    logic [3:0] phase_next;
-    logic [3:0] first_offset;
-    logic [GROUP_W-1:0] first_group;
-    logic [3:0] late_wrap;
-    logic [4:0] late_offset;
-    logic [4:0] cont_offset;
-    logic [GROUP_W-1:0] cont_group;
-    logic room;
-    logic cells_ok;
-    phase_next = phase + 1'b1;
-    first_offset = (backlog_next >= 4'(MIN_OFFSET)) ? backlog_next : 4'(MIN_OFFSET);
-    first_group = LANE_GROUP + GROUP_W'((phase_next + first_offset) >> 2);
-    late_wrap = next_slot_next - phase_next - 4'(MIN_OFFSET);
-    late_offset = 5'(late_wrap) + 5'(MIN_OFFSET);
-    cont_offset = (backlog_next >= 4'(MIN_OFFSET)) ? {1'b0, backlog_next} : late_offset;
-    cont_group = cur_group_next + 2'd2;
-    room = (list_count_next < LIST_CNT_W'(LIST_DEPTH)) &&
-        (frame_count_next < FRAME_CNT_W'(FRAME_DEPTH));
-    if (!in_frame_next) begin
-      cells_ok = (pool_count_next[first_group] != '0) && (pool_count_next[first_group+1'b1] != '0);
-    end else if (overflow_next) begin
-      cells_ok = 1'b1;
-    end else if (next_slot_next[1:0] == '0) begin
-      cells_ok = (cont_offset <= 5'(MAX_OFFSET)) && (pool_count_next[cont_group] != '0);
-    end else begin
-      cells_ok = (cont_offset <= 5'(MAX_OFFSET));
-    end
-    ready_next = init_done && room && cells_ok;
-  end
-
-  // Hold planner state
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      backlog    <= '0;
-      next_slot  <= '0;
-      in_frame   <= 1'b0;
-      overflow   <= 1'b0;
-      cur_group  <= '0;
-      cur_row    <= '0;
-      head_open  <= 1'b0;
-      record     <= '0;
-      frame_port <= '0;
-      frame_cls  <= '0;
-      ready_q    <= 1'b0;
-      alloc_cell <= 1'b0;
-    end else begin
-      backlog    <= backlog_next;
-      next_slot  <= next_slot_next;
-      in_frame   <= in_frame_next;
-      overflow   <= overflow_next;
-      cur_group  <= cur_group_next;
-      record     <= record_next;
-      ready_q    <= ready_next;
-      alloc_cell <= take_cell;
-      if (take_cell) begin
-        cur_row <= take_row;
-      end
-      if (fire) begin
-        head_open <= first_beat ? (slot[1:0] != 2'd3) : (head_open && !new_cell && slot[1:0] != 2'd3);
-      end
-      if (fire && first_beat) begin
-        frame_port <= user.port;
-        frame_cls  <= user.cls[BE_CLASS_W-1:0];
-      end
-    end
-  end
-
-  // Keep the pools
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pool_head  <= '0;
@@ -330,8 +393,8 @@ module gt_write_lane
         if (pool_push[g]) begin
           pool_tail[g] <= pool_tail[g] + 1'b1;
         end
+        pool_count[g] <= pool_count[g] - POOL_CNT_W'(pool_pop[g]) + POOL_CNT_W'(pool_push[g]);
       end
-      pool_count <= pool_count_next;
     end
   end
 
@@ -341,116 +404,333 @@ module gt_write_lane
     end
   end
 
-  // Register the plan
+  // Keep runs and the long frame in progress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      plan_valid <= 1'b0;
+      run_active    <= 1'b0;
+      run_left      <= '0;
+      run_beat      <= '0;
+      run_row       <= '0;
+      long_active   <= 1'b0;
+      long_slot     <= '0;
+      long_taken    <= '0;
+      long_beat     <= '0;
+      long_phase    <= '0;
+      long_overflow <= 1'b0;
+      cur_row       <= '0;
+      head_open     <= 1'b0;
+      long_record   <= '0;
+      alloc_cell    <= 1'b0;
     end else begin
-      plan_valid <= fire && !drop_beat;
+      alloc_cell <= take_cell;
+      if (run_active) begin
+        run_left   <= run_left - 1'b1;
+        run_beat   <= run_beat + 1'b1;
+        run_active <= (run_left != 2'd1);
+      end else if (start_short) begin
+        run_active <= (slot_beats[pick] != COUNT_W'(1));
+        run_left   <= 2'(slot_beats[pick] - 1'b1);
+        run_beat   <= slot_first[pick] + 1'b1;
+        run_row    <= take_row;
+      end
+
+      if (start_long) begin
+        long_active   <= 1'b1;
+        long_slot     <= head_slot;
+        long_taken    <= COUNT_W'(1);
+        long_beat     <= slot_first[head_slot] + 1'b1;
+        long_phase    <= slot_phase + 1'b1;
+        long_overflow <= 1'b0;
+        cur_row       <= take_row;
+        head_open     <= (slot_pos != 2'd3);
+        long_record   <= '{
+            head_cell: {slot_group, take_row},
+            start_pos: slot_pos,
+            first_beats_m1: '0,
+            cells: FRAME_CELLS_W'(1)
+        };
+      end else if (long_active && (plan_beat || plan_drop)) begin
+        long_taken <= long_taken + 1'b1;
+        long_beat  <= long_beat + 1'b1;
+        long_phase <= long_phase + 1'b1;
+        if (plan_drop) begin
+          long_overflow <= 1'b1;
+        end
+        if (take_cell) begin
+          cur_row           <= take_row;
+          long_record.cells <= long_record.cells + 1'b1;
+          head_open         <= 1'b0;
+        end else if (plan_beat && head_open) begin
+          long_record.first_beats_m1 <= long_record.first_beats_m1 + 1'b1;
+          head_open <= (slot_pos != 2'd3);
+        end
+        if (frame_end) begin
+          long_active <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Track staged frames: arrival, verdict, start, waits and retirement
+  assign retire_slot = retire_ptr[SLOT_W-1:0];
+  assign retire = (retire_ptr != alloc_ptr) && slot_decided[retire_slot] && slot_done[retire_slot];
+  assign arrive_slot = first_beat ? alloc_ptr[SLOT_W-1:0] : SLOT_W'(alloc_ptr - 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid   <= '0;
+      slot_decided <= '0;
+      slot_done    <= '0;
+      slot_forced  <= '0;
+      slot_wait    <= '0;
+      slot_beats   <= '0;
+      slot_last    <= '0;
+      slot_long    <= '0;
+      alloc_ptr    <= '0;
+      retire_ptr   <= '0;
+      verdict_ptr  <= '0;
+      plan_head    <= '0;
+      arriving     <= 1'b0;
+      ring_wr      <= '0;
+      queue_valid  <= '0;
+    end else begin
+      // Take the beat
+      if (fire) begin
+        ring_wr <= ring_wr + 1'b1;
+        arriving <= !ingress.tlast;
+        slot_last[arrive_slot] <= ingress.tlast;
+        if (first_beat) begin
+          alloc_ptr <= alloc_ptr + 1'b1;
+          slot_valid[arrive_slot] <= 1'b1;
+          slot_decided[arrive_slot] <= 1'b0;
+          slot_done[arrive_slot] <= 1'b0;
+          slot_forced[arrive_slot] <= 1'b0;
+          slot_wait[arrive_slot] <= '0;
+          slot_beats[arrive_slot] <= COUNT_W'(1);
+          slot_long[arrive_slot] <= 1'b0;
+        end else begin
+          slot_beats[arrive_slot] <= slot_beats[arrive_slot] + 1'b1;
+          if (slot_beats[arrive_slot] == COUNT_W'(BEATS_PER_CELL - 1)) begin
+            slot_long[arrive_slot] <= 1'b1;
+          end
+        end
+      end
+
+      // Count the fit slots a decided short frame waits, and force it after WAIT_LIMIT
+      for (int e = 0; e < STAGE_FRAMES; e++) begin
+        if (slot_decided[e] && !slot_done[e] && fits[e] && !(start_short && (pick == SLOT_W'(e)))) begin
+          if (slot_wait[e] != WAIT_W'(WAIT_LIMIT)) begin
+            slot_wait[e] <= slot_wait[e] + 1'b1;
+          end
+          if (slot_wait[e] >= WAIT_W'(WAIT_LIMIT - 1)) begin
+            slot_forced[e] <= 1'b1;
+          end
+        end
+      end
+
+      // Take the verdict of the oldest undecided frame
+      if (verdict_valid) begin
+        verdict_ptr <= verdict_ptr + 1'b1;
+        slot_decided[verdict_ptr[SLOT_W-1:0]] <= 1'b1;
+        if (release_frame && !slot_long[verdict_ptr[SLOT_W-1:0]]) begin
+          slot_done[verdict_ptr[SLOT_W-1:0]] <= 1'b1;
+        end
+      end
+
+      // Mark starts and ends
+      if (start_short) begin
+        slot_done[pick] <= 1'b1;
+        queue_valid[start_queue] <= start_history.valid;
+      end
+      if (long_active && frame_end) begin
+        slot_done[long_slot] <= 1'b1;
+      end
+
+      plan_head <= oldest_open;
+
+      if (retire) begin
+        retire_ptr <= retire_ptr + 1'b1;
+        slot_valid[retire_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire && first_beat) begin
+      slot_first[arrive_slot] <= ring_wr[RING_W-1:0];
+      slot_port[arrive_slot]  <= user.port;
+      slot_cls[arrive_slot]   <= user.cls[BE_CLASS_W-1:0];
+    end
+    if (start_short) begin
+      for (int e = 0; e < STAGE_FRAMES; e++) begin
+        if (slot_decided[e] && (slot_queue[e] == start_queue)) begin
+          slot_history[e] <= start_history;
+        end
+      end
+    end
+    if (verdict_valid) begin
+      slot_queue[verdict_ptr[SLOT_W-1:0]] <= verdict_queue;
+      if (start_short && (start_queue == verdict_queue)) begin
+        slot_history[verdict_ptr[SLOT_W-1:0]] <= start_history;
+      end else begin
+        slot_history[verdict_ptr[SLOT_W-1:0]] <= '{
+            valid: queue_valid[verdict_queue],
+            phase: queue_phase[verdict_queue]
+        };
+      end
+    end
+    if (start_short) begin
+      queue_phase[start_queue] <= start_history.phase;
+      slot_record[pick] <= '{
+          head_cell: {slot_group, take_row},
+          start_pos: slot_pos,
+          first_beats_m1: POS_W'(slot_beats[pick] - 1'b1),
+          cells: FRAME_CELLS_W'(1)
+      };
+    end
+    if (long_active && frame_end) begin
+      slot_record[long_slot] <= long_record_final();
+    end
+  end
+
+  // Record of the long frame including this clock's beat
+  function automatic wframe_t long_record_final();
+    wframe_t value;
+    value = long_record;
+    if (take_cell) begin
+      value.cells = long_record.cells + 1'b1;
+    end else if (plan_beat && head_open) begin
+      value.first_beats_m1 = long_record.first_beats_m1 + 1'b1;
+    end
+    return value;
+  endfunction
+
+  // Return placement records in verdict order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      place_valid   <= 1'b0;
+      place_release <= 1'b0;
+    end else begin
+      place_valid   <= retire && (slot_admit[retire_slot] || slot_long[retire_slot]);
+      place_release <= !slot_admit[retire_slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (verdict_valid) begin
+      slot_admit[verdict_ptr[SLOT_W-1:0]] <= !release_frame;
+    end
+    if (retire) begin
+      place <= slot_record[retire_slot];
+    end
+  end
+
+  // Stage arriving beats, encoded
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_wr_valid <= 1'b0;
+    end else begin
+      stage_wr_valid <= fire;
     end
   end
 
   always_ff @(posedge clk) begin
     if (fire) begin
-      plan_index     <= slot[STAGE_W-1:0];
-      plan_row       <= beat_row;
-      plan_data      <= ingress.tdata;
-      plan_link      <= want_link;
-      plan_link_cell <= {link_group, pool_first[link_group]};
+      stage_wr_index <= ring_wr[RING_W-1:0];
+      stage_wr_data  <= ingress.tdata;
     end
   end
 
-  // Encode the beat into the staging ring
   for (genvar lane = 0; lane < DATA_LANES; lane++) begin : g_encode
     gt_secded_enc #(
         .DATA_W(ECC_DATA_W)
     ) u_enc (
-        .data(plan_data[lane*ECC_DATA_W+:ECC_DATA_W]),
-        .code(plan_code[lane*ECC_CODE_W+:ECC_CODE_W])
+        .data(stage_wr_data[lane*ECC_DATA_W+:ECC_DATA_W]),
+        .code(stage_wr_code[lane*ECC_CODE_W+:ECC_CODE_W])
     );
   end
 
-  assign write_index = phase[STAGE_W-1:0];
-  assign read_index  = write_index + 1'b1;
-
-  // Hold staged beats in a RAM, read one clock ahead of their slot
   gt_ram_1r1w #(
-      .DEPTH(STAGE_DEPTH),
+      .DEPTH(STAGE_BEATS),
       .WIDTH(BEAT_STORE_W)
   ) u_stage (
       .clk(clk),
-      .wr_en(plan_valid),
-      .wr_addr(plan_index),
-      .wr_data(plan_code),
-      .rd_en(rst_n),
-      .rd_addr(read_index),
+      .wr_en(stage_wr_valid),
+      .wr_addr(stage_wr_index),
+      .wr_data(stage_wr_code),
+      .rd_en(plan_valid),
+      .rd_addr(plan_index),
       .rd_data(stage_rd_code)
   );
 
-  // A beat staged on the clock its entry is read skips the RAM
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bypass_q <= 1'b0;
-    end else begin
-      bypass_q <= plan_valid && (plan_index == read_index);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    bypass_code_q <= plan_code;
-  end
+  // Register the plan, read the staged beat, then write it in its slot
+  logic               write_q;
+  logic [  ROW_W-1:0] write_row_q;
+  logic               link_q;
+  logic [ CELL_W-1:0] link_cell_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid <= '0;
+      plan_valid <= 1'b0;
+      write_q    <= 1'b0;
     end else begin
-      if (stage_valid[write_index]) begin
-        stage_valid[write_index] <= 1'b0;
-      end
-      if (plan_valid) begin
-        stage_valid[plan_index] <= 1'b1;
-      end
+      plan_valid <= plan_beat;
+      write_q    <= plan_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (plan_valid) begin
-      stage_row[plan_index]       <= plan_row;
-      stage_link[plan_index]      <= plan_link;
-      stage_link_cell[plan_index] <= plan_link_cell;
-    end
+    plan_index     <= plan_ring;
+    plan_row       <= beat_row;
+    plan_link      <= want_link;
+    plan_link_cell <= {slot_group + 1'b1, pool_first[slot_group+1'b1]};
+    write_row_q    <= plan_row;
+    link_q         <= plan_valid && plan_link;
+    link_cell_q    <= plan_link_cell;
   end
 
-  // Write the beat whose slot is this clock
-  assign write_valid = stage_valid[write_index];
-  assign write_row   = stage_row[write_index];
-  assign write_code  = bypass_q ? bypass_code_q : stage_rd_code;
-  assign link_valid  = stage_valid[write_index] && stage_link[write_index];
-  assign link_cell   = stage_link_cell[write_index];
+  assign write_valid = write_q;
+  assign write_row   = write_row_q;
+  assign write_code  = stage_rd_code;
+  assign link_valid  = link_q;
+  assign link_cell   = link_cell_q;
 
-  // Report the stored frame two clocks after its last beat
+  // Pulse each frame's end LAT_WFRAME clocks after its last beat
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      record_done <= 1'b0;
-      frame_valid <= 1'b0;
+      end_q <= '0;
     end else begin
-      record_done <= fire && ingress.tlast;
-      frame_valid <= record_done;
+      end_q <= {end_q[LAT_WFRAME-2:0], fire && ingress.tlast};
     end
+  end
+
+  assign frame_valid = end_q[LAT_WFRAME-1];
+
+  // Accept a beat while the staging buffer and the lists have room
+  always_comb begin
+    logic [RING_W:0] span_next;
+    logic [SLOT_W:0] frames_next;
+    span_next = span + (RING_W + 1)'(fire);
+    frames_next = alloc_ptr - retire_ptr + (SLOT_W + 1)'(fire && first_beat);
+    ready_next = init_done && !cells_low && (span_next <= (RING_W + 1)'(STAGE_BEATS - 3)) &&
+        (frames_next <= (SLOT_W + 1)'(STAGE_FRAMES - 2)) &&
+        (list_count_next <= LIST_CNT_W'(LIST_DEPTH - 2)) &&
+        (frame_count_next <= FRAME_CNT_W'(FRAME_DEPTH - 2));
   end
 
   always_ff @(posedge clk) begin
-    if (fire && ingress.tlast) begin
-      record_done_value <= record_next;
-    end
-    if (record_done) begin
-      frame <= record_done_value;
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready_next;
     end
   end
 
-  // Keep every cell of undecided frames
-  assign list_push = take_cell;
-  assign frame_push = fire && ingress.tlast;
+  // Keep every cell of undecided long frames, and their verdicts as they retire
+  assign list_push = take_cell && !start_short;
+  assign frame_push = long_active && frame_end;
+  assign long_verdict = retire && slot_long[retire_slot];
+  assign long_refused = !slot_admit[retire_slot];
   assign head_frame = frame_entry[frame_rd_ptr];
   assign second_cells = frame_entry[frame_rd_ptr+1'b1].cells;
   assign head_decided = (frame_count != '0) && (verdict_count != '0);
@@ -509,10 +789,10 @@ module gt_write_lane
       end
       frame_rd_ptr <= frame_rd_ptr + FRAME_PTR_W'(frame_pop);
       frame_count  <= frame_count_next;
-      if (verdict_valid) begin
+      if (long_verdict) begin
         verdict_wr_ptr <= verdict_wr_ptr + 1'b1;
       end
-      verdict_count <= verdict_count + FRAME_CNT_W'(verdict_valid) - FRAME_CNT_W'(frame_pop);
+      verdict_count <= verdict_count + FRAME_CNT_W'(long_verdict) - FRAME_CNT_W'(frame_pop);
 
       // Step a release
       if (release_active) begin
@@ -529,28 +809,19 @@ module gt_write_lane
 
   always_ff @(posedge clk) begin
     if (list_push) begin
-      list_cell[list_wr_ptr] <= {take_group, take_row};
+      list_cell[list_wr_ptr] <= {slot_group, take_row};
     end
     if (frame_push) begin
       frame_entry[frame_wr_ptr] <= '{
-          cells: record_next.cells,
-          port: frame_port_now(),
-          cls: frame_cls_now()
+          cells: long_record_final().cells,
+          port: slot_port[long_slot],
+          cls: slot_cls[long_slot]
       };
     end
-    if (verdict_valid) begin
-      verdict_release[verdict_wr_ptr] <= release_frame;
+    if (long_verdict) begin
+      verdict_release[verdict_wr_ptr] <= long_refused;
     end
   end
-
-  // Sideband of the frame, taken from tuser on its first beat
-  function automatic logic [PORT_W-1:0] frame_port_now();
-    return first_beat ? user.port : frame_port;
-  endfunction
-
-  function automatic logic [BE_CLASS_W-1:0] frame_cls_now();
-    return first_beat ? user.cls[BE_CLASS_W-1:0] : frame_cls;
-  endfunction
 
   assign release_valid = release_active;
   assign release_cell  = list_cell[list_rd_ptr];

@@ -383,6 +383,22 @@ package gt_pkg;
   localparam int LAT_WFRAME = 2;
   localparam int LAT_DECISION = 8;
 
+  // Write-lane staging: beats and frames held, span that forces the oldest short frame, and the
+  // fit slots a short frame may pass before it is forced
+  localparam int STAGE_BEATS = 32;
+  localparam int STAGE_FRAMES = 32;
+  localparam int FORCE_SPAN = 24;
+  localparam int WAIT_LIMIT = 5;
+
+  // Rows every group's free list keeps before the write lanes stop taking beats, so that every
+  // staged beat of the four lanes finds its cell
+  localparam int FREE_FLOOR = NUM_PIPES * (STAGE_BEATS + 6);
+
+  // Clocks from a verdict to its placement record at the latest, and from the last beat to the
+  // enqueue of an admitted frame
+  localparam int PLACE_LIMIT = 81;
+  localparam int LAT_ENQUEUE = 96;
+
   // Clocks from a read-modify-write request to its read data
   localparam int RMW_LATENCY = 2;
 
