@@ -34,6 +34,11 @@ module gt_admission
 
   localparam int DELAY = LAT_DECISION - LAT_WFRAME;
   localparam int REFUND_W = FRAME_CELLS_W + 2;
+  localparam int ENQ_WAIT = LAT_ENQUEUE - LAT_DECISION - 2;
+  localparam int ENQ_RING = 128;
+  localparam int ENQ_RING_W = $clog2(ENQ_RING);
+  localparam int PLACE_DEPTH = 32;
+  localparam int SHORT_BYTES = 3 * BEAT_BYTES;
 
   typedef logic signed [ACCT_W-1:0] acct_value_t;
   localparam int NUM_FREE_SRC = 2 * NUM_PIPES + 1;
@@ -42,11 +47,9 @@ module gt_admission
 
   // Stage 0: pair decisions with stored frames
   logic         [     NUM_PIPES-1:0][         DELAY-1:0]                     record_valid_q;
-  wframe_t      [     NUM_PIPES-1:0][         DELAY-1:0]                     record_q;
   logic         [     NUM_PIPES-1:0]                                         dec_valid;
   decision_t    [     NUM_PIPES-1:0]                                         dec;
   logic         [     NUM_PIPES-1:0]                                         rec_valid;
-  wframe_t      [     NUM_PIPES-1:0]                                         rec;
   logic         [     NUM_PIPES-1:0]                                         paired;
   logic         [     NUM_PIPES-1:0]                                         charged;
   logic         [     NUM_PIPES-1:0]                                         is_detnet;
@@ -73,7 +76,6 @@ module gt_admission
   acct_value_t  [     NUM_PIPES-1:0]                                         s1_avail_q;
   drop_reason_e [     NUM_PIPES-1:0]                                         s1_reason_q;
   decision_t    [     NUM_PIPES-1:0]                                         s1_dec_q;
-  wframe_t      [     NUM_PIPES-1:0]                                         s1_rec_q;
   logic         [     NUM_PORTS-1:0][        ACCT_W-1:0]                     s1_charge_reserve_q;
   logic         [        ACCT_W-1:0]                                         s1_charge_shared_q;
   logic         [     NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][        ACCT_W-1:0] s1_charge_class_q;
@@ -96,7 +98,6 @@ module gt_admission
   logic         [     NUM_PIPES-1:0][        ACCT_W-1:0]                     s2_cells_q;
   drop_reason_e [     NUM_PIPES-1:0]                                         s2_reason_q;
   decision_t    [     NUM_PIPES-1:0]                                         s2_dec_q;
-  wframe_t      [     NUM_PIPES-1:0]                                         s2_rec_q;
   logic                                                                      answer_grant_q;
   logic                                                                      answer_deny_q;
 
@@ -135,6 +136,32 @@ module gt_admission
   logic         [      REFUND_W-1:0]                                         refund_shared;
   logic         [     NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][      REFUND_W-1:0] refund_class;
 
+  // Enqueue delay and placement records
+  typedef struct packed {
+    qid_t                     qid;
+    logic [LEN_W-1:0]         length;
+    logic [TAG_W-1:0]         tag;
+    tag_loc_t                 tag_loc;
+    logic                     detnet;
+    logic [FRAME_CELLS_W-1:0] cells;
+  } hold_t;
+
+  logic         [ ENQ_RING_W-1:0]                                          enq_time;
+  logic         [ ENQ_RING_W-1:0]                                          due_index;
+  logic         [  NUM_PIPES-1:0][  ENQ_RING-1:0]                          enq_due_q;
+  hold_t        [  NUM_PIPES-1:0]                                          hold_in;
+  hold_t        [  NUM_PIPES-1:0]                                          hold_out;
+  logic         [  NUM_PIPES-1:0]                                          enq_due;
+  logic         [  NUM_PIPES-1:0]                                          enq_fire;
+  logic         [  NUM_PIPES-1:0]                                          place_ready;
+  logic         [  NUM_PIPES-1:0]                                          place_held;
+  wframe_t      [  NUM_PIPES-1:0]                                          place_head;
+
+  // Records held per lane, seen only by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [  NUM_PIPES-1:0][$clog2(PLACE_DEPTH + 1)-1:0]            place_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Return alpha times the free shared cells, with alpha a power of two
   function automatic logic [THRESH_W-1:0] class_threshold(input logic signed [ACCT_W-1:0] free,
                                                           input logic [ALPHA_W-1:0] code_in);
@@ -156,7 +183,17 @@ module gt_admission
     return wide > $signed({1'b0, threshold});
   endfunction
 
-  // Delay stored-frame records to the decision point
+  // Return the cells a frame's length alone gives: one for up to three beats, else ceil((B + 3) / 4)
+  function automatic logic [FRAME_CELLS_W-1:0] frame_cells(input logic [LEN_W-1:0] length);
+    logic [LEN_W:0] sum;
+    sum = (LEN_W + 1)'(length) + (LEN_W + 1)'(BEAT_BYTES * (BEATS_PER_CELL + 3) - 1);
+    if (length <= LEN_W'(SHORT_BYTES)) begin
+      return FRAME_CELLS_W'(1);
+    end
+    return FRAME_CELLS_W'(sum >> $clog2(CELL_BYTES));
+  endfunction
+
+  // Delay frame-end pulses to the decision point
   for (genvar k = 0; k < NUM_PIPES; k++) begin : g_delay
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -166,12 +203,7 @@ module gt_admission
       end
     end
 
-    always_ff @(posedge clk) begin
-      record_q[k] <= {record_q[k][DELAY-2:0], store.frame[k]};
-    end
-
     assign rec_valid[k] = record_valid_q[k][DELAY-1];
-    assign rec[k] = record_q[k][DELAY-1];
     assign dec_valid[k] = decision[k].valid;
     assign dec[k] = decision[k].decision;
   end
@@ -181,7 +213,7 @@ module gt_admission
     for (int k = 0; k < NUM_PIPES; k++) begin
       paired[k] = dec_valid[k] && rec_valid[k];
       is_detnet[k] = dec[k].detnet;
-      cells[k] = ACCT_W'(rec[k].cells);
+      cells[k] = ACCT_W'(frame_cells(dec[k].length));
       if (dec[k].drop != DROP_NONE) begin
         early_reason[k] = dec[k].drop;
       end else if (!port_enable_q[dec[k].port]) begin
@@ -273,7 +305,6 @@ module gt_admission
     s1_avail_q <= avail_shared;
     s1_reason_q <= early_reason;
     s1_dec_q <= dec;
-    s1_rec_q <= rec;
   end
 
   // Check lanes against the accounts at the start of the clock
@@ -422,7 +453,6 @@ module gt_admission
     s2_cells_q <= s1_cells_q;
     s2_reason_q <= reason;
     s2_dec_q <= s1_dec_q;
-    s2_rec_q <= s1_rec_q;
   end
 
   assign acct_move.grant = answer_grant_q;
@@ -501,6 +531,28 @@ module gt_admission
     end
     if (move_check && !move_ok) begin
       delta_shared = delta_shared - $signed(move_cells);
+    end
+
+    // Enqueues give back what the length-only charge held beyond the cells taken
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      logic signed [ACCT_W-1:0] excess;
+      excess = enq_fire[k] ? $signed(ACCT_W'(hold_out[k].cells) - ACCT_W'(place_head[k].cells)) : '0;
+      delta_inflight = delta_inflight + excess;
+      if (!hold_out[k].detnet) begin
+        delta_shared = delta_shared - excess;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (hold_out[k].qid.port == PORT_W'(p)) begin
+          if (hold_out[k].detnet) begin
+            delta_reserve[p] = delta_reserve[p] - excess;
+          end
+          for (int b = 0; b < NUM_BE_CLASSES; b++) begin
+            if (!hold_out[k].detnet && (hold_out[k].qid.index == BE_CLASS_W'(b))) begin
+              delta_class[p][b] = delta_class[p][b] - excess;
+            end
+          end
+        end
+      end
     end
   end
 
@@ -587,26 +639,87 @@ module gt_admission
     end
   end
 
-  // Present enqueues, verdicts and events
-  for (genvar k = 0; k < NUM_PIPES; k++) begin : g_out
-    assign enq.valid[k] = s2_admit_q[k];
-    assign enq.qid[k] = '{
-            port: s2_dec_q[k].port,
-            best_effort: !s2_dec_q[k].detnet,
-            index: s2_dec_q[k].index
-        };
-    assign enq.desc[k] = '{
-            head_cell: s2_rec_q[k].head_cell,
-            start_pos: s2_rec_q[k].start_pos,
-            first_beats_m1: s2_rec_q[k].first_beats_m1,
-            cells: s2_rec_q[k].cells,
+  // Hold each admitted frame for ENQ_WAIT clocks in a ring indexed by time, all lanes in one word
+  for (genvar k = 0; k < NUM_PIPES; k++) begin : g_hold
+    assign hold_in[k] = '{
+            qid: '{
+                port: s2_dec_q[k].port,
+                best_effort: !s2_dec_q[k].detnet,
+                index: s2_dec_q[k].index
+            },
             length: s2_dec_q[k].length,
             tag: s2_dec_q[k].tag,
             tag_loc: s2_dec_q[k].tag_loc,
-            detnet: s2_dec_q[k].detnet
+            detnet: s2_dec_q[k].detnet,
+            cells: FRAME_CELLS_W'(s2_cells_q[k])
+        };
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enq_time <= '0;
+      enq_due_q <= '0;
+    end else begin
+      enq_time <= enq_time + 1'b1;
+      for (int k = 0; k < NUM_PIPES; k++) begin
+        enq_due_q[k][enq_time] <= s2_admit_q[k];
+      end
+    end
+  end
+
+  assign due_index = enq_time - ENQ_RING_W'(ENQ_WAIT);
+
+  gt_ram_1r1w #(
+      .DEPTH(ENQ_RING),
+      .WIDTH(NUM_PIPES * $bits(hold_t))
+  ) u_hold (
+      .clk(clk),
+      .wr_en(rst_n),
+      .wr_addr(enq_time),
+      .wr_data(hold_in),
+      .rd_en(rst_n),
+      .rd_addr(due_index + 1'b1),
+      .rd_data(hold_out)
+  );
+
+  // Pair each due enqueue with the oldest placement record of its lane
+  for (genvar k = 0; k < NUM_PIPES; k++) begin : g_place
+    gt_fifo #(
+        .WIDTH($bits(wframe_t)),
+        .DEPTH(PLACE_DEPTH)
+    ) u_place (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(store.place_valid[k] && !store.place_release[k]),
+        .push_ready(place_ready[k]),
+        .push_data(store.place[k]),
+        .pop_valid(place_held[k]),
+        .pop_ready(enq_due[k]),
+        .pop_data(place_head[k]),
+        .count(place_count[k])
+    );
+
+    assign enq_due[k] = enq_due_q[k][due_index];
+    assign enq_fire[k] = enq_due[k] && place_held[k];
+  end
+
+  // Present enqueues, verdicts and events
+  for (genvar k = 0; k < NUM_PIPES; k++) begin : g_out
+    assign enq.valid[k] = enq_fire[k];
+    assign enq.qid[k] = hold_out[k].qid;
+    assign enq.desc[k] = '{
+            head_cell: place_head[k].head_cell,
+            start_pos: place_head[k].start_pos,
+            first_beats_m1: place_head[k].first_beats_m1,
+            cells: place_head[k].cells,
+            length: hold_out[k].length,
+            tag: hold_out[k].tag,
+            tag_loc: hold_out[k].tag_loc,
+            detnet: hold_out[k].detnet
         };
     assign store.verdict_valid[k] = s2_rec_valid_q[k];
     assign store.release_frame[k] = !s2_admit_q[k];
+    assign store.verdict_queue[k] = hold_in[k].qid;
     assign drop_valid[k] = s2_dec_valid_q[k] && s2_rec_valid_q[k] && !s2_admit_q[k];
     assign drop_port[k] = s2_dec_q[k].port;
     assign drop_reason[k] = s2_reason_q[k];
@@ -619,6 +732,8 @@ module gt_admission
   assign shared_used = shared_q;
   assign class_used = class_q;
   assign reclaim_cells = reclaim_q;
-  assign align_error = |(dec_valid ^ rec_valid);
+  // Flag a decision without its frame, an enqueue without its record, or a record with no room
+  assign align_error = |((dec_valid ^ rec_valid) | (enq_due & ~place_held) |
+                         (store.place_valid & ~store.place_release & ~place_ready));
 
 endmodule

@@ -20,6 +20,10 @@ module gt_admission_checker
     input logic                       move_grant,
     input logic                       move_deny,
     input logic [ NUM_PIPES-1:0]      enq_valid,
+    input logic [ NUM_PIPES-1:0]      enq_due,
+    input logic [ NUM_PIPES-1:0]      place_held,
+    input logic [ NUM_PIPES-1:0][FRAME_CELLS_W-1:0] charged_cells,
+    input logic [ NUM_PIPES-1:0][FRAME_CELLS_W-1:0] placed_cells,
 
     input logic        [NUM_PIPES-1:0]                                 drop_valid,
     input logic        [NUM_PIPES-1:0]                                 admit_valid,
@@ -89,14 +93,35 @@ module gt_admission_checker
   else $error("class usage does not add up to the shared pool");
 
   // Verdicts
+  localparam int ENQ_WAIT = LAT_ENQUEUE - LAT_DECISION - 2;
+
   for (genvar k = 0; k < NUM_PIPES; k++) begin : g_lane
+    logic [ENQ_WAIT-1:0] admitted;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        admitted <= '0;
+      end else begin
+        admitted <= {admitted[ENQ_WAIT-2:0], admit_valid[k]};
+      end
+    end
+
     a_admit_or_drop :
     assert property (@(posedge clk) disable iff (!rst_n) !(admit_valid[k] && drop_valid[k]))
     else $error("lane %0d admitted and dropped", k);
 
     a_enqueue_is_admit :
-    assert property (@(posedge clk) disable iff (!rst_n) enq_valid[k] == admit_valid[k])
-    else $error("lane %0d enqueue without admission", k);
+    assert property (@(posedge clk) disable iff (!rst_n) enq_valid[k] == admitted[ENQ_WAIT-1])
+    else $error("lane %0d enqueue not LAT_ENQUEUE clocks after its admission", k);
+
+    a_record_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) enq_due[k] |-> place_held[k])
+    else $error("lane %0d enqueue due with no placement record", k);
+
+    a_placed_within_charge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        enq_valid[k] |-> (placed_cells[k] <= charged_cells[k]))
+    else $error("lane %0d frame took %0d cells, charged %0d", k, placed_cells[k], charged_cells[k]);
 
     a_admit_has_verdict :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,6 +163,10 @@ bind gt_admission gt_admission_checker #(
     .move_grant(acct_move.grant),
     .move_deny(acct_move.deny),
     .enq_valid(enq.valid),
+    .enq_due(enq_due),
+    .place_held(place_held),
+    .charged_cells({hold_out[3].cells, hold_out[2].cells, hold_out[1].cells, hold_out[0].cells}),
+    .placed_cells({place_head[3].cells, place_head[2].cells, place_head[1].cells, place_head[0].cells}),
     .drop_valid(drop_valid),
     .admit_valid(admit_valid),
     .inflight_cells(inflight_cells),
