@@ -211,9 +211,9 @@ module gt_mapper
     m0.wrong_pipe = cfg.global_cfg.iface_pipe[parse.result.iface] != PIPE_W'(PIPE);
     m0.enabled = cfg.iface_enable[parse.result.iface][parse.result.port][m0_cycle.bank];
     m0.tag_ok = N_W'(parse.result.in_cycle) < m0_cycle.n;
-    // Charge the cells a frame of this length can take in the worst placement
-    m0.cells      = FRAME_CELLS_W'((m0_beats + BEATS_W'(BEATS_PER_CELL - 1)) >> 2)
-                  + FRAME_CELLS_W'(m0_beats > BEATS_W'(1));
+    // Charge the cells the length alone gives: one for a short frame, else ceil((B + 3) / 4)
+    m0.cells      = (m0_beats <= BEATS_W'(3)) ? FRAME_CELLS_W'(1)
+                  : FRAME_CELLS_W'((m0_beats + BEATS_W'(2 * BEATS_PER_CELL - 2)) >> 2);
   end
 
   always_ff @(posedge clk) begin

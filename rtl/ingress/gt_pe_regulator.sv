@@ -211,9 +211,9 @@ module gt_pe_regulator
     p0.parse_drop = parse.result.drop;
     p0.wrong_pipe = cfg.global_cfg.iface_pipe[parse.result.iface] != PIPE_W'(PIPE);
     p0.running = seen_running[parse.result.port];
-    // Charge the cells a frame of this length can take in the worst placement
-    p0.cells = FRAME_CELLS_W'((p0_beats + BEATS_W'(BEATS_PER_CELL - 1)) >> 2)
-             + FRAME_CELLS_W'(p0_beats > BEATS_W'(1));
+    // Charge the cells the length alone gives: one for a short frame, else ceil((B + 3) / 4)
+    p0.cells = (p0_beats <= BEATS_W'(3)) ? FRAME_CELLS_W'(1)
+             : FRAME_CELLS_W'((p0_beats + BEATS_W'(2 * BEATS_PER_CELL - 2)) >> 2);
 
     p0_window.bank = seen_bank[parse.result.port];
     p0_window.current = seen_cycle[parse.result.port];
