@@ -9,6 +9,7 @@ module tb_admission;
   localparam int MAX_CLOCKS = 400_000;
   localparam int STALL_CLOCKS = 2_000;
   localparam int ALIGN_WINDOW = 4;
+  localparam int ENQ_WAIT = LAT_ENQUEUE - LAT_DECISION - 2;
 
   // One frame as the mapper and the write lane see it
   // part: both halves, the record alone, or the decision alone
@@ -55,6 +56,13 @@ module tb_admission;
     int cls;
     int cells;
   } refund_t;
+
+  // Enqueue expected at a clock, and the placement record the testbench returns for it
+  typedef struct {
+    int     due;
+    int     place_at;
+    frame_t frame;
+  } enqueue_t;
 
   logic clk;
   logic rst_n;
@@ -166,6 +174,12 @@ module tb_admission;
   bit       m_checking_valid   [       NUM_PIPES];
   verdict_t m_out              [       NUM_PIPES];
   refund_t  m_refunds          [               $];
+  enqueue_t m_enqueues         [       NUM_PIPES] [             $];
+  enqueue_t m_places           [       NUM_PIPES] [             $];
+  wframe_t  m_write_lane       [       NUM_PIPES] [             $];
+  int       m_last_place       [       NUM_PIPES];
+  refund_t  m_excess_now       [               $];
+  refund_t  m_excess_prev      [               $];
   longint   m_alloc_prev;
   free_t    m_frees_prev       [               $];
   move_t    m_move_prev;
@@ -235,17 +249,66 @@ module tb_admission;
     return ACCT_W'(model) == seen;
   endfunction
 
+  // Cells a frame's length alone gives, from the specification
+  function automatic int length_cells(int length);
+    int beats;
+    beats = (length + BEAT_BYTES - 1) / BEAT_BYTES;
+    return (beats <= 3) ? 1 : (beats + 3 + BEATS_PER_CELL - 1) / BEATS_PER_CELL;
+  endfunction
+
+  // Expect an admitted frame's enqueue ENQ_WAIT clocks after its verdict, and return its
+  // placement record at a random clock before then, in verdict order
+  function automatic void expect_enqueue(int lane, frame_t frame);
+    enqueue_t item;
+    item.due = clock + ENQ_WAIT;
+    item.place_at = clock + 1 + $urandom_range(PLACE_LIMIT - 1);
+    if (item.place_at <= m_last_place[lane]) item.place_at = m_last_place[lane] + 1;
+    m_last_place[lane] = item.place_at;
+    item.frame = frame;
+    m_enqueues[lane].push_back(item);
+    m_places[lane].push_back(item);
+  endfunction
+
+  // Check the enqueue of one lane against the oldest expected one
+  function automatic void compare_enqueue(int lane);
+    desc_t want;
+    qid_t qid;
+    frame_t frame;
+    bit due;
+    due = (m_enqueues[lane].size() > 0) && (m_enqueues[lane][0].due == clock);
+    check(enq.valid[lane] == due, $sformatf("lane %0d enq.valid %0b, expected %0b", lane,
+                                           enq.valid[lane], due));
+    if (!due) return;
+    frame = m_enqueues[lane].pop_front().frame;
+    want.head_cell = frame.record.head_cell;
+    want.start_pos = frame.record.start_pos;
+    want.first_beats_m1 = frame.record.first_beats_m1;
+    want.cells = frame.record.cells;
+    want.length = frame.decision.length;
+    want.tag = frame.decision.tag;
+    want.tag_loc = frame.decision.tag_loc;
+    want.detnet = frame.decision.detnet;
+    qid.port = frame.decision.port;
+    qid.best_effort = !frame.decision.detnet;
+    qid.index = frame.decision.index;
+    check(enq.desc[lane] == want, $sformatf("lane %0d descriptor %h, expected %h", lane,
+                                            enq.desc[lane], want));
+    check(enq.qid[lane] == qid, $sformatf("lane %0d queue %h, expected %h", lane, enq.qid[lane],
+                                          qid));
+    m_excess_now.push_back('{frame.decision.detnet, int'(frame.decision.port),
+                             int'(frame.decision.index),
+                             length_cells(int'(frame.decision.length)) - int'(frame.record.cells)});
+  endfunction
+
   // Compare the unit's outputs with the model on one clock
   function automatic void compare_outputs();
     verdict_t out;
-    desc_t want;
     qid_t qid;
     for (int lane = 0; lane < NUM_PIPES; lane++) begin
       out = m_out[lane];
       check(dut_verdict_valid[lane] == out.valid, $sformatf(
             "lane %0d verdict_valid %0b, expected %0b", lane, dut_verdict_valid[lane], out.valid));
-      check(enq.valid[lane] == (out.valid && out.admit), $sformatf(
-            "lane %0d enq.valid %0b, expected %0b", lane, enq.valid[lane], out.valid && out.admit));
+      compare_enqueue(lane);
       check(admit_valid[lane] == (out.valid && out.admit), $sformatf(
             "lane %0d admit_valid %0b", lane, admit_valid[lane]));
       check(out.release_only || drop_valid[lane] == (out.valid && !out.admit), $sformatf(
@@ -265,21 +328,12 @@ module tb_admission;
       check(dut_release[lane] == !out.admit, $sformatf(
             "lane %0d release_frame %0b, expected %0b", lane, dut_release[lane], !out.admit));
       if (out.admit) begin
-        want.head_cell = out.frame.record.head_cell;
-        want.start_pos = out.frame.record.start_pos;
-        want.first_beats_m1 = out.frame.record.first_beats_m1;
-        want.cells = out.frame.record.cells;
-        want.length = out.frame.decision.length;
-        want.tag = out.frame.decision.tag;
-        want.tag_loc = out.frame.decision.tag_loc;
-        want.detnet = out.frame.decision.detnet;
         qid.port = out.frame.decision.port;
         qid.best_effort = !out.frame.decision.detnet;
         qid.index = out.frame.decision.index;
-        check(enq.desc[lane] == want, $sformatf(
-              "lane %0d descriptor %h, expected %h", lane, enq.desc[lane], want));
-        check(enq.qid[lane] == qid, $sformatf(
-              "lane %0d queue %h, expected %h", lane, enq.qid[lane], qid));
+        check(store.verdict_queue[lane] == qid, $sformatf(
+              "lane %0d verdict queue %h, expected %h", lane, store.verdict_queue[lane], qid));
+        expect_enqueue(lane, out.frame);
       end else begin
         check(drop_reason[lane] == out.reason, $sformatf(
               "lane %0d drop reason %s, expected %s",
@@ -417,7 +471,7 @@ module tb_admission;
       end
       port  = int'(frame.decision.port);
       cls   = int'(frame.decision.index);
-      cells = longint'(frame.record.cells);
+      cells = longint'(length_cells(int'(frame.decision.length)));
       if (frame.decision.drop != DROP_NONE) begin
         out.reason = frame.decision.drop;
       end else if (!cfg.global_cfg.port_enable[port]) begin
@@ -536,6 +590,16 @@ module tb_admission;
       end
       m_reclaim[m_move_prev.port] += m_move_prev.cells;
     end
+    foreach (m_excess_prev[i]) begin
+      m_inflight += m_excess_prev[i].cells;
+      if (m_excess_prev[i].detnet) m_reserve[m_excess_prev[i].port] -= m_excess_prev[i].cells;
+      else begin
+        m_shared -= m_excess_prev[i].cells;
+        m_class[m_excess_prev[i].port][m_excess_prev[i].cls] -= m_excess_prev[i].cells;
+      end
+    end
+    m_excess_prev = m_excess_now;
+    m_excess_now.delete();
     m_refunds = next_refunds;
     m_move_prev = move;
     m_move_prev_grant = m_expect_grant;
@@ -566,7 +630,7 @@ module tb_admission;
         m_checking_valid[lane] = dec_valid[lane];
         if (store.frame_valid[lane]) begin
           frame.decide = clock + PAIR_DELAY;
-          frame.record = store.frame[lane];
+          frame.record = m_write_lane[lane].pop_front();
           m_records[lane].push_back(frame);
         end
         if (dec_valid[lane]) begin
@@ -633,7 +697,13 @@ module tb_admission;
       m_checking_valid[lane] = 1'b0;
       m_out[lane].valid = 1'b0;
       m_records[lane].delete();
+      m_enqueues[lane].delete();
+      m_places[lane].delete();
+      m_write_lane[lane].delete();
+      m_last_place[lane] = 0;
     end
+    m_excess_now.delete();
+    m_excess_prev.delete();
     foreach (m_group_free_before[g]) m_group_free_before[g] = GROUP_ROWS;
     m_refunds.delete();
     m_frees_prev.delete();
@@ -650,12 +720,19 @@ module tb_admission;
     for (int lane = 0; lane < NUM_PIPES; lane++) begin
       store.frame_valid[lane] <= 1'b0;
       dec_valid[lane] <= 1'b0;
-      store.frame[lane] <= wframe_t'($urandom());
+      store.place_valid[lane] <= 1'b0;
+      store.place_release[lane] <= 1'($urandom());
+      store.place[lane] <= wframe_t'($urandom());
+      if (m_places[lane].size() > 0 && m_places[lane][0].place_at == clock) begin
+        store.place_valid[lane] <= 1'b1;
+        store.place_release[lane] <= 1'b0;
+        store.place[lane] <= m_places[lane].pop_front().frame.record;
+      end
       dec_value[lane] <= decision_t'({$urandom(), $urandom(), $urandom()});
       foreach (plans[lane][i]) begin
         if (plans[lane][i].decide == clock + PAIR_DELAY && plans[lane][i].part != PART_DECISION) begin
           store.frame_valid[lane] <= 1'b1;
-          store.frame[lane] <= plans[lane][i].record;
+          m_write_lane[lane].push_back(plans[lane][i].record);
         end
         if (plans[lane][i].decide == clock && plans[lane][i].part != PART_RECORD) begin
           dec_valid[lane] <= 1'b1;
@@ -725,21 +802,34 @@ module tb_admission;
   function automatic void plan(int pipe, int decide, bit detnet, int port, int index, int cells,
                                drop_reason_e drop = DROP_NONE, int part = PART_BOTH);
     frame_t frame;
+    int beats;
+    int fewest;
     frame.decide = decide;
     frame.part   = part;
-    if (part != PART_DECISION) alloc_debt[pipe] += cells;
+
+    // Pick a length whose length-only charge is the cells asked for, and the cells a placement
+    // could really take, from a head at position 0 to one at position 3
+    if (cells <= 1) begin
+      beats = 1 + $urandom_range(2);
+      fewest = 1;
+    end else begin
+      beats = BEATS_PER_CELL * cells - 6 + $urandom_range(3);
+      if (beats < BEATS_PER_CELL) beats = BEATS_PER_CELL;
+      fewest = (beats + BEATS_PER_CELL - 1) / BEATS_PER_CELL;
+    end
+    frame.decision.length = LEN_W'(BEAT_BYTES * (beats - 1) + 1 + $urandom_range(BEAT_BYTES - 1));
+    if (frame.decision.length < MIN_FRAME_BYTES) frame.decision.length = LEN_W'(MIN_FRAME_BYTES);
     frame.record.head_cell = CELL_W'($urandom());
     frame.record.start_pos = POS_W'($urandom());
     frame.record.first_beats_m1 = POS_W'($urandom());
-    frame.record.cells = FRAME_CELLS_W'(cells);
+    frame.record.cells = FRAME_CELLS_W'(fewest + $urandom_range(cells - fewest));
+    if (part != PART_DECISION) alloc_debt[pipe] += int'(frame.record.cells);
     frame.decision.port = PORT_W'(port);
     frame.decision.iface = IF_W'($urandom());
     frame.decision.flow = FLOW_W'($urandom());
     frame.decision.detnet = detnet;
     frame.decision.index = 3'(index);
     frame.decision.tag = TAG_W'($urandom());
-    frame.decision.length =
-        LEN_W'(MIN_FRAME_BYTES + $urandom_range(MAX_FRAME_BYTES - MIN_FRAME_BYTES));
     frame.decision.tag_loc = tag_loc_t'($urandom());
     frame.decision.drop = drop;
     plans[pipe].push_back(frame);

@@ -5,8 +5,9 @@
   localparam int INIT_CLOCKS_MAX = INIT_CLOCKS + 8;
   localparam int POOL_CELLS = 8;
   localparam int POOLED_CELLS = NUM_PIPES * POOL_CELLS;
-  localparam int FILL_SLACK_CELLS = NUM_GROUPS * POOLED_CELLS;
-  localparam int COMMIT_MIN_DELAY = 9;
+  localparam int LOW_GROUP_CELLS = FREE_FLOOR + POOLED_CELLS + 16;
+  localparam int FILL_SLACK_CELLS = NUM_GROUPS * LOW_GROUP_CELLS;
+  localparam int COMMIT_MIN_DELAY = 2;
   localparam int FIRST_BEAT_MAX = 40;
   localparam int BACKLOG_LIMIT = 16;
   localparam int ECC_CORRECTED_W = 12;
@@ -77,9 +78,9 @@
     return sum;
   endfunction
 
-  // A lane may stall for cells only when a group is down to what the write-lane pools can hold
+  // A lane may stall for cells only when a group is down to the free-list floor and the pools
   function automatic bit stall_predicted(int w);
-    for (int g = 0; g < NUM_GROUPS; g++) if (dut_free_group(g) <= POOLED_CELLS) return 1;
+    for (int g = 0; g < NUM_GROUPS; g++) if (dut_free_group(g) <= LOW_GROUP_CELLS) return 1;
     return 0;
   endfunction
 

@@ -34,11 +34,17 @@ package bm_tb_pkg;
     // Aim of the first beat: clock phase (mod 16) it must be accepted on, or -1
     int              aim_phase;
 
+    // Queue named by the verdict
+    qid_t            queue;
+
     // Seen at the ports
     longint          first_clk;
     longint          last_clk;
     longint          stored_clk;
     longint          verdict_due;
+    longint          verdict_clk;
+    longint          place_clk;
+    bit              forced;
     longint          commit_clk;
     longint          egress_first_clk;
     wframe_t         wframe;
@@ -62,6 +68,7 @@ package bm_tb_pkg;
       this.beats = (length + BEAT_BYTES - 1) / BEAT_BYTES;
       this.aim_phase = -1;
       this.route = ROUTE_SEND;
+      this.queue = '{port: PORT_W'(port), best_effort: 1'b1, index: 3'd0};
       this.error_tolerant = 0;
       data = new[length];
       state = seed ^ (64'h9E37_79B9_7F4A_7C15 * longint'(id + 1));

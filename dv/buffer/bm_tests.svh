@@ -9,14 +9,14 @@
     drain("idle", clocks);
   endtask
 
-  // Learn each lane's window phase from where a lone frame lands
+  // Learn each lane's window phase from where a lone four-beat frame lands
   task automatic calibrate();
     bm_frame probe[NUM_PIPES];
     bit saved;
     saved = aim_enable;
     aim_enable = 0;
     for (int w = 0; w < NUM_PIPES; w++) begin
-      probe[w] = make_frame(w, w, MIN_FRAME_BYTES, ROUTE_RELEASE);
+      probe[w] = make_frame(w, w, BEATS_PER_CELL * BEAT_BYTES, ROUTE_RELEASE);
       gen_q[w].push_back(probe[w]);
     end
     drain("calibration", 20_000);
@@ -71,22 +71,25 @@
     end
   endfunction
 
-  // Compare each port's time with the specification's bound of three reads per bank in 16 clocks,
-  // for frames that lie wholly in their head cell
+  // Compare each port's time with the larger of its wire time and the specification's bound of
+  // three reads per bank in 16 clocks, for frames that lie wholly in their head cell
   function automatic void check_bank_rate(string phase, int slack_clocks);
     for (int p = 0; p < NUM_PORTS; p++) begin
       longint elapsed;
       longint busiest;
+      longint bound;
       if (port_frames_out[p] == 0) continue;
       elapsed = port_last_beat_clk[p] - port_first_beat_clk[p] + 1;
       busiest = 0;
       foreach (bank_beats[p][b]) if (bank_beats[p][b] > busiest) busiest = bank_beats[p][b];
+      bound = busiest * 16 / 3;
+      if (port_wire_milli[p] / 1000 > bound) bound = port_wire_milli[p] / 1000;
       $display("[%0d] %s port %0d: %0d frames in %0d clocks, %0.3f frames a clock, busiest bank %0d beats, bound %0d clocks",
                cycle, phase, p, port_frames_out[p], elapsed,
-               real'(port_frames_out[p]) / real'(elapsed), busiest, busiest * 16 / 3);
-      check(elapsed * 3 <= busiest * 16 + 3 * slack_clocks,
-            $sformatf("%s port %0d below three reads per bank in 16 clocks: %0d clocks for %0d beats in its busiest bank",
-                      phase, p, elapsed, busiest));
+               real'(port_frames_out[p]) / real'(elapsed), busiest, bound);
+      check(elapsed <= bound + slack_clocks,
+            $sformatf("%s port %0d slower than its bank and wire bound: %0d clocks against %0d",
+                      phase, p, elapsed, bound));
     end
   endfunction
 
@@ -197,9 +200,6 @@
       end
     end
     $display("[%0d] %s: %0d frames stored, %0d with the head in group 0", cycle, phase, total, placed);
-    if (aim_enable)
-      check(placed * 100 >= total * 95,
-            $sformatf("%s: only %0d of %0d heads landed in the aimed group", phase, placed, total));
     clear_port_timing();
     drain(phase, 200_000);
     if (bank_rate_phase) check_bank_rate(phase, 64);
@@ -276,7 +276,7 @@
           $sformatf("free lists: first stall with only %0d of %0d cells held", held_at_first_stall,
                     TOTAL_CELLS));
     for (int g = 0; g < NUM_GROUPS; g++)
-      check(min_group_free[g] <= POOLED_CELLS,
+      check(min_group_free[g] <= LOW_GROUP_CELLS,
             $sformatf("free lists: group %0d never went below %0d free cells", g, min_group_free[g]));
     check(unpredicted_stalls == 0,
           $sformatf("free lists: %0d stalled lane-clocks while the lane's group had free cells",
@@ -318,33 +318,21 @@
              backlog_mid - 1, backlog_max_late);
     check(backlog_max_late <= BACKLOG_LIMIT,
           $sformatf("same slot: port 0 backlog grew to %0d frames", backlog_max_late));
-    check_landing("same slot", 0, 1);
+    check_spread("same slot", 0);
     drain("same slot", 200_000);
     for (int p = 0; p < 1; p++)
       $display("[%0d] same slot port 0: %0d frames in %0d clocks", cycle, port_frames_out[0],
                port_last_beat_clk[0] - port_first_beat_clk[0] + 1);
   endtask
 
-  // Count how many stored heads landed where they were aimed
-  int landed_total;
-  int landed_on_aim;
-
-  function automatic void check_landing(string phase, int group, int position);
-    $display("[%0d] %s: %0d of %0d heads landed in group %0d position %0d", cycle, phase,
-             landed_on_aim, landed_total, group, position);
-    check(landed_on_aim * 100 >= landed_total * 95,
-          $sformatf("%s: only %0d of %0d heads landed as aimed", phase, landed_on_aim, landed_total));
+  // Check the spread of one port's short frames over the banks against the placement rule
+  function automatic void check_spread(string phase, int expect_repeats);
+    $display("[%0d] %s: %0d short frames placed, %0d in a bank of their queue's last three from their lane",
+             cycle, phase, shorts_placed, short_repeats);
+    check(short_repeats <= expect_repeats,
+          $sformatf("%s: %0d short frames started in a bank of their queue's last three, expected at most %0d",
+                    phase, short_repeats, expect_repeats));
   endfunction
-
-  always @(posedge clk) begin
-    for (int w = 0; w < NUM_PIPES; w++) begin
-      if (rst_n && store_if.frame_valid[w] && aim_enable) begin
-        landed_total++;
-        if (store_if.frame[w].head_cell >> ROW_W == 0 && store_if.frame[w].start_pos == 1)
-          landed_on_aim++;
-      end
-    end
-  end
 
   // Test 5: 480-byte frames every 16 clocks on one pipe while the others fill the buffer
   task automatic test_fill_read();

@@ -138,7 +138,6 @@ module tb_buffer_manager;
   longint in_stall_clocks[NUM_PIPES];
   longint out_beats[NUM_PORTS];
   longint commit_wait_clocks[NUM_PORTS];
-  int     undecided_cells[NUM_PIPES];
 
   bm_accounts accounts;
 
@@ -149,6 +148,7 @@ module tb_buffer_manager;
   int      current_beat[NUM_PIPES];
   bm_frame stored_q[NUM_PIPES][$];
   bm_frame verdict_q[NUM_PIPES][$];
+  bm_frame place_q[NUM_PIPES][$];
   bm_frame admitted_q[NUM_PORTS][$];
   bm_frame reclaim_q[$];
   bm_frame expect_q[NUM_PORTS][$];
@@ -269,62 +269,122 @@ module tb_buffer_manager;
     end
   end
 
-  // Admission: match stored frames and return verdicts in order
+  // Admission: match frame ends, return verdicts in order, and take placement records
   always @(posedge clk) begin
     if (!rst_n) begin
       store_if.verdict_valid <= '0;
       store_if.release_frame <= '0;
+      store_if.verdict_queue <= '0;
     end else begin
       for (int w = 0; w < NUM_PIPES; w++) begin
         if (store_if.frame_valid[w]) begin
           bm_frame frame;
-          wframe_t report;
-          int first_beats;
-          report = store_if.frame[w];
           check(stored_q[w].size() > 0, $sformatf("lane %0d reports a frame that was never sent", w));
           if (stored_q[w].size() > 0) begin
             frame = stored_q[w].pop_front();
-            frame.wframe = report;
             frame.stored_clk = cycle;
             frames_stored++;
             last_progress = cycle;
-            first_beats = int'(report.first_beats_m1) + 1;
             check(cycle - frame.last_clk == STORE_LATENCY,
                   $sformatf("%s reported %0d clocks after its last beat, expected %0d", frame.name(),
                             cycle - frame.last_clk, STORE_LATENCY));
-            check(first_beats <= frame.beats && int'(report.start_pos) + first_beats <= BEATS_PER_CELL,
-                  $sformatf("%s first cell at position %0d holds %0d beats", frame.name(),
-                            report.start_pos, first_beats));
-            check(int'(report.cells) == expected_cells(frame.beats, first_beats),
-                  $sformatf("%s reported %0d cells, %0d beats with %0d in the first cell need %0d",
-                            frame.name(), report.cells, frame.beats, first_beats,
-                            expected_cells(frame.beats, first_beats)));
-            check(int'(report.cells) <= (frame.beats + BEATS_PER_CELL - 1) / BEATS_PER_CELL + 1,
-                  $sformatf("%s took %0d cells", frame.name(), report.cells));
-            check_head_unique(frame);
-            undecided_cells[w] += int'(report.cells);
-            check(undecided_cells[w] <= accounts.inflight[w],
-                  $sformatf("lane %0d stored frames hold %0d cells, but only %0d were reported taken", w,
-                            undecided_cells[w], accounts.inflight[w]));
             frame.stored = 1;
-            if (frame.verdict_given) decide(frame);
+          end
+        end
+
+        // Take the placement record of the oldest frame that expects one
+        if (store_if.place_valid[w]) begin
+          bm_frame frame;
+          check(place_q[w].size() > 0, $sformatf("lane %0d returns a placement record nobody expects", w));
+          if (place_q[w].size() > 0) begin
+            frame = place_q[w].pop_front();
+            check(store_if.place_release[w] == (frame.route == ROUTE_RELEASE),
+                  $sformatf("%s record release flag %b", frame.name(), store_if.place_release[w]));
+            take_record(frame, store_if.place[w]);
           end
         end
 
         // Give the verdict that is due
         store_if.verdict_valid[w] <= 1'b0;
         store_if.release_frame[w] <= 1'b0;
-        if (verdict_q[w].size() > 0 && verdict_q[w][0].verdict_due <= cycle) begin
+        if (verdict_q[w].size() > 0 && verdict_q[w][0].verdict_due <= cycle && verdict_q[w][0].stored) begin
           bm_frame frame;
           frame = verdict_q[w].pop_front();
           store_if.verdict_valid[w] <= 1'b1;
           store_if.release_frame[w] <= (frame.route == ROUTE_RELEASE);
+          store_if.verdict_queue[w] <= frame.queue;
           frame.verdict_given = 1;
-          if (frame.stored) decide(frame);
+          frame.verdict_clk = cycle + 1;
+          if (frame.route != ROUTE_RELEASE || frame.beats > 3) place_q[w].push_back(frame);
+          else begin
+            frames_released++;
+            frame.handed_over = 1;
+          end
         end
       end
     end
   end
+
+  // Check a placement record against the frame and move its cells to their account
+  function automatic void take_record(bm_frame frame, wframe_t report);
+    int first_beats;
+    frame.wframe = report;
+    frame.place_clk = cycle;
+    last_progress = cycle;
+    first_beats = int'(report.first_beats_m1) + 1;
+    check(cycle - frame.verdict_clk <= PLACE_LIMIT,
+          $sformatf("%s placed %0d clocks after its verdict, limit %0d", frame.name(),
+                    cycle - frame.verdict_clk, PLACE_LIMIT));
+    check(first_beats <= frame.beats && int'(report.start_pos) + first_beats <= BEATS_PER_CELL,
+          $sformatf("%s first cell at position %0d holds %0d beats", frame.name(), report.start_pos,
+                    first_beats));
+    if (frame.beats <= 3)
+      check(first_beats == frame.beats && report.cells == 1,
+            $sformatf("%s is short but took %0d cells with %0d beats in the first", frame.name(),
+                      report.cells, first_beats));
+    else
+      check(first_beats == BEATS_PER_CELL - int'(report.start_pos),
+            $sformatf("%s long frame head at position %0d holds %0d beats", frame.name(),
+                      report.start_pos, first_beats));
+    check(int'(report.cells) == expected_cells(frame.beats, first_beats),
+          $sformatf("%s reported %0d cells, %0d beats with %0d in the first cell need %0d",
+                    frame.name(), report.cells, frame.beats, first_beats,
+                    expected_cells(frame.beats, first_beats)));
+    check(int'(report.cells) <= length_cells(frame.beats),
+          $sformatf("%s took %0d cells, more than its length gives", frame.name(), report.cells));
+    check_head_unique(frame);
+    note_placement(frame);
+    decide(frame);
+  endfunction
+
+  // Placement rule, applied independently: a short frame's start phase against the last three of
+  // its queue from its lane, in verdict order
+  int shorts_placed;
+  int short_repeats;
+  int queue_history[NUM_PIPES][NUM_QUEUES][$];
+
+  function automatic void note_placement(bm_frame frame);
+    int start_phase;
+    int q;
+    if (frame.beats > 3 || frame.route == ROUTE_RELEASE) return;
+    start_phase = 4 * ((group_of(frame) - frame.pipe) & 3) + int'(frame.wframe.start_pos);
+    q = int'(frame.queue);
+    shorts_placed++;
+    foreach (queue_history[frame.pipe][q][i]) begin
+      if (queue_history[frame.pipe][q][i] == start_phase) begin
+        short_repeats++;
+        frame.forced = 1;
+        break;
+      end
+    end
+    queue_history[frame.pipe][q].push_front(start_phase);
+    if (queue_history[frame.pipe][q].size() > 3) void'(queue_history[frame.pipe][q].pop_back());
+  endfunction
+
+  // Cells the length alone gives, the most a frame may take
+  function automatic int length_cells(int beats);
+    return (beats <= 3) ? 1 : (beats + 2 * BEATS_PER_CELL - 2) / BEATS_PER_CELL;
+  endfunction
 
   // A giant keeps at most MAX_FRAME_CELLS cells
   function automatic int expected_cells(int beats, int first_beats);
@@ -369,7 +429,6 @@ module tb_buffer_manager;
     acct_t acct;
     cells = int'(frame.wframe.cells);
     accounts.inflight[frame.pipe] -= cells;
-    undecided_cells[frame.pipe] -= cells;
     check(accounts.inflight[frame.pipe] >= 0,
           $sformatf("%s decided with %0d cells that lane %0d never reported allocating", frame.name(),
                     -accounts.inflight[frame.pipe], frame.pipe));
@@ -450,7 +509,7 @@ module tb_buffer_manager;
         end
         if (!(commit_if.valid[p] && !commit_if.ready[p])) begin
           if (!hold_commits && !hold_port[p] && admitted_q[p].size() > 0 &&
-              cycle + 1 >= admitted_q[p][0].last_clk + COMMIT_MIN_DELAY && !chance(commit_gap_pct)) begin
+              cycle + 1 >= admitted_q[p][0].place_clk + COMMIT_MIN_DELAY && !chance(commit_gap_pct)) begin
             presented_commit[p] = admitted_q[p].pop_front();
             presented_commit[p].commit = make_commit(presented_commit[p]);
             commit_if.valid[p]  <= 1'b1;
@@ -597,11 +656,12 @@ module tb_buffer_manager;
   longint port_wire_milli[NUM_PORTS];
   int     port_frames_out[NUM_PORTS];
 
-  longint bank_beats[NUM_PORTS][BEATS_PER_CELL];
+  longint bank_beats[NUM_PORTS][NUM_GROUPS * BEATS_PER_CELL];
 
   function automatic void egress_done(int p, bm_frame frame);
     if (frame.beats <= int'(frame.wframe.first_beats_m1) + 1)
-      for (int b = 0; b < frame.beats; b++) bank_beats[p][int'(frame.wframe.start_pos)+b]++;
+      for (int b = 0; b < frame.beats; b++)
+        bank_beats[p][BEATS_PER_CELL*group_of(frame)+int'(frame.wframe.start_pos)+b]++;
     if (port_frames_out[p] == 0) port_first_beat_clk[p] = frame.egress_first_clk;
     port_last_beat_clk[p] = cycle;
     port_wire_milli[p] += wire_milliclocks(frame.length);
@@ -765,7 +825,7 @@ module tb_buffer_manager;
   function automatic bit all_done();
     for (int w = 0; w < NUM_PIPES; w++) begin
       if (gen_q[w].size() || current[w] != null || stored_q[w].size() || verdict_q[w].size() ||
-          free_wait[NUM_PORTS+w].size())
+          place_q[w].size() || free_wait[NUM_PORTS+w].size())
         return 0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -825,9 +885,10 @@ module tb_buffer_manager;
       gen_q[w].delete();
       stored_q[w].delete();
       verdict_q[w].delete();
+      place_q[w].delete();
+      foreach (queue_history[w][q]) queue_history[w][q].delete();
     end
     foreach (free_wait[s]) free_wait[s].delete();
-    foreach (undecided_cells[w]) undecided_cells[w] = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       admitted_q[p].delete();
       expect_q[p].delete();
