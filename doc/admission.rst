@@ -142,20 +142,21 @@ Charges and refunds
 
 Write ``c_k`` for the length-only cells of a request and ``a_k`` for the
 cells in its placement record. Every request checked on clock t (rules 3 to
-5) adds ``c_k`` to its own account at the end of clock t, whatever its
-verdict. A DetNet request is charged to ``R[p]``, and a best-effort request
-to both ``S`` and ``C[p][b]``. A refused request's ``c_k`` is taken back at
-the end of clock t + 1. So a check on clock t + 1 still sees the refused
-cells, and a check on clock t + 2 no longer does. This keeps the account
-update free of the verdicts, and the rules can only refuse more, never admit
-more.
+5) moves ``c_k`` from the in-flight account to its own account at the end of
+clock t, whatever its verdict. A DetNet request is charged to ``R[p]``, and a
+best-effort request to both ``S`` and ``C[p][b]``. A refused request's ``c_k``
+moves back to the in-flight account at the end of clock t + 1. So a check on
+clock t + 1 still sees the refused cells, and a check on clock t + 2 no
+longer does. This keeps the account update free of the verdicts, and the
+rules can only refuse more, never admit more.
 
-The in-flight account holds the cells allocated to frames that are not yet
-enqueued or released. An enqueue on clock E moves ``a_k`` out of the in-flight
-account and adds ``a_k - c_k`` (zero or less) to the frame's own account at
-the end of clock E + 1. From then on the frame's account holds exactly the
-cells it took. Between its check and its enqueue an account holds ``c_k``,
-which is never less than ``a_k``.
+An enqueue on clock E moves ``c_k - a_k`` (zero or more) from the frame's
+account back to the in-flight account at the end of clock E + 1. From then on
+the frame's account holds exactly the cells it took. Between its check and
+its enqueue it holds ``c_k``, which is never less than ``a_k``. The accounts
+together always equal the cells allocated less the cells freed. The in-flight
+account can be negative for a while, because a short frame is charged before
+its cell is allocated and a long frame is charged more cells than it may take.
 
 Allocations reported on ``cell_event`` on clock t are added to the in-flight
 account at the end of clock t + 1. A short frame's cell is allocated after its

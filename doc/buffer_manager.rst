@@ -197,15 +197,30 @@ Staging and ``tready``
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The staging buffer holds ``STAGE_BEATS`` (32) beats in a ring, in arrival
-order, and up to 32 frames. Its span is the distance from the oldest beat not
-yet written (or refused) to the newest beat. ``tready`` is registered and is
-high when the span and the frames held leave room for two more beats and a
-frame. The lane sustains one beat a clock for back-to-back frames of any
-mix, one 64-byte frame a clock included, because a slot idles only where no
-staged beat may go and the span stays near the verdict latency.
+order, and up to ``STAGE_FRAMES`` (32) frames. Its span is the distance from
+the oldest beat not yet written (or refused) to the newest beat. ``tready``
+is registered. It rises on the clock after ``init_done`` and is then high
+exactly when
+
+* the span and the frames held leave room for two more beats and a frame,
+* the list of undecided long-frame cells (64 entries) and frames (32) has
+  room, and
+* every group's free list holds at least ``FREE_FLOOR`` (152) rows.
+
+The floor is four lanes times 38 cells, more than the 33 cells that the
+staged beats of one lane can still take (one per beat and one link), so a
+staged frame never waits for a cell once its beats are in. You must size the
+headroom of the buffer accounts (cells in neither a reserve nor the shared
+pool) to at least 4 x ``FREE_FLOOR`` cells plus the cells of the frames in
+flight, or the lanes stop taking beats while the accounts show room.
+
+The lane sustains one beat a clock for back-to-back frames of any mix, one
+64-byte frame a clock included (``bm_line_rate``), because a slot idles only
+where no staged beat may go and the span stays near the verdict latency.
 Back-to-back three-beat frames alone are the exception. A cell takes one of
 them, so the lane writes three beats in every four clocks and ``tready``
-drops once the span is full.
+drops once the span is full. That is 0.25 frames a clock on one pipe, above
+the 0.199 that one port takes at 129 to 192 bytes.
 
 Bound on the wait
 ~~~~~~~~~~~~~~~~~
@@ -219,9 +234,9 @@ started at a position where X does not fit ends inside that cell. The
 older frames hold at most ``STAGE_BEATS - 1`` beats, so X's last beat is
 written by ``V + 12 + 2 x (STAGE_BEATS + 2) = V + 80``. A long frame's last
 beat is written at most ``STAGE_BEATS + 3`` clocks after it is accepted. The
-bound holds while the lane holds a cell of every group. A group whose free
-list is empty stalls the lane's windows on that group, and the bound is then
-not guaranteed. This is a limit of the design.
+free-list floor keeps a cell in every pool whenever a staged frame needs one,
+because a pool is refilled in each window of its group as fast as that window
+can take cells.
 
 The lane returns placement records in verdict order, so a frame's record
 leaves at most one clock after the bound of its own verdict.
@@ -245,8 +260,10 @@ Verdicts and placement records
 frame's last beat is accepted, for every frame. Admission answers each frame
 once, in frame order, with ``store.verdict_valid[w]``, ``release_frame`` set
 for a refused frame, and ``verdict_queue`` naming the queue of an admitted
-frame. For each admitted frame the lane then returns, in verdict order,
-``store.place_valid[w]`` with ``store.place[w]``:
+frame. For each admitted frame, and each refused long frame, the lane then
+returns in verdict order ``store.place_valid[w]`` with ``store.place[w]``,
+and ``place_release`` set for the refused one. A refused short frame gives
+no record.
 
 .. list-table::
    :header-rows: 1
