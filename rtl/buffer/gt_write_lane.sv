@@ -57,6 +57,7 @@ module gt_write_lane
   localparam int FRAME_CNT_W = $clog2(FRAME_DEPTH + 1);
   localparam int COUNT_W = 8;
   localparam int WAIT_W = 3;
+  localparam int AGE_W = $clog2(AGE_LIMIT + 1);
   localparam int HISTORY = 3;
   localparam logic [GROUP_W-1:0] LANE_GROUP = GROUP_W'(LANE);
   localparam logic [FRAME_CELLS_W-1:0] CELL_LIMIT = FRAME_CELLS_W'(MAX_FRAME_CELLS);
@@ -89,6 +90,7 @@ module gt_write_lane
   logic     [STAGE_FRAMES-1:0]                    slot_done;
   logic     [STAGE_FRAMES-1:0]                    slot_forced;
   logic     [STAGE_FRAMES-1:0][       WAIT_W-1:0] slot_wait;
+  logic     [STAGE_FRAMES-1:0][        AGE_W-1:0] slot_age;
   qid_t     [STAGE_FRAMES-1:0]                    slot_queue;
   history_t [STAGE_FRAMES-1:0]                    slot_history;
   wframe_t  [STAGE_FRAMES-1:0]                    slot_record;
@@ -115,6 +117,7 @@ module gt_write_lane
   logic [GROUP_W-1:0] slot_group;
   logic [GROUP_W-1:0] owned_group;
   logic [STAGE_FRAMES-1:0] fits;
+  logic [STAGE_FRAMES-1:0] refused;
   logic [STAGE_FRAMES-1:0] short_ready;
   logic [STAGE_FRAMES-1:0] rotated;
   logic pick_found;
@@ -250,7 +253,7 @@ module gt_write_lane
         step = (SLOT_W + 1)'(e);
       end
     end
-    if ((SLOT_W + 1)'(alloc_ptr - plan_head) < step) begin
+    if (alloc_ptr - plan_head < step) begin
       step = alloc_ptr - plan_head;
     end
     oldest_open = plan_head + step;
@@ -284,6 +287,7 @@ module gt_write_lane
       end
       is_short = slot_last[e] && !slot_long[e];
       fits[e] = (32'(slot_pos) + 32'(slot_beats[e]) <= BEATS_PER_CELL);
+      refused[e] = fits[e] && in_history;
       short_ready[e] = slot_valid[e] && slot_decided[e] && slot_admit[e] && is_short &&
           !slot_done[e] && fits[e] &&
           (!in_history || slot_forced[e] || (span_over && (SLOT_W'(e) == head_slot)));
@@ -483,6 +487,7 @@ module gt_write_lane
       slot_done    <= '0;
       slot_forced  <= '0;
       slot_wait    <= '0;
+      slot_age     <= '0;
       slot_beats   <= '0;
       slot_last    <= '0;
       slot_long    <= '0;
@@ -506,6 +511,7 @@ module gt_write_lane
           slot_done[arrive_slot] <= 1'b0;
           slot_forced[arrive_slot] <= 1'b0;
           slot_wait[arrive_slot] <= '0;
+          slot_age[arrive_slot] <= '0;
           slot_beats[arrive_slot] <= COUNT_W'(1);
           slot_long[arrive_slot] <= 1'b0;
         end else begin
@@ -516,14 +522,23 @@ module gt_write_lane
         end
       end
 
-      // Count the fit slots a decided short frame waits, and force it after WAIT_LIMIT
+      // Force a decided short frame once its history has refused it WAIT_LIMIT open slots, or
+      // AGE_LIMIT clocks after its verdict
       for (int e = 0; e < STAGE_FRAMES; e++) begin
-        if (slot_decided[e] && !slot_done[e] && fits[e] && !(start_short && (pick == SLOT_W'(e)))) begin
-          if (slot_wait[e] != WAIT_W'(WAIT_LIMIT)) begin
-            slot_wait[e] <= slot_wait[e] + 1'b1;
+        if (slot_decided[e] && !slot_done[e]) begin
+          if (slot_age[e] != AGE_W'(AGE_LIMIT)) begin
+            slot_age[e] <= slot_age[e] + 1'b1;
           end
-          if (slot_wait[e] >= WAIT_W'(WAIT_LIMIT - 1)) begin
+          if (slot_age[e] >= AGE_W'(AGE_LIMIT - 1)) begin
             slot_forced[e] <= 1'b1;
+          end
+          if (refused[e] && !run_active && !long_active) begin
+            if (slot_wait[e] != WAIT_W'(WAIT_LIMIT)) begin
+              slot_wait[e] <= slot_wait[e] + 1'b1;
+            end
+            if (slot_wait[e] >= WAIT_W'(WAIT_LIMIT - 1)) begin
+              slot_forced[e] <= 1'b1;
+            end
           end
         end
       end

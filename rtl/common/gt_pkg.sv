@@ -383,12 +383,13 @@ package gt_pkg;
   localparam int LAT_WFRAME = 2;
   localparam int LAT_DECISION = 8;
 
-  // Write-lane staging: beats and frames held, span that forces the oldest short frame, and the
-  // fit slots a short frame may pass before it is forced
+  // Write-lane staging: beats and frames held, span that forces the oldest short frame, open
+  // slots its history may refuse a short frame, and clocks after its verdict, before it is forced
   localparam int STAGE_BEATS = 32;
   localparam int STAGE_FRAMES = 32;
   localparam int FORCE_SPAN = 24;
   localparam int WAIT_LIMIT = 5;
+  localparam int AGE_LIMIT = 12;
 
   // Rows every group's free list keeps before the write lanes stop taking beats, so that every
   // staged beat of the four lanes finds its cell
