@@ -717,6 +717,231 @@
   endfunction
 
   // Run the test by name
+
+  // Adversarial placement: arrival phases that put one queue's short frames in one bank under a
+  // fixed placement. Each pattern is stored with commits held, then each queue of port 0 is read
+  // alone and timed against its wire time. The placement rule is checked from the records.
+  function automatic int queue_id(int port, bit best_effort, int index);
+    qid_t qid;
+    qid.port = PORT_W'(port);
+    qid.best_effort = best_effort;
+    qid.index = 3'(index);
+    return int'(qid);
+  endfunction
+
+  function automatic void clear_placement_counts();
+    shorts_placed = 0;
+    short_repeats = 0;
+    foreach (queue_shorts[w, q]) begin
+      queue_shorts[w][q] = 0;
+      queue_repeats[w][q] = 0;
+    end
+    foreach (in_stall_clocks[w]) in_stall_clocks[w] = 0;
+    foreach (in_beats[w]) in_beats[w] = 0;
+  endfunction
+
+  // Wait until every queued frame is stored and placed, with commits held
+  task automatic store_all(string phase);
+    longint start;
+    longint first_clk;
+    hold_commits = 1;
+    traffic_enable = 1;
+    start = cycle;
+    first_clk = -1;
+    while (queued_frames() > 0 || verdicts_pending() > 0 || place_pending() > 0) begin
+      @(posedge clk);
+      if (cycle - start > 400_000) begin
+        $display("TEST FAILED %s did not store its frames", phase);
+        dump_state();
+        $fatal(1, "store timeout");
+      end
+    end
+    for (int w = 0; w < NUM_PIPES; w++)
+      $display("[%0d] %s pipe %0d: %0d beats taken, ready low on %0d clocks with a beat waiting",
+               cycle, phase, w, in_beats[w], in_stall_clocks[w]);
+  endtask
+
+  function automatic int place_pending();
+    int sum;
+    sum = 0;
+    for (int w = 0; w < NUM_PIPES; w++) sum += place_q[w].size();
+    return sum;
+  endfunction
+
+  // Read one queue of port 0 alone and compare its time with its wire time
+  task automatic read_queue(string phase, int queue, int slack_clocks);
+    clear_port_timing();
+    commit_queue[0] = queue;
+    hold_port = 4'b1110;
+    hold_commits = 0;
+    while (queued_in(0, queue) > 0 || expect_q[0].size() > 0 || presented_commit[0] != null)
+      @(posedge clk);
+    repeat (8) @(posedge clk);
+    check_line_rate($sformatf("%s, queue %0h", phase, queue), slack_clocks);
+    hold_commits = 1;
+    commit_queue[0] = -1;
+  endtask
+
+  function automatic int queued_in(int port, int queue);
+    int count;
+    count = 0;
+    foreach (admitted_q[port][i]) if (int'(admitted_q[port][i].queue) == queue) count++;
+    return count;
+  endfunction
+
+  // Check the placement rule from the records: no short frame of a queue in a bank of that
+  // queue's last three from its lane, or at most one in 32 where the staging was forced
+  function automatic void check_forced(string phase, bit idle_lanes);
+    $display("[%0d] %s: %0d short frames, %0d started in a bank of their queue's last three",
+             cycle, phase, shorts_placed, short_repeats);
+    foreach (queue_shorts[w, q]) begin
+      if (queue_shorts[w][q] == 0) continue;
+      if (idle_lanes)
+        check(queue_repeats[w][q] == 0,
+              $sformatf("%s: lane %0d queue %0h has %0d of %0d short frames in a bank of its last three, on lanes that were never backed up",
+                        phase, w, q, queue_repeats[w][q], queue_shorts[w][q]));
+      else
+        check(queue_repeats[w][q] * 32 <= queue_shorts[w][q] + 31,
+              $sformatf("%s: lane %0d queue %0h has %0d of %0d short frames in a bank of its last three, above one in 32",
+                        phase, w, q, queue_repeats[w][q], queue_shorts[w][q]));
+    end
+  endfunction
+
+  // Check the lanes took one beat a clock while their frames came back to back
+  function automatic void check_no_stall(string phase);
+    for (int w = 0; w < NUM_PIPES; w++)
+      check(in_stall_clocks[w] == 0, $sformatf("%s: pipe %0d ready low on %0d clocks", phase, w,
+                                               in_stall_clocks[w]));
+  endfunction
+
+  // Drain whatever is left on every port
+  task automatic read_rest(string phase);
+    hold_port = '0;
+    commit_queue[0] = -1;
+    drain(phase, 400_000);
+  endtask
+
+  task automatic test_adversarial();
+    int rounds;
+    int detnet_q;
+    rounds = num_frames > 0 ? num_frames : 150;
+    aim_enable = 1;
+    foreach (aim_offset[w]) aim_offset[w] = 0;
+    out_ready_pct = 100;
+    detnet_q = queue_id(0, 1'b0, 0);
+
+    // Round robin at low load: every pipe's DetNet frame for port 0 at phase 0 of 16
+    clear_placement_counts();
+    for (int i = 0; i < rounds; i++) begin
+      for (int w = 0; w < NUM_PIPES; w++) begin
+        bm_frame frame;
+        frame = make_frame(w, 0, MIN_FRAME_BYTES, ROUTE_SEND);
+        frame.queue = detnet_q;
+        frame.aim_phase = 0;
+        gen_q[w].push_back(frame);
+      end
+    end
+    store_all("round robin, low load");
+    check_no_stall("round robin, low load");
+    check_forced("round robin, low load", 1);
+    read_queue("round robin, low load", detnet_q, 64);
+    read_rest("round robin, low load");
+
+    // Round robin at saturation: 16 sources a pipe, one frame a clock, port 0 gets a DetNet
+    // source and three best-effort sources at fixed phases
+    clear_placement_counts();
+    for (int i = 0; i < rounds; i++) begin
+      for (int w = 0; w < NUM_PIPES; w++) begin
+        for (int source = 0; source < 16; source++) begin
+          bm_frame frame;
+          frame = make_frame(w, source % NUM_PORTS, MIN_FRAME_BYTES, ROUTE_SEND);
+          frame.queue = queue_id(source % NUM_PORTS, source >= NUM_PORTS, source / NUM_PORTS);
+          frame.aim_phase = source;
+          gen_q[w].push_back(frame);
+        end
+      end
+    end
+    store_all("round robin, saturation");
+    check_no_stall("round robin, saturation");
+    check_forced("round robin, saturation", 0);
+    read_queue("round robin, saturation", detnet_q, 64);
+    for (int cls = 1; cls < 4; cls++)
+      read_queue("round robin, saturation", queue_id(0, 1'b1, cls), 64);
+    read_rest("round robin, saturation");
+
+    // One DetNet and three best-effort frames for port 0 per period, at the four positions of one
+    // window
+    clear_placement_counts();
+    for (int i = 0; i < rounds; i++) begin
+      for (int w = 0; w < NUM_PIPES; w++) begin
+        for (int k = 0; k < 4; k++) begin
+          bm_frame frame;
+          frame = make_frame(w, 0, MIN_FRAME_BYTES, ROUTE_SEND);
+          frame.queue = (k == 0) ? detnet_q : queue_id(0, 1'b1, k);
+          frame.aim_phase = k;
+          gen_q[w].push_back(frame);
+        end
+      end
+    end
+    store_all("DetNet and best effort by phase");
+    check_forced("DetNet and best effort by phase", 1);
+    read_queue("DetNet and best effort by phase", detnet_q, 64);
+    read_rest("DetNet and best effort by phase");
+
+    // Three-beat frames of one queue at one phase
+    clear_placement_counts();
+    for (int i = 0; i < rounds; i++) begin
+      for (int w = 0; w < NUM_PIPES; w++) begin
+        bm_frame frame;
+        frame = make_frame(w, 0, 133 - 4, ROUTE_SEND);
+        frame.queue = detnet_q;
+        frame.aim_phase = 1;
+        gen_q[w].push_back(frame);
+      end
+    end
+    store_all("133-byte frames at one phase");
+    check_no_stall("133-byte frames at one phase");
+    check_forced("133-byte frames at one phase", 1);
+    read_queue("133-byte frames at one phase", detnet_q, 64);
+    read_rest("133-byte frames at one phase");
+
+    // Random phased sources: each pipe repeats a random period of frames of 60 to 250 bytes
+    // for random queues, mostly of port 0
+    clear_placement_counts();
+    for (int w = 0; w < NUM_PIPES; w++) begin
+      int period_len[8];
+      int period_phase[8];
+      int period_queue[8];
+      int count;
+      count = 2 + $urandom_range(6);
+      for (int k = 0; k < count; k++) begin
+        period_len[k] = $urandom_range(MIN_FRAME_BYTES, 250);
+        period_phase[k] = $urandom_range(15);
+        period_queue[k] = $urandom_range(3) == 0 ? queue_id($urandom_range(1, 3), 1'b1, 0)
+                        : queue_id(0, 1'($urandom()), $urandom_range(1));
+      end
+      for (int i = 0; i < rounds; i++) begin
+        for (int k = 0; k < count; k++) begin
+          bm_frame frame;
+          qid_t qid;
+          qid = period_queue[k];
+          frame = make_frame(w, int'(qid.port), period_len[k], ROUTE_SEND);
+          frame.queue = qid;
+          frame.aim_phase = period_phase[k];
+          gen_q[w].push_back(frame);
+        end
+      end
+    end
+    store_all("random phased sources");
+    check_forced("random phased sources", 0);
+    for (int q = 0; q < 2; q++) begin
+      read_queue("random phased sources", queue_id(0, 1'b0, q), 64);
+      read_queue("random phased sources", queue_id(0, 1'b1, q), 64);
+    end
+    read_rest("random phased sources");
+    aim_enable = 0;
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "random":     test_random();
@@ -728,6 +953,7 @@
       "reset":      test_reset();
       "line_rate":  test_line_rate();
       "egress_rate": test_egress_rate();
+      "adversarial": test_adversarial();
       default: begin
         $display("TEST FAILED unknown test %s", name);
         $fatal(1, "unknown test %s", name);

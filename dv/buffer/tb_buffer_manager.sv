@@ -158,6 +158,7 @@ module tb_buffer_manager;
   bm_frame free_wait[NUM_FREE_SRC][$];
   bm_frame head_owner[int];
   logic [NUM_PORTS-1:0] hold_port;
+  int      commit_queue[NUM_PORTS];
   longint  idle_commit_clk[NUM_PORTS];
   int      start_spacing[NUM_PIPES];
   longint  last_start[NUM_PIPES];
@@ -361,6 +362,8 @@ module tb_buffer_manager;
   // its queue from its lane, in verdict order
   int shorts_placed;
   int short_repeats;
+  int queue_shorts[NUM_PIPES][NUM_QUEUES];
+  int queue_repeats[NUM_PIPES][NUM_QUEUES];
   int queue_history[NUM_PIPES][NUM_QUEUES][$];
 
   function automatic void note_placement(bm_frame frame);
@@ -370,9 +373,11 @@ module tb_buffer_manager;
     start_phase = 4 * ((group_of(frame) - frame.pipe) & 3) + int'(frame.wframe.start_pos);
     q = int'(frame.queue);
     shorts_placed++;
+    queue_shorts[frame.pipe][q]++;
     foreach (queue_history[frame.pipe][q][i]) begin
       if (queue_history[frame.pipe][q][i] == start_phase) begin
         short_repeats++;
+        queue_repeats[frame.pipe][q]++;
         frame.forced = 1;
         break;
       end
@@ -508,9 +513,21 @@ module tb_buffer_manager;
           presented_commit[p] = null;
         end
         if (!(commit_if.valid[p] && !commit_if.ready[p])) begin
-          if (!hold_commits && !hold_port[p] && admitted_q[p].size() > 0 &&
-              cycle + 1 >= admitted_q[p][0].place_clk + COMMIT_MIN_DELAY && !chance(commit_gap_pct)) begin
-            presented_commit[p] = admitted_q[p].pop_front();
+          int pick;
+          pick = 0;
+          if (commit_queue[p] >= 0) begin
+            pick = -1;
+            foreach (admitted_q[p][i]) begin
+              if (int'(admitted_q[p][i].queue) == commit_queue[p]) begin
+                pick = i;
+                break;
+              end
+            end
+          end
+          if (!hold_commits && !hold_port[p] && pick >= 0 && admitted_q[p].size() > pick &&
+              cycle + 1 >= admitted_q[p][pick].place_clk + COMMIT_MIN_DELAY && !chance(commit_gap_pct)) begin
+            presented_commit[p] = admitted_q[p][pick];
+            admitted_q[p].delete(pick);
             presented_commit[p].commit = make_commit(presented_commit[p]);
             commit_if.valid[p]  <= 1'b1;
             commit_if.commit[p] <= presented_commit[p].commit;
@@ -985,6 +1002,7 @@ module tb_buffer_manager;
     hold_commits = 0;
     hold_reclaim = 0;
     hold_port = '0;
+    foreach (commit_queue[p]) commit_queue[p] = -1;
     foreach (start_spacing[w]) start_spacing[w] = 0;
     foreach (last_start[w]) last_start[w] = 0;
     in_hold_mid_frame = 0;
