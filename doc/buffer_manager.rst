@@ -175,19 +175,27 @@ may start, the slot idles. Younger short frames may overtake an older short
 frame that is not eligible, and this is what spreads a queue whose frames
 arrive at one phase. Long frames never overtake.
 
-A fit slot of a short frame is a slot whose position fits its beats, whatever
-else happens there. A decided short frame is forced from the sixth fit slot
-after its verdict reached the lane. It is also forced when it is the oldest
-unwritten frame and the staging buffer spans more than ``FORCE_SPAN`` (24)
-beats. A forced frame ignores the history.
+A slot is open when no frame is being continued in it. A decided short frame
+is refused by its history at an open slot whose position fits its beats and
+whose phase is in its queue's history. It becomes forced
 
-On an idle lane a decided short frame is never forced. At most three fit slots
-in a row can have a phase in its history, so the fourth fit slot is eligible.
+* after its history has refused it at five open slots (``WAIT_LIMIT``),
+* ``AGE_LIMIT`` (12) clocks after its verdict reached the lane, or
+* while it is the oldest unwritten frame and the staging buffer spans more
+  than ``FORCE_SPAN`` (24) beats.
+
+A forced frame ignores the history and starts at the first open slot where
+it fits and is the oldest frame that may start.
+
+On an idle lane a decided short frame is never forced. At most three fit
+slots in a row can have a phase in its history, so the fourth is eligible.
 A short frame therefore waits on an idle lane at most three slots for one
 beat, five slots for two beats and seven slots for three beats (from position
 2, two positions that do not fit, then the history at positions 0 and 1, two
-more that do not fit, and the history again at position 0). Five fit slots
-take at most 5, 7 and 11 clocks for one, two and three beats.
+more that do not fit, and the history again at position 0). That is three
+refusals and seven clocks at most, below both limits. The age limit is what
+bounds the wait when other frames take the slots. Because verdicts come in
+frame order, a frame is forced by age no earlier than every older frame.
 
 Every short frame start updates its queue's history, forced or not, and
 long frames do not. Without forced starts, any four consecutive short frames
@@ -227,8 +235,8 @@ Bound on the wait
 
 Write ``V`` for the clock a frame's verdict reaches the lane (``LAT_DECISION +
 2`` clocks after its last beat). Every frame that is older than a short frame
-X was decided before it, so from ``V + 12`` every older short frame and X
-itself is forced. From then on, in every window the slots at positions where
+X was decided before it, so from ``V + AGE_LIMIT`` every older short frame
+and X itself is forced. From then on, in every window the slots at positions where
 X fits (at least two) go to X or to older frames, because a younger frame
 started at a position where X does not fit ends inside that cell. The
 older frames hold at most ``STAGE_BEATS - 1`` beats, so X's last beat is
