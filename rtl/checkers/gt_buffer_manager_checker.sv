@@ -34,7 +34,15 @@ module gt_buffer_manager_checker
     input logic [   NUM_SRC-1:0]          free_valid,
     input logic [   NUM_SRC-1:0][    2:0] free_cells,
     input logic [NUM_GROUPS-1:0][ROW_W:0] group_free,
-    input logic [           7:0]          ecc_fatal
+    input logic [           7:0]          ecc_fatal,
+
+    // Cell ownership: takes by the write lanes, refills of their pools, accepted frees
+    input logic [ NUM_PIPES-1:0]             lane_take,
+    input logic [ NUM_PIPES-1:0][CELL_W-1:0] lane_take_cell,
+    input logic [NUM_GROUPS-1:0]             refill,
+    input logic [NUM_GROUPS-1:0][ ROW_W-1:0] refill_row,
+    input logic [   NUM_SRC-1:0]             free_take,
+    input logic [   NUM_SRC-1:0][CELL_W-1:0] free_cell
 );
 
   // Bank access by the rotation
@@ -54,6 +62,85 @@ module gt_buffer_manager_checker
     a_free_range :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(group_free[g]) <= GROUP_ROWS)
     else $error("group %0d free count %0d above its rows", g, group_free[g]);
+  end
+
+  // No bank gets two accesses in one clock: each group has one writer at the write position and
+  // one reader, which never reads that position
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_bank_once
+    a_bank_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(bank_write_valid[g] && bank_read_valid[g][write_pos]))
+    else $error("group %0d bank %0d written and read on one clock", g, write_pos);
+  end
+
+  // Every cell is in exactly one place: the free list, a write-lane pool, or in use
+  logic [BUF_CELLS-1:0] pooled;
+  logic [BUF_CELLS-1:0] in_use;
+  logic                 owner_lost;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pooled <= '0;
+      in_use <= '0;
+      owner_lost <= 1'b0;
+    end else begin
+      if (ecc_fatal != '0) begin
+        owner_lost <= 1'b1;
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (refill[g]) begin
+          pooled[{GROUP_W'(g), refill_row[g]}] <= 1'b1;
+        end
+      end
+      for (int w = 0; w < NUM_PIPES; w++) begin
+        if (lane_take[w]) begin
+          pooled[lane_take_cell[w]] <= 1'b0;
+          in_use[lane_take_cell[w]] <= 1'b1;
+        end
+      end
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (free_take[s]) begin
+          in_use[free_cell[s]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_refill_owner
+    a_refill_free_cell :
+    assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
+                     refill[g] |-> !pooled[{GROUP_W'(g), refill_row[g]}] &&
+                                   !in_use[{GROUP_W'(g), refill_row[g]}])
+    else $error("group %0d free list hands out row %0d, which a pool holds or a frame uses", g,
+                refill_row[g]);
+  end
+
+  for (genvar w = 0; w < NUM_PIPES; w++) begin : g_take_owner
+    a_take_pooled_cell :
+    assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
+                     lane_take[w] |-> pooled[lane_take_cell[w]] && !in_use[lane_take_cell[w]])
+    else $error("lane %0d takes cell %0h, which is not free in its pool", w, lane_take_cell[w]);
+
+    for (genvar k = 0; k < w; k++) begin : g_pair
+      a_take_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !(lane_take[w] && lane_take[k] && (lane_take_cell[w] == lane_take_cell[k])))
+      else $error("lanes %0d and %0d take cell %0h on one clock", k, w, lane_take_cell[w]);
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_free_owner
+    a_free_used_cell :
+    assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
+                     free_take[s] |-> in_use[free_cell[s]])
+    else $error("source %0d frees cell %0h, which no frame uses", s, free_cell[s]);
+
+    for (genvar k = 0; k < s; k++) begin : g_pair
+      a_free_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !(free_take[s] && free_take[k] && (free_cell[s] == free_cell[k])))
+      else $error("sources %0d and %0d free cell %0h on one clock", k, s, free_cell[s]);
+    end
   end
 
   // Nothing accepted before initialization ends
@@ -189,5 +276,15 @@ bind gt_buffer_manager gt_buffer_manager_checker u_checker (
     .free_valid(cells.free_valid),
     .free_cells(cells.free_cells),
     .group_free(cells.group_free),
-    .ecc_fatal(ecc_fatal)
+    .ecc_fatal(ecc_fatal),
+    .lane_take({g_write[3].u_lane.take_cell, g_write[2].u_lane.take_cell,
+                g_write[1].u_lane.take_cell, g_write[0].u_lane.take_cell}),
+    .lane_take_cell({{g_write[3].u_lane.slot_group, g_write[3].u_lane.take_row},
+                     {g_write[2].u_lane.slot_group, g_write[2].u_lane.take_row},
+                     {g_write[1].u_lane.slot_group, g_write[1].u_lane.take_row},
+                     {g_write[0].u_lane.slot_group, g_write[0].u_lane.take_row}}),
+    .refill(list_pop_valid & list_pop_ready),
+    .refill_row(list_pop_row),
+    .free_take(src_valid & src_ready),
+    .free_cell(src_cell)
 );
