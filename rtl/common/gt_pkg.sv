@@ -15,6 +15,9 @@ package gt_pkg;
 `ifdef GT_LAYOUT_BUILD
   localparam int BUF_CELLS = 1024;
   localparam int FLOWS_PER_PIPE = 128;
+`elsif GT_FORMAL_BUILD
+  localparam int BUF_CELLS = 16;
+  localparam int FLOWS_PER_PIPE = 16;
 `else
   localparam int BUF_CELLS = 16384;
   localparam int FLOWS_PER_PIPE = 1024;
@@ -393,7 +396,11 @@ package gt_pkg;
 
   // Rows every group's free list keeps before the write lanes stop taking beats, so that every
   // staged beat of the four lanes finds its cell
+`ifdef GT_FORMAL_BUILD
+  localparam int FREE_FLOOR = 0;
+`else
   localparam int FREE_FLOOR = NUM_PIPES * (STAGE_BEATS + 6);
+`endif
 
   // Clocks from a verdict to its placement record at the latest, and from the last beat to the
   // enqueue of an admitted frame
