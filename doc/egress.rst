@@ -101,12 +101,16 @@ Transmit model
 --------------
 
 The model counts time in sixteenths of a byte time of the port (written
-``u`` below). The byte time ``byte_time_fs`` is converted once, by a
-sequential divider of 33 clocks run after reset and whenever the active
-bank's byte time changes, into ``rate = floor(4,096,000,000 / byte_time_fs)``
-(bytes per ns times 4,096). The scheduler commits nothing while it works.
-The byte time must lie from 62,500 to 1,048,575 fs (100GbE is 80,000 fs).
-Settings in ns are converted with this rate:
+``u`` below). After reset and whenever the active bank's byte time
+``byte_time_fs`` changes, two sequential dividers work out
+``rate = floor(4,096,000,000 / byte_time_fs)`` (bytes per ns times 4,096) in
+32 clocks, and the drain per clock ``40,000,000 / byte_time_fs = q + f /
+byte_time_fs`` as a whole part ``q`` and a remainder ``f`` in 26 clocks. The
+scheduler commits nothing while they work. The byte time must lie from 62,500
+to 1,048,575 fs (100GbE is 80,000 fs, 25GbE 320,000 fs). Settings in ns are
+converted with the rate rounded down where an overstatement would be unsafe,
+and rounded up (``rate_up``, ``rate + 1`` when the division leaves a
+remainder) where an understatement would be:
 
 .. list-table::
    :header-rows: 1
@@ -114,33 +118,42 @@ Settings in ns are converted with this rate:
 
    * - Quantity
      - Value in ``u``
-   * - drain per clock ``r``
-     - ``floor(rate * 5 / 512)``, the wire time of one 2.5 ns clock
+   * - drain of clock ``i``, ``r(i)``
+     - ``q + 1`` when the running sum of ``f`` passes ``byte_time_fs`` on
+       that clock (the sum then drops by ``byte_time_fs``), ``q`` otherwise
+   * - drain bound ``r_max``
+     - ``q + 1`` if ``f > 0``, else ``q``
    * - guard ``G``, allowance ``A``
-     - ``ceil(x_ns * rate / 256)``
+     - ``ceil(x_ns * rate_up / 256)``
    * - lead time ``P``
      - ``floor(lead_ns * rate / 256)``
    * - time to the boundary ``R``
-     - ``floor(remain_now_ns * rate / 256) - 14r``, not below 0
+     - ``floor(remain_now_ns * rate / 256) - 15 r_max``, not below 0
    * - frame ``W``
      - ``(L + overhead) * 16``, ``L`` the frame's stream bytes
 
-``R`` is taken 14 clocks of drain short to cover the pipeline from the timer's
-node time to the decision, so the model is conservative by up to 35 ns plus
+Over any ``n`` clocks the model drains ``n * 40,000,000 / byte_time_fs`` to
+within one ``u``, which is exactly the wire time that passes at every byte time
+the register accepts, so the busy time never drifts from the wire during a long
+busy stretch. The rounding of the conversions is bounded and never accumulates.
+``R`` is taken 15 clocks of drain short to cover the pipeline from the timer's
+node time to the decision, so the model is conservative by up to 37.5 ns plus
 rounding.
 
 The model keeps ``B``, the time from now until the MAC will have finished
-every committed frame if it drains at line rate. ``B`` falls by ``r`` every
-clock and never below 0. The scheduler also keeps ``Q``, the sum of ``W``
-over committed frames whose first beat the MAC has not yet taken, and the
-rewriter reports ``K``, the wire time of what the MAC has taken and not yet
-sent. The model's busy time is ``E = max(B, K + Q)``, so bytes held back by a
-MAC that does not take them keep the model from draining.
+every committed frame if it drains at line rate. ``B`` falls by ``r(i)``
+every clock and never below 0. The scheduler also keeps ``Q``, the sum of
+``W`` over committed frames whose first beat the MAC has not yet taken, and
+the rewriter reports ``K``, the wire time of what the MAC has taken and not
+yet sent. A frame leaves ``Q`` on the same clock as it enters ``K``, so it is
+never counted in both. The model's busy time is ``E = max(B, K + Q)``, so
+bytes held back by a MAC that does not take them keep the model from
+draining.
 
 A frame starts at ``S = max(A, E)`` and ends at ``S + W``. It is committed
 only if ``S + W <= R - G`` and ``S < P``. On a commit, ``B`` becomes
 ``max(B, A, K + Q) + W`` (less the drain of the two clocks it takes), and
-``Q`` grows by ``W``. The decision reads ``E`` up to five clocks old and adds
+``Q`` grows by ``W``. The decision reads ``E`` up to six clocks old and adds
 the ``W`` of every frame committed since, so it never sees less busy time
 than there is. Because the model is relative to now, a PTP step changes
 ``R`` and leaves ``B``, which is the same as moving the model by the step
@@ -156,9 +169,8 @@ known, the commit buffer holds at most two entries, the commit log holds at
 most 58 and the oldest commit is not a discard. Decisions also pause for 8
 clocks after a boundary is taken, after a forward PTP step is reported and
 after ``remain_now_ns`` jumps (rises, or falls by more than 8 ns in one
-clock), so that no decision uses a limit from before the jump. The dequeue is driven in the
-clock of the decision, from the heads shown in that clock. It goes in this
-order:
+clock), so that no decision uses a limit from before the jump. The dequeue is
+driven in the clock of the decision. It goes in this order:
 
 1. The current cycle queue ``c``, if it is not empty:
 
@@ -175,21 +187,78 @@ order:
 2. Best effort, by DWRR over classes 0 to 7, when queue ``c`` is empty or
    held. A class is eligible if its queue is not empty and its head fits.
 
-DWRR keeps a pointer ``p``, a turn flag and a deficit per class, in bytes of
-``L``:
+Deficit weighted round robin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- If ``p`` has its turn, is eligible and its head ``L <= deficit(p)``, the
-  head is sent and ``deficit(p)`` falls by ``L``.
-- Otherwise the next eligible class ``e`` is found from ``p + 1`` (from ``p``
-  when ``p`` has no turn), wrapping round to ``p`` last. ``e`` gets its turn
-  and ``deficit(e)`` grows by its quantum. If then ``L <= deficit(e)`` the
-  head is sent in the same decision. If not, the turn ends and ``p`` moves to
-  ``e + 1``.
-- A class passed over because its head does not fit keeps its deficit. A
-  class whose queue is empty has its deficit cleared.
+DWRR keeps a pointer ``p`` (a class, 0 after reset), a turn flag (clear after
+reset) and a deficit per class (0 after reset), all in bytes of ``L``, the
+frame's stream length without the overhead. The quantum of class ``k`` is
+``quantum(k)`` from the bank in force. A class is eligible in a decision when
+its queue is not empty and its head fits by the transmit model (``S + W <=
+R - G`` and ``S < P``). Each decision that reaches best effort takes exactly
+one of these steps:
 
-Quanta of at least the largest frame give one frame a decision. Smaller
-quanta cost decisions without a send.
+1. If the turn flag is set, ``p`` is eligible and its head has ``L <=
+   deficit(p)``, the head of ``p`` is sent and ``deficit(p)`` falls by ``L``.
+   The turn stays with ``p``.
+2. Otherwise the classes are searched in the order ``p + 1``, ``p + 2``, and
+   so on modulo 8, ending with ``p`` itself, or in the order ``p``, ``p + 1``,
+   and so on when the turn flag is clear. The first eligible class ``e`` gets
+   a turn and ``deficit(e)`` grows by ``quantum(e)``. If the head of ``e`` then
+   has ``L <= deficit(e)``, it is sent in the same decision, ``deficit(e)``
+   falls by ``L``, ``p`` becomes ``e`` and the turn flag is set. If not, ``p``
+   becomes ``e + 1`` modulo 8, the turn flag is cleared and nothing is sent.
+3. If no class is eligible, nothing changes.
+
+A class that is passed over in the search, because its queue is empty or its
+head does not fit by the transmit model, gets no quantum and keeps its
+deficit. Its place in the rotation is unchanged, so near the end of a cycle
+the classes with shorter heads fill the time left and a class with a long
+head is served first when its turn comes round again. A class loses its turn
+only through step 2, when its own head is not eligible or exceeds its
+deficit.
+
+A deficit is cleared only when a send leaves the class's queue empty. The
+queue counts as empty when it holds no frame on the second clock after the
+dequeue, so a frame enqueued by then keeps the deficit. No other event
+changes a deficit. A queue that reads as empty for a while without a dequeue
+keeps its deficit, and so does a class whose quantum is changed by a swap.
+
+Decisions that serve the current cycle queue (a send, or the removal of a
+stale head) leave the pointer, the turn flag and every deficit unchanged.
+Best effort is served only in a decision where queue ``c`` is empty or held,
+or where its head is found not to fit, which holds it in that same decision.
+A DetNet frame in a best-effort queue (demoted at a boundary) is served as a
+frame of that class like any other. A boundary, a PTP step and a swap leave
+the DWRR state as it is, and the rotation goes on in the next cycle from
+where it stopped.
+
+Quanta of at least the largest frame give a class at least one frame a turn.
+Smaller quanta cost decisions without a send. Over a stretch in which every
+class stays backlogged and every head fits, each class receives a share of
+the best-effort bytes equal to its quantum over the sum of the quanta, to
+within one quantum plus one largest frame per class.
+
+Decision pipeline
+~~~~~~~~~~~~~~~~~
+
+Every head is compared one clock before the decision that uses it: the
+length against the room of the transmit model and against the class's
+deficit and deficit plus quantum, and the current cycle queue's tag against
+``b mod 16``. Both best-effort searches are worked out on that clock too.
+The only queue whose head cannot be compared ahead is the one dequeued by
+the previous decision two clocks earlier (the pending queue), because its
+new head shows only on the clock of the next decision. For it the look-ahead
+keeps a choice for each value of its three flags (not empty and fits, within
+the deficit, within the deficit plus quantum, or for a cycle queue not
+empty, stale and fits), and the flags compared on the decision clock pick
+one. The order of service is exactly that of the rules above.
+
+Two effects follow, and both are covered by the model's margins. A queue
+that becomes not empty is seen by decisions from the clock after it shows
+``nonempty``. The room that a head other than the pending one is compared
+with is one clock older, which is why ``R`` is taken 15 clocks of drain
+short.
 
 Stale heads
 ~~~~~~~~~~~
@@ -290,6 +359,11 @@ Commits
 
 A sent frame's commit reaches ``commit.valid[PORT]`` 2 clocks after its
 decision, from a four-entry buffer, and is held until ``commit.ready[PORT]``.
+A decision is made only while the buffer holds at most two commits, so a
+commit is taken by the read lane no later than 4 clocks after its decision
+plus one clock for every clock that the lane holds ``ready`` low while a
+commit waits. With ``ready`` never low for more than three clocks in a row,
+that is at most 13 clocks.
 
 .. list-table::
    :header-rows: 1
@@ -456,6 +530,34 @@ Statistics
      - Rewriter (``sent_valid``), clock after the last beat of a frame that
        is not aborted is taken. Kind 0 DetNet, 1 demoted, 2 best effort.
        Bytes are ``L``.
+
+Proofs
+------
+
+Two properties of the scheduler are proved by ``make formal`` (proof
+``scheduler``, task ``bmc``) with the transmit model left free, so they hold
+whatever the model decides, and are checked as assertions in every
+simulation. The proof is bounded at 24 clocks from reset, and its task
+``cover`` shows a DetNet send from the cycle queue by the 10th clock and a
+commit waiting behind two others by the 17th. The queue manager is assumed to
+keep each head and ``nonempty`` unchanged except on the second clock after a
+dequeue of that queue, while the queue is empty, and for a cycle queue from a
+flush until the clock after ``flush_done``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - DetNet in its cycle
+     - A ``DEQ_SEND`` from a cycle queue names the current cycle queue and
+       its head carries the tag ``b mod 16``. A ``REWRITE_CYCLE`` commit
+       offered to the read lane without ``discard`` carries ``b mod 16``.
+   * - Commit reach
+     - A commit has at most two commits ahead of it when it is pushed, and
+       is taken by the read lane within 2 clocks of the clock after its push
+       plus the clocks that ``ready`` was low meanwhile.
 
 Where requests meet
 -------------------
