@@ -11,6 +11,7 @@ proofs=(
   "fifo flop_d3" "fifo flop_d4" "fifo ram_d2" "fifo ram_d4" "fifo ram_d5"
   "rmw_pipe d4_steal0" "rmw_pipe d4_steal2" "rmw_pipe d8_steal3"
   "secded w4" "secded w14" "secded w16" "secded w52" "secded w64"
+  "buffer free_list_s2" "buffer free_list_s3" "buffer read_position"
   "scheduler bmc" "scheduler cover"
 )
 

@@ -386,11 +386,10 @@ package gt_pkg;
   localparam int LAT_WFRAME = 2;
   localparam int LAT_DECISION = 8;
 
-  // Write-lane staging: beats and frames held, span that forces the oldest short frame, open
-  // slots its history may refuse a short frame, and clocks after its verdict, before it is forced
+  // Write-lane staging: beats and frames held, open slots its history may refuse a short frame,
+  // and clocks after its verdict, before it is forced
   localparam int STAGE_BEATS = 32;
   localparam int STAGE_FRAMES = 32;
-  localparam int FORCE_SPAN = 24;
   localparam int WAIT_LIMIT = 5;
   localparam int AGE_LIMIT = 12;
 
