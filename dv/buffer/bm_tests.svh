@@ -869,6 +869,38 @@
       read_queue("round robin, saturation", queue_id(0, 1'b1, cls), 64);
     read_rest("round robin, saturation");
 
+    // One 64-byte DetNet frame and one 960-byte best-effort frame in every 16 clocks at full pipe
+    // rate, so each short frame's natural slot repeats its phase. The lane may idle up to three
+    // slots for each short frame, so the pipe keeps at least 16 beats in 19 clocks.
+    clear_placement_counts();
+    for (int i = 0; i < rounds; i++) begin
+      for (int w = 0; w < NUM_PIPES; w++) begin
+        bm_frame frame;
+        frame = make_frame(w, 0, MIN_FRAME_BYTES, ROUTE_SEND);
+        frame.queue = detnet_q;
+        frame.aim_phase = (16 - 4 * w) % 16;
+        gen_q[w].push_back(frame);
+        frame = make_frame(w, 1 + w % 3, 15 * BEAT_BYTES, ROUTE_RELEASE);
+        frame.aim_phase = -1;
+        gen_q[w].push_back(frame);
+      end
+    end
+    begin
+      longint start;
+      start = cycle;
+      store_all("short and 15-beat frames at full rate");
+      for (int w = 0; w < NUM_PIPES; w++) begin
+        $display("[%0d] short and 15-beat frames at full rate pipe %0d: %0d beats in %0d clocks",
+                 cycle, w, in_beats[w], cycle - start);
+        check(in_beats[w] * 19 >= (in_beats[w] + in_stall_clocks[w]) * 16 - 19 * 64,
+              $sformatf("pipe %0d took %0d beats with ready low on %0d clocks, below 16 in 19",
+                        w, in_beats[w], in_stall_clocks[w]));
+      end
+    end
+    check_forced("short and 15-beat frames at full rate", 1);
+    read_queue("short and 15-beat frames at full rate", detnet_q, 64);
+    read_rest("short and 15-beat frames at full rate");
+
     // One DetNet and three best-effort frames for port 0 per period, at the four positions of one
     // window
     clear_placement_counts();

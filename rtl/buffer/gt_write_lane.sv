@@ -125,7 +125,6 @@ module gt_write_lane
   logic [SLOT_W-1:0] head_slot;
   logic [RING_W:0] oldest_beat;
   logic [RING_W:0] span;
-  logic span_over;
 
   // Short run in progress
   logic run_active;
@@ -271,7 +270,6 @@ module gt_write_lane
                      slot_first[head_slot]};
     end
     span = ring_wr - oldest_beat;
-    span_over = (span > (RING_W + 1)'(FORCE_SPAN));
   end
 
   // Decide which decided short frames may start in this slot
@@ -290,7 +288,7 @@ module gt_write_lane
       refused[e] = fits[e] && in_history;
       short_ready[e] = slot_valid[e] && slot_decided[e] && slot_admit[e] && is_short &&
           !slot_done[e] && fits[e] &&
-          (!in_history || slot_forced[e] || (span_over && (SLOT_W'(e) == head_slot)));
+          (!in_history || slot_forced[e]);
     end
   end
 
@@ -522,17 +520,18 @@ module gt_write_lane
         end
       end
 
-      // Force a decided short frame once its history has refused it WAIT_LIMIT open slots, or
-      // AGE_LIMIT clocks after its verdict
+      // Force a decided short frame once its history has refused it at WAIT_LIMIT open slots, or
+      // once AGE_LIMIT open slots have passed since its verdict. Slots that continue a frame do not
+      // count, so a wait behind an older long frame forces nothing.
       for (int e = 0; e < STAGE_FRAMES; e++) begin
-        if (slot_decided[e] && !slot_done[e]) begin
+        if (slot_decided[e] && !slot_done[e] && !run_active && !long_active) begin
           if (slot_age[e] != AGE_W'(AGE_LIMIT)) begin
             slot_age[e] <= slot_age[e] + 1'b1;
           end
           if (slot_age[e] >= AGE_W'(AGE_LIMIT - 1)) begin
             slot_forced[e] <= 1'b1;
           end
-          if (refused[e] && !run_active && !long_active) begin
+          if (refused[e]) begin
             if (slot_wait[e] != WAIT_W'(WAIT_LIMIT)) begin
               slot_wait[e] <= slot_wait[e] + 1'b1;
             end
