@@ -179,13 +179,16 @@ A slot is open when no frame is being continued in it. A decided short frame
 is refused by its history at an open slot whose position fits its beats and
 whose phase is in its queue's history. It becomes forced
 
-* after its history has refused it at five open slots (``WAIT_LIMIT``),
-* ``AGE_LIMIT`` (12) clocks after its verdict reached the lane, or
-* while it is the oldest unwritten frame and the staging buffer spans more
-  than ``FORCE_SPAN`` (24) beats.
+* after its history has refused it at five open slots (``WAIT_LIMIT``), or
+* once ``AGE_LIMIT`` (12) open slots have passed since its verdict reached
+  the lane.
 
 A forced frame ignores the history and starts at the first open slot where
-it fits and is the oldest frame that may start.
+it fits and is the oldest frame that may start. Slots that continue a frame
+do not count towards either limit, so a short frame that waits behind an
+older long frame is not forced by that wait. A full staging buffer forces
+nothing. It drops ``tready`` instead, so a pipe whose pattern leaves
+ineligible slots runs a little slower rather than losing the spread.
 
 On an idle lane a decided short frame is never forced. At most three fit
 slots in a row can have a phase in its history, so the fourth is eligible.
@@ -193,9 +196,9 @@ A short frame therefore waits on an idle lane at most three slots for one
 beat, five slots for two beats and seven slots for three beats (from position
 2, two positions that do not fit, then the history at positions 0 and 1, two
 more that do not fit, and the history again at position 0). That is three
-refusals and seven clocks at most, below both limits. The age limit is what
-bounds the wait when other frames take the slots. Because verdicts come in
-frame order, a frame is forced by age no earlier than every older frame.
+refusals and seven open slots at most, below both limits. Every decided
+frame counts the same open slots, and verdicts come in frame order, so a
+frame is forced by age no earlier than every older frame.
 
 Every short frame start updates its queue's history, forced or not, and
 long frames do not. Without forced starts, any four consecutive short frames
@@ -222,25 +225,46 @@ headroom of the buffer accounts (cells in neither a reserve nor the shared
 pool) to at least 4 x ``FREE_FLOOR`` cells plus the cells of the frames in
 flight, or the lanes stop taking beats while the accounts show room.
 
-The lane sustains one beat a clock for back-to-back frames of any mix, one
-64-byte frame a clock included (``bm_line_rate``), because a slot idles only
-where no staged beat may go and the span stays near the verdict latency.
-Back-to-back three-beat frames alone are the exception. A cell takes one of
-them, so the lane writes three beats in every four clocks and ``tready``
-drops once the span is full. That is 0.25 frames a clock on one pipe, above
-the 0.199 that one port takes at 129 to 192 bytes.
+The lane writes one beat a clock for back-to-back frames of one to three
+beats of any one length, for long frames, and for mixes in which a slot
+never idles, one 64-byte frame a clock included (``bm_line_rate``). A slot
+idles when the oldest waiting short frame is refused there and nothing
+younger may start, at most three slots for each short frame. These are the
+rates that remain below one beat a clock:
+
+* Back-to-back three-beat frames alone. A cell takes one of them, so the lane
+  writes three beats in every four clocks, 0.25 frames a clock, above the
+  0.199 that one port takes at 129 to 192 bytes.
+* Three-beat and two-beat frames alternating. Position 3 of a three-beat
+  frame's cell can take neither, so the lane writes five beats in six
+  clocks.
+* A short frame and a long frame that fill every 16 clocks exactly (for
+  example a 64-byte frame and a 960-byte frame). Every short frame's natural
+  slot repeats the phase of the one before, so it waits one slot, and the
+  pipe runs at 16 beats in 17 clocks (``bm_adversarial``). It never runs
+  below 16 beats in 19 clocks.
+
+In each case ``tready`` drops once the span is full, and no frame is lost.
 
 Bound on the wait
 ~~~~~~~~~~~~~~~~~
 
 Write ``V`` for the clock a frame's verdict reaches the lane (``LAT_DECISION +
-2`` clocks after its last beat). Every frame that is older than a short frame
-X was decided before it, so from ``V + AGE_LIMIT`` every older short frame
-and X itself is forced. From then on, in every window the slots at positions where
-X fits (at least two) go to X or to older frames, because a younger frame
-started at a position where X does not fit ends inside that cell. The
-older frames hold at most ``STAGE_BEATS - 1`` beats, so X's last beat is
-written by ``V + 12 + 2 x (STAGE_BEATS + 2) = V + 80``. A long frame's last
+2`` clocks after its last beat), and X for a short frame. Every slot after V
+until X starts is one of these:
+
+* a slot that writes a beat of a frame older than X, at most
+  ``STAGE_BEATS - 1`` of them, because those beats are all staged,
+* an open slot before X is forced, at most ``AGE_LIMIT`` of them,
+* a slot that continues a younger short frame which started at such an open
+  slot, at most two for each,
+* after X is forced, at most three slots until a position where X fits.
+
+So X's last beat is written by ``V + 31 + 12 + 24 + 3 + 3 = V + 73``, within
+the ``PLACE_LIMIT`` (81) that admission waits for, including the clocks from
+plan to record. A younger frame that starts at a position where X does not
+fit ends inside that cell, so it never covers a position where X fits. Younger
+long frames never start while X waits. A long frame's last
 beat is written at most ``STAGE_BEATS + 3`` clocks after it is accepted. The
 free-list floor keeps a cell in every pool whenever a staged frame needs one,
 because a pool is refilled in each window of its group as fast as that window
