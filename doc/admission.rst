@@ -159,11 +159,36 @@ account can be negative for a while, because a short frame is charged before
 its cell is allocated and a long frame is charged more cells than it may take.
 
 Allocations reported on ``cell_event`` on clock t are added to the in-flight
-account at the end of clock t + 1. A short frame's cell is allocated after its
-verdict and before its enqueue. Frees reported on clock t are taken from
+account at the end of clock t + 1. Frees reported on clock t are taken from
 the account that ``free_acct`` names at the end of clock t + 1. A free of a
 shared cell is taken from ``S`` and from ``C[port][cls]``. A check on clock t
 therefore sees allocations and frees reported up to clock t - 2.
+
+The table follows one frame from its first cell to its last free. Every step
+moves cells between accounts, so the accounts always add up to the cells
+reported allocated less the cells reported freed.
+
+=====================================  ============================================
+Step                                   Accounts
+=====================================  ============================================
+Long frame's cell written, before      In flight + 1 for each cell
+its check
+Check on clock D + 1, any verdict      In flight - c, frame's account + c
+Refusal, end of D + 2                  Frame's account - c, in flight + c
+Refused long frame's cells released    In flight - 1 for each cell
+Short frame's cell written after its   In flight + 1
+verdict, before its enqueue
+Enqueue on clock E, end of E + 1       Frame's account - (c - a), in flight + (c - a)
+Read lane or reclaim frees a cell      The account of the commit or reclaim - 1
+=====================================  ============================================
+
+The frame's account is ``R[p]`` for a DetNet frame and both ``S`` and
+``C[p][b]`` for a best-effort frame. Demotion and reclaim moves are described
+below. The in-flight account is therefore the cells of frames not yet checked,
+plus, for each checked frame not yet enqueued or released, the cells it has
+taken less its charge ``c``. Because ``c - a`` is never more than one, it
+can be negative by at most one cell for each frame between its check and its
+enqueue.
 
 Account moves
 -------------
