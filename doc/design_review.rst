@@ -102,8 +102,10 @@ Second review
        so that every frame lands in one bank. The port's read lane reads that
        bank three times in 16 clocks, below the arrival rate.
      - High
-     - None yet. A bank can be read three times in 16 clocks, and at one frame a clock a write lane has no free slot to move a frame to another bank. The buffer manager specification states the bound. DetNet at 50 % in 64-byte frames fits it, best effort at line rate in one bank does not. Open.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``0
+     - Short frames are held until their verdict and placed by a history of
+       their queue's last three banks from each lane (see the review of the
+       write placement below).
+     - ``bm_same_slot``, ``bm_one_group``, ``bm_adversarial``
    * - 11
      - A pipe sending 480-byte frames keeps using two groups, one group runs
        dry while the accounts show room, and a frame whose last beats were
@@ -138,3 +140,78 @@ Second review
      - High
      - A detached list is merged into its class queue one descriptor at a time through the normal tail block, so only full blocks reach the block memory.
      - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``5
+
+Review of the write placement
+-----------------------------
+
+The write placement was changed so that short frames are spread over the
+banks by queue, and the change was reviewed twice: the plan by a reviewer
+with only the requirements and the plan, then the buffer manager and
+admission specifications by another.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 16
+     - Forcing a slot whenever a short frame waits restores the fixed
+       placement, so the case of row 10 is unchanged at low load.
+     - High
+     - A short frame that its history refuses waits and the slot idles. It
+       is forced only after five refusals or twelve open slots.
+     - ``bm_adversarial`` (round robin at low load, no forced start)
+   * - 17
+     - Spreading by port lets one cycle queue's 64-byte frames sit in one
+       bank while best effort takes the other three positions.
+     - High
+     - The history is kept per queue, and the verdict names the queue.
+       Refused short frames take no cell.
+     - ``bm_adversarial`` (DetNet and best effort by phase)
+   * - 18
+     - 133-byte frames of three beats, all starting in one bank, hold the
+       port to 92 % of line rate.
+     - Medium
+     - Frames of up to three beats are short, fit one cell and are spread.
+     - ``bm_adversarial`` (133-byte frames at one phase)
+   * - 19
+     - A long frame's cell count depends on its write slot, so a flow at its
+       exact contract is dropped or not by timing.
+     - Medium
+     - Budgets, contracts and the reserve charge the length-only count. The
+       accounts count the cells taken, corrected at the enqueue.
+     - ``adm_random`` (length-only charge and enqueue correction),
+       ``bm_random`` (cells taken never above the length-only count)
+   * - 20
+     - A 64-byte frame and a 960-byte frame filling every 16 clocks at full
+       pipe rate: each short frame's natural slot repeats its phase, it
+       waits past five fit slots behind the long frame and is forced into
+       one bank on every lane.
+     - High
+     - Waits are counted only on open slots (not behind an older long
+       frame), and a full staging buffer drops ``tready`` instead of forcing
+       a slot. The pipe then runs at 16 beats in 17 clocks for this
+       pattern, and nothing is forced.
+     - ``bm_adversarial`` (short and 15-beat frames at full rate)
+   * - 21
+     - Three-beat and two-beat frames alternating leave position 3 of every
+       three-beat frame's cell empty, so the lane writes five beats in six
+       clocks.
+     - Medium
+     - None. A short frame fits one cell. The buffer manager specification
+       states the rates that stay below one beat a clock.
+     - Stated limit, not tested
+   * - 22
+     - An admitted frame's cells were counted in flight and in its own
+       account between its check and its enqueue, so the accounts did not
+       add up to the cells allocated.
+     - Medium
+     - The check moves the length-only charge out of the in-flight account,
+       and the enqueue moves the excess back. The admission specification
+       lists the account of a cell at every step.
+     - ``adm_random`` and the admission checker's cell conservation
+
