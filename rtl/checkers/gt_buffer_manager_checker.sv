@@ -74,14 +74,14 @@ module gt_buffer_manager_checker
   end
 
   // Every cell is in exactly one place: the free list, a write-lane pool, or in use
-  logic [BUF_CELLS-1:0] pooled;
-  logic [BUF_CELLS-1:0] in_use;
-  logic                 owner_lost;
+  logic pooled[BUF_CELLS];
+  logic in_use[BUF_CELLS];
+  logic owner_lost;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pooled <= '0;
-      in_use <= '0;
+      pooled <= '{default: 1'b0};
+      in_use <= '{default: 1'b0};
       owner_lost <= 1'b0;
     end else begin
       if (ecc_fatal != '0) begin
