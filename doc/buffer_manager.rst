@@ -523,6 +523,40 @@ lowest group index takes it, and in a free list the first half before the
 second. For data, the bits are those of the first 64-bit lane. A new request
 replaces an armed one.
 
+Properties checked
+------------------
+
+The bound checker asserts these in every simulation, and the formal proofs
+(``make formal``) prove the first two at a small size with no depth bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Property
+     - Checked by
+   * - No bank gets two accesses in one clock: a read lane never reads the
+       position its group is written at.
+     - ``a_bank_once``, and the ``read_position`` proof of one read lane
+       with two contexts
+   * - A free list hands out only rows that are free, and its count equals
+       the rows it holds.
+     - ``free_list_s2`` and ``free_list_s3`` proofs (four rows, two or three
+       free sources)
+   * - No cell is both free and in use: a refill takes only a cell that no
+       pool holds and no frame uses, a write lane takes only a cell of its
+       pool, and a free returns only a cell in use.
+     - ``a_refill_free_cell``, ``a_take_pooled_cell``, ``a_free_used_cell``
+   * - No cell is lost or duplicated: two lanes never take one cell and two
+       sources never free one cell on the same clock, and the free counts
+       plus the cells reported held equal ``BUF_CELLS``.
+     - ``a_take_once``, ``a_free_once``, ``a_cells_conserved``
+
+The ownership of cells across the write lanes, read lanes and reclaim walker
+is checked in simulation only. A proof of the whole unit at a small size was
+not run, because the proof tools do not reach a verdict on it in the time
+given to a proof.
+
 Requests that meet
 ------------------
 
