@@ -553,9 +553,7 @@ The bound checker asserts these in every simulation, and the formal proofs
      - ``a_take_once``, ``a_free_once``, ``a_cells_conserved``
 
 The ownership of cells across the write lanes, read lanes and reclaim walker
-is checked in simulation only. A proof of the whole unit at a small size was
-not run, because the proof tools do not reach a verdict on it in the time
-given to a proof.
+is checked in simulation only. No proof of the whole unit has been run.
 
 Requests that meet
 ------------------
