@@ -34,8 +34,9 @@ Ports
        same beats through ``mon``.
    * - ``store``
      - ``gt_store_if.buffer``
-     - Stored frames (``frame_valid``, ``frame``) to admission, verdicts
-       (``verdict_valid``, ``release_frame``) back.
+     - Frame ends (``frame_valid``) and placement records (``place_valid``,
+       ``place_release``, ``place``) to admission, verdicts
+       (``verdict_valid``, ``release_frame``, ``verdict_queue``) back.
    * - ``cells``
      - ``gt_cell_event_if.buffer``
      - Allocations per write lane, frees per source with their account, free

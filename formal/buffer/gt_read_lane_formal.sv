@@ -5,17 +5,17 @@ module gt_read_lane_formal
 #(
     parameter int NUM_CTX = 2
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      init_done,
-    input logic                                      commit_valid,
-    input commit_t                                   commit_in,
-    input logic [BEATS_PER_CELL-1:0][BEAT_STORE_W-1:0] read_code,
-    input logic [CELL_W-1:0]                         link_read_cell,
-    input logic                                      link_read_fatal,
-    input logic                                      discard_ready,
-    input logic                                      free_ready,
-    input logic                                      out_ready
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           init_done,
+    input logic                                           commit_valid,
+    input commit_t                                        commit_in,
+    input logic    [BEATS_PER_CELL-1:0][BEAT_STORE_W-1:0] read_code,
+    input logic    [        CELL_W-1:0]                   link_read_cell,
+    input logic                                           link_read_fatal,
+    input logic                                           discard_ready,
+    input logic                                           free_ready,
+    input logic                                           out_ready
 );
 
   logic [3:0] phase;

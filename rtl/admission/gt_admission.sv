@@ -146,20 +146,20 @@ module gt_admission
     logic [FRAME_CELLS_W-1:0] cells;
   } hold_t;
 
-  logic         [ ENQ_RING_W-1:0]                                          enq_time;
-  logic         [ ENQ_RING_W-1:0]                                          due_index;
-  logic         [  NUM_PIPES-1:0][  ENQ_RING-1:0]                          enq_due_q;
-  hold_t        [  NUM_PIPES-1:0]                                          hold_in;
-  hold_t        [  NUM_PIPES-1:0]                                          hold_out;
-  logic         [  NUM_PIPES-1:0]                                          enq_due;
-  logic         [  NUM_PIPES-1:0]                                          enq_fire;
-  logic         [  NUM_PIPES-1:0]                                          place_ready;
-  logic         [  NUM_PIPES-1:0]                                          place_held;
-  wframe_t      [  NUM_PIPES-1:0]                                          place_head;
+  logic    [ENQ_RING_W-1:0]                              enq_time;
+  logic    [ENQ_RING_W-1:0]                              due_index;
+  logic    [ NUM_PIPES-1:0][               ENQ_RING-1:0] enq_due_q;
+  hold_t   [ NUM_PIPES-1:0]                              hold_in;
+  hold_t   [ NUM_PIPES-1:0]                              hold_out;
+  logic    [ NUM_PIPES-1:0]                              enq_due;
+  logic    [ NUM_PIPES-1:0]                              enq_fire;
+  logic    [ NUM_PIPES-1:0]                              place_ready;
+  logic    [ NUM_PIPES-1:0]                              place_held;
+  wframe_t [ NUM_PIPES-1:0]                              place_head;
 
   // Records held per lane, seen only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [  NUM_PIPES-1:0][$clog2(PLACE_DEPTH + 1)-1:0]            place_count;
+  logic    [ NUM_PIPES-1:0][$clog2(PLACE_DEPTH + 1)-1:0] place_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Return alpha times the free shared cells, with alpha a power of two
@@ -536,7 +536,8 @@ module gt_admission
     // Enqueues give back what the length-only charge held beyond the cells taken
     for (int k = 0; k < NUM_PIPES; k++) begin
       logic signed [ACCT_W-1:0] excess;
-      excess = enq_fire[k] ? $signed(ACCT_W'(hold_out[k].cells) - ACCT_W'(place_head[k].cells)) : '0;
+      excess = enq_fire[k] ? $signed(ACCT_W'(hold_out[k].cells) - ACCT_W'(place_head[k].cells)) :
+          '0;
       delta_inflight = delta_inflight + excess;
       if (!hold_out[k].detnet) begin
         delta_shared = delta_shared - excess;
@@ -657,7 +658,7 @@ module gt_admission
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      enq_time <= '0;
+      enq_time  <= '0;
       enq_due_q <= '0;
     end else begin
       enq_time <= enq_time + 1'b1;
@@ -699,7 +700,7 @@ module gt_admission
         .count(place_count[k])
     );
 
-    assign enq_due[k] = enq_due_q[k][due_index];
+    assign enq_due[k]  = enq_due_q[k][due_index];
     assign enq_fire[k] = enq_due[k] && place_held[k];
   end
 

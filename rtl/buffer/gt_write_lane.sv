@@ -76,149 +76,149 @@ module gt_write_lane
 
   // Only the port and class of tuser are kept here
   /* verilator lint_off UNUSEDSIGNAL */
-  in_user_t user;
+  in_user_t                                                    user;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Staged frames, in arrival order
-  logic     [STAGE_FRAMES-1:0]                    slot_valid;
-  logic     [STAGE_FRAMES-1:0][       RING_W-1:0] slot_first;
-  logic     [STAGE_FRAMES-1:0][      COUNT_W-1:0] slot_beats;
-  logic     [STAGE_FRAMES-1:0]                    slot_last;
-  logic     [STAGE_FRAMES-1:0]                    slot_long;
-  logic     [STAGE_FRAMES-1:0]                    slot_decided;
-  logic     [STAGE_FRAMES-1:0]                    slot_admit;
-  logic     [STAGE_FRAMES-1:0]                    slot_done;
-  logic     [STAGE_FRAMES-1:0]                    slot_forced;
-  logic     [STAGE_FRAMES-1:0][       WAIT_W-1:0] slot_wait;
-  logic     [STAGE_FRAMES-1:0][        AGE_W-1:0] slot_age;
-  qid_t     [STAGE_FRAMES-1:0]                    slot_queue;
-  history_t [STAGE_FRAMES-1:0]                    slot_history;
-  wframe_t  [STAGE_FRAMES-1:0]                    slot_record;
-  logic     [STAGE_FRAMES-1:0][       PORT_W-1:0] slot_port;
-  logic     [STAGE_FRAMES-1:0][   BE_CLASS_W-1:0] slot_cls;
-  logic     [       SLOT_W:0]                     alloc_ptr;
-  logic     [       SLOT_W:0]                     retire_ptr;
-  logic     [       SLOT_W:0]                     verdict_ptr;
-  logic     [       SLOT_W:0]                     plan_head;
-  logic     [       SLOT_W:0]                     oldest_open;
-  logic     [   SLOT_W-1:0]                       arrive_slot;
-  logic                                           arriving;
-  logic     [       RING_W:0]                     ring_wr;
-  logic     [NUM_QUEUES-1:0][HISTORY-1:0]         queue_valid;
-  logic     [NUM_QUEUES-1:0][HISTORY-1:0][3:0]    queue_phase;
+  logic         [ STAGE_FRAMES-1:0]                            slot_valid;
+  logic         [ STAGE_FRAMES-1:0][    RING_W-1:0]            slot_first;
+  logic         [ STAGE_FRAMES-1:0][   COUNT_W-1:0]            slot_beats;
+  logic         [ STAGE_FRAMES-1:0]                            slot_last;
+  logic         [ STAGE_FRAMES-1:0]                            slot_long;
+  logic         [ STAGE_FRAMES-1:0]                            slot_decided;
+  logic         [ STAGE_FRAMES-1:0]                            slot_admit;
+  logic         [ STAGE_FRAMES-1:0]                            slot_done;
+  logic         [ STAGE_FRAMES-1:0]                            slot_forced;
+  logic         [ STAGE_FRAMES-1:0][    WAIT_W-1:0]            slot_wait;
+  logic         [ STAGE_FRAMES-1:0][     AGE_W-1:0]            slot_age;
+  qid_t         [ STAGE_FRAMES-1:0]                            slot_queue;
+  history_t     [ STAGE_FRAMES-1:0]                            slot_history;
+  wframe_t      [ STAGE_FRAMES-1:0]                            slot_record;
+  logic         [ STAGE_FRAMES-1:0][    PORT_W-1:0]            slot_port;
+  logic         [ STAGE_FRAMES-1:0][BE_CLASS_W-1:0]            slot_cls;
+  logic         [         SLOT_W:0]                            alloc_ptr;
+  logic         [         SLOT_W:0]                            retire_ptr;
+  logic         [         SLOT_W:0]                            verdict_ptr;
+  logic         [         SLOT_W:0]                            plan_head;
+  logic         [         SLOT_W:0]                            oldest_open;
+  logic         [       SLOT_W-1:0]                            arrive_slot;
+  logic                                                        arriving;
+  logic         [         RING_W:0]                            ring_wr;
+  logic         [   NUM_QUEUES-1:0][   HISTORY-1:0]            queue_valid;
+  logic         [   NUM_QUEUES-1:0][   HISTORY-1:0][      3:0] queue_phase;
 
   // This clock's arrival
-  logic fire;
-  logic first_beat;
+  logic                                                        fire;
+  logic                                                        first_beat;
 
   // This clock's slot
-  logic [3:0] slot_phase;
-  logic [POS_W-1:0] slot_pos;
-  logic [GROUP_W-1:0] slot_group;
-  logic [GROUP_W-1:0] owned_group;
-  logic [STAGE_FRAMES-1:0] fits;
-  logic [STAGE_FRAMES-1:0] refused;
-  logic [STAGE_FRAMES-1:0] short_ready;
-  logic [STAGE_FRAMES-1:0] rotated;
-  logic pick_found;
-  logic [SLOT_W-1:0] pick;
-  logic [SLOT_W-1:0] head_slot;
-  logic [RING_W:0] oldest_beat;
-  logic [RING_W:0] span;
+  logic         [              3:0]                            slot_phase;
+  logic         [        POS_W-1:0]                            slot_pos;
+  logic         [      GROUP_W-1:0]                            slot_group;
+  logic         [      GROUP_W-1:0]                            owned_group;
+  logic         [ STAGE_FRAMES-1:0]                            fits;
+  logic         [ STAGE_FRAMES-1:0]                            refused;
+  logic         [ STAGE_FRAMES-1:0]                            short_ready;
+  logic         [ STAGE_FRAMES-1:0]                            rotated;
+  logic                                                        pick_found;
+  logic         [       SLOT_W-1:0]                            pick;
+  logic         [       SLOT_W-1:0]                            head_slot;
+  logic         [         RING_W:0]                            oldest_beat;
+  logic         [         RING_W:0]                            span;
 
   // Short run in progress
-  logic run_active;
-  logic [1:0] run_left;
-  logic [RING_W-1:0] run_beat;
-  logic [ROW_W-1:0] run_row;
+  logic                                                        run_active;
+  logic         [              1:0]                            run_left;
+  logic         [       RING_W-1:0]                            run_beat;
+  logic         [        ROW_W-1:0]                            run_row;
 
   // Long frame in progress
-  logic long_active;
-  logic [SLOT_W-1:0] long_slot;
-  logic [COUNT_W-1:0] long_taken;
-  logic [RING_W-1:0] long_beat;
-  logic [3:0] long_phase;
-  logic long_overflow;
-  logic [ROW_W-1:0] cur_row;
-  logic head_open;
-  wframe_t long_record;
-  logic long_staged;
-  logic long_last;
+  logic                                                        long_active;
+  logic         [       SLOT_W-1:0]                            long_slot;
+  logic         [      COUNT_W-1:0]                            long_taken;
+  logic         [       RING_W-1:0]                            long_beat;
+  logic         [              3:0]                            long_phase;
+  logic                                                        long_overflow;
+  logic         [        ROW_W-1:0]                            cur_row;
+  logic                                                        head_open;
+  wframe_t                                                     long_record;
+  logic                                                        long_staged;
+  logic                                                        long_last;
 
   // This clock's plan
-  logic start_short;
-  logic start_long;
-  logic plan_beat;
-  logic plan_drop;
-  logic [RING_W-1:0] plan_ring;
-  logic new_cell;
-  logic take_cell;
-  logic want_link;
-  logic [ROW_W-1:0] take_row;
-  logic [ROW_W-1:0] beat_row;
-  logic frame_end;
-  qid_t start_queue;
-  history_t start_history;
+  logic                                                        start_short;
+  logic                                                        start_long;
+  logic                                                        plan_beat;
+  logic                                                        plan_drop;
+  logic         [       RING_W-1:0]                            plan_ring;
+  logic                                                        new_cell;
+  logic                                                        take_cell;
+  logic                                                        want_link;
+  logic         [        ROW_W-1:0]                            take_row;
+  logic         [        ROW_W-1:0]                            beat_row;
+  logic                                                        frame_end;
+  qid_t                                                        start_queue;
+  history_t                                                    start_history;
 
   // Pools, one per group
-  logic [NUM_GROUPS-1:0][POOL_DEPTH-1:0][ROW_W-1:0] pool_row;
-  logic [NUM_GROUPS-1:0][POOL_PTR_W-1:0] pool_head;
-  logic [NUM_GROUPS-1:0][POOL_PTR_W-1:0] pool_tail;
-  logic [NUM_GROUPS-1:0][ROW_W-1:0] pool_first;
-  logic [NUM_GROUPS-1:0] pool_pop;
-  logic [NUM_GROUPS-1:0] pool_push;
-  logic [NUM_GROUPS-1:0] pool_has;
+  logic         [   NUM_GROUPS-1:0][POOL_DEPTH-1:0][ROW_W-1:0] pool_row;
+  logic         [   NUM_GROUPS-1:0][POOL_PTR_W-1:0]            pool_head;
+  logic         [   NUM_GROUPS-1:0][POOL_PTR_W-1:0]            pool_tail;
+  logic         [   NUM_GROUPS-1:0][     ROW_W-1:0]            pool_first;
+  logic         [   NUM_GROUPS-1:0]                            pool_pop;
+  logic         [   NUM_GROUPS-1:0]                            pool_push;
+  logic         [   NUM_GROUPS-1:0]                            pool_has;
 
   // Write pipeline: plan, staging read, bank write
-  logic stage_wr_valid;
-  logic [RING_W-1:0] stage_wr_index;
-  logic [DATA_W-1:0] stage_wr_data;
-  logic [BEAT_STORE_W-1:0] stage_wr_code;
-  logic plan_valid;
-  logic [ROW_W-1:0] plan_row;
-  logic plan_link;
-  logic [CELL_W-1:0] plan_link_cell;
-  logic [RING_W-1:0] plan_index;
-  logic [BEAT_STORE_W-1:0] stage_rd_code;
-  logic ready_q;
-  logic ready_next;
+  logic                                                        stage_wr_valid;
+  logic         [       RING_W-1:0]                            stage_wr_index;
+  logic         [       DATA_W-1:0]                            stage_wr_data;
+  logic         [ BEAT_STORE_W-1:0]                            stage_wr_code;
+  logic                                                        plan_valid;
+  logic         [        ROW_W-1:0]                            plan_row;
+  logic                                                        plan_link;
+  logic         [       CELL_W-1:0]                            plan_link_cell;
+  logic         [       RING_W-1:0]                            plan_index;
+  logic         [ BEAT_STORE_W-1:0]                            stage_rd_code;
+  logic                                                        ready_q;
+  logic                                                        ready_next;
 
   // Frame-end pulse
-  logic [LAT_WFRAME-1:0] end_q;
+  logic         [   LAT_WFRAME-1:0]                            end_q;
 
   // Long-frame cell list and verdicts
-  logic [CELL_W-1:0] list_cell[LIST_DEPTH];
-  logic [LIST_PTR_W-1:0] list_wr_ptr;
-  logic [LIST_PTR_W-1:0] list_rd_ptr;
-  logic [LIST_CNT_W-1:0] list_count;
-  logic [LIST_CNT_W-1:0] list_count_next;
-  logic list_push;
-  logic [FRAME_CELLS_W:0] list_pop_count;
-  frame_entry_t frame_entry[FRAME_DEPTH];
-  logic [FRAME_PTR_W-1:0] frame_wr_ptr;
-  logic [FRAME_PTR_W-1:0] frame_rd_ptr;
-  logic [FRAME_CNT_W-1:0] frame_count;
-  logic [FRAME_CNT_W-1:0] frame_count_next;
-  logic frame_push;
-  logic [1:0] frame_pop;
-  logic [FRAME_DEPTH-1:0] verdict_release;
-  logic [FRAME_PTR_W-1:0] verdict_wr_ptr;
-  logic [FRAME_CNT_W-1:0] verdict_count;
-  logic long_verdict;
-  logic long_refused;
-  logic releasing;
-  logic [FRAME_CELLS_W-1:0] release_left;
-  logic release_start;
-  logic release_active;
-  logic [FRAME_CELLS_W-1:0] release_remaining;
-  frame_entry_t head_frame;
-  logic [FRAME_CELLS_W-1:0] second_cells;
-  logic head_decided;
-  logic second_accepted;
+  logic         [       CELL_W-1:0]                            list_cell         [ LIST_DEPTH];
+  logic         [   LIST_PTR_W-1:0]                            list_wr_ptr;
+  logic         [   LIST_PTR_W-1:0]                            list_rd_ptr;
+  logic         [   LIST_CNT_W-1:0]                            list_count;
+  logic         [   LIST_CNT_W-1:0]                            list_count_next;
+  logic                                                        list_push;
+  logic         [  FRAME_CELLS_W:0]                            list_pop_count;
+  frame_entry_t                                                frame_entry       [FRAME_DEPTH];
+  logic         [  FRAME_PTR_W-1:0]                            frame_wr_ptr;
+  logic         [  FRAME_PTR_W-1:0]                            frame_rd_ptr;
+  logic         [  FRAME_CNT_W-1:0]                            frame_count;
+  logic         [  FRAME_CNT_W-1:0]                            frame_count_next;
+  logic                                                        frame_push;
+  logic         [              1:0]                            frame_pop;
+  logic         [  FRAME_DEPTH-1:0]                            verdict_release;
+  logic         [  FRAME_PTR_W-1:0]                            verdict_wr_ptr;
+  logic         [  FRAME_CNT_W-1:0]                            verdict_count;
+  logic                                                        long_verdict;
+  logic                                                        long_refused;
+  logic                                                        releasing;
+  logic         [FRAME_CELLS_W-1:0]                            release_left;
+  logic                                                        release_start;
+  logic                                                        release_active;
+  logic         [FRAME_CELLS_W-1:0]                            release_remaining;
+  frame_entry_t                                                head_frame;
+  logic         [FRAME_CELLS_W-1:0]                            second_cells;
+  logic                                                        head_decided;
+  logic                                                        second_accepted;
 
   // Retirement
-  logic [SLOT_W-1:0] retire_slot;
-  logic retire;
+  logic         [       SLOT_W-1:0]                            retire_slot;
+  logic                                                        retire;
 
   assign user = in_user_t'(ingress.tuser);
   assign owned_group = LANE_GROUP + phase[3:2];
@@ -266,8 +266,9 @@ module gt_write_lane
     end else if (long_active && (long_slot == head_slot)) begin
       oldest_beat = {ring_wr[RING_W] ^ (long_beat > ring_wr[RING_W-1:0]), long_beat};
     end else begin
-      oldest_beat = {ring_wr[RING_W] ^ (slot_first[head_slot] > ring_wr[RING_W-1:0]),
-                     slot_first[head_slot]};
+      oldest_beat = {
+        ring_wr[RING_W] ^ (slot_first[head_slot] > ring_wr[RING_W-1:0]), slot_first[head_slot]
+      };
     end
     span = ring_wr - oldest_beat;
   end
@@ -437,15 +438,15 @@ module gt_write_lane
       end
 
       if (start_long) begin
-        long_active   <= 1'b1;
-        long_slot     <= head_slot;
-        long_taken    <= COUNT_W'(1);
-        long_beat     <= slot_first[head_slot] + 1'b1;
-        long_phase    <= slot_phase + 1'b1;
+        long_active <= 1'b1;
+        long_slot <= head_slot;
+        long_taken <= COUNT_W'(1);
+        long_beat <= slot_first[head_slot] + 1'b1;
+        long_phase <= slot_phase + 1'b1;
         long_overflow <= 1'b0;
-        cur_row       <= take_row;
-        head_open     <= (slot_pos != 2'd3);
-        long_record   <= '{
+        cur_row <= take_row;
+        head_open <= (slot_pos != 2'd3);
+        long_record <= '{
             head_cell: {slot_group, take_row},
             start_pos: slot_pos,
             first_beats_m1: '0,
@@ -678,10 +679,10 @@ module gt_write_lane
   );
 
   // Register the plan, read the staged beat, then write it in its slot
-  logic               write_q;
-  logic [  ROW_W-1:0] write_row_q;
-  logic               link_q;
-  logic [ CELL_W-1:0] link_cell_q;
+  logic              write_q;
+  logic [ ROW_W-1:0] write_row_q;
+  logic              link_q;
+  logic [CELL_W-1:0] link_cell_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -111,8 +111,12 @@ module gt_buffer_manager_checker
     assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
                      refill[g] |-> !pooled[{GROUP_W'(g), refill_row[g]}] &&
                                    !in_use[{GROUP_W'(g), refill_row[g]}])
-    else $error("group %0d free list hands out row %0d, which a pool holds or a frame uses", g,
-                refill_row[g]);
+    else
+      $error(
+          "group %0d free list hands out row %0d, which a pool holds or a frame uses",
+          g,
+          refill_row[g]
+      );
   end
 
   for (genvar w = 0; w < NUM_PIPES; w++) begin : g_take_owner
@@ -277,12 +281,18 @@ bind gt_buffer_manager gt_buffer_manager_checker u_checker (
     .free_cells(cells.free_cells),
     .group_free(cells.group_free),
     .ecc_fatal(ecc_fatal),
-    .lane_take({g_write[3].u_lane.take_cell, g_write[2].u_lane.take_cell,
-                g_write[1].u_lane.take_cell, g_write[0].u_lane.take_cell}),
-    .lane_take_cell({{g_write[3].u_lane.slot_group, g_write[3].u_lane.take_row},
-                     {g_write[2].u_lane.slot_group, g_write[2].u_lane.take_row},
-                     {g_write[1].u_lane.slot_group, g_write[1].u_lane.take_row},
-                     {g_write[0].u_lane.slot_group, g_write[0].u_lane.take_row}}),
+    .lane_take({
+      g_write[3].u_lane.take_cell,
+      g_write[2].u_lane.take_cell,
+      g_write[1].u_lane.take_cell,
+      g_write[0].u_lane.take_cell
+    }),
+    .lane_take_cell({
+      {g_write[3].u_lane.slot_group, g_write[3].u_lane.take_row},
+      {g_write[2].u_lane.slot_group, g_write[2].u_lane.take_row},
+      {g_write[1].u_lane.slot_group, g_write[1].u_lane.take_row},
+      {g_write[0].u_lane.slot_group, g_write[0].u_lane.take_row}
+    }),
     .refill(list_pop_valid & list_pop_ready),
     .refill_row(list_pop_row),
     .free_take(src_valid & src_ready),
