@@ -89,8 +89,11 @@ Queue                                     ``{port, !detnet, index}``, where ``in
                                           cycle ID for DetNet and the class for best effort
 ========================================  ==================================================
 
-Admission holds each lane's placement records in a FIFO of 32 and takes the
-oldest at each enqueue of that lane. ``align_error`` is raised when a
+Admission holds each lane's placement records in a FIFO of 128 and takes the
+oldest at each enqueue of that lane. A record can come as early as the clock
+after its verdict and is taken ``LAT_ENQUEUE - LAT_DECISION - 2`` (86) clocks
+after it, and a lane gives at most one verdict a clock, so no more than 87
+records of a lane are ever held. ``align_error`` is raised when a
 decision arrives without the delayed ``frame_valid`` of its lane or the
 reverse, and when an enqueue finds no placement record. A ``frame_valid``
 without a decision is released. A decision without one gives no verdict.

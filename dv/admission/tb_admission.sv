@@ -156,6 +156,7 @@ module tb_admission;
   move_t    move_plans         [int];
   int       alloc_debt         [       NUM_PIPES];
   int       group_free_low;
+  bit       place_early;
 
   // Model accounts, as they stand at the start of the clock
   longint   m_inflight;
@@ -261,7 +262,10 @@ module tb_admission;
   function automatic void expect_enqueue(int lane, frame_t frame);
     enqueue_t item;
     item.due = clock + ENQ_WAIT;
-    item.place_at = clock + 1 + $urandom_range(PLACE_LIMIT - 1);
+    // Return half the records at once, or all of them when asked, so admission holds as many as
+    // it ever can
+    item.place_at = clock + 1 + ((place_early || $urandom_range(1) == 0) ? 0 :
+                                 $urandom_range(PLACE_LIMIT - 1));
     if (item.place_at <= m_last_place[lane]) item.place_at = m_last_place[lane] + 1;
     m_last_place[lane] = item.place_at;
     item.frame = frame;
@@ -1093,6 +1097,23 @@ module tb_admission;
     check(align_expected > 0, "coverage: no misaligned frame");
   endtask
 
+  // An admitted one-cell frame on every pipe every clock, each record returned on the clock after
+  // its verdict, so every lane holds the most placement records it ever can
+  task automatic test_place_backlog();
+    int at;
+    set_accounts(4000, 4000, 9);
+    place_early = 1'b1;
+    for (int round = 0; round < 3000; round++) begin
+      at = clock + PAIR_DELAY + 2;
+      for (int pipe = 0; pipe < NUM_PIPES; pipe++) plan(pipe, at, 1'b1, pipe, 0, 1);
+      plan_random_frees(at, 4);
+      if (round % 1000 == 0) $display("progress: round %0d, %0d verdicts", round, verdicts);
+      @(negedge clk);
+    end
+    settle(ENQ_WAIT + 20);
+    place_early = 1'b0;
+  endtask
+
   // Everything at once, with drops from the mapper, disabled ports and moves
   task automatic test_random();
     int at;
@@ -1219,6 +1240,7 @@ module tb_admission;
       "reset": test_reset();
       "group_floor": test_group_floor();
       "align": test_align();
+      "place_backlog": test_place_backlog();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     settle(20);

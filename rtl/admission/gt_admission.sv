@@ -37,7 +37,7 @@ module gt_admission
   localparam int ENQ_WAIT = LAT_ENQUEUE - LAT_DECISION - 2;
   localparam int ENQ_RING = 128;
   localparam int ENQ_RING_W = $clog2(ENQ_RING);
-  localparam int PLACE_DEPTH = 32;
+  localparam int PLACE_DEPTH = 128;
   localparam int SHORT_BYTES = 3 * BEAT_BYTES;
 
   typedef logic signed [ACCT_W-1:0] acct_value_t;
