@@ -14,6 +14,8 @@ export NUM_CORES ?= 2
 export SYNTH_HDL_FRONTEND = slang
 export GT_BEFORE_PLACEMENT = 1
 export SYNTH_HIERARCHICAL = 1
+# Reuse modules that an earlier run built from the same text and settings
+export SYNTH_GATESYN_BUILD_CACHE_DIR ?= $(abspath build/synth-cache)
 export VERILOG_FILES = $(shell python3 dv/scripts/flist.py split $(FILELIST) /dev/stdout '$(MACRO_MODELS)' | grep -v '^[+-]')
 export VERILOG_DEFINES = $(EXTRA_DEFINES) $(patsubst +define+%,-D%,$(shell python3 dv/scripts/flist.py split $(FILELIST) /dev/stdout | grep '^+define+'))
 
@@ -25,6 +27,7 @@ synth:
 	@# Macro libraries are listed twice on purpose, once for the corner
 	@grep -h -E '^(Warning|ERROR)' $(OUT)/synth.log | grep -v 'LIB-010' | sort | uniq -c | sort -rn | head -n 20 || true
 	@grep -E '^(cells|registers|area|worst slack|total negative slack) ' $(OUT)/synth.log
+	@echo "macros $$(grep -cE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(OUT)/$(DESIGN_NAME).v)"
 	@awk -F'slack ' '/^Path from/ {print $$2 "\t" $$0}' $(OUT)/synth_estimate.txt | sort -g | head -n 1 | cut -f 2
 	@echo "synthesis done: netlist $(OUT)/$(DESIGN_NAME).v"
 	@# Report the ideal-clock slack, which is taken before any buffering, and gate on the

@@ -45,9 +45,10 @@ module gt_cycle_timer
     DS_DIVIDE   = 4'd5,
     DS_TO_NEXT  = 4'd6,
     DS_RESULT   = 4'd7,
-    DS_DISTANCE = 4'd8,
-    DS_CLASSIFY = 4'd9,
-    DS_APPLY    = 4'd10
+    DS_GAP      = 4'd8,
+    DS_DISTANCE = 4'd9,
+    DS_CLASSIFY = 4'd10,
+    DS_APPLY    = 4'd11
   } div_state_e;
 
   typedef enum logic [2:0] {
@@ -138,6 +139,7 @@ module gt_cycle_timer
   logic signed [     REM_W-1:0] remain_new;
   logic signed [     ACC_W-1:0] step_acc;
   logic                         acc_huge;
+  logic signed [       REM_W:0] gap;
   logic signed [     ACC_W-1:0] distance;
   logic        [           3:0] class_hit;
   logic signed [           4:0] class_j;
@@ -261,15 +263,15 @@ module gt_cycle_timer
       ((bcount + 32'd2) == cfg.swap_bcount[PORT]);
   assign swap_now_based = (skips != '0) || jump_pending;
   assign due = !remain[REM_W-1] ? (remain == '0) : 1'b1;
-  assign in_classify = (div_state == DS_DISTANCE) || (div_state == DS_CLASSIFY) ||
-      (div_state == DS_APPLY);
+  assign in_classify = (div_state == DS_GAP) || (div_state == DS_DISTANCE) ||
+      (div_state == DS_CLASSIFY) || (div_state == DS_APPLY);
   assign accept = bnd_valid && tmr.boundary_ready;
 
   // Add new skips behind the pending ones, which already count in the distance
   assign skip_total = {1'b0, skips} + (SKIP_W + 1)'(class_hit_q);
 
-  // Start derivations: a step restarts whatever runs
-  assign step_start = step_seen && (running || div_busy);
+  // Start derivations: a step restarts whatever runs, and a start not yet raised
+  assign step_start = step_seen && (running || div_busy || start_pending);
   assign div_busy = (div_state != DS_IDLE);
   assign start_enable = enabled && !running && !start_pending && (warm == 2'd3) && !div_busy;
   assign start_swap = running && swap_hit && !swap_ready && !div_busy && !start_pending &&
@@ -321,6 +323,7 @@ module gt_cycle_timer
       to_next      <= '0;
       step_acc     <= '0;
       acc_huge     <= 1'b0;
+      gap          <= '0;
       distance     <= '0;
       class_ok_q   <= 1'b0;
       class_j_q    <= '0;
@@ -350,12 +353,11 @@ module gt_cycle_timer
           div_tc     <= act_tc;
           div_n      <= act_n;
           div_phase  <= act_phase;
-          if (div_busy && (div_kind == DIV_STEP)) begin
+          // Add up the steps of one step derivation. The sum is zero outside one, so the
+          // adder needs no operand select behind the divider state.
+          if (running) begin
             step_acc <= step_acc + $signed(step_small);
             acc_huge <= acc_huge || step_huge;
-          end else begin
-            step_acc <= $signed(step_small);
-            acc_huge <= step_huge;
           end
         end else if (start_enable) begin
           div_kind  <= DIV_ENABLE;
@@ -438,16 +440,22 @@ module gt_cycle_timer
             end else if (div_kind == DIV_ENABLE) begin
               div_state <= DS_IDLE;
             end else begin
-              div_state <= DS_DISTANCE;
+              div_state <= DS_GAP;
             end
           end
 
           // Classify the step once no boundary is held
-          DS_DISTANCE: begin
+          // Both time-left registers fall by the same advance from here to the outcome, so
+          // their gap taken a clock early still holds when the step sum is added.
+          DS_GAP: begin
             if (!bnd_valid) begin
-              distance  <= ACC_W'(remain_new) - ACC_W'(remain) + step_acc;
-              div_state <= DS_CLASSIFY;
+              gap       <= (REM_W + 1)'(remain_new) - (REM_W + 1)'(remain);
+              div_state <= DS_DISTANCE;
             end
+          end
+          DS_DISTANCE: begin
+            distance  <= ACC_W'(gap) + step_acc;
+            div_state <= DS_CLASSIFY;
           end
           DS_CLASSIFY: begin
             class_ok_q  <= class_ok;
@@ -461,6 +469,8 @@ module gt_cycle_timer
             div_state <= DS_IDLE;
           end
           default: begin
+            step_acc  <= '0;
+            acc_huge  <= 1'b0;
             div_state <= DS_IDLE;
           end
         endcase
@@ -523,11 +533,14 @@ module gt_cycle_timer
       // Lower the time left every clock
       remain       <= remain - adv_q;
 
-      // Take the start derivation
-      if ((div_state == DS_RESULT) && (div_kind == DIV_ENABLE)) begin
+      // Take the start derivation, unless a step restarts it
+      if ((div_state == DS_RESULT) && (div_kind == DIV_ENABLE) && !step_start) begin
         remain        <= to_next - elapsed - adv_q;
         pending_id    <= div_id;
         start_pending <= 1'b1;
+      end
+      if (step_start && !running) begin
+        start_pending <= 1'b0;
       end
 
       // Apply a classified step
@@ -572,7 +585,7 @@ module gt_cycle_timer
         // Issue the next skipped boundary on the clock after this one is taken. A step outcome
         // that waits to be classified goes first, because it may still drop the skips.
         if ((bnd_kind == BK_SKIP) && (skips > SKIP_W'(1)) && !swap_hit_after && !bnd_swap &&
-            (div_state != DS_DISTANCE)) begin
+            (div_state != DS_GAP)) begin
           bnd_valid  <= 1'b1;
           bnd_id     <= next_id(bnd_id, act_n);
           bnd_mask   <= MAX_N'(1) << bnd_id;
@@ -590,7 +603,7 @@ module gt_cycle_timer
 
       // Issue the next boundary
       if (!bnd_valid && !in_classify) begin
-        if (start_pending) begin
+        if (start_pending && !step_start) begin
           bnd_valid  <= 1'b1;
           bnd_kind   <= BK_START;
           bnd_swap   <= 1'b0;
@@ -652,7 +665,7 @@ module gt_cycle_timer
 
   // Show the time left in the new time base while a forward step is derived, because the
   // cycle in force ends no later than that whatever the derivation finds
-  assign step_cut = div_busy && (div_kind == DIV_STEP) && !step_acc[ACC_W-1];
+  assign step_cut = !step_acc[ACC_W-1];
   assign remain_view = $signed(ACC_W'(remain)) - (step_cut ? step_acc : '0);
 
   always_ff @(posedge clk) begin
