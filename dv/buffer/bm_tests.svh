@@ -774,7 +774,8 @@
     commit_queue[0] = queue;
     hold_port = 4'b1110;
     hold_commits = 0;
-    while (queued_in(0, queue) > 0 || expect_q[0].size() > 0 || presented_commit[0] != null)
+    while ((queue >= 0 ? queued_in(0, queue) : admitted_q[0].size()) > 0 || expect_q[0].size() > 0 ||
+           presented_commit[0] != null)
       @(posedge clk);
     repeat (8) @(posedge clk);
     check_line_rate($sformatf("%s, queue %0h", phase, queue), slack_clocks);
@@ -865,8 +866,8 @@
     check_no_stall("round robin, saturation");
     check_forced("round robin, saturation", 0);
     read_queue("round robin, saturation", detnet_q, 64);
-    for (int cls = 1; cls < 4; cls++)
-      read_queue("round robin, saturation", queue_id(0, 1'b1, cls), 64);
+    read_queue("round robin, saturation", queue_id(0, 1'b1, 1), 64);
+    read_queue("round robin, saturation, classes 2 and 3 mixed", -1, 64);
     read_rest("round robin, saturation");
 
     // One 64-byte DetNet frame and one 960-byte best-effort frame in every 16 clocks at full pipe
