@@ -396,19 +396,23 @@ expected is read from the design.
      - One per pipe. Send frames of random bytes with their sideband, with
        random gaps between and inside frames, and keep ``tvalid`` and the
        beat steady until ``tready``. A test can aim a frame's first beat at
-       a clock phase, so that its head cell lands in a chosen group and
-       position, or space frame starts.
+       a clock phase (mod 16), or space frame starts.
    * - Admission
-     - Pairs each ``store.frame`` with the frame whose last beat was taken
-       ``LAT_WFRAME`` clocks before, checks the head position, the beats in
-       the head cell and the cell count, and answers in frame order. A
-       verdict comes 2 to 24 clocks after the last beat (10 in the rate
-       tests), at most one a clock, so it can meet ``frame_valid``.
+     - Pairs each ``frame_valid`` with the frame whose last beat was taken
+       ``LAT_WFRAME`` clocks before and answers in frame order, naming a
+       queue for an admitted frame. A verdict comes 2 to 24 clocks after the
+       last beat (10 in the rate tests), at most one a clock. Each placement
+       record must come within ``PLACE_LIMIT`` clocks of its verdict, in
+       verdict order, and is checked for the head position, the beats in the
+       head cell, one cell for a short frame and a cell count no higher than the
+       length-only count. The placement rule is applied to the records of
+       short frames: a start in a bank of the queue's last three from that
+       lane counts as forced.
    * - Schedulers
-     - One per port. Commit admitted frames no earlier than nine clocks after
-       their last beat, with random tag location, cycle ID, rewrite and
+     - One per port. Commit admitted frames no earlier than two clocks after
+       their placement record, with random tag location, cycle ID, rewrite and
        account, and ``discard`` on a share of them. A test can hold a port's
-       commits to build a backlog.
+       commits to build a backlog, or commit one queue's frames only.
    * - Reclaim
      - Sends a share of the admitted frames to ``reclaim`` with their port.
    * - Rewriters
@@ -455,7 +459,7 @@ You run one test with ``make test TESTS=bm_random``. The test is chosen by
        and between frames, egress ``ready`` at 70 %, 20 % released, 5 %
        discarded, 5 % reclaimed, and 1 % giants of up to 12,000 bytes,
        released.
-     - Every beat of every frame, every stored-frame record (a giant keeps
+     - Every beat of every frame, every placement record (a giant keeps
        ``MAX_FRAME_CELLS`` cells), cell conservation on every clock, every
        cell free after the drain.
    * - ``bm_random_small``
@@ -463,24 +467,25 @@ You run one test with ``make test TESTS=bm_random``. The test is chosen by
        ``ready`` at 50 %.
      - As ``bm_random``.
    * - ``bm_one_group``
-     - Frame heads aimed at group 0 with commits held, then committed at
-       once with ``ready`` high. Three phases: 60-byte frames between
-       7-beat frames, 65-byte frames at positions 0 and 2, and 60-byte frames
-       all at position 0.
-     - At least 95 % of heads land as aimed. Each port must reach line rate
-       for its frames. In the last two phases, whose frames lie wholly in
-       their head cells, each port must also reach the specification's
-       bound of three reads per bank in 16 clocks for its busiest bank.
+     - Frames arriving at the phases that put every head in group 0 under a
+       fixed placement, with commits held, then committed at once with
+       ``ready`` high. Three phases: 60-byte frames between 7-beat frames,
+       65-byte frames at two phases, and 60-byte frames all at one phase.
+     - Each port must reach line rate for its frames. In the last two
+       phases, whose frames lie wholly in their head cells, each port must
+       also be no slower than the larger of its wire time and three reads
+       per bank in 16 clocks for its busiest bank.
    * - ``bm_free_lists``
      - Back-to-back 1,514-byte and 9,212-byte frames on all pipes with
        commits held until every pipe has stalled for 2,000 clocks.
-     - The first stall comes with at most the write-lane pools (128 cells)
-       free, every group falls to 32 free cells or fewer, and no pipe stalls
-       while every group has more free cells than the pools can hold.
+     - The first stall comes with at most the free-list floor and the
+       write-lane pools (200 cells a group) free, every group falls that
+       low, and no pipe stalls while every group has more free cells.
    * - ``bm_same_slot``
-     - The four pipes each send port 0 a 60-byte frame every 16 clocks,
-       aimed at group 0 position 1 (design review case 10).
-     - The backlog of port 0 stays within 16 frames.
+     - The four pipes each send port 0 a 60-byte frame every 16 clocks at
+       one phase (design review case 10).
+     - The backlog of port 0 stays within 16 frames, and no short frame
+       starts in a bank of its queue's last three.
    * - ``bm_fill_read``
      - Pipe 0 sends 480-byte frames every 16 clocks, answered and committed
        as early as allowed, while pipes 1 to 3 fill the buffer and their
@@ -513,6 +518,18 @@ You run one test with ``make test TESTS=bm_random``. The test is chosen by
        to all ports, stored with commits held (up to 240 a port), then
        committed at once with ``ready`` high.
      - Each port sends its frames within their wire time at 100 Gb/s.
+   * - ``bm_adversarial``
+     - Arrival patterns that put one queue's short frames in one bank under
+       a fixed placement, each stored with commits held: the round robin of
+       16 sources at low load and at one frame a clock, a 64-byte and a
+       960-byte frame filling every 16 clocks, one DetNet and three
+       best-effort frames at the four positions of a window, 133-byte frames
+       at one phase, and random phased sources.
+     - Each queue of port 0 read alone, and two best-effort queues read
+       mixed, within the wire time of its frames. No forced start where
+       the lanes are never backed up, at most one in 32 of a queue where
+       they are. No ``tready`` low at one frame a clock, and at least 16
+       beats in 19 clocks for the 64-byte and 960-byte pattern.
 
 Cycle timer unit testbench
 --------------------------
