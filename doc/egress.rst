@@ -153,7 +153,7 @@ draining.
 A frame starts at ``S = max(A, E)`` and ends at ``S + W``. It is committed
 only if ``S + W <= R - G`` and ``S < P``. On a commit, ``B`` becomes
 ``max(B, A, K + Q) + W`` (less the drain of the two clocks it takes), and
-``Q`` grows by ``W``. The decision reads ``E`` up to six clocks old and adds
+``Q`` grows by ``W``. The decision reads ``E`` up to seven clocks old and adds
 the ``W`` of every frame committed since, so it never sees less busy time
 than there is. Because the model is relative to now, a PTP step changes
 ``R`` and leaves ``B``, which is the same as moving the model by the step
@@ -210,13 +210,17 @@ one of these steps:
    becomes ``e + 1`` modulo 8, the turn flag is cleared and nothing is sent.
 3. If no class is eligible, nothing changes.
 
-A class that is passed over in the search, because its queue is empty or its
-head does not fit by the transmit model, gets no quantum and keeps its
-deficit. Its place in the rotation is unchanged, so near the end of a cycle
-the classes with shorter heads fill the time left and a class with a long
-head is served first when its turn comes round again. A class loses its turn
-only through step 2, when its own head is not eligible or exceeds its
-deficit.
+In step 2, every class that comes before ``e`` in the search order and is
+passed over although its queue is not empty, because its head does not fit
+by the transmit model, is credited its quantum as if it had taken its turn:
+its deficit grows by its quantum in that same decision. A class passed over
+because its queue is empty gets nothing and keeps its deficit. Near the end
+of a cycle the classes with shorter heads therefore fill the time left, and a
+class with a long head loses no share, because it sends its credit once its
+head fits again. Deficits hold at 262,143 bytes instead of growing further.
+A class loses its turn only through step 2, when its own head is not
+eligible or exceeds its deficit, and the class holding the turn is never
+among those credited (it is last in the order).
 
 A deficit is cleared only when a send leaves the class's queue empty. The
 queue counts as empty when it holds no frame on the second clock after the

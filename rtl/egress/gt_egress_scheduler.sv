@@ -54,6 +54,7 @@ module gt_egress_scheduler
     logic                  hold;
     be_action_e            be_action;
     logic [BE_CLASS_W-1:0] be_class;
+    logic [NUM_BE_CLASSES-1:0] passed;
     logic                  deq;
     logic                  act;
     logic [QIDX_W-1:0]     target;
@@ -135,6 +136,10 @@ module gt_egress_scheduler
   logic        [    BE_CLASS_W-1:0]                la_with_class;
   logic                                            la_with_pend;
   logic                                            la_with_plus;
+  logic        [NUM_BE_CLASSES-1:0]                la_open_passed;
+  logic        [NUM_BE_CLASSES-1:0]                la_with_passed;
+  logic        [NUM_BE_CLASSES-1:0]                ahead_waiting;
+  logic        [NUM_BE_CLASSES-1:0]                passed_q;
   logic                                            la_cycle_nonempty;
   logic                                            la_cycle_stale;
   logic                                            la_cycle_fits;
@@ -302,6 +307,35 @@ module gt_egress_scheduler
   assign search_open = first_in_turn(ahead_fits & ~pend_mask, search_start);
   assign search_with = first_in_turn((ahead_fits & ~pend_mask) | pend_mask, search_start);
 
+  // Classes that hold frames but whose head does not fit. The pending class is never among those
+  // a search passes over, because the previous decision left it last in the search order.
+  always_comb begin
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      ahead_waiting[c] = queues.nonempty[NUM_BE_CLASSES+c] && !ahead_fits[c] && !pend_mask[c];
+    end
+  end
+
+  // Classes ahead of the found one in the search order
+  function automatic logic [NUM_BE_CLASSES-1:0] passed_over(
+      input logic [NUM_BE_CLASSES-1:0] waiting, input logic [BE_CLASS_W:0] found,
+      input logic [BE_CLASS_W-1:0] start);
+    logic [NUM_BE_CLASSES-1:0] passed;
+    logic [BE_CLASS_W-1:0] candidate;
+    logic ahead_of;
+    passed = '0;
+    ahead_of = found[BE_CLASS_W];
+    for (int i = 0; i < NUM_BE_CLASSES; i++) begin
+      candidate = start + BE_CLASS_W'(i);
+      if (candidate == found[BE_CLASS_W-1:0]) begin
+        ahead_of = 1'b0;
+      end
+      if (ahead_of && waiting[candidate]) begin
+        passed[candidate] = 1'b1;
+      end
+    end
+    return passed;
+  endfunction
+
   // First class of the mask in the order start, start + 1, and so on
   function automatic logic [BE_CLASS_W:0] first_in_turn(input logic [NUM_BE_CLASSES-1:0] mask,
                                                         input logic [BE_CLASS_W-1:0] start);
@@ -331,6 +365,8 @@ module gt_egress_scheduler
       la_with_class     <= '0;
       la_with_pend      <= 1'b0;
       la_with_plus      <= 1'b0;
+      la_open_passed    <= '0;
+      la_with_passed    <= '0;
       la_cycle_nonempty <= 1'b0;
       la_cycle_stale    <= 1'b0;
       la_cycle_fits     <= 1'b0;
@@ -348,6 +384,8 @@ module gt_egress_scheduler
       la_with_class     <= search_with[BE_CLASS_W-1:0];
       la_with_pend      <= pend_mask[search_with[BE_CLASS_W-1:0]];
       la_with_plus      <= ahead_within_plus[search_with[BE_CLASS_W-1:0]];
+      la_open_passed    <= passed_over(ahead_waiting, search_open, search_start);
+      la_with_passed    <= passed_over(ahead_waiting, search_with, search_start);
       la_cycle_nonempty <= queues.nonempty[{1'b0, cur_id}];
       la_cycle_stale    <= queues.head[{1'b0, cur_id}].tag != cur_bcount[TAG_W-1:0];
       la_cycle_fits     <= ($signed(AVAIL_W'(queues.head[{1'b0, cur_id}].length)) <=
@@ -403,6 +441,7 @@ module gt_egress_scheduler
           pick.be_action = BE_SEND_TURN;
         end else if (next_found) begin
           pick.be_class = x_eligible ? la_with_class : la_open_class;
+          pick.passed = x_eligible ? la_with_passed : la_open_passed;
           if (x_eligible ? (la_with_pend ? x_within_plus : la_with_plus) : la_open_plus) begin
             pick.be_action = BE_SEND_NEW;
           end else begin
@@ -444,6 +483,7 @@ module gt_egress_scheduler
       sent_queue_q <= '0;
       be_action_q  <= BE_NONE;
       be_class_q   <= '0;
+      passed_q     <= '0;
       sent_len_q   <= '0;
       stale_drop_q <= 1'b0;
       held         <= 1'b0;
@@ -457,6 +497,7 @@ module gt_egress_scheduler
       end
       be_action_q  <= (decide && !cycle_stale && !cycle_send) ? be_action : BE_NONE;
       be_class_q   <= be_class;
+      passed_q     <= (decide && !cycle_stale && !cycle_send) ? choice.passed : '0;
       sent_len_q   <= queues.head[deq_queue].length;
       stale_drop_q <= decide && cycle_stale && !boundary_demote;
       if (accept || tmr.step) begin
@@ -503,27 +544,39 @@ module gt_egress_scheduler
           case (be_action_q)
             BE_SEND_TURN: begin
               deficit[c] <= deficit[c] - DEF_W'(sent_len_q);
-              deficit_plus[c] <= deficit[c] - DEF_W'(sent_len_q) + DEF_W'(quantum[c]);
+              deficit_plus[c] <= credit(deficit[c] - DEF_W'(sent_len_q), quantum[c]);
             end
             BE_SEND_NEW: begin
               deficit[c] <= deficit_plus[c] - DEF_W'(sent_len_q);
-              deficit_plus[c] <= deficit_plus[c] - DEF_W'(sent_len_q) + DEF_W'(quantum[c]);
+              deficit_plus[c] <= credit(deficit_plus[c] - DEF_W'(sent_len_q), quantum[c]);
             end
             default: begin
               deficit[c] <= deficit_plus[c];
-              deficit_plus[c] <= deficit_plus[c] + DEF_W'(quantum[c]);
+              deficit_plus[c] <= credit(deficit_plus[c], quantum[c]);
             end
           endcase
+        end else if (passed_q[c]) begin
+          // Credit a class passed over for time with the quantum of the turn it missed
+          deficit[c] <= deficit_plus[c];
+          deficit_plus[c] <= credit(deficit_plus[c], quantum[c]);
         end else if (drained_check && (drained_class == BE_CLASS_W'(c)) &&
                      !queues.nonempty[NUM_BE_CLASSES+c]) begin
           deficit[c] <= '0;
           deficit_plus[c] <= DEF_W'(quantum[c]);
         end else begin
-          deficit_plus[c] <= deficit[c] + DEF_W'(quantum[c]);
+          deficit_plus[c] <= credit(deficit[c], quantum[c]);
         end
       end
     end
   end
+
+  // Add a quantum, holding at the largest deficit
+  function automatic logic [DEF_W-1:0] credit(input logic [DEF_W-1:0] value,
+                                              input logic [QUANTUM_W-1:0] amount);
+    logic [DEF_W:0] sum;
+    sum = {1'b0, value} + (DEF_W + 1)'(amount);
+    return sum[DEF_W] ? '1 : sum[DEF_W-1:0];
+  endfunction
 
   // Order boundaries and orphan flushes
   assign accept = tmr.boundary && tmr.boundary_ready;
