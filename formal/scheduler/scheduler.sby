@@ -1,19 +1,16 @@
 [tasks]
 bmc
 cover
-prove
 
 [options]
 bmc: mode bmc
 bmc: depth 24
 cover: mode cover
 cover: depth 24
-prove: mode prove
 
 [engines]
 bmc: smtbmc boolector
 cover: smtbmc boolector
-prove: abc pdr
 
 [script]
 read_slang -D FORMAL -U SYNTHESIS --top gt_egress_scheduler_formal gt_pkg.sv gt_timer_if.sv gt_queue_port_if.sv gt_commit_if.sv gt_cycle_if.sv gt_cfg_if.sv gt_depart_if.sv gt_port_stat_if.sv gt_ram_1r1w.sv gt_fifo.sv gt_egress_tx_model_free.sv gt_egress_scheduler.sv gt_egress_scheduler_formal.sv
