@@ -89,7 +89,6 @@ module gt_egress_tx_model
   logic        [       MODEL_W-1:0]             busy_start;
   logic                                         commit_land;
   logic        [       MODEL_W-1:0]             commit_wire;
-  logic        [       MODEL_W-1:0]             queue_less;
   logic        [       MODEL_W-1:0]             taken_now;
   logic        [       MODEL_W-1:0]             backlog_q;
   logic        [       MODEL_W-1:0]             held_back;
@@ -267,7 +266,6 @@ module gt_egress_tx_model
       busy_start  <= '0;
       commit_land <= 1'b0;
       commit_wire <= '0;
-      queue_less  <= '0;
       backlog_q   <= '0;
       queued      <= '0;
       held_back   <= '0;
@@ -288,10 +286,9 @@ module gt_egress_tx_model
       end else begin
         busy <= (busy > drain) ? busy - drain : '0;
       end
-      queue_less <= taken_now + discard_wire;
-      queued <= queue_next(queued, commit_wire, queue_less);
+      queued <= queue_next(queued, commit_wire, taken_now + discard_wire);
       backlog_q <= mac_backlog;
-      held_back <= backlog_q + queue_next(queued, '0, queue_less);
+      held_back <= backlog_q + queued;
       busy_eff <= (busy > held_back) ? busy : held_back;
       start_u <= (busy_eff > allow_u) ? busy_eff : allow_u;
       limit_s <= $signed({2'b00, bound_u}) - $signed({2'b00, guard_u});
@@ -300,8 +297,8 @@ module gt_egress_tx_model
     end
   end
 
-  // Add the MAC backlog a clock late, so that a frame it gains has left the queue total and the
-  // two never count it together
+  // Take a frame out of the queue total on the clock the MAC backlog gains it, and add the backlog
+  // a clock late, so that the two never count the frame together
   assign taken_now = taken_valid ? taken_wire : '0;
 
   // Queue total after commits, frames taken by the MAC and discards
