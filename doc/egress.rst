@@ -399,12 +399,12 @@ Departure check
 
 The rewriter checks each ``REWRITE_CYCLE`` frame as its first beat moves to
 the last pipeline stage. The frame is dropped, and its beats never reach the
-MAC, if its tag is no longer ``b mod 16`` or if ``K + W > R - G - 4r``. The drop is
+MAC, if its tag is no longer ``b mod 16`` or if ``K + W > R - G - 4 r_max``. The drop is
 reported with reason PTP step if a step came after the commit, boundary
 otherwise. A frame that passes is presented to the MAC and cannot be
 withdrawn.
 
-``K`` falls by ``r`` every clock, never below 0, and grows by ``W`` on the
+``K`` falls by ``r(i)`` every clock, never below 0, and grows by ``W`` on the
 clock the MAC takes a frame's first beat. On that clock, or on the clock of a
 drop, ``W`` leaves ``Q``.
 
