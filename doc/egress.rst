@@ -145,15 +145,15 @@ every committed frame if it drains at line rate. ``B`` falls by ``r(i)``
 every clock and never below 0. The scheduler also keeps ``Q``, the sum of
 ``W`` over committed frames whose first beat the MAC has not yet taken, and
 the rewriter reports ``K``, the wire time of what the MAC has taken and not
-yet sent. A frame leaves ``Q`` on the same clock as it enters ``K``, so it is
-never counted in both. The model's busy time is ``E = max(B, K + Q)``, so
+yet sent. ``K`` is used two clocks late and a frame leaves ``Q`` a clock
+after it enters ``K``, so it is never counted in both. The model's busy time is ``E = max(B, K + Q)``, so
 bytes held back by a MAC that does not take them keep the model from
 draining.
 
 A frame starts at ``S = max(A, E)`` and ends at ``S + W``. It is committed
 only if ``S + W <= R - G`` and ``S < P``. On a commit, ``B`` becomes
 ``max(B, A, K + Q) + W`` (less the drain of the two clocks it takes), and
-``Q`` grows by ``W``. The decision reads ``E`` up to seven clocks old and adds
+``Q`` grows by ``W``. The decision reads ``E`` up to eight clocks old and adds
 the ``W`` of every frame committed since, so it never sees less busy time
 than there is. Because the model is relative to now, a PTP step changes
 ``R`` and leaves ``B``, which is the same as moving the model by the step

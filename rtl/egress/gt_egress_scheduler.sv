@@ -315,25 +315,21 @@ module gt_egress_scheduler
     end
   end
 
-  // Classes ahead of the found one in the search order
+  // Classes ahead of the first eligible one in the search order, worked out beside the search
   function automatic logic [NUM_BE_CLASSES-1:0] passed_over(
-      input logic [NUM_BE_CLASSES-1:0] waiting, input logic [BE_CLASS_W:0] found,
+      input logic [NUM_BE_CLASSES-1:0] waiting, input logic [NUM_BE_CLASSES-1:0] eligible,
       input logic [BE_CLASS_W-1:0] start);
     logic [NUM_BE_CLASSES-1:0] passed;
     logic [BE_CLASS_W-1:0] candidate;
-    logic ahead_of;
+    logic seen;
     passed = '0;
-    ahead_of = found[BE_CLASS_W];
+    seen = 1'b0;
     for (int i = 0; i < NUM_BE_CLASSES; i++) begin
       candidate = start + BE_CLASS_W'(i);
-      if (candidate == found[BE_CLASS_W-1:0]) begin
-        ahead_of = 1'b0;
-      end
-      if (ahead_of && waiting[candidate]) begin
-        passed[candidate] = 1'b1;
-      end
+      passed[candidate] = waiting[candidate] && !seen;
+      seen = seen || eligible[candidate];
     end
-    return passed;
+    return (eligible != '0) ? passed : '0;
   endfunction
 
   // First class of the mask in the order start, start + 1, and so on
@@ -384,8 +380,9 @@ module gt_egress_scheduler
       la_with_class     <= search_with[BE_CLASS_W-1:0];
       la_with_pend      <= pend_mask[search_with[BE_CLASS_W-1:0]];
       la_with_plus      <= ahead_within_plus[search_with[BE_CLASS_W-1:0]];
-      la_open_passed    <= passed_over(ahead_waiting, search_open, search_start);
-      la_with_passed    <= passed_over(ahead_waiting, search_with, search_start);
+      la_open_passed    <= passed_over(ahead_waiting, ahead_fits & ~pend_mask, search_start);
+      la_with_passed    <= passed_over(ahead_waiting, (ahead_fits & ~pend_mask) | pend_mask,
+                                       search_start);
       la_cycle_nonempty <= queues.nonempty[{1'b0, cur_id}];
       la_cycle_stale    <= queues.head[{1'b0, cur_id}].tag != cur_bcount[TAG_W-1:0];
       la_cycle_fits     <= ($signed(AVAIL_W'(queues.head[{1'b0, cur_id}].length)) <=
@@ -398,11 +395,13 @@ module gt_egress_scheduler
   assign pend_len = queues.head[la_pend_queue].length;
   assign pend_tag = queues.head[la_pend_queue].tag;
   assign pend_nonempty = queues.nonempty[la_pend_queue];
-  assign pend_fits = ($signed(AVAIL_W'(pend_len)) <= avail_len);
+  assign pend_fits = !avail_len[AVAIL_W-1] &&
+      ((|avail_len[AVAIL_W-2:LEN_W]) || (pend_len <= avail_len[LEN_W-1:0]));
   assign pend_deficit = deficit[la_pend_queue[BE_CLASS_W-1:0]];
   assign pend_deficit_plus = deficit_plus[la_pend_queue[BE_CLASS_W-1:0]];
-  assign pend_within = ({{(DEF_W - LEN_W) {1'b0}}, pend_len} <= pend_deficit);
-  assign pend_within_plus = ({{(DEF_W - LEN_W) {1'b0}}, pend_len} <= pend_deficit_plus);
+  assign pend_within = (|pend_deficit[DEF_W-1:LEN_W]) || (pend_len <= pend_deficit[LEN_W-1:0]);
+  assign pend_within_plus = (|pend_deficit_plus[DEF_W-1:LEN_W]) ||
+      (pend_len <= pend_deficit_plus[LEN_W-1:0]);
 
   assign pend_flags = la_pend_cycle ?
       {pend_fits, pend_tag != cur_bcount[TAG_W-1:0], pend_nonempty} :

@@ -91,6 +91,8 @@ module gt_egress_tx_model
   logic        [       MODEL_W-1:0]             commit_wire;
   logic        [       MODEL_W-1:0]             taken_now;
   logic        [       MODEL_W-1:0]             backlog_q;
+  logic        [       MODEL_W-1:0]             backlog_q2;
+  logic        [       MODEL_W-1:0]             taken_q;
   logic        [       MODEL_W-1:0]             held_back;
   logic        [       MODEL_W-1:0]             floor_u;
 
@@ -267,6 +269,8 @@ module gt_egress_tx_model
       commit_land <= 1'b0;
       commit_wire <= '0;
       backlog_q   <= '0;
+      backlog_q2  <= '0;
+      taken_q     <= '0;
       queued      <= '0;
       held_back   <= '0;
       floor_u     <= '0;
@@ -286,9 +290,11 @@ module gt_egress_tx_model
       end else begin
         busy <= (busy > drain) ? busy - drain : '0;
       end
-      queued <= queue_next(queued, commit_wire, taken_now + discard_wire);
+      taken_q <= taken_now + discard_wire;
+      queued <= queue_next(queued, commit_wire, taken_q);
       backlog_q <= mac_backlog;
-      held_back <= backlog_q + queued;
+      backlog_q2 <= backlog_q;
+      held_back <= backlog_q2 + queued;
       busy_eff <= (busy > held_back) ? busy : held_back;
       start_u <= (busy_eff > allow_u) ? busy_eff : allow_u;
       limit_s <= $signed({2'b00, bound_u}) - $signed({2'b00, guard_u});
@@ -297,8 +303,8 @@ module gt_egress_tx_model
     end
   end
 
-  // Take a frame out of the queue total on the clock the MAC backlog gains it, and add the backlog
-  // a clock late, so that the two never count the frame together
+  // Take a frame out of the queue total a clock after the MAC backlog gains it, and add the backlog
+  // two clocks late, so that the two never count the frame together
   assign taken_now = taken_valid ? taken_wire : '0;
 
   // Queue total after commits, frames taken by the MAC and discards
