@@ -39,7 +39,7 @@ Output                   Width              Meaning
 ``queue_frames[64]``     15                 Frames held by each visible queue
 ``queue_cells[64]``      15                 Cells of those frames
 ``queue_bytes[64]``      23                 Bytes of those frames
-``peak_valid[4]``        1                  Event: a cycle queue of the port was detached
+``peak_valid[4]``        1                  Event, a clock late: a cycle queue was detached
 ``peak_cycle[4]``        3                  Cycle queue of that event
 ``peak_cells[4]``        15                 Largest ``queue_cells`` since its last detach
 ``stale_drop_valid[4]``  1                  Event: a head was removed with ``DEQ_DROP``
@@ -97,9 +97,13 @@ this order:
 A taken block leaves its queue on the clock it is taken, so lanes placed on
 that clock may already fill the other tail block. It carries as its link a
 block from the free buffer, which the queue keeps as its next write address.
-A waiting block that is not taken moves into the head block when the head
-runs empty. A taken block reaches the RAM three clocks later at the earliest
-and stays visible in the write-back buffer until it is written. The section
+A waiting block is parked instead of taken when the queue's next block is
+empty and no block of the queue is in the RAM, the write-back buffer or a
+read. It moves into the next block on the clock it starts to wait, or on the
+clock the next block moves into the head, and it never reaches the RAM. So a
+block is taken only when another block stands between it and the head. A
+taken block reaches the RAM three clocks later at the earliest and stays
+visible in the write-back buffer until it is written. The section
 `Write-back buffer`_ shows that no descriptor is lost. If one were, it would
 raise ``tail_overflow``, and the checker flags it.
 
@@ -127,16 +131,26 @@ Operation       Result
 ``DEQ_DROP`` and ``DEQ_DEMOTE`` apply to cycle queues only. Best-effort
 queues are dequeued with ``DEQ_SEND``.
 
+``nonempty[i]`` is high on every clock on which queue i holds a frame, and
+low on every other clock. The frames a queue holds are counted from its
+requests: an enqueue counts from its clock t + 2, a dequeue removes its frame
+from clock t + 2, a detach empties the queue on the clock it moves, and a
+merged descriptor counts from the clock after it is placed. This holds through
+block read-back, detach and merge, and the checker asserts it against a frame
+count of its own.
+
 When the head block empties, the prefetched next block takes its place in
 the same clock. A queue requests a block RAM read for its next block as soon
-as that block is empty and the queue has blocks in RAM. The read takes four
-clocks from the request to the loaded block, and read requests of all lists
-are served one per clock in round-robin order. A block that is still in the
-write-back buffer is read from there, with the same timing. With one dequeue
-a clock the head block lasts eight clocks, so ``nonempty`` stays high while
-the queue holds frames. It can drop for a few clocks when many queues prefetch at once,
-and when the head runs empty on the clock its waiting block is taken, because
-that block is then read back.
+as that block is empty and the queue has blocks in RAM. Because a waiting
+block is parked rather than taken while nothing else stands behind the head,
+a queue with blocks in the RAM always has its next block loaded or on its
+way, and the head refilled from it holds eight descriptors. The read takes
+four clocks from the grant to the loaded block, so it must be granted within
+10 clocks of the request, before eight dequeues at least two clocks apart
+have emptied the head. A block that is still in the write-back buffer is read from
+there, with the same timing. Reads are granted one a clock in three tiers,
+each in round-robin order: visible queues whose head holds four descriptors
+or fewer, then other visible queues, then the drop, stale and slot lists.
 
 Flush, detach and demotion
 --------------------------
@@ -241,8 +255,8 @@ Flush while the port's slot is busy                Waits for the slot, ``flush_d
 Second ``flush_valid`` before ``flush_done``       Not allowed (asserted)
 Demotion denied by a full shared pool              List goes to the drop queue, cells move from
                                                    the reserve to reclaim
-Head empties as its waiting block is taken         The block is read back, ``nonempty`` is low
-                                                   for a few clocks
+Head empties as its waiting block would be taken   The block is parked in the next block and
+                                                   not taken, ``nonempty`` stays high
 =================================================  ==============================================
 
 Blocks
@@ -305,8 +319,8 @@ have room for five takes, which the next argument shows.
 waiting blocks of the 72 queue lists and A the descriptors in their active
 blocks, and let P = 8 (W + V) + A. Every descriptor placed in a tail block
 adds one to P. A block that fills or is taken leaves P unchanged, and a RAM
-write or a waiting block that moves into its head removes eight. A detach
-only removes from P.
+write or a waiting block that is parked or moves into its head removes
+eight. A detach only removes from P.
 
 Take the last clock t0 on which the buffer held no block that had not been
 sent. No block was taken on the clock before, so every waiting block on t0
@@ -321,11 +335,18 @@ waiting or unsent block, when P is at most 8 × 4 + 504 = 536, and it adds at
 most 12 on its own clock. P therefore never passes 608, and W never passes
 76.
 
-The worst sequence is the one behind this bound. Bring every queue list to
-seven descriptors in its active block, then close one block per enqueue lane
-and one per redirect lane on every clock. The buffer then holds back up to 76
-blocks while the RAM drains them at one a clock, and it keeps room for eight
-takes. The free buffer has as many entries as the write-back buffer. A take
+The bound is not reached, because W grows only through takes and the take
+arbiter takes at most two blocks a clock that are not urgent. A block
+becomes urgent only after five more descriptors reach its queue, so the four
+enqueue lanes make less than one urgent block a clock. The test
+``qm_wb_worst`` drives the sequence behind the bound as far as the lanes
+allow. It brings every visible queue to a full head, a loaded next block and
+seven descriptors in its active block, and every drop queue to the same
+shape with reclaim held. Then on every clock each enqueue lane closes an
+active block or makes a waiting block urgent, and every port drops a head
+into its drop queue. The write-back buffer peaks at 40 blocks
+(``make test TESTS=qm_wb_worst``), and the checker asserts on every clock
+that it never holds more than 76. The free buffer has as many entries as the write-back buffer. A take
 moves one block from it to the write-back buffer, and every RAM write is
 matched by a refill on the same clock, so once it has filled after reset the
 free buffer holds at least as many blocks as the write-back buffer has room
@@ -334,12 +355,51 @@ for.
 Errors
 ------
 
-A single-bit error in a block word or a free FIFO entry is corrected and
-raises ``ecc_single``. A double-bit error raises ``ecc_double`` and sets
-``fatal``. A block read with a double-bit error is not loaded and its queue
-stops following the chain, so queue contents are unreliable until reset. When
-``cfg.inject_valid`` is high with ``inject_mem`` equal to ``MEM_BLOCK``, one
-bit (two with ``inject_double``) of the next block write is flipped.
+The queue manager reports four kinds of error. Each event output is high on
+every clock with such an event, and ``fatal`` stays high from the clock
+after its cause until reset. Nothing but reset clears the damage.
+
+===================  ==========================  =============================================
+Output               Cause                       State unreliable until reset
+===================  ==========================  =============================================
+``ecc_single``       A prefetched block word or  None, the data is corrected. Raised on the
+                     a free FIFO entry has a     clock the block is loaded, or the clock the
+                     one-bit error               entry moves into the free buffer.
+``ecc_double``       The same with an            For a block, the queue that read it drops
+                     uncorrectable error         that block and every block behind it in the
+                                                 RAM. Its ``queue_frames``, ``queue_cells``
+                                                 and ``queue_bytes`` still count the lost
+                                                 frames, ``nonempty`` can be low while they
+                                                 are not zero, and the lost blocks never
+                                                 return, so ``blocks_used`` stays high. The
+                                                 frames' cells are never reclaimed. For a free
+                                                 entry, a wrong block number is handed out
+                                                 and any list can be corrupted. Sets
+                                                 ``fatal``.
+free block overrun   A block returned by a       The block never returns to the free supply,
+(no output)          prefetch read finds the     so ``blocks_used`` is one too high. Sets
+                     free FIFO full, which the   ``fatal``. It can only follow corrupted
+                     bound on ``blocks_used``    block numbers.
+                     rules out
+``tail_overflow``    A descriptor placed in a    The frame is neither sent nor reclaimed, so
+                     list found both tail        its cells stay allocated in the buffer and in
+                     blocks full, which the      admission's accounts. The queue's counts and
+                     write-back argument rules   ``nonempty`` leave it out and stay correct.
+                     out. Raised on the clock    Does not set ``fatal``.
+                     after the loss, once for
+                     any number of lost
+                     descriptors on one clock
+``fatal``            ``ecc_double`` or a free    Every queue, ``blocks_used`` and the
+                     block overrun               buffer's free cells.
+===================  ==========================  =============================================
+
+``blocks_used`` is the number of blocks outside the free FIFO and the free
+buffer: the 76 blocks owned by lists, blocks in the RAM and blocks in the
+write-back buffer. It is registered, so it follows a change by one clock, and
+reads 76 from the first clock after reset when the queue manager is empty.
+
+When ``cfg.inject_valid`` is high with ``inject_mem`` equal to ``MEM_BLOCK``,
+one bit (two with ``inject_double``) of the next block write is flipped.
 
 Reset
 -----
@@ -356,3 +416,10 @@ Limits
 * A list merges at up to four descriptors a clock, so a long list held in a
   slot delays the next flush of its port.
 * One queue can be dequeued at most every second clock.
+* ``nonempty`` relies on each prefetch read of a visible queue being granted
+  within 10 clocks of its request. Round-robin order grants a request within
+  as many clocks as there are requests waiting in its tier and the tiers
+  above it, so the rule is met while at most ten visible queues wait for a
+  read at once. A scheduler that drains more queues than that at the same
+  time, each as fast as allowed, can make a head run empty for a few clocks,
+  and the checker flags every such clock.

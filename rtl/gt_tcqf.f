@@ -13,6 +13,7 @@ rtl/common/gt_decision_if.sv
 rtl/common/gt_depart_if.sv
 rtl/common/gt_egress_if.sv
 rtl/common/gt_enq_if.sv
+rtl/common/gt_occupancy_if.sv
 rtl/common/gt_parse_if.sv
 rtl/common/gt_port_stat_if.sv
 rtl/common/gt_queue_port_if.sv
@@ -45,6 +46,7 @@ rtl/regs/gt_register_block.sv
 rtl/queue/gt_qm_pkg.sv
 rtl/queue/gt_qm_rr_arbiter.sv
 rtl/queue/gt_qm_write_arbiter.sv
+rtl/queue/gt_qm_read_arbiter.sv
 rtl/queue/gt_qm_list.sv
 rtl/queue/gt_qm_block_store.sv
 rtl/queue/gt_queue_manager.sv
