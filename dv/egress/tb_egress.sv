@@ -286,11 +286,9 @@ module tb_egress;
     end
   endfunction
 
-  // Queue manager model: heads follow a dequeue from the second clock
+  // Queue manager model: heads follow a dequeue from the clock after it
   int queue_frames[QUEUES_PER_PORT][$];
   int flush_wait;
-  desc_t [QUEUES_PER_PORT-1:0] head_next;
-  logic [QUEUES_PER_PORT-1:0] nonempty_next;
   logic [MAX_N-1:0] flush_mask_q;
   logic flush_demote_q;
   logic [BE_CLASS_W-1:0] flush_class_q;
@@ -327,7 +325,6 @@ module tb_egress;
       flush_wait <= 0;
       queues.flush_done <= 1'b0;
       queues.nonempty <= '0;
-      nonempty_next <= '0;
     end else begin
       // Dequeue
       if (queues.deq_valid) begin
@@ -368,13 +365,11 @@ module tb_egress;
         flush_wait <= flush_wait - 1;
       end
 
-      // Show heads from the state after this clock's dequeue, two clocks later
+      // Show heads from the state after this clock's dequeue on the next clock
       for (int q = 0; q < QUEUES_PER_PORT; q++) begin
-        head_next[q] <= (queue_frames[q].size() > 0) ? frame_desc(queue_frames[q][0]) : '0;
-        nonempty_next[q] <= (queue_frames[q].size() > 0);
+        queues.head[q] <= (queue_frames[q].size() > 0) ? frame_desc(queue_frames[q][0]) : '0;
+        queues.nonempty[q] <= (queue_frames[q].size() > 0);
       end
-      queues.head <= head_next;
-      queues.nonempty <= nonempty_next;
     end
   end
 

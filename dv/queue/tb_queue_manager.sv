@@ -136,6 +136,9 @@ module tb_queue_manager;
   logic    [NUM_PORTS-1:0]                      drv_deq_valid;
   logic    [NUM_PORTS-1:0][         QIDX_W-1:0] drv_deq_queue;
   deq_op_e [NUM_PORTS-1:0]                      drv_deq_op;
+  logic    [NUM_PORTS-1:0]                      reg_deq_valid;
+  logic    [NUM_PORTS-1:0][         QIDX_W-1:0] reg_deq_queue;
+  deq_op_e [NUM_PORTS-1:0]                      reg_deq_op;
   logic    [NUM_PORTS-1:0]                      drv_flush_valid;
   logic    [NUM_PORTS-1:0][          MAX_N-1:0] drv_flush_mask;
   logic    [NUM_PORTS-1:0]                      drv_flush_demote;
@@ -144,9 +147,9 @@ module tb_queue_manager;
     assign dut_nonempty[port] = port_if[port].nonempty;
     assign dut_head[port] = port_if[port].head;
     assign dut_flush_done[port] = port_if[port].flush_done;
-    assign port_if[port].deq_valid = drv_deq_valid[port];
-    assign port_if[port].deq_queue = drv_deq_queue[port];
-    assign port_if[port].deq_op = drv_deq_op[port];
+    assign port_if[port].deq_valid = reg_deq_valid[port];
+    assign port_if[port].deq_queue = reg_deq_queue[port];
+    assign port_if[port].deq_op = reg_deq_op[port];
     assign port_if[port].flush_valid = drv_flush_valid[port];
     assign port_if[port].flush_mask = drv_flush_mask[port];
     assign port_if[port].flush_demote = drv_flush_demote[port];
@@ -731,6 +734,13 @@ module tb_queue_manager;
     acct_move.deny  <= answer_pending && !answer_grant;
     reclaim.ready   <= $urandom_range(99) < ready_pct;
   endfunction
+
+  // Register the dequeues as a scheduler does, so they reach the queue manager a clock later
+  always @(posedge clk) begin
+    reg_deq_valid <= rst_n ? drv_deq_valid : '0;
+    reg_deq_queue <= drv_deq_queue;
+    reg_deq_op    <= drv_deq_op;
+  end
 
   // Stop a run that hangs or runs away
   always @(posedge clk) begin

@@ -111,9 +111,8 @@ module gt_egress_scheduler_formal
   localparam int AGE_W = 8;
 
   logic               started = 1'b0;
-  logic [        1:0] deq_past_valid;
+  logic               deq_past_valid;
   logic [QIDX_W-1:0]  deq_past_queue_1;
-  logic [QIDX_W-1:0]  deq_past_queue_2;
   logic               flush_open;
   logic               flush_closing;
   logic               rst_n_q;
@@ -139,15 +138,15 @@ module gt_egress_scheduler_formal
     end
   end
 
-  // Queue manager: a head changes only on the second clock after its dequeue, when its queue
-  // was empty, or around a flush
+  // Queue manager: a head changes only on the clock after its dequeue, when its queue was empty,
+  // or around a flush
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       deq_past_valid <= '0;
       flush_open     <= 1'b0;
       flush_closing  <= 1'b0;
     end else begin
-      deq_past_valid <= {deq_past_valid[0], queues.deq_valid};
+      deq_past_valid <= queues.deq_valid;
       flush_closing  <= flush_open && flush_done;
       if (queues.flush_valid) begin
         flush_open <= 1'b1;
@@ -156,7 +155,6 @@ module gt_egress_scheduler_formal
       end
     end
     deq_past_queue_1 <= queues.deq_queue;
-    deq_past_queue_2 <= deq_past_queue_1;
     rst_n_q <= rst_n;
     nonempty_q <= nonempty;
     head_q <= head;
@@ -169,7 +167,7 @@ module gt_egress_scheduler_formal
     end
     for (int q = 0; q < QUEUES_PER_PORT; q++) begin
       if (started && rst_n && rst_n_q && nonempty_q[q] &&
-          !(deq_past_valid[1] && (deq_past_queue_2 == QIDX_W'(q))) &&
+          !(deq_past_valid && (deq_past_queue_1 == QIDX_W'(q))) &&
           !((q < MAX_N) && (flush_open || flush_closing))) begin
         assume (nonempty[q] && (head[q] == head_q[q]));
       end

@@ -196,9 +196,9 @@ bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_check
     .rst_n            (rst_n),
     .state            (state),
     .accept           (accept),
-    .deq_valid        (queues.deq_valid),
-    .deq_queue        (queues.deq_queue),
-    .deq_op           (queues.deq_op),
+    .deq_valid        (deq_fire),
+    .deq_queue        (deq_queue),
+    .deq_op           (deq_op),
     .cur_id           (cur_id),
     .flush_valid      (queues.flush_valid),
     .flush_done       (queues.flush_done),
@@ -218,6 +218,6 @@ bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_check
     .commit_push_ready(commit_push_ready),
     .step_forward     (step_forward),
     .check_hold       (depart.check_hold),
-    .deq_head_tag     (queues.head[queues.deq_queue].tag),
+    .deq_head_tag     (queues.head[deq_queue].tag),
     .cur_tag          (cur_bcount[TAG_W-1:0])
 );

@@ -1,6 +1,7 @@
 // Queues of one port seen by its scheduler
 
-// A dequeue changes head and nonempty from the second clock after it.
+// deq_valid, deq_queue and deq_op come from registers of the scheduler. A dequeue changes head
+// and nonempty from the clock after it.
 // A flush detaches every queue in flush_mask, flush_done pulses once when all are detached.
 interface gt_queue_port_if (
     input logic clk,

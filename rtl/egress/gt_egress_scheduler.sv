@@ -172,6 +172,11 @@ module gt_egress_scheduler
   logic                                            decide;
   logic                                            deq_send;
   logic        [        QIDX_W-1:0]                deq_queue;
+  logic                                            deq_fire;
+  deq_op_e                                         deq_op;
+  logic                                            deq_valid_q;
+  logic        [        QIDX_W-1:0]                deq_queue_q;
+  deq_op_e                                         deq_op_q;
 
 
   // Registered decision
@@ -469,10 +474,25 @@ module gt_egress_scheduler
   assign decide = can_decide && choice.act;
   assign deq_queue = choice.target;
 
-  // Dequeue in the clock of the decision
-  assign queues.deq_valid = rst_n && can_decide && choice.deq;
-  assign queues.deq_queue = deq_queue;
-  assign queues.deq_op = cycle_stale ? (boundary_demote ? DEQ_DEMOTE : DEQ_DROP) : DEQ_SEND;
+  // Register the dequeue towards the queue manager, which applies it on the clock it arrives
+  assign deq_fire = can_decide && choice.deq;
+  assign deq_op = cycle_stale ? (boundary_demote ? DEQ_DEMOTE : DEQ_DROP) : DEQ_SEND;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deq_valid_q <= 1'b0;
+      deq_queue_q <= '0;
+      deq_op_q    <= DEQ_SEND;
+    end else begin
+      deq_valid_q <= deq_fire;
+      deq_queue_q <= deq_queue;
+      deq_op_q    <= deq_op;
+    end
+  end
+
+  assign queues.deq_valid = deq_valid_q;
+  assign queues.deq_queue = deq_queue_q;
+  assign queues.deq_op = deq_op_q;
 
   // Register the decision
   always_ff @(posedge clk) begin

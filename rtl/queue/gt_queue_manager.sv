@@ -222,19 +222,11 @@ module gt_queue_manager
     enq_desc_q <= enq.desc;
   end
 
+  // Take the dequeues straight from the schedulers, which register them
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_in
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        deq_valid_q[p] <= 1'b0;
-      end else begin
-        deq_valid_q[p] <= port_if[p].deq_valid;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      deq_queue_q[p] <= port_if[p].deq_queue;
-      deq_op_q[p]    <= port_if[p].deq_op;
-    end
+    assign deq_valid_q[p] = port_if[p].deq_valid;
+    assign deq_queue_q[p] = port_if[p].deq_queue;
+    assign deq_op_q[p]    = port_if[p].deq_op;
   end
 
   // Apply dequeues and send dropped or demoted heads to the internal queues
