@@ -163,14 +163,15 @@ Service rules
 -------------
 
 The scheduler makes at most one decision every two clocks, because a dequeue
-changes the queue heads two clocks later. A decision is made on a clock when
+changes the queue heads two clocks after its decision. A decision is made on a clock when
 the port's timer runs, no boundary is held or being ordered, the rate is
 known, the commit buffer holds at most two entries, the commit log holds at
 most 58 and the oldest commit is not a discard. Decisions also pause for 8
 clocks after a boundary is taken, after a forward PTP step is reported and
 after ``remain_now_ns`` jumps (rises, or falls by more than 8 ns in one
-clock), so that no decision uses a limit from before the jump. The dequeue is
-driven in the clock of the decision. It goes in this order:
+clock), so that no decision uses a limit from before the jump. The dequeue
+leaves the scheduler from a register on the clock after the decision, and the
+queue manager applies it on that clock. The decision goes in this order:
 
 1. The current cycle queue ``c``, if it is not empty:
 
@@ -224,7 +225,7 @@ among those credited (it is last in the order).
 
 A deficit is cleared only when a send leaves the class's queue empty. The
 queue counts as empty when it holds no frame on the second clock after the
-dequeue, so a frame enqueued by then keeps the deficit. No other event
+decision, so a frame enqueued by then keeps the deficit. No other event
 changes a deficit. A queue that reads as empty for a while without a dequeue
 keeps its deficit, and so does a class whose quantum is changed by a swap.
 
@@ -312,8 +313,9 @@ and ``boundary_ready`` are both high:
      - No decision. ``flush_valid`` is high for this clock with the timer's
        ``flush_mask`` plus every orphaned queue of the new N that was not
        empty on the clock before, and with the port's boundary action and
-       demotion class from the new bank. The queue manager applies the last dequeue, made at ``t0-1``
-       at the latest, before the detach. The new ID, ``b``, N and bank are
+       demotion class from the new bank. A dequeue decided at ``t0-1``
+       reaches the queue manager on this clock too, and it applies the
+       dequeue before the detach. The new ID, ``b``, N and bank are
        latched and the hold is cleared.
    * - ``td``
      - The queue manager pulses ``flush_done``, at ``t0+3`` when its detach
@@ -544,8 +546,8 @@ whatever the model decides, and are checked as assertions in every
 simulation. The proof is bounded at 24 clocks from reset, and its task
 ``cover`` shows a DetNet send from the cycle queue by the 10th clock and a
 commit waiting behind two others by the 17th. The queue manager is assumed to
-keep each head and ``nonempty`` unchanged except on the second clock after a
-dequeue of that queue, while the queue is empty, and for a cycle queue from a
+keep each head and ``nonempty`` unchanged except on the clock after a
+dequeue of that queue reaches it, while the queue is empty, and for a cycle queue from a
 flush until the clock after ``flush_done``.
 
 .. list-table::
@@ -573,8 +575,9 @@ Where requests meet
    * - Case
      - Outcome
    * - Boundary while a dequeue is in flight
-     - The flush goes out at ``t0`` with no dequeue on that clock. The queue
-       manager applies a dequeue of ``t0-1`` before the detach.
+     - No decision is made at ``t0``. A dequeue decided at ``t0-1`` reaches
+       the queue manager with the flush, and the queue manager applies it
+       before the detach.
    * - Boundary while a commit waits for ``ready``
      - A DetNet commit is turned into a discard. A best-effort commit goes
        out.
