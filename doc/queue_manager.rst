@@ -111,9 +111,9 @@ Dequeue and heads
 -----------------
 
 ``head[i]`` is the oldest descriptor of queue i and ``nonempty[i]`` says it
-is valid. A dequeue presented on clock t is registered, removes the head on
-clock t + 1, and ``head`` and ``nonempty`` show the next descriptor from
-clock t + 2. You must not dequeue one queue on two consecutive clocks, and
+is valid. The scheduler drives the dequeue from its own register. A dequeue
+presented on clock t removes the head on that clock, and ``head`` and
+``nonempty`` show the next descriptor from clock t + 1. You must not dequeue one queue on two consecutive clocks, and
 you must not dequeue an empty queue. Different queues of one port can be
 dequeued on consecutive clocks.
 
@@ -134,7 +134,7 @@ queues are dequeued with ``DEQ_SEND``.
 ``nonempty[i]`` is high on every clock on which queue i holds a frame, and
 low on every other clock. The frames a queue holds are counted from its
 requests: an enqueue counts from its clock t + 2, a dequeue removes its frame
-from clock t + 2, a detach empties the queue on the clock it moves, and a
+from clock t + 1, a detach empties the queue on the clock it moves, and a
 merged descriptor counts from the clock after it is placed. This holds through
 block read-back, detach and merge, and the checker asserts it against a frame
 count of its own.
