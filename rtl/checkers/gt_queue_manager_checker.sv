@@ -56,7 +56,12 @@ module gt_queue_manager_checker
     input logic [  WB_PTR_W-1:0] wb_pop_ptr,
     input logic [  WB_PTR_W-1:0] free_head,
     input logic [  WB_PTR_W-1:0] free_tail,
-    input logic                  fatal
+    input logic                  fatal,
+
+    // Lanes into every list
+    input logic  [NUM_LISTS-1:0][NUM_LANES-1:0] lane_valid,
+    input desc_t [NUM_LISTS-1:0][NUM_LANES-1:0] lane_desc,
+    input desc_t [NUM_LISTS-1:0][  MAX_POP-1:0] head_desc
 );
 
   localparam int MAX_BLOCKS_USED = OWNED_BLOCKS + BUF_CELLS / BLOCK_DESCS;
@@ -277,6 +282,127 @@ module gt_queue_manager_checker
       (int'(free_count) <= WB_DEPTH))
   else $error("write-back or free buffer index out of range");
 
+  // Follow one descriptor at a time through enqueue, dequeue, detach, merge and reclaim: it must
+  // leave every list at its place in order, and appear on no lane and no pop anywhere else
+  localparam int LIST_IDX_W = $clog2(NUM_LISTS + 1);
+  localparam logic [LIST_IDX_W-1:0] NOWHERE = LIST_IDX_W'(NUM_LISTS);
+  localparam int SLOT_LIST0 = NUM_QUEUE_LISTS;
+
+  desc_t                  tracked_q;
+  logic  [LIST_IDX_W-1:0] tracked_list_q;
+  logic  [   COUNT_W-1:0] tracked_pos_q;
+  logic                   tracked_in;
+  logic                   pop_wrong_q;
+  logic                   lane_extra_q;
+  logic                   left_wrong_q;
+
+  assign tracked_in = (tracked_list_q != NOWHERE);
+
+  // Scan pops and lanes once a clock, on the values before the edge
+  always_ff @(posedge clk) begin
+    logic                   popped;
+    logic                   pop_wrong;
+    logic                   pick;
+    desc_t                  pick_desc;
+    logic  [LIST_IDX_W-1:0] pick_list;
+    logic  [   COUNT_W-1:0] pick_pos;
+    logic  [LIST_IDX_W-1:0] lane_list;
+    logic  [   COUNT_W-1:0] lane_pos;
+    int                     lane_hits;
+    logic  [   COUNT_W-1:0] ahead;
+    popped = 1'b0;
+    pop_wrong = 1'b0;
+    pick = 1'b0;
+    pick_desc = '0;
+    pick_list = NOWHERE;
+    pick_pos = '0;
+    lane_list = NOWHERE;
+    lane_pos = '0;
+    lane_hits = 0;
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      // Pops give the tracked descriptor only at its place in its list
+      for (int i = 0; i < MAX_POP; i++) begin
+        if (tracked_in && (POP_W'(i) < pop_count[l])) begin
+          if ((LIST_IDX_W'(l) == tracked_list_q) && (COUNT_W'(i) == tracked_pos_q)) begin
+            popped = 1'b1;
+            if (head_desc[l][i] != tracked_q) pop_wrong = 1'b1;
+          end else if (head_desc[l][i] == tracked_q) begin
+            pop_wrong = 1'b1;
+          end
+        end
+      end
+
+      // Find the lanes that carry the tracked descriptor, and the first admitted one to pick
+      ahead = detach[l] ? '0 : state[l].frames - COUNT_W'(pop_count[l]);
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (lane_valid[l][k]) begin
+          if (tracked_in && (lane_desc[l][k] == tracked_q)) begin
+            lane_hits++;
+            lane_list = LIST_IDX_W'(l);
+            lane_pos  = ahead;
+          end
+          if (!pick && (k >= ENQ_LANE0) && (k < REDIRECT_LANE)) begin
+            pick = 1'b1;
+            pick_desc = lane_desc[l][k];
+            pick_list = LIST_IDX_W'(l);
+            pick_pos = ahead;
+          end
+          ahead = ahead + 1'b1;
+        end
+      end
+    end
+
+    if (!rst_n || fatal) begin
+      tracked_list_q <= NOWHERE;
+      tracked_pos_q  <= '0;
+      tracked_q      <= '0;
+      pop_wrong_q    <= 1'b0;
+      lane_extra_q   <= 1'b0;
+      left_wrong_q   <= 1'b0;
+    end else begin
+      pop_wrong_q <= pop_wrong;
+      lane_extra_q <= (lane_hits > 1) || ((lane_hits == 1) && !popped);
+      left_wrong_q <= popped && (lane_hits == 0) &&
+          ((tracked_list_q >= LIST_IDX_W'(NUM_QUEUE_LISTS)) ||
+           ((int'(tracked_list_q) % LISTS_PER_PORT) == STALE_INDEX));
+
+      // Move with a merge or a redirect, leave, follow a detach, or pick the next one
+      if (tracked_in) begin
+        if (popped && (lane_hits == 1)) begin
+          tracked_list_q <= lane_list;
+          tracked_pos_q  <= lane_pos;
+        end else if (popped) begin
+          tracked_list_q <= NOWHERE;
+        end else if (detach[tracked_list_q]) begin
+          tracked_list_q <= LIST_IDX_W'(SLOT_LIST0 + int'(tracked_list_q) / LISTS_PER_PORT);
+        end else begin
+          tracked_pos_q <= tracked_pos_q - COUNT_W'(pop_count[tracked_list_q]);
+        end
+      end else if (pick) begin
+        tracked_q      <= pick_desc;
+        tracked_list_q <= pick_list;
+        tracked_pos_q  <= pick_pos;
+      end
+    end
+  end
+
+  a_order_pop :
+  assert property (@(posedge clk) disable iff (!rst_n || fatal) !pop_wrong_q)
+  else $error("a followed descriptor left a list out of order or twice");
+
+  a_order_lane :
+  assert property (@(posedge clk) disable iff (!rst_n || fatal) !lane_extra_q)
+  else $error("a followed descriptor was placed again while held");
+
+  a_order_left :
+  assert property (@(posedge clk) disable iff (!rst_n || fatal) !left_wrong_q)
+  else $error("a followed descriptor left a slot or stale queue for nowhere");
+
+  a_order_held :
+  assert property (@(posedge clk) disable iff (!rst_n || fatal)
+      tracked_in |-> (tracked_pos_q < state[tracked_list_q].frames))
+  else $error("descriptor %0h lost from list %0d", tracked_q, tracked_list_q);
+
   a_merge_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(merge_grant))
   else $error("two slots merged in one clock");
@@ -304,7 +430,7 @@ module gt_queue_manager_checker
   ) && $stable(
       reclaim_port
   )))
-  else $error("reclaim offer dropped or changed before ready");
+  else $error("reclaim offer dropped or changed ahead ready");
 
 endmodule
 
@@ -364,5 +490,8 @@ bind gt_queue_manager gt_queue_manager_checker u_queue_manager_checker (
     .wb_pop_ptr(u_store.wb_pop_ptr_q),
     .free_head(u_store.free_head_q),
     .free_tail(u_store.free_tail_q),
-    .fatal(fatal)
+    .fatal(fatal),
+    .lane_valid(lane_valid),
+    .lane_desc(lane_desc),
+    .head_desc(head_desc)
 );
