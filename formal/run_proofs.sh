@@ -11,6 +11,7 @@ proofs=(
   "fifo flop_d3" "fifo flop_d4" "fifo ram_d2" "fifo ram_d4" "fifo ram_d5"
   "rmw_pipe d4_steal0" "rmw_pipe d4_steal2" "rmw_pipe d8_steal3"
   "secded w4" "secded w14" "secded w16" "secded w52" "secded w64"
+  "queue k4_counts" "queue k4_order"
 )
 
 mkdir -p "$out/src"
@@ -22,6 +23,18 @@ sed 's/\$onehot(\([a-z_]*\))/($countones(\1) == 1)/' "$root/rtl/common/gt_secded
   > "$out/src/gt_secded_dec.sv"
 if [ "$onehot" -ne 1 ] || grep -q '\$onehot' "$out/src/gt_secded_dec.sv"; then
   echo "formal: cannot prepare the decoder copy ($onehot uses of \$onehot)"
+  exit 1
+fi
+
+# Shrink the descriptor, the block size and the counts for the queue list proof, in copies
+python3 "$root/formal/queue/small_desc.py" "$root/rtl/common/gt_pkg.sv" "$out/src/gt_pkg_small_desc.sv" ||
+  exit 1
+sed -e 's/BLOCK_DESCS = 8;/BLOCK_DESCS = 4;/' -e 's/FILL_W = 4;/FILL_W = 3;/' \
+  -e 's/NUM_BLOCKS = BUF_CELLS \/ BLOCK_DESCS + 128 + WB_DEPTH;/NUM_BLOCKS = 4;/' \
+  -e 's/COUNT_W = CELL_CNT_W;/COUNT_W = 6;/' -e 's/BYTES_W = $clog2(BUF_CELLS \* CELL_BYTES + 1);/BYTES_W = 6;/' \
+  "$root/rtl/queue/gt_qm_pkg.sv" > "$out/src/gt_qm_pkg_k4.sv"
+if [ "$(grep -cE 'BLOCK_DESCS = 4;|FILL_W = 3;|NUM_BLOCKS = 4;|COUNT_W = 6;|BYTES_W = 6;' "$out/src/gt_qm_pkg_k4.sv")" -ne 5 ]; then
+  echo "formal: cannot prepare the small queue manager package"
   exit 1
 fi
 
