@@ -187,7 +187,8 @@ waiting block, and while more than one block waited on the clock before,
 counting the waiting blocks of the queues and the blocks of the write-back
 buffer not yet sent to the RAM. It therefore uses only block RAM writes that
 enqueues leave free. Slots share one merge lane in round-robin order over
-ports.
+ports. The slot that merges is chosen on the clock before, and it merges
+only if these conditions still hold on its own clock.
 
 A slot's target depends on its list.
 

@@ -591,6 +591,33 @@ The checks are:
    * - ``qm_reset``
      - Four resets in mid-traffic, each followed by enqueues on the first
        clock after reset.
+   * - ``qm_top_list``
+     - A flush lands on a queue whose head runs empty as its tail block
+       waits.
+   * - ``qm_detach_waiting``
+     - A stale queue is detached on the clock its first tail block waits for
+       the RAM.
+   * - ``qm_wb_worst``
+     - Every visible and drop queue is brought to a full head, a loaded next
+       block and seven descriptors in its active block, reclaim held. Then
+       every lane closes a block or makes a waiting block urgent on every
+       clock for 600 clocks, and every port drops a head. The test prints
+       the write-back peak (40 blocks).
+
+The bound checker ``gt_queue_manager_checker`` adds checks that hold on
+every clock in every test that contains the unit, the top-level tests
+included:
+
+* ``nonempty`` of each visible queue equals a frame count that the checker
+  keeps from the registered enqueues, merges, dequeues and detaches, and the
+  unit's own ``queue_frames`` equals that count (until ``fatal``);
+* one descriptor at a time, picked from the enqueue lanes, is followed
+  through its queue, a detach, its slot, a merge, a redirect into a drop or
+  stale queue and reclaim. It must leave each list exactly at its place,
+  never be popped or placed anywhere else, and leave the unit only from a
+  visible queue or a drop queue;
+* the write-back buffer never holds more than 76 blocks, and the indices of
+  the write-back and free buffers stay below 84.
 
 The testbench does not check the peak occupancy events, error injection or
 the exact clocks of merges.
@@ -821,6 +848,15 @@ cores.
        word, check bits included, is corrected and flagged as single. Every
        double-bit error is flagged as uncorrectable and not as single.
      - 2 to 6 s, about 40 s at 52 and 64
+   * - ``gt_qm_list``
+     - A queue and its detach slot, blocks of 4 descriptors, a store of 4
+       blocks, descriptors of 4 bits, 2 enqueue lanes.
+     - Unbounded: no lane is ever lost and each list's frame count equals
+       the descriptors placed less those popped (``k4_counts``). Bounded to
+       6 clocks after reset: two tagged descriptors, entered on any lanes,
+       leave the queue or the slot exactly at their place in list order,
+       exactly once, and never share a place (``k4_order``).
+     - 10 s (counts), 45 s (order)
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -839,9 +875,25 @@ words taken (``a_count_model``, ``a_pop_order``) and checks
 table and checks slot timing, addresses, the latest value, lost request
 slots and the wait of a table access (``a_rsp_slot``, ``a_rsp_addr``,
 ``a_rsp_latest``, ``a_cfg_slot``, ``a_cfg_latest``,
-``a_slot_lost_to_access``, ``a_access_served``). The SECDED properties are
+``a_slot_lost_to_access``, ``a_access_served``). ``gt_queue_manager_checker`` holds the
+queue list properties for every list of the unit: no lost lane
+(``a_no_tail_overflow``), frame counts against its own count
+(``a_frames_match``, ``a_frames_conserved``) and one followed descriptor
+leaving every list at its place (``a_order_pop``, ``a_order_lane``,
+``a_order_held``, ``a_order_left``). The SECDED properties are
 combinational and relate the encoder to the decoder, so they run in
 simulation as the checks of ``tb_secded``, not in a bound checker.
+
+The queue list proof instantiates ``gt_qm_list`` twice, as a queue and as
+its detach slot, around a store that writes a taken block with its link and
+returns a granted read two clocks later. Its environment follows the queue
+manager's rules: an urgent waiting block is always taken, a detach needs an
+empty slot and no read in flight, and the slot merges into the queue's tail
+only while no block waits there, within the room of the active block. The
+script proves copies of the common and queue manager packages in which the
+descriptor, the block size and the counts are small. The order property did
+not finish unbounded in 15 minutes, and six clocks do not reach a block read
+back from the store, so that path rests on the simulation checks.
 
 The free lists and the bank rotation of the buffer manager are not proved.
 Their sizes come from the package (4,096 rows a group), with no parameter
