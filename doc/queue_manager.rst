@@ -144,10 +144,12 @@ the same clock. A queue requests a block RAM read for its next block as soon
 as that block is empty and the queue has blocks in RAM. Because a waiting
 block is parked rather than taken while nothing else stands behind the head,
 a queue with blocks in the RAM always has its next block loaded or on its
-way, and the head refilled from it holds eight descriptors. The read takes
-four clocks from the grant to the loaded block, so it must be granted within
-10 clocks of the request, before eight dequeues at least two clocks apart
-have emptied the head. A block that is still in the write-back buffer is read from
+way, and the head refilled from it holds eight descriptors. A granted read
+addresses the RAM on the next clock, the word is registered as it leaves the
+RAM and decoded on the clock after, and the block joins its list four clocks
+after the grant, on the clock the head may take it. The read must therefore
+be granted within 10 clocks of the request, before eight dequeues at least
+two clocks apart have emptied the head. A block that is still in the write-back buffer is read from
 there, with the same timing. Reads are granted one a clock in three tiers,
 each in round-robin order: visible queues whose head holds four descriptors
 or fewer, then other visible queues, then the drop, stale and slot lists.
@@ -174,7 +176,7 @@ First queue moved                t + 2 at the earliest
 ``flush_done``, slot idle        t + 3
 ``flush_done``, slot busy        t + 3 plus the time to empty the slot
 Each further queue in the mask   the time to empty the slot again
-Queue with a prefetch in flight  up to 3 clocks later
+Queue with a prefetch in flight  up to 4 clocks later
 ===============================  =======================================
 
 The slot is emptied by merging its descriptors, in order, into the tail of

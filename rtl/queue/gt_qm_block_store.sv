@@ -20,7 +20,7 @@ module gt_qm_block_store
     input logic [ LIST_W-1:0] rd_list,
     input logic [BLOCK_W-1:0] rd_addr,
 
-    // Read result, three clocks after the grant
+    // Read result, four clocks after the grant
     output logic                 done_valid,
     output logic   [ LIST_W-1:0] done_list,
     output block_t               done_block,
@@ -90,9 +90,15 @@ module gt_qm_block_store
   logic                                       read3_valid_q;
   logic [       LIST_W-1:0]                   read3_list_q;
   logic [      BLOCK_W-1:0]                   read3_addr_q;
-  logic [ BLOCK_DATA_W-1:0]                   read3_data_q;
-  logic                                       read3_single_q;
-  logic                                       read3_double_q;
+  logic [ BLOCK_CODE_W-1:0]                   read3_code_q;
+  logic                                       read3_hit_q;
+  logic [ BLOCK_DATA_W-1:0]                   read3_bypass_q;
+  logic                                       read4_valid_q;
+  logic [       LIST_W-1:0]                   read4_list_q;
+  logic [      BLOCK_W-1:0]                   read4_addr_q;
+  logic [ BLOCK_DATA_W-1:0]                   read4_data_q;
+  logic                                       read4_single_q;
+  logic                                       read4_double_q;
 
   // Free supply
   logic [     WB_DEPTH-1:0][     BLOCK_W-1:0] free_buf_q;
@@ -298,10 +304,12 @@ module gt_qm_block_store
       read1_valid_q <= 1'b0;
       read2_valid_q <= 1'b0;
       read3_valid_q <= 1'b0;
+      read4_valid_q <= 1'b0;
     end else begin
       read1_valid_q <= rd_valid;
       read2_valid_q <= read1_valid_q;
       read3_valid_q <= read2_valid_q;
+      read4_valid_q <= read3_valid_q;
     end
   end
 
@@ -329,6 +337,15 @@ module gt_qm_block_store
     bypass_data_q <= bypass_data;
   end
 
+  // Register the RAM word before decoding it, the macro rows' output mux takes the rest of the clock
+  always_ff @(posedge clk) begin
+    read3_list_q   <= read2_list_q;
+    read3_addr_q   <= read2_addr_q;
+    read3_code_q   <= read_code;
+    read3_hit_q    <= bypass_hit_q;
+    read3_bypass_q <= bypass_data_q;
+  end
+
   // Decode each word of the block
   for (genvar c = 0; c < BLOCK_CHUNKS; c++) begin : g_dec
     localparam int DATA_LO = c * ECC_DATA_W;
@@ -338,7 +355,7 @@ module gt_qm_block_store
     gt_secded_dec #(
         .DATA_W(WIDTH)
     ) u_dec (
-        .code(read_code[CODE_LO+:CODE_WIDTH]),
+        .code(read3_code_q[CODE_LO+:CODE_WIDTH]),
         .data(read_data[DATA_LO+:WIDTH]),
         .error_single(chunk_single[c]),
         .error_double(chunk_double[c])
@@ -348,18 +365,18 @@ module gt_qm_block_store
   assign read_double = |chunk_double;
 
   always_ff @(posedge clk) begin
-    read3_list_q   <= read2_list_q;
-    read3_addr_q   <= read2_addr_q;
-    read3_data_q   <= bypass_hit_q ? bypass_data_q : read_data;
-    read3_single_q <= !bypass_hit_q && read_single;
-    read3_double_q <= !bypass_hit_q && read_double;
+    read4_list_q   <= read3_list_q;
+    read4_addr_q   <= read3_addr_q;
+    read4_data_q   <= read3_hit_q ? read3_bypass_q : read_data;
+    read4_single_q <= !read3_hit_q && read_single;
+    read4_double_q <= !read3_hit_q && read_double;
   end
 
-  assign done_valid = read3_valid_q;
-  assign done_list = read3_list_q;
-  assign done_block = read3_data_q[BLOCK_DESCS*DESC_W-1:0];
-  assign done_next = read3_data_q[BLOCK_DATA_W-1-:BLOCK_W];
-  assign done_bad = read3_double_q;
+  assign done_valid = read4_valid_q;
+  assign done_list = read4_list_q;
+  assign done_block = read4_data_q[BLOCK_DESCS*DESC_W-1:0];
+  assign done_next = read4_data_q[BLOCK_DATA_W-1-:BLOCK_W];
+  assign done_bad = read4_double_q;
 
   // Fill the free buffer from never-used blocks first, then from the free FIFO
   assign from_counter = (fresh_next_q < LAST_FRESH);
@@ -410,7 +427,7 @@ module gt_qm_block_store
   gt_secded_enc #(
       .DATA_W(BLOCK_W)
   ) u_free_enc (
-      .data(read3_addr_q),
+      .data(read4_addr_q),
       .code(free_push_code)
   );
 
@@ -420,7 +437,7 @@ module gt_qm_block_store
   ) u_free_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(read3_valid_q && rst_n),
+      .push_valid(read4_valid_q && rst_n),
       .push_ready(free_push_ready),
       .push_data(free_push_code),
       .pop_valid(free_pop_valid),
@@ -439,11 +456,11 @@ module gt_qm_block_store
   );
 
   // Report errors and use
-  assign ecc_single = (read3_valid_q && read3_single_q) ||
+  assign ecc_single = (read4_valid_q && read4_single_q) ||
       (free_pop_valid && free_pop_ready && free_single);
-  assign ecc_double = (read3_valid_q && read3_double_q) ||
+  assign ecc_double = (read4_valid_q && read4_double_q) ||
       (free_pop_valid && free_pop_ready && free_double);
-  assign free_overrun = read3_valid_q && !free_push_ready;
+  assign free_overrun = read4_valid_q && !free_push_ready;
   // Register the use count, its three-way difference would otherwise reach the port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
