@@ -224,7 +224,9 @@ AXI4-Lite handshakes
 --------------------
 
 The control port accepts accesses from the first clock after ``rst_n`` rises,
-and holds every ready low while ``rst_n`` is low. The write address and the
+and holds every ready, ``s_axil_bvalid`` and ``s_axil_rvalid`` low on every
+clock on which ``rst_n`` is low. A response that was waiting when reset came
+is abandoned. The write address and the
 write data are taken independently, each as soon as its holding register is
 empty. The block holds one write and one read at a time: ``s_axil_awready``
 and ``s_axil_wready`` stay low from the clock after their transfer until the

@@ -169,6 +169,10 @@ module gt_register_block
     logic [AXIL_DATA_W-1:0] data;
   } plain_read_t;
 
+  // Responses, shown only out of reset
+  logic                                                         bvalid_q;
+  logic                                                         rvalid_q;
+
   // Held AXI4-Lite requests
   logic                                                         aw_held;
   logic          [   AXIL_ADDR_W-1:0]                           aw_addr;
@@ -475,10 +479,14 @@ module gt_register_block
     return result;
   endfunction
 
-  // Take address and data into holding registers
+  // Take address and data into holding registers, and keep every handshake low in reset.
+  // The valids are gated too, because on the first clock of reset their flops still hold
+  // the old values.
   assign s_axil_awready = rst_n && !aw_held;
   assign s_axil_wready  = rst_n && !w_held;
   assign s_axil_arready = rst_n && !ar_held;
+  assign s_axil_bvalid  = rst_n && bvalid_q;
+  assign s_axil_rvalid  = rst_n && rvalid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -609,14 +617,14 @@ module gt_register_block
     if (!rst_n) begin
       state         <= ST_IDLE;
       serving_write <= 1'b0;
-      s_axil_bvalid <= 1'b0;
-      s_axil_rvalid <= 1'b0;
+      bvalid_q      <= 1'b0;
+      rvalid_q      <= 1'b0;
     end else begin
       if (s_axil_bvalid && s_axil_bready) begin
-        s_axil_bvalid <= 1'b0;
+        bvalid_q <= 1'b0;
       end
       if (s_axil_rvalid && s_axil_rready) begin
-        s_axil_rvalid <= 1'b0;
+        rvalid_q <= 1'b0;
       end
       case (state)
         ST_IDLE: begin
@@ -640,31 +648,31 @@ module gt_register_block
             end else if (read_region == REGION_COUNTER) begin
               state <= ST_COUNTER;
             end else begin
-              s_axil_rvalid <= 1'b1;
+              rvalid_q <= 1'b1;
             end
           end
         end
         ST_APPLY: begin
-          state         <= ST_IDLE;
-          s_axil_bvalid <= 1'b1;
+          state    <= ST_IDLE;
+          bvalid_q <= 1'b1;
         end
         ST_TABLE: begin
           if ((table_pending & ~table_ack) == '0) begin
-            state         <= ST_IDLE;
-            s_axil_bvalid <= 1'b1;
+            state    <= ST_IDLE;
+            bvalid_q <= 1'b1;
           end
         end
         ST_SHADOW: begin
-          state         <= ST_IDLE;
-          s_axil_rvalid <= 1'b1;
+          state    <= ST_IDLE;
+          rvalid_q <= 1'b1;
         end
         ST_FLOW: begin
           if (flow_ack) begin
             state <= ST_IDLE;
             if (serving_write) begin
-              s_axil_bvalid <= 1'b1;
+              bvalid_q <= 1'b1;
             end else begin
-              s_axil_rvalid <= 1'b1;
+              rvalid_q <= 1'b1;
             end
           end
         end
@@ -672,9 +680,9 @@ module gt_register_block
           if (counters.ack) begin
             state <= ST_IDLE;
             if (serving_write) begin
-              s_axil_bvalid <= 1'b1;
+              bvalid_q <= 1'b1;
             end else begin
-              s_axil_rvalid <= 1'b1;
+              rvalid_q <= 1'b1;
             end
           end
         end
