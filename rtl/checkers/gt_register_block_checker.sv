@@ -25,6 +25,8 @@ module gt_register_block_checker
     input logic                   irq,
     input logic [           11:0] irq_status,
     input logic [           11:0] irq_mask,
+    input logic [            3:0] error_status,
+    input logic [            3:0] error_mask,
     input logic                   init_done,
     input logic                   counter_req,
     input logic                   counter_ack,
@@ -71,8 +73,8 @@ module gt_register_block_checker
   else $error("AXI4-Lite ready high in reset");
 
   a_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !bvalid && !rvalid)
-  else $error("AXI4-Lite response valid after reset");
+  assert property (@(posedge clk) !rst_n |-> !bvalid && !rvalid)
+  else $error("AXI4-Lite response valid in reset");
 
   // Manager rules
   a_aw_hold :
@@ -125,13 +127,17 @@ module gt_register_block_checker
   ))
   else $error("AXI4-Lite control unknown");
 
-  // Interrupt follows its unmasked status one clock later
+  // Interrupt follows the unmasked bits of both status registers one clock later
+  logic irq_cause;
+
+  assign irq_cause = |(irq_status & ~irq_mask) || |(error_status & ~error_mask);
+
   a_irq_high :
-  assert property (@(posedge clk) disable iff (!rst_n) |(irq_status & ~irq_mask) |=> irq)
+  assert property (@(posedge clk) disable iff (!rst_n) irq_cause |=> irq)
   else $error("interrupt low a clock after an unmasked status bit");
 
   a_irq_low :
-  assert property (@(posedge clk) disable iff (!rst_n) !(|(irq_status & ~irq_mask)) |=> !irq)
+  assert property (@(posedge clk) disable iff (!rst_n) !irq_cause |=> !irq)
   else $error("interrupt high a clock after every status bit was clear or masked");
 
   a_irq_low_in_reset :
@@ -200,6 +206,8 @@ bind gt_register_block gt_register_block_checker u_register_block_checker (
     .irq         (irq),
     .irq_status  (irq_status),
     .irq_mask    (irq_mask),
+    .error_status(error_status),
+    .error_mask  (error_mask),
     .counter_req (counters.req),
     .counter_ack (counters.ack),
     .counter_addr(counters.addr),
