@@ -681,25 +681,31 @@ the reporting path (status bits, mask, ``irq`` and counters). It sets no
 events on the same clock, the counter counts one.
 
 To reach bit 2 and the pointer error counter through the descriptor-block
-memory:
+memory, the flipped bits must land in a block that the queue reads back from
+the RAM. A queue reads its first chained block as soon as it is written, so
+that block must be written before the injection is armed:
 
-#. Enable port ``p`` with N of at least 4 and a window with dmax of at
-   least 2, and program an interface entry of the transit pipe for it.
-#. Write ``INJECT`` with code 3 and bit 4 set (``0x17``).
-#. Send at least 40 DetNet-transit frames of 64 bytes to port ``p`` within
-   one cycle, all with an incoming cycle that gives d = 2, and with a
-   budget and reserve that admit them all. The first eight fill the cycle
-   queue's head block and the next eight its tail block, which is written
-   to the block RAM with two bits flipped.
-#. The bad block is read back at the latest when the queue's head block
-   empties while that cycle is sent. ``ERROR_STATUS`` bit 2, ``IRQ_STATUS``
-   bit 10 and ``HEALTH`` bit 0 are then set, the pointer error counter
-   counts one, and the frames of the bad block and of the blocks after it
-   never leave.
+#. Enable port ``p`` with N of at least 4, a window with dmax of at least 2,
+   a reserve of at least 40 cells, and an interface entry of the transit pipe
+   with budgets that admit every frame below.
+#. Early in a cycle, send 16 DetNet-transit frames of 64 bytes to port
+   ``p``, all with an incoming cycle that gives d = 2. They fill the cycle
+   queue's head block and its first chained block.
+#. Once the last of them has been accepted (100 clocks later is enough),
+   write ``INJECT`` with code 3 and bit 4 set (``0x17``), and send at least
+   24 more such frames within the same cycle. Frames 17 to 24 fill the next
+   block, which is written to the RAM with two bits flipped. No other queue
+   may write a block in between.
+#. When that cycle is sent, the queue's head block empties and the bad block
+   is read. ``ERROR_STATUS`` bit 2, ``IRQ_STATUS`` bit 10 and ``HEALTH`` bit
+   0 are set, and the pointer error counter counts one. The first 16 frames
+   leave and none of the later ones do. Their cells stay in
+   ``RESERVE_USED[p]`` and move to ``RECLAIM_USED[p]`` at the next
+   boundary, where they stay until reset.
 
-A single bit (``INJECT`` = ``0x07``) instead is corrected: the frames leave
-unchanged, ``IRQ_STATUS`` bit 8 is set and the corrected error counter
-counts one.
+With a single bit (``INJECT`` = ``0x07``) in step 3 the error is corrected:
+every frame leaves unchanged, ``IRQ_STATUS`` bit 8 is set and the corrected
+error counter counts one.
 
 Unit outputs left open
 ^^^^^^^^^^^^^^^^^^^^^^
