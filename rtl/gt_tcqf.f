@@ -46,6 +46,7 @@ rtl/regs/gt_register_block.sv
 rtl/queue/gt_qm_pkg.sv
 rtl/queue/gt_qm_rr_arbiter.sv
 rtl/queue/gt_qm_write_arbiter.sv
+rtl/queue/gt_qm_read_arbiter.sv
 rtl/queue/gt_qm_list.sv
 rtl/queue/gt_qm_block_store.sv
 rtl/queue/gt_queue_manager.sv
@@ -55,6 +56,8 @@ rtl/admission/gt_admission.sv
 
 // Cycle timer, egress scheduler and header rewriter
 rtl/timer/gt_cycle_timer.sv
+rtl/egress/gt_egress_divider.sv
+rtl/egress/gt_egress_tx_model.sv
 rtl/egress/gt_egress_scheduler.sv
 rtl/egress/gt_header_rewriter.sv
 

@@ -220,6 +220,7 @@ module tb_regs;
     byte unsigned data[];
     bit [21:0] tuser;
     int port;
+    bit bad_keep;
   endclass
 
   tb_frame pipe_queue[4][$];
@@ -320,6 +321,8 @@ module tb_regs;
           s_tdata[i][8*k+:8] = base + k < size ? current[i].data[base+k] : 8'h00;
           s_tkeep[i][k] = base + k < size;
         end
+        // A hole in the first beat breaks the stream rules
+        if (current[i].bad_keep && beat_index[i] == 0) s_tkeep[i][63] = 1'b0;
       end
     end
   end
@@ -1519,6 +1522,711 @@ module tb_regs;
     check(status[3:0] == 0, $sformatf("resynchronization bits 0x%01h without a step", status[3:0]));
   endtask
 
+  // Control port monitor: transfer clocks, held responses and closed readies
+  bit axil_rules;
+  longint aw_taken;
+  longint w_taken;
+  longint ar_taken;
+  longint b_taken;
+  longint r_taken;
+  bit write_address_open;
+  bit write_data_open;
+  bit read_open;
+  logic held_b;
+  logic [1:0] held_bresp;
+  logic held_r;
+  logic [31:0] held_rdata;
+  logic [1:0] held_rresp;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_address_open = 0;
+      write_data_open = 0;
+      read_open = 0;
+      held_b = 0;
+      held_r = 0;
+    end else begin
+      if (axil_rules) begin
+        // A response held by the master stays, unchanged
+        if (held_b)
+          check(axil_bvalid && axil_bresp == held_bresp, $sformatf("write response changed while held: bvalid %0d bresp %0d",
+                                                                   axil_bvalid, axil_bresp));
+        if (held_r)
+          check(axil_rvalid && axil_rdata == held_rdata && axil_rresp == held_rresp,
+                $sformatf("read response changed while held: rvalid %0d rdata 0x%08h", axil_rvalid, axil_rdata));
+
+        // Readies stay low while their access is open
+        if (write_address_open) check(!axil_awready, $sformatf("awready high at clock %0d with a write open", clock));
+        if (write_data_open) check(!axil_wready, $sformatf("wready high at clock %0d with a write open", clock));
+        if (read_open) check(!axil_arready, $sformatf("arready high at clock %0d with a read open", clock));
+      end
+      held_b = axil_bvalid && !axil_bready;
+      held_bresp = axil_bresp;
+      held_r = axil_rvalid && !axil_rready;
+      held_rdata = axil_rdata;
+      held_rresp = axil_rresp;
+      if (axil_awvalid && axil_awready) begin
+        aw_taken = clock;
+        write_address_open = 1;
+      end
+      if (axil_wvalid && axil_wready) begin
+        w_taken = clock;
+        write_data_open = 1;
+      end
+      if (axil_arvalid && axil_arready) begin
+        ar_taken = clock;
+        read_open = 1;
+      end
+      if (axil_bvalid && axil_bready) begin
+        b_taken = clock;
+        write_address_open = 0;
+        write_data_open = 0;
+      end
+      if (axil_rvalid && axil_rready) begin
+        r_taken = clock;
+        read_open = 0;
+      end
+    end
+  end
+
+  // Single channel transfers, each starting and ending on a falling edge
+  task automatic wait_bounded(longint start, string what);
+    if (clock - start > ACCESS_TIMEOUT) begin
+      $display("TEST FAILED %s got no handshake", what);
+      $fatal(1, "%s got no handshake in %0d clocks", what, ACCESS_TIMEOUT);
+    end
+  endtask
+
+  task automatic send_address(bit [19:0] addr);
+    longint start = clock;
+    axil_awvalid = 1;
+    axil_awaddr = addr;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, "write address");
+    end while (!axil_awready);
+    @(negedge clk);
+    axil_awvalid = 0;
+  endtask
+
+  task automatic send_data(bit [31:0] data);
+    longint start = clock;
+    axil_wvalid = 1;
+    axil_wdata = data;
+    axil_wstrb = 4'hF;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, "write data");
+    end while (!axil_wready);
+    @(negedge clk);
+    axil_wvalid = 0;
+  endtask
+
+  task automatic send_read_address(bit [19:0] addr);
+    longint start = clock;
+    axil_arvalid = 1;
+    axil_araddr = addr;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, "read address");
+    end while (!axil_arready);
+    @(negedge clk);
+    axil_arvalid = 0;
+  endtask
+
+  task automatic take_write_response(output bit [1:0] resp);
+    longint start = clock;
+    axil_bready = 1;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, "write response");
+    end while (!axil_bvalid);
+    resp = axil_bresp;
+    @(negedge clk);
+    axil_bready = 0;
+  endtask
+
+  task automatic take_read_response(output bit [31:0] data, output bit [1:0] resp);
+    longint start = clock;
+    axil_rready = 1;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, "read response");
+    end while (!axil_rvalid);
+    data = axil_rdata;
+    resp = axil_rresp;
+    @(negedge clk);
+    axil_rready = 0;
+  endtask
+
+  // Wait with ready low until a response is offered
+  task automatic wait_offered(bit read, string what);
+    longint start = clock;
+    do begin
+      @(posedge clk);
+      wait_bounded(start, what);
+    end while (!(read ? axil_rvalid : axil_bvalid));
+    @(negedge clk);
+  endtask
+
+  // Test 5: control port handshakes
+  task automatic test_handshakes();
+    bit [31:0] value;
+    bit [1:0] resp;
+    wait_init();
+    axil_rules = 1;
+
+    // Data before address: the write answers 3 clocks after its address
+    $display("tb_regs: write data before its address, clock %0d", clock);
+    @(negedge clk);
+    send_data(32'h0000_1111);
+    repeat (4) @(negedge clk);
+    send_address(A_SHARED_CELLS);
+    take_write_response(resp);
+    check(resp == OKAY && w_taken < aw_taken && b_taken - aw_taken == LAT_REG_WRITE,
+          $sformatf("data taken at %0d, address at %0d, response %0d at %0d", w_taken, aw_taken, resp, b_taken));
+    expect_reg(A_SHARED_CELLS, '1, 32'h1111, "SHARED_CELLS after a write with its data first");
+
+    // Address before data: the write answers 3 clocks after its data
+    $display("tb_regs: write address before its data, clock %0d", clock);
+    send_address(A_SHARED_CELLS);
+    repeat (4) @(negedge clk);
+    send_data(32'h0000_2222);
+    take_write_response(resp);
+    check(resp == OKAY && aw_taken < w_taken && b_taken - w_taken == LAT_REG_WRITE,
+          $sformatf("address taken at %0d, data at %0d, response %0d at %0d", aw_taken, w_taken, resp, b_taken));
+    expect_reg(A_SHARED_CELLS, '1, 32'h2222, "SHARED_CELLS after a write with its address first");
+
+    // A half write lets a read go first, which sees the old value
+    $display("tb_regs: read while a write waits for its data, clock %0d", clock);
+    send_address(A_SHARED_CELLS);
+    send_read_address(A_SHARED_CELLS);
+    take_read_response(value, resp);
+    check(resp == OKAY && value == 32'h2222 && r_taken - ar_taken == LAT_REG_READ,
+          $sformatf("read beside a half write answered %0d with 0x%08h after %0d clocks", resp, value,
+                    r_taken - ar_taken));
+    send_data(32'h0000_3333);
+    take_write_response(resp);
+    check(resp == OKAY, "write completed after a read answered an error");
+    expect_reg(A_SHARED_CELLS, '1, 32'h3333, "SHARED_CELLS after the completed write");
+
+    // Held write responses, OKAY and SLVERR, keep the next write out
+    for (int k = 0; k < 2; k++) begin
+      bit [19:0] addr = k == 0 ? A_SHARED_CELLS : 20'h000FC;
+      longint held_taken;
+      $display("tb_regs: write response to 0x%05h held, clock %0d", addr, clock);
+      fork
+        send_address(addr);
+        send_data(32'h0000_4444 + k);
+      join
+      wait_offered(0, "held write response");
+      check(axil_bresp == (k == 0 ? OKAY : SLVERR), $sformatf("held write to 0x%05h answers %0d", addr, axil_bresp));
+      held_taken = aw_taken;
+      axil_awvalid = 1;
+      axil_awaddr = A_SHARED_CELLS;
+      axil_wvalid = 1;
+      axil_wdata = 32'h0000_5555 + k;
+      repeat (12) @(negedge clk);
+      check(aw_taken == held_taken && axil_bvalid, "next write taken while a response was held");
+      take_write_response(resp);
+      check(resp == (k == 0 ? OKAY : SLVERR), $sformatf("held write response changed to %0d", resp));
+      fork
+        send_address(A_SHARED_CELLS);
+        send_data(32'h0000_5555 + k);
+      join
+      check(aw_taken > b_taken && w_taken > b_taken, $sformatf(
+            "next write taken at %0d and %0d, the held response at %0d", aw_taken, w_taken, b_taken));
+      take_write_response(resp);
+      check(resp == OKAY, "write behind a held response answered an error");
+      expect_reg(A_SHARED_CELLS, '1, 32'h5555 + k, "SHARED_CELLS from the write behind a held response");
+    end
+
+    // Held read responses, OKAY and SLVERR, keep the next read out
+    for (int k = 0; k < 2; k++) begin
+      bit [19:0] addr = k == 0 ? A_ID : 20'h000FC;
+      longint held_taken;
+      $display("tb_regs: read response of 0x%05h held, clock %0d", addr, clock);
+      send_read_address(addr);
+      wait_offered(1, "held read response");
+      check(axil_rresp == (k == 0 ? OKAY : SLVERR) && axil_rdata == (k == 0 ? 32'h4754_4346 : 32'h0),
+            $sformatf("held read of 0x%05h answers %0d with 0x%08h", addr, axil_rresp, axil_rdata));
+      held_taken = ar_taken;
+      axil_arvalid = 1;
+      axil_araddr = A_SHARED_CELLS;
+      repeat (12) @(negedge clk);
+      check(ar_taken == held_taken && axil_rvalid, "next read taken while a read response was held");
+      take_read_response(value, resp);
+      check(resp == (k == 0 ? OKAY : SLVERR), $sformatf("held read response changed to %0d", resp));
+      send_read_address(A_SHARED_CELLS);
+      check(ar_taken > r_taken, $sformatf("next read taken at %0d, the held response at %0d", ar_taken, r_taken));
+      take_read_response(value, resp);
+      check(resp == OKAY && value == 32'h5556, $sformatf("read behind a held response answered %0d with 0x%08h",
+                                                          resp, value));
+    end
+
+    // A whole write and a read together: the write first, and the read sees it
+    $display("tb_regs: write and read together, clock %0d", clock);
+    for (int k = 0; k < 2; k++) begin
+      bit [19:0] addr = k == 0 ? A_ALPHA : A_CNT_SENT;
+      bit [1:0] wresp;
+      bit [1:0] rresp;
+      bit [31:0] rdata;
+      int wlat;
+      int rlat;
+      fork
+        axil_write_full(addr, 32'h1234_5678, 4'hF, 0, wresp, wlat);
+        axil_read_full(addr, 0, rdata, rresp, rlat);
+      join
+      check(wresp == OKAY && rresp == OKAY && last_r_clock > last_b_clock,
+            $sformatf("write and read of 0x%05h: responses %0d and %0d, at clocks %0d and %0d", addr, wresp, rresp,
+                      last_b_clock, last_r_clock));
+      check(rdata == (k == 0 ? 32'h1234_5678 : 32'h0), $sformatf("read beside a write of 0x%05h returns 0x%08h", addr,
+                                                                 rdata));
+    end
+    axil_rules = 0;
+  endtask
+
+  // Drops expected per port and reason, from what the testbench sent
+  longint expected_drops[4][22];
+
+  task automatic offer_counted(int pipe, tb_frame frame, int reason);
+    offer(pipe, frame);
+    if (reason != 0) expected_drops[frame.port][reason]++;
+  endtask
+
+  function automatic tb_frame make_pe(int length, int port, int iface, int flow, int mark);
+    tb_frame frame = make_mpls(length, port, iface, 0, mark);
+    frame.tuser = {4'd9, 10'(flow), 6'(iface), 2'(port)};
+    return frame;
+  endfunction
+
+  // Wait for the middle of a 10 us cycle and return the transmit cycle of a port
+  task automatic mid_cycle(int port, output int cycle);
+    bit [31:0] word;
+    longint start = clock;
+    while (!((ptp_ns % 10000) > 1000 && (ptp_ns % 10000) < 3000) && clock - start < 10000) @(posedge clk);
+    read_ok(A_SWAP + 20'(32'h20 * port + 8), word);
+    cycle = int'(word[6:4]);
+  endtask
+
+  // Test 6: drop reasons and interface counters from traffic
+  task automatic test_drops();
+    int cycle;
+    longint value;
+    wait_init();
+    setup_ports(4, 10000, 0, 3);
+    clear_traffic_counts();
+    foreach (expected_drops[p, r]) expected_drops[p][r] = 0;
+    for (int b = 0; b < 2; b++) begin
+      write_entry(b, 1, 1, 32'h3FFF_0001, 32'h00FF_FFFF);
+      write_entry(b, 3, 3, 32'h0064_0001, 32'h0000_0096);
+      write_entry(b, 5, 2, 32'h3FFF_0001, 32'h00FF_FFFF);
+      write_ok(port_reg(2, b, 'h00C), 32'h0201_0201);
+    end
+    drive_enable = 1;
+
+    // Parser drops and wrong pipe on pipe 1
+    $display("tb_regs: parser and wrong-pipe drops, clock %0d", clock);
+    for (int k = 0; k < 3; k++) begin
+      tb_frame frame = make_frame(200, 1, 1, k, 0, 100 + k);
+      frame.bad_keep = 1;
+      offer_counted(1, frame, 3);
+    end
+    for (int k = 0; k < 2; k++) offer_counted(1, make_frame(9300, 1, 1, 2, 0, 110 + k), 2);
+    for (int k = 0; k < 2; k++) offer_counted(1, make_frame(9212, 1, 1, 3, 0, 120 + k), 0);
+    for (int k = 0; k < 3; k++) offer_counted(1, make_frame(100, 1, 1, 8, 0, 130 + k), 5);
+    for (int k = 0; k < 4; k++) offer_counted(1, make_mpls(100, 1, 1, 5 + k % 3, 140 + k), 5);
+    for (int k = 0; k < 5; k++) offer_counted(1, make_frame(100, 1, 0, k, 0, 150 + k), 14);
+    for (int k = 0; k < 3; k++) offer_counted(1, make_frame(80, 1, 1, 13, 0, 160 + k), 4);
+
+    // Disabled interface, and regulator drops of PE frames
+    for (int k = 0; k < 4; k++) offer_counted(2, make_mpls(100, 2, 2, k, 200 + k), 13);
+    for (int k = 0; k < 3; k++) offer_counted(0, make_pe(100, 1, 0, 3, 300 + k), 9);
+    for (int k = 0; k < 2; k++) offer_counted(0, make_pe(100, 0, 0, 3, 310 + k), 8);
+    drain(2000);
+
+    // Budget of interface 3 to port 3: two 60-byte frames fit in 150 bytes
+    $display("tb_regs: interface budget, clock %0d", clock);
+    mid_cycle(3, cycle);
+    for (int k = 0; k < 4; k++) offer_counted(3, make_mpls(60, 3, 3, (cycle + 2) % 4, 400 + k), k < 2 ? 0 : 12);
+    wait_clocks(3 * 4000);
+    drain(500);
+
+    // Late frames of interface 5 on pipe 1, then on pipe 2 after a rebinding
+    $display("tb_regs: interface counters across pipes, clock %0d", clock);
+    write_ok(A_IFACE_PIPE, 32'h0000_04E4);
+    mid_cycle(2, cycle);
+    for (int k = 0; k < 3; k++) offer_counted(1, make_mpls(80, 2, 5, cycle, 500 + k), 10);
+    drain(300);
+    write_ok(A_IFACE_PIPE, 32'h0000_08E4);
+    mid_cycle(2, cycle);
+    for (int k = 0; k < 2; k++) offer_counted(2, make_mpls(80, 2, 5, cycle, 510 + k), 10);
+    offer_counted(1, make_mpls(80, 2, 5, cycle, 520), 14);
+    drain(300);
+    write_ok(A_IFACE_PIPE, 32'h0000_00E4);
+
+    // Admission: reserve, pool and class threshold
+    $display("tb_regs: admission drops, clock %0d", clock);
+    write_ok(A_RESERVE_CELLS + 20'h4, 0);
+    for (int k = 0; k < 3; k++) offer_counted(1, make_mpls(100, 1, 1, k, 600 + k), 15);
+    drain(300);
+    write_ok(A_RESERVE_CELLS + 20'h4, 2000);
+    write_ok(A_SHARED_CELLS, 0);
+    for (int k = 0; k < 4; k++) offer_counted(0, make_frame(100, 0, 0, k, 0, 700 + k), 16);
+    drain(300);
+    write_ok(A_SHARED_CELLS, 64);
+    write_ok(A_ALPHA, 32'h8888_8880);
+    for (int k = 0; k < 3; k++) offer_counted(0, make_frame(1000, 0, 0, 0, 0, 800 + k), 17);
+    drain(300);
+    write_ok(A_SHARED_CELLS, 6000);
+    write_ok(A_ALPHA, 32'h8888_8888);
+
+    // Every drop counter, and the sent counters
+    $display("tb_regs: reading every drop counter, clock %0d", clock);
+    for (int p = 0; p < 4; p++)
+      for (int r = 1; r < 22; r++)
+        expect_counter(A_CNT_DROP + 20'(32'h100 * p + 8 * r), expected_drops[p][r],
+                       $sformatf("drops of port %0d for reason %0d", p, r));
+    expect_counter(A_CNT_IFACE + 20'(32'h80 * 3 + 32'h20 * 3 + 16), 2, "over-budget frames of interface 3 to port 3");
+    expect_counter(A_CNT_IFACE + 20'(32'h80 * 5 + 32'h20 * 2), 5, "late frames of interface 5 to port 2, two pipes");
+    expect_counter(A_CNT_IFACE + 20'(32'h80 * 5 + 32'h20 * 2 + 8), 0, "early frames of interface 5 to port 2");
+    expect_counter(A_CNT_SENT + 20'(32'h40 * 1 + 32'h20), 2, "best-effort frames sent on port 1");
+    expect_counter(A_CNT_SENT + 20'(32'h40 * 1 + 32'h28), 2 * 9212, "best-effort bytes sent on port 1");
+    expect_counter(A_CNT_SENT + 20'(32'h40 * 3), 2, "DetNet frames sent on port 3");
+    for (int p = 0; p < 4; p++) begin
+      read64(A_CNT_SENT + 20'(32'h40 * p), value);
+      check(egress_count[p] == value + (p == 1 ? 2 : 0) && egress_aborts[p] == 0,
+            $sformatf("port %0d: %0d frames and %0d aborts at the MAC, %0d DetNet frames counted", p, egress_count[p],
+                      egress_aborts[p], value));
+    end
+  endtask
+
+  // Error status, health and occupancy
+  localparam bit [19:0] A_ERROR_STATUS = 20'h00200;
+  localparam bit [19:0] A_ERROR_MASK = 20'h00204;
+  localparam bit [19:0] A_HEALTH = 20'h00208;
+  localparam bit [19:0] A_FREE_CELLS = 20'h00210;
+  localparam bit [19:0] A_RESERVE_USED = 20'h00220;
+  localparam bit [19:0] A_RECLAIM_USED = 20'h00230;
+  localparam bit [19:0] A_SHARED_USED = 20'h00240;
+  localparam bit [19:0] A_IN_FLIGHT = 20'h00244;
+  localparam bit [19:0] A_BLOCKS_USED = 20'h00248;
+  localparam bit [19:0] A_GROUP_FLOOR = 20'h0024C;
+  localparam bit [19:0] A_CLASS_USED = 20'h00280;
+  localparam bit [19:0] A_CNT_LOST_DESCRIPTOR = 20'h80560;
+  localparam bit [19:0] A_CNT_BLOCK_OVERRUN = 20'h80568;
+  localparam bit [19:0] A_CNT_PAIRING = 20'h80570;
+  localparam int BLOCKS_AFTER_RESET = 76;
+
+  function automatic int group_cells();
+`ifdef GT_LAYOUT_BUILD
+    return 256;
+`else
+    return 4096;
+`endif
+  endfunction
+
+  // Group floor from the settings and the reserve accounts
+  function automatic int group_floor(int reserve[4], int shared_cells, int reserve_used[4]);
+    int unused = 0;
+    int total = 0;
+    int headroom;
+    for (int p = 0; p < 4; p++) begin
+      unused += reserve[p] > reserve_used[p] ? reserve[p] - reserve_used[p] : 0;
+      total += reserve[p];
+    end
+    headroom = 4 * group_cells() - total - shared_cells;
+    if (headroom < 0) headroom = 0;
+    return (unused + headroom) / 4;
+  endfunction
+
+  // Occupancy registers against expected accounts; free cells by their sum
+  task automatic expect_occupancy(int reserve_used[4], int shared_used, int class_used[4][8], int reserve[4],
+                                  int shared_cells, string when);
+    bit [31:0] value;
+    int free_sum = 0;
+    for (int g = 0; g < 4; g++) begin
+      read_ok(A_FREE_CELLS + 20'(4 * g), value);
+      check(value <= group_cells(), $sformatf("%s: FREE_CELLS[%0d] reads %0d", when, g, value));
+      free_sum += int'(value);
+    end
+    check(free_sum == 4 * group_cells() - shared_used - reserve_used[0] - reserve_used[1] - reserve_used[2] -
+          reserve_used[3], $sformatf("%s: free cells sum to %0d", when, free_sum));
+    for (int p = 0; p < 4; p++) begin
+      expect_reg(A_RESERVE_USED + 20'(4 * p), '1, 32'(reserve_used[p]), $sformatf("%s: RESERVE_USED[%0d]", when, p));
+      expect_reg(A_RECLAIM_USED + 20'(4 * p), '1, 0, $sformatf("%s: RECLAIM_USED[%0d]", when, p));
+      for (int c = 0; c < 8; c++)
+        expect_reg(A_CLASS_USED + 20'(32'h20 * p + 4 * c), '1, 32'(class_used[p][c]),
+                   $sformatf("%s: CLASS_USED[%0d][%0d]", when, p, c));
+    end
+    expect_reg(A_SHARED_USED, '1, 32'(shared_used), {when, ": SHARED_USED"});
+    expect_reg(A_IN_FLIGHT, '1, 0, {when, ": IN_FLIGHT"});
+    expect_reg(A_GROUP_FLOOR, 32'hFFFF, 32'(group_floor(reserve, shared_cells, reserve_used)), {when, ": GROUP_FLOOR"});
+    expect_reg(A_HEALTH, '1, 0, {when, ": HEALTH"});
+  endtask
+
+  // Test 7: occupancy registers at reset and at quiet points of known traffic
+  task automatic test_occupancy();
+    int reserve[4] = '{0, 0, 0, 0};
+    int reserve_used[4] = '{0, 0, 0, 0};
+    int class_used[4][8];
+    int cycle;
+    bit [31:0] value;
+    bit [31:0] shared_used;
+    bit [31:0] class_three;
+    int free_sum;
+    foreach (class_used[p, c]) class_used[p][c] = 0;
+    wait_init();
+
+    // Reset values, and writes that change nothing
+    $display("tb_regs: occupancy after initialization, clock %0d", clock);
+    for (int g = 0; g < 4; g++)
+      expect_reg(A_FREE_CELLS + 20'(4 * g), '1, 32'(group_cells()), $sformatf("FREE_CELLS[%0d] after reset", g));
+    expect_reg(A_BLOCKS_USED, '1, BLOCKS_AFTER_RESET, "BLOCKS_USED after reset");
+    expect_occupancy(reserve_used, 0, class_used, reserve, 0, "after reset");
+    for (bit [19:0] a = A_ERROR_STATUS + 8; a < A_CLASS_USED + 20'h80; a += 4) begin
+      bit [1:0] resp;
+      int latency;
+      bit listed = a == A_HEALTH || (a >= A_FREE_CELLS && a < A_FREE_CELLS + 16) ||
+          (a >= A_RESERVE_USED && a <= A_GROUP_FLOOR) || a >= A_CLASS_USED;
+      axil_write_full(a, 32'hFFFF_FFFF, 4'hF, 0, resp, latency);
+      check(resp == (listed ? OKAY : SLVERR), $sformatf("write to 0x%05h answered %0d", a, resp));
+      axil_read_full(a, 0, value, resp, latency);
+      check(resp == (listed ? OKAY : SLVERR) && (listed || value == 0),
+            $sformatf("read of 0x%05h answered %0d with 0x%08h", a, resp, value));
+      check(!listed || latency == LAT_REG_READ, $sformatf("read of 0x%05h took %0d clocks", a, latency));
+    end
+    expect_occupancy(reserve_used, 0, class_used, reserve, 0, "after writes to read-only registers");
+
+    // Settings alone move the group floor
+    setup_ports(4, 10000, 0, 3);
+    reserve = '{2000, 2000, 2000, 2000};
+    expect_occupancy(reserve_used, 0, class_used, reserve, 6000, "after the settings");
+    for (int b = 0; b < 2; b++) write_entry(b, 0, 2, 32'h3FFF_0001, 32'h00FF_FFFF);
+    clear_traffic_counts();
+    drive_enable = 1;
+
+    // DetNet frames of one beat, one cell each, wait in their cycle queue
+    $display("tb_regs: DetNet frames held for a later cycle, clock %0d", clock);
+    mid_cycle(2, cycle);
+    for (int k = 0; k < 30; k++) offer(0, make_mpls(64, 2, 0, (cycle + 3) % 4, 900 + k));
+    wait_clocks(300);
+    reserve_used[2] = 30;
+    check(egress_count[2] == 0, "DetNet frames left before their cycle");
+    expect_occupancy(reserve_used, 0, class_used, reserve, 6000, "30 frames queued on port 2");
+    read_ok(A_BLOCKS_USED, value);
+    check(value >= BLOCKS_AFTER_RESET, $sformatf("BLOCKS_USED reads %0d with frames queued", value));
+    wait_clocks(3 * 4000);
+    drain(500);
+    reserve_used[2] = 0;
+    check(egress_count[2] == 30, $sformatf("%0d of 30 DetNet frames left", egress_count[2]));
+    expect_occupancy(reserve_used, 0, class_used, reserve, 6000, "after the DetNet frames left");
+
+    // Best effort behind a stalled MAC, then released
+    $display("tb_regs: best effort behind a stalled MAC, clock %0d", clock);
+    @(negedge clk);
+    m_tready[1] = 0;
+    for (int k = 0; k < 200; k++) offer(1, make_frame(60, 1, 1, 3, 0, 2000 + k));
+    wait_clocks(300);
+    read_ok(A_SHARED_USED, shared_used);
+    read_ok(A_CLASS_USED + 20'h2C, class_three);
+    free_sum = 0;
+    for (int g = 0; g < 4; g++) begin
+      read_ok(A_FREE_CELLS + 20'(4 * g), value);
+      free_sum += int'(value);
+    end
+    $display("tb_regs: %0d cells charged to class 3 of port 1 with the MAC stalled", shared_used);
+    check(shared_used == class_three && shared_used > 0 && shared_used <= 200,
+          $sformatf("SHARED_USED %0d and CLASS_USED[1][3] %0d with 200 one-cell frames held", shared_used, class_three));
+    check(free_sum + int'(shared_used) == 4 * group_cells(), $sformatf("free cells %0d and shared %0d", free_sum,
+                                                                      shared_used));
+    expect_reg(A_IN_FLIGHT, '1, 0, "IN_FLIGHT with the MAC stalled");
+    expect_reg(A_GROUP_FLOOR, 32'hFFFF, 32'(group_floor(reserve, 6000, reserve_used)), "GROUP_FLOOR, MAC stalled");
+    @(negedge clk);
+    m_tready[1] = 1;
+    drain(500);
+    check(egress_count[1] == 200, $sformatf("%0d of 200 best-effort frames left", egress_count[1]));
+    expect_occupancy(reserve_used, 0, class_used, reserve, 6000, "after the best-effort frames left");
+  endtask
+
+  // Frames of one cycle queue through the descriptor blocks
+  task automatic send_block_frames(int count, int mark, output int cycle);
+    mid_cycle(0, cycle);
+    for (int k = 0; k < count; k++) offer(0, make_mpls(64, 0, 0, (cycle + 2) % 4, mark + k));
+    wait_clocks(3 * 4000);
+    drain(500);
+  endtask
+
+  // Test 8: error causes, their mask, counters and health
+  task automatic test_errors();
+    bit [31:0] value;
+    int cycle;
+    wait_init();
+
+    // Reset values
+    expect_reg(A_ERROR_STATUS, '1, 0, "ERROR_STATUS after reset");
+    expect_reg(A_ERROR_MASK, '1, 32'hF, "ERROR_MASK after reset");
+    expect_reg(A_HEALTH, '1, 0, "HEALTH after reset");
+    expect_counter(A_CNT_LOST_DESCRIPTOR, 0, "lost descriptors after reset");
+    expect_counter(A_CNT_BLOCK_OVERRUN, 0, "block overruns after reset");
+    expect_counter(A_CNT_PAIRING, 0, "pairing errors after reset");
+    write_ok(A_ERROR_MASK, 32'hFFFF_FFFF);
+    expect_reg(A_ERROR_MASK, '1, 32'hF, "ERROR_MASK writable bits");
+    write_ok(A_ERROR_STATUS, 32'hFFFF_FFFF);
+    expect_reg(A_ERROR_STATUS, '1, 0, "ERROR_STATUS after writing ones");
+    write_ok(A_IRQ_STATUS, IRQ_ALL);
+    write_ok(A_IRQ_MASK, 32'h0);
+    check_irq_level("every interrupt unmasked and clear");
+
+    // Injected reporting events, masked at first
+    $display("tb_regs: injected error reports, clock %0d", clock);
+    for (int round = 1; round <= 3; round++) begin
+      write_ok(A_INJECT, round == 2 ? 32'h1B : 32'h0B);
+      expect_reg(A_INJECT, '1, round == 2 ? 32'h1A : 32'h0A, "INJECT after go with code 5");
+      expect_reg(A_ERROR_STATUS, '1, 32'hB, "ERROR_STATUS after the injected reports");
+      expect_reg(A_HEALTH, '1, 0, "HEALTH after the injected reports");
+      expect_reg(A_IRQ_STATUS, '1, 0, "IRQ_STATUS after the injected reports");
+      expect_counter(A_CNT_LOST_DESCRIPTOR, round, "lost descriptors");
+      expect_counter(A_CNT_BLOCK_OVERRUN, round, "block overruns");
+      expect_counter(A_CNT_PAIRING, round, "pairing errors");
+      check(irq == 0, "irq high with every error cause masked");
+      if (round == 1) begin
+        write_irq_step(A_ERROR_MASK, 32'hE, 0, 1, "unmask error bit 0");
+        write_irq_step(A_ERROR_STATUS, 32'h1, 1, 0, "clear error bit 0");
+        expect_reg(A_ERROR_STATUS, '1, 32'hA, "ERROR_STATUS after clearing bit 0");
+        write_irq_step(A_ERROR_MASK, 32'h0, 0, 1, "unmask every error bit");
+        write_irq_step(A_ERROR_STATUS, 32'h4, 1, 1, "write 1 to clear bit 2");
+        write_irq_step(A_ERROR_STATUS, 32'h2, 1, 1, "clear bit 1 with bit 3 set");
+        write_irq_step(A_ERROR_MASK, 32'h8, 1, 0, "mask bit 3");
+        write_irq_step(A_ERROR_MASK, 32'h0, 0, 1, "unmask bit 3");
+        write_irq_step(A_ERROR_STATUS, 32'h8, 1, 0, "clear bit 3");
+      end else begin
+        write_irq_step(A_ERROR_MASK, 32'h0, 0, 1, "unmask every error bit");
+        write_irq_step(A_ERROR_STATUS, 32'hB, 1, 0, "clear every error bit");
+      end
+      expect_reg(A_ERROR_STATUS, '1, 0, "ERROR_STATUS after the clears");
+      write_ok(A_ERROR_MASK, 32'hF);
+    end
+
+    // Both status registers drive irq
+    write_ok(A_ERROR_MASK, 32'h0);
+    write_ok(A_INJECT, 32'h0B);
+    write_irq_step(A_INJECT, 32'h0, 1, 1, "INJECT write with the error bits set");
+    write_ok(A_IRQ_MASK, 32'h0);
+    setup_ports(4, 10000, 0, 3);
+    for (int b = 0; b < 2; b++) write_entry(b, 0, 0, 32'h3FFF_0001, 32'h00FF_FFFF);
+    write_irq_step(A_ERROR_STATUS, 32'hB, 1, 0, "clear the error bits with no interrupt bit set");
+    clear_traffic_counts();
+    drive_enable = 1;
+
+    // A single-bit error in a descriptor block is corrected
+    $display("tb_regs: single-bit error in a descriptor block, clock %0d", clock);
+    write_ok(A_INJECT, 32'h07);
+    send_block_frames(40, 1100, cycle);
+    check(egress_count[0] == 40 && egress_aborts[0] == 0,
+          $sformatf("%0d of 40 frames left, %0d aborted, after a single-bit block error", egress_count[0],
+                    egress_aborts[0]));
+    for (int k = 0; k < egress_frames[0].size(); k++) begin
+      tb_frame frame = egress_frames[0][k];
+      check(frame.data.size() == 64 && {frame.data[8], frame.data[9], frame.data[10], frame.data[11]} == 32'(1100 + k),
+            $sformatf("frame %0d after a single-bit block error is out of order or changed", k));
+    end
+    expect_reg(A_IRQ_STATUS, '1, 32'h100, "IRQ_STATUS after a corrected block error");
+    expect_counter(A_CNT_ECC_CORRECTED, 1, "corrected errors after a block error");
+    expect_reg(A_ERROR_STATUS, '1, 0, "ERROR_STATUS after a corrected block error");
+    expect_reg(A_HEALTH, '1, 0, "HEALTH after a corrected block error");
+    write_irq_step(A_IRQ_STATUS, 32'h100, 1, 0, "clear the corrected-error bit");
+
+    // A double-bit error in a descriptor block stops the queue manager
+    $display("tb_regs: double-bit error in a descriptor block, clock %0d", clock);
+    clear_traffic_counts();
+    write_ok(A_INJECT, 32'h17);
+    send_block_frames(40, 1200, cycle);
+    read_ok(A_ERROR_STATUS, value);
+    check(value == 32'h4, $sformatf("ERROR_STATUS 0x%01h after a double-bit block error", value));
+    read_ok(A_IRQ_STATUS, value);
+    check(value == 32'h400, $sformatf("IRQ_STATUS 0x%03h after a double-bit block error", value));
+    expect_reg(A_HEALTH, '1, 32'h1, "HEALTH after a double-bit block error");
+    expect_counter(A_CNT_ECC_FATAL, 1, "pointer errors after a double-bit block error");
+    check(irq == 1, "irq low after a double-bit block error");
+    $display("tb_regs: %0d of 40 frames left after a double-bit block error", egress_count[0]);
+    check(egress_count[0] == 8, $sformatf("%0d frames left, expected the 8 of the head block", egress_count[0]));
+    for (int k = 0; k < egress_frames[0].size(); k++) begin
+      tb_frame frame = egress_frames[0][k];
+      check({frame.data[8], frame.data[9], frame.data[10], frame.data[11]} == 32'(1200 + k),
+            $sformatf("frame %0d ahead of the bad block is out of order", k));
+    end
+    write_irq_step(A_ERROR_STATUS, 32'h4, 1, 1, "clear error bit 2 with interrupt bit 10 set");
+    expect_reg(A_HEALTH, '1, 32'h1, "HEALTH after clearing the error bit");
+
+    // Reset clears the health and the counters
+    reset_dut(8);
+    wait_init();
+    expect_reg(A_ERROR_STATUS, '1, 0, "ERROR_STATUS after reset");
+    expect_reg(A_ERROR_MASK, '1, 32'hF, "ERROR_MASK after reset");
+    expect_reg(A_HEALTH, '1, 0, "HEALTH after reset");
+    expect_counter(A_CNT_ECC_FATAL, 0, "pointer errors after reset");
+    expect_counter(A_CNT_LOST_DESCRIPTOR, 0, "lost descriptors after reset");
+    expect_counter(A_CNT_BLOCK_OVERRUN, 0, "block overruns after reset");
+    expect_counter(A_CNT_PAIRING, 0, "pairing errors after reset");
+    check(irq == 0, "irq after reset");
+  endtask
+
+  // Test 9: reset during initialization and with responses held
+  task automatic test_reset_held();
+    bit [31:0] value;
+    bit [1:0] resp;
+    check_reset_levels = 1;
+    axil_rules = 1;
+
+    // Reset in the middle of initialization, with a table write waiting for it
+    $display("tb_regs: reset during initialization, clock %0d", clock);
+    wait_clocks(300);
+    expect_reg(A_INIT_STATUS, '1, 0, "INIT_STATUS 300 clocks after reset");
+    @(negedge clk);
+    axil_awvalid = 1;
+    axil_awaddr = iface_entry(1, 7, 1) + 4;
+    axil_wvalid = 1;
+    axil_wdata = 32'h00AB_CDEF;
+    axil_wstrb = 4'hF;
+    axil_bready = 1;
+    @(negedge clk);
+    axil_awvalid = 0;
+    axil_wvalid = 0;
+    wait_clocks(100);
+    check(!axil_bvalid && write_address_open, "table write answered before initialization ended");
+    write_ok(A_IRQ_MASK, IRQ_ALL & ~(32'h1 << IRQ_INIT_DONE));
+    reset_dut(6);
+    first_clock_access(32'h0000_0A5A);
+    expect_reg(A_INIT_STATUS, '1, 0, "INIT_STATUS after a reset during initialization");
+    wait_init();
+    expect_reg(A_IRQ_STATUS, '1, 32'h800, "IRQ_STATUS once initialization ends again");
+    expect_reg(iface_entry(1, 7, 1), 32'h71, 0, "entry whose write waited when reset came");
+    check(irq == 0, "irq high with the initialization bit masked again by reset");
+
+    // Reset with a write response held, then with a read response held
+    for (int k = 0; k < 2; k++) begin
+      $display("tb_regs: reset with a %s response held, clock %0d", k == 0 ? "write" : "read", clock);
+      if (k == 0) begin
+        fork
+          send_address(A_ALPHA);
+          send_data(32'h6666_6666);
+        join
+        wait_offered(0, "write response before reset");
+      end else begin
+        send_read_address(A_ID);
+        wait_offered(1, "read response before reset");
+      end
+      wait_clocks(5);
+      reset_dut(3);
+      check(!axil_bvalid && !axil_rvalid, "a response held before reset is still offered after it");
+      first_clock_access(32'h0000_0B00 + k);
+      wait_init();
+      expect_reg(A_ALPHA, '1, 0, "ALPHA after a reset");
+    end
+    axil_rules = 0;
+  endtask
+
   // Test selection
   initial begin
     rst_n = 0;
@@ -1529,6 +2237,7 @@ module tb_regs;
     pending_step_ns = 0;
     drive_enable = 0;
     check_reset_levels = 0;
+    axil_rules = 0;
     for (int i = 0; i < 4; i++) begin
       s_tvalid[i] = 0;
       s_tdata[i] = '0;
@@ -1554,6 +2263,11 @@ module tb_regs;
       "regs_irq": test_irq();
       "regs_first_clock": test_first_clock();
       "regs_counters": test_counters();
+      "regs_handshakes": test_handshakes();
+      "regs_drops": test_drops();
+      "regs_occupancy": test_occupancy();
+      "regs_errors": test_errors();
+      "regs_reset_held": test_reset_held();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
