@@ -40,6 +40,9 @@ rtl/ingress/gt_pe_regulator.sv
 rtl/stats/gt_statistics.sv
 
 // Register block
+rtl/regs/gt_regs_pkg.sv
+rtl/regs/gt_reg_tables.sv
+rtl/regs/gt_reg_interrupts.sv
 rtl/regs/gt_register_block.sv
 
 // Queue manager

@@ -212,8 +212,8 @@ bind gt_register_block gt_register_block_checker u_register_block_checker (
     .counter_ack (counters.ack),
     .counter_addr(counters.addr),
     .init_done   (cfg.init_done),
-    .flow_req    (flow_req),
+    .flow_req    (u_tables.flow_req),
     .flow_reqs   ({flow_table[3].req, flow_table[2].req, flow_table[1].req, flow_table[0].req}),
-    .flow_acks   (flow_acks),
+    .flow_acks   (u_tables.flow_acks),
     .flow_addr   (flow_table[0].addr)
 );
