@@ -29,7 +29,7 @@ module gt_tcqf_top_checker
     input logic         [NUM_PIPES-1:0]                                 drop_valid,
     input logic         [NUM_PIPES-1:0][        PORT_W-1:0]             drop_port,
     input drop_reason_e [NUM_PIPES-1:0]                                 drop_reason,
-    input logic         [NUM_PIPES-1:0][ FRAME_CELLS_W-1:0]             verdict_cells,
+    input logic         [NUM_PIPES-1:0][         LEN_W-1:0]             drop_bytes,
 
     // Demotion checks
     input logic                  move_req,
@@ -64,6 +64,7 @@ module gt_tcqf_top_checker
   sum_t                                     denied_cells_q;
   sum_t [NUM_PORTS-1:0]                     refused_reserve;
   sum_t                                     refused_shared;
+  sum_t [NUM_PIPES-1:0]                     charged_cells;
   sum_t [NUM_PORTS-1:0]                     cycle_queued;
   logic [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] class_queued_ok;
 
@@ -178,17 +179,27 @@ module gt_tcqf_top_checker
   assert property (@(posedge clk) disable iff (!rst_n) class_sum == sum_t'(shared_used))
   else $error("best-effort class use %0d differs from shared use %0d", class_sum, shared_used);
 
+  // A refused frame was charged at most ceil(beats / 4) + 1 cells, which covers both its
+  // placement and its length-only count, so the bounds below allow that much per refusal
+  for (genvar k = 0; k < NUM_PIPES; k++) begin : g_charge
+    logic [LEN_W-1:0] beats;
+    logic [LEN_W-1:0] whole_cells;
+    assign beats = (drop_bytes[k] + LEN_W'(BEAT_BYTES - 1)) >> $clog2(BEAT_BYTES);
+    assign whole_cells = (beats + LEN_W'(BEATS_PER_CELL - 1)) >> $clog2(BEATS_PER_CELL);
+    assign charged_cells[k] = sum_t'(whole_cells) + sum_t'(1);
+  end
+
   // Cells charged this clock to frames that are refused, given back on the next
   always_comb begin
     refused_reserve = '0;
     refused_shared  = '0;
     for (int k = 0; k < NUM_PIPES; k++) begin
       if (drop_valid[k] && (drop_reason[k] == DROP_RESERVE_FULL)) begin
-        refused_reserve[drop_port[k]] = refused_reserve[drop_port[k]] + sum_t'(verdict_cells[k]);
+        refused_reserve[drop_port[k]] = refused_reserve[drop_port[k]] + charged_cells[k];
       end
       if (drop_valid[k] && ((drop_reason[k] == DROP_POOL_FULL) ||
                             (drop_reason[k] == DROP_CLASS_THRESHOLD))) begin
-        refused_shared = refused_shared + sum_t'(verdict_cells[k]);
+        refused_shared = refused_shared + charged_cells[k];
       end
     end
   end
@@ -273,7 +284,7 @@ bind gt_tcqf_top gt_tcqf_top_checker u_tcqf_top_checker (
     .drop_valid(admit_drop_valid),
     .drop_port(admit_drop_port),
     .drop_reason(admit_drop_reason),
-    .verdict_cells({enq.desc[3].cells, enq.desc[2].cells, enq.desc[1].cells, enq.desc[0].cells}),
+    .drop_bytes(admit_drop_bytes),
     .move_req(acct_move.req),
     .move_to_reclaim(acct_move.to_reclaim),
     .move_cells(acct_move.cells),

@@ -202,6 +202,10 @@ module gt_tcqf_top
   logic         [ NUM_PIPES-1:0]                 admit_drop_valid;
   logic         [ NUM_PIPES-1:0][    PORT_W-1:0] admit_drop_port;
   drop_reason_e [ NUM_PIPES-1:0]                 admit_drop_reason;
+  // Dropped lengths are read by the top-level checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [ NUM_PIPES-1:0][     LEN_W-1:0] admit_drop_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                          list_drop_valid;
   logic         [    PORT_W-1:0]                 list_drop_port;
   drop_reason_e                                  list_drop_reason;
@@ -383,7 +387,7 @@ module gt_tcqf_top
       .drop_valid    (admit_drop_valid),
       .drop_port     (admit_drop_port),
       .drop_reason   (admit_drop_reason),
-      .drop_bytes    (),
+      .drop_bytes    (admit_drop_bytes),
       .admit_valid   (),
       .inflight_cells(occupancy.inflight),
       .reserve_used  (occupancy.reserve_used),
