@@ -589,14 +589,21 @@ Queued
   cell may already be on its way to the MAC.
 
 In flight
-  ``IN_FLIGHT`` counts the cells that the write lanes have taken for frames
-  without a verdict, less the cells that admitted frames were charged at
-  their verdict but have not taken yet. A short frame (one to three beats)
-  waits in its write lane's staging until its verdict, which names its
-  queue, and takes its one cell only when it is placed. Until then it is charged to its account and counts −1 here,
-  which is why ``IN_FLIGHT`` can be negative. A refused frame's cells stay
-  in flight until its write lane frees them, and a refused short frame
-  never takes a cell.
+  ``IN_FLIGHT`` counts the cells of frames that have no verdict yet, plus,
+  for each frame between its verdict and its enqueue, the cells it has
+  taken less the cells it was charged. A frame is charged at its verdict
+  with the cells that its length gives (one for up to three beats, else
+  ceil((beats + 3) / 4)), which is never less than the cells it takes, and
+  when it is enqueued the difference moves from its account back to
+  ``IN_FLIGHT``. A short frame (one to three beats) takes its one cell only
+  when it is placed, after its verdict. ``IN_FLIGHT`` can therefore be
+  negative, by at most one cell for each frame between its verdict and its
+  enqueue. A refused frame's charge returns one clock after its verdict,
+  and its cells stay in flight until its write lane frees them. A refused
+  short frame never takes a cell.
+
+So from its verdict to its enqueue an admitted frame's account holds the
+frame's length-only count, and from then on exactly the cells it took.
 
 The cells that the queue manager holds in its queues are never more than
 the account of their kind: the cycle queues of port ``p`` hold at most
@@ -722,7 +729,7 @@ counter needs them.
      - Reason
    * - Admission
      - ``drop_bytes``
-     - Drops are counted in frames only.
+     - Drops are counted in frames only. The top-level checker reads it.
    * - Admission
      - ``admit_valid``
      - Admitted frames are counted when sent.
