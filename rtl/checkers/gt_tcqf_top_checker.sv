@@ -207,7 +207,7 @@ module gt_tcqf_top_checker
   // Best effort never holds a reserved cell
   a_shared_within_pool :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sum_t'(shared_used) - refused_shared - (move_deny ? denied_cells_q : '0) <= sum_t'(shared_cells))
+      sum_t'(shared_used) - refused_shared - (move_deny ? denied_cells_q : sum_t'(0)) <= sum_t'(shared_cells))
   else $error("shared pool use %0d over its %0d cells", shared_used, shared_cells);
 
   a_shared_not_negative :
