@@ -345,7 +345,8 @@ must show every cell of the buffer free and every account at 0.
        Tc = 10 µs.
      - No admitted DetNet frame lost, no reserve-full drop, best effort
        refused as pool full and at a class threshold, drop counters by
-       reason. ``RESERVE_USED`` and ``SHARED_USED`` read in turn all
+       reason. On each port the best-effort frames sent in equal those sent
+       out plus the pool-full and class-threshold drops. ``RESERVE_USED`` and ``SHARED_USED`` read in turn all
        through the run: a reserve never above its size, the pool never
        above its size but for four refused frames, and the pool's peak
        within 5 % of its size.
@@ -360,8 +361,12 @@ must show every cell of the buffer free and every account at 0.
      - 20,000 frames of 64 to 9,216 bytes from all four pipes, transit, PE
        and best effort, MAC stalls, PTP steps, a swap to a bank with a
        narrower window and demotion, and a reset after the first quarter.
-     - Everything the model predicts. The second part alone stores more
-       cells than the buffer holds.
+     - Everything the model predicts, and no flow sending more than its
+       byte contract in one cycle. The second part alone stores more cells
+       than the buffer holds.
+
+``top_mpls_wrong_pipe`` and ``top_mpls_swap_occupied`` run the same cases in
+the MPLS-only build, where every PE frame is dropped as PE not built.
 
 The MPLS-only build runs ``top_mpls_transit``, ``top_mpls_parse_errors``,
 ``top_mpls_reference_n3``, ``top_mpls_line_rate_64``, ``top_mpls_reset_mid``
@@ -542,10 +547,10 @@ is compared with the model on these points:
      - Exactly 4 clocks after the first clock whose node time is at or past
        the boundary.
    * - Clock of a skipped or jump boundary
-     - The first exactly 78 clocks after the last step clock. Each further
+     - The first exactly 79 clocks after the last step clock. Each further
        one rises on the clock after the previous one was taken. The first
        one after a skip that was held when a step's outcome was ready rises
-       exactly 5 clocks after that skip was taken.
+       exactly 6 clocks after that skip was taken.
    * - Clock of a start boundary
      - Exactly 72 clocks after the clock on which ``port_enable`` is first
        seen high. Ports are enabled 3 clocks or more after reset, because
@@ -633,7 +638,14 @@ that the specification leaves free.
        2 and 4 cycles (skips added behind), 8 and 9 cycles (pending skips
        dropped, one jump), a third of a cycle back (cycle kept) and exactly
        7 cycles (9 skips, since ``k'`` is ``k + N - 1``). The boundary after
-       the held skip rises 5 clocks after it is taken.
+       the held skip rises 6 clocks after it is taken.
+   * - ``timer_step_start``
+     - N = 5. A step of -2 to 4 cycles and a third while the port starts,
+       from 2 clocks before enable to 70 clocks after it, with every clock
+       from 63 to 70. Up to the clock after the start derivation ends the
+       start derivation restarts and the start boundary rises 72 clocks
+       after the restart, on the grid of the new time. Later steps are
+       ordinary steps.
 
 When a derivation holds forward and backward steps, the specification reads
 either as each forward step ("drops by every forward step") or as their sum

@@ -3,38 +3,36 @@
 
 PNR_TOOL := $(shell command -v laypnr)
 FLOW_VARIANT := base
+PNR_CORES ?= $(shell nproc)
 RESULTS = $(abspath $(OUT))/flow/results/asap7/gt_tcqf/$(FLOW_VARIANT)
 LOGS = $(abspath $(OUT))/flow/logs/asap7/gt_tcqf/$(FLOW_VARIANT)
+REPORTS = $(abspath $(OUT))/flow/reports/asap7/gt_tcqf/$(FLOW_VARIANT)
 
 .PHONY: pnr
 pnr:
 	@rm -rf $(OUT) && mkdir -p $(OUT)
 	@$(MAKE) --no-print-directory -f tools/synth.mk DESIGN_NAME=$(DESIGN_NAME) \
 	  FILELIST=$(FILELIST) OUT=$(OUT)/synth MACRO_MODELS=$(MACRO_MODELS) \
-	  EXTRA_DEFINES=-DGT_LAYOUT_BUILD SYNTH_GATESYN_STAGES=$(abspath $(OUT))/synth/stages
+	  EXTRA_DEFINES=-DGT_LAYOUT_BUILD NUM_CORES=$(PNR_CORES) SYNTH_GATESYN_STAGES=$(abspath $(OUT))/synth/stages
 	@echo "-- layout of $(DESIGN_NAME), log in $(OUT)/flow.log"
 	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(OUT))/flow \
 	  OPENROAD_EXE=$(PNR_TOOL) DESIGN_NAME=$(DESIGN_NAME) \
+	  POST_FINAL_REPORT_TCL=$(abspath tools/pnr_signoff.tcl) \
 	  SYNTH_NETLIST_FILES=$(abspath $(OUT))/synth/$(DESIGN_NAME).v \
-	  NUM_CORES=$(shell nproc) > $(OUT)/flow.log 2>&1 || { tail -n 30 $(OUT)/flow.log; exit 1; }
-	@# Check routing, wiring and timing at both corners
-	@ROUTED_DB=$(RESULTS)/6_final.odb $(PNR_TOOL) -exit tools/pnr_wiring.tcl > $(OUT)/wiring.log 2>&1; \
-	  tail -n 1 $(OUT)/wiring.log
-	@python3 -c 'import json, sys; \
-	  route = json.load(open(sys.argv[1])); final = json.load(open(sys.argv[2])); \
-	  figures = {"router DRC violations": route["detailedroute__route__drc_errors"], \
-	    "worst setup slack": final["finish__timing__setup__ws"], \
-	    "worst hold slack": final["finish__timing__hold__ws"]}; \
-	  [print(name, value) for name, value in figures.items()]; \
-	  bad = figures["router DRC violations"] != 0 or figures["worst setup slack"] < 0 \
-	    or figures["worst hold slack"] < 0; \
-	  sys.exit("layout checks failed" if bad else 0)' \
-	  $(LOGS)/5_2_route.json $(LOGS)/6_report.json
-	@grep -q 'wiring faults 0$$' $(OUT)/wiring.log || { echo "layout checks failed: open wiring"; exit 1; }
+	  NUM_CORES=$(PNR_CORES) > $(OUT)/flow.log 2>&1 || { tail -n 30 $(OUT)/flow.log; exit 1; }
+	@$(MAKE) --no-print-directory -f tools/pnr.mk check OUT=$(OUT)
 	@echo "layout done: $(RESULTS)/6_final.gds"
 	@$(MAKE) --no-print-directory -f tools/pnr.mk equivalence DESIGN_NAME=$(DESIGN_NAME) \
 	  FILELIST=$(FILELIST) OUT=$(OUT) MACRO_MODELS=$(MACRO_MODELS)
+	@if [ $(DESIGN_NAME) = gt_tcqf_top ]; then \
+	  $(MAKE) --no-print-directory -f tools/pnr.mk gatesim DESIGN_NAME=$(DESIGN_NAME) \
+	    OUT=$(OUT) MACRO_MODELS=$(MACRO_MODELS); fi
+
+# Check routing, wiring and timing at both corners
+.PHONY: check
+check:
+	@python3 syn/layout_report.py --reports $(REPORTS) --logs $(LOGS) --corners WC BC
 
 # Prove the routed netlist equal to the RTL; the checker wants its inputs one
 # folder below the folder it runs in
@@ -66,3 +64,28 @@ equivalence:
 	  echo "budget_wall_s: 1800"; } > $(EQ)/job.yaml
 	@cd $(EQ) && eqcheck --config job.yaml > check.log 2>&1; status=$$?; \
 	  grep -h 'Verdict' check.log | sed 's/.*Verdict/Verdict/' | cut -c 1-120; exit $$status
+
+# Run the synthesized netlist from unknown state: the reset check and one
+# top-level test, with the kit's cell models and no timing
+GATE = $(OUT)/gate
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
+GATE_SEED ?= 11
+GATE_TEST ?= +TEST=transit +FRAMES=40
+TOP_BENCH = dv/top/gt_tb_if.sv dv/top/gt_tb_pkg.sv dv/top/tb_top.sv dv/model/gt_ref_model.c
+
+.PHONY: gatesim
+gatesim:
+	@echo "-- netlist simulation of $(DESIGN_NAME) from unknown state, logs in $(GATE)"
+	@rm -rf $(GATE) && mkdir -p $(GATE)
+	@{ echo $(abspath $(OUT))/synth/$(DESIGN_NAME).v; ls $(abspath $(MACRO_MODELS))/*.sv; \
+	  for model in $(CELL_MODELS); do echo $$model; done; } > $(GATE)/netlist.f
+	@poppy sim -f $(GATE)/netlist.f dv/gate/tb_gate_reset.sv --top tb_gate_reset \
+	  -nospecify --seed 1 --threads 1 > $(GATE)/reset.log 2>&1; \
+	  grep -q '^TEST PASSED' $(GATE)/reset.log || { tail -n 25 $(GATE)/reset.log; echo "reset from unknown state failed"; exit 1; }
+	@grep '^TEST PASSED' $(GATE)/reset.log | sed 's/^/reset from unknown state: /'
+	@poppy sim -f $(GATE)/netlist.f $(TOP_BENCH) --top tb_top -nospecify \
+	  --seed $(GATE_SEED) --threads 1 +seed=$(GATE_SEED) $(GATE_TEST) +OUT=$(abspath $(GATE))/top \
+	  > $(GATE)/top.log 2>&1; \
+	  grep -q '^TEST PASSED' $(GATE)/top.log && ! grep -Eq '^(ERROR|FATAL)|TEST FAILED' $(GATE)/top.log \
+	  || { tail -n 25 $(GATE)/top.log; echo "netlist test failed: $(GATE_TEST)"; exit 1; }
+	@grep '^TEST PASSED' $(GATE)/top.log | sed 's/^/netlist test $(GATE_TEST): /'
