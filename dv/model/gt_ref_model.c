@@ -1698,6 +1698,18 @@ int gtm_finish(long long clock) {
       continue;
     }
     if (f->v[GTM_V_DROP] != GTM_DROP_NONE || f->v[GTM_V_FATE] != FATE_QUEUED || f->depart_seen) continue;
+
+    /* A best-effort frame that could have been refused and never left was
+       refused. Its counters were already compared as open either way. */
+    if (f->v[GTM_V_AMBIGUOUS] && !f->v[GTM_V_DETNET] && !f->waiting && f->v[GTM_V_ALT_DROP] != GTM_DROP_NONE) {
+      if (f->in_be) list_remove(&m.port[f->port].be[f->v[GTM_V_QUEUE]], i);
+      f->in_be = 0;
+      m.queued_cells[f->port] -= f->v[GTM_V_CELLS];
+      account(f, -1);
+      f->v[GTM_V_DROP] = f->v[GTM_V_ALT_DROP];
+      f->v[GTM_V_FATE] = FATE_DROPPED;
+      continue;
+    }
     if (f->v[GTM_V_AMBIGUOUS]) continue;
     if (f->v[GTM_V_DETNET] && !f->be_origin && f->v[GTM_V_FIT] != FIT_MUST) continue;
     fail("frame %d (pipe %d, port %d, class %d, %d bytes) was admitted and never left", i, f->pipe, f->port, f->cls,

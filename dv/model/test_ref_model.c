@@ -610,6 +610,17 @@ static void case_occupancy(void) {
   run(20);
   CHECK(gtm_occupancy(GTM_OCC_FREE, -1) == gtm_occupancy(GTM_OCC_TOTAL, -1), "every cell free at the end");
   CHECK(gtm_check_accounts() == 0, "accounts agree at the end: %s", gtm_error());
+
+  /* An open best-effort admission that never left was refused */
+  gtm_set(GTM_BE_OPEN, 0, 0, 1);
+  int open = send(1, 700, 0, tuser(2, 1, 0, 3));
+  run(20);
+  CHECK(v(open, GTM_V_AMBIGUOUS) == 1 && gtm_occupancy(GTM_OCC_SHARED, 2) == v(open, GTM_V_CELLS),
+        "open admission held as queued");
+  CHECK(gtm_finish(clock_now) == 0, "nothing certain is missing: %s", gtm_error());
+  CHECK(v(open, GTM_V_DROP) != 0 && gtm_occupancy(GTM_OCC_QUEUED, -1) == 0 && gtm_occupancy(GTM_OCC_SHARED, 2) == 0,
+        "taken as refused at the end");
+  CHECK(gtm_check_accounts() == 0, "accounts agree after the finish: %s", gtm_error());
   gtm_reset();
   printf("  done\n");
 }
