@@ -1293,6 +1293,7 @@ static int resolve(frame_t *f, int id) {
   f->v[GTM_V_TARGET_B] = f->alt_target;
   f->v[GTM_V_FATE] = FATE_QUEUED;
   f->v[GTM_V_CELLS] = f->cells_max;
+  f->ready_clock = f->enqueue_clock;
   m.queued_cells[f->port] += f->cells_max;
   account(f, 1);
   if (f->v[GTM_V_DETNET]) {
@@ -1479,6 +1480,47 @@ long long gtm_class_used(int port, int cls) { return m.class_used[port][cls]; }
    was enqueued before the earliest clock the decision can have had and would
    have ended well before the cycle's end less the guard. */
 long long gtm_dwrr_checks(void) { return m.dwrr_checks; }
+
+/* Stretches of a window in which a class queue was surely empty: no frame of
+   the class that later left was enqueued and not yet sent. Kind 0 counts the
+   stretches, kind 1 their clocks. */
+long long gtm_be_empty(int port, int cls, long long from, long long to, int kind) {
+  long long covered = from - 1;
+  long long gaps = 0;
+  long long clocks = 0;
+  for (int i = 0; i < m.be_nlog && covered < to; i++) {
+    frame_t *f = &m.frames[m.be_log[i]];
+    if (f->port != port || f->v[GTM_V_QUEUE] != cls) continue;
+    long long sent = f->dep_first_clock - m.dwrr_min;
+    if (sent <= covered) continue;
+    if (f->ready_clock > covered + 1) {
+      long long end = f->ready_clock - 1 < to ? f->ready_clock - 1 : to;
+      if (end > covered) {
+        gaps++;
+        clocks += end - covered;
+      }
+    }
+    covered = sent;
+  }
+
+  /* A frame still queued that was surely admitted covers the rest */
+  {
+    int h = m.port[port].be[cls].head;
+    if (covered < to && m.port[port].be[cls].count > 0 && h >= 0 && !m.frames[h].v[GTM_V_AMBIGUOUS]) {
+      long long ready = m.frames[h].ready_clock;
+      if (ready > covered + 1) {
+        gaps++;
+        clocks += (ready - 1 < to ? ready - 1 : to) - covered;
+      }
+      covered = to;
+    }
+  }
+  if (covered < to) {
+    gaps++;
+    clocks += to - covered;
+  }
+  return kind ? clocks : gaps;
+}
 
 /* Next frame of a class after a departure: the next to leave, or else the
    first still queued if it was certainly admitted */

@@ -199,6 +199,10 @@ int gtm_dwrr_replay(int port);
    had to be shown not surely eligible */
 long long gtm_dwrr_checks(void);
 
+/* Stretches of clocks from to to (kind 0), or their clocks (kind 1), in
+   which the class queue of the port was surely empty, from the departures */
+long long gtm_be_empty(int port, int cls, long long from, long long to, int kind);
+
 /* Accounts as the model holds them */
 long long gtm_reserve_used(int port);
 long long gtm_shared_used(void);

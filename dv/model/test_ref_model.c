@@ -654,6 +654,9 @@ static void case_dwrr(void) {
   static const int again[5] = {0, 0, 1, 1, 1};
   CHECK(dwrr_run(good, 8) == 0, "two frames a turn for each class: %s", gtm_error());
   CHECK(gtm_dwrr_checks() > 0, "the replay checked the classes passed over");
+  CHECK(gtm_be_empty(0, 0, clock_now - 150, clock_now - 30, 0) == 0, "class 0 never empty while it sends");
+  CHECK(gtm_be_empty(0, 2, clock_now - 150, clock_now - 30, 0) == 1 &&
+        gtm_be_empty(0, 2, clock_now - 150, clock_now - 30, 1) == 121, "class 2 empty all along");
   CHECK(dwrr_run(early, 4) > 0, "class 0 still within its deficit when class 1 sends is caught");
   CHECK(dwrr_run(again, 5) > 0, "a new turn for class 1 past an eligible class 0 is caught");
   gtm_reset();

@@ -263,10 +263,13 @@ module tb_chain;
     end
   endfunction
 
-  // Best effort of one node: one-beat frames with a share of larger ones up to the maximum
+  // Best effort of one node: one-beat frames with a share of larger ones up to
+  // the maximum. A large frame holds its pipe for many clocks at a lower wire
+  // rate per clock, so one in 100 keeps the offered load well above 200 % of
+  // every port even when the pipes pause.
   function automatic tb_frame local_best_effort(int h, int pipe);
     int pick = rng.below(100);
-    int length = pick < 97 ? 64 : rng.range(65, MAX_FRAME);
+    int length = pick < 99 ? 64 : rng.range(65, MAX_FRAME);
     tb_frame f = builder.any(length, 0, 0, 0);
     f.pipe = pipe;
     f.port = be_port[4 * h + pipe];

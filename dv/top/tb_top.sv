@@ -1095,8 +1095,9 @@ module tb_top;
   endtask
 
   // Best-effort departures of a port against the DWRR rules, replayed by the
-  // model once the port's best effort has drained
-  task automatic dwrr_order(int port);
+  // model once the port's best effort has drained, and the saturation that
+  // the share target assumes: no class queue empty between from and to
+  task automatic dwrr_order(int port, longint from_clock, longint to_clock);
     int unexplained;
     longint start;
     wait_idle(2000000);
@@ -1108,6 +1109,14 @@ module tb_top;
     check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
                                       gtm_error()));
     check(gtm_dwrr_checks() > 0, $sformatf("port %0d: the DWRR replay found no class it could judge", port));
+    for (int c = 0; c < 8; c++) begin
+      longint gaps = gtm_be_empty(port, c, from_clock, to_clock, 0);
+      longint clocks = gtm_be_empty(port, c, from_clock, to_clock, 1);
+      $display("tb_top: class %0d queue of port %0d empty %0d times for %0d clocks while measured", c, port, gaps,
+               clocks);
+      check(gaps == 0, $sformatf("class %0d of port %0d was not saturated: its queue emptied %0d times (%0d clocks)", c,
+                                 port, gaps, clocks));
+    end
   endtask
 
   // Best effort at saturation on port 0: DWRR shares over 50 cycles and the
@@ -1118,6 +1127,7 @@ module tb_top;
     longint bytes_end[8];
     longint busy_start;
     longint clock_start;
+    longint clock_end;
     longint total = 0;
     longint quanta = 0;
     bit feeding = 1;
@@ -1147,6 +1157,7 @@ module tb_top;
     clock_start = clock;
     $display("tb_top: measuring best effort on port 0 over %0d cycles", cycles);
     wait_clocks(longint'(cycles) * tc * 2 / 5);
+    clock_end = clock;
     for (int c = 0; c < 8; c++) begin
       bytes_end[c] = gtm_be_bytes(0, c) - bytes_start[c];
       total += bytes_end[c];
@@ -1170,7 +1181,7 @@ module tb_top;
       $display("tb_top: port 0 wire busy %0d ppm of the time", busy * 1000000 / span);
       check(busy * 100 >= span * 95, $sformatf("best effort filled %0d ppm of the wire time", busy * 1000000 / span));
     end
-    dwrr_order(0);
+    dwrr_order(0, clock_start, clock_end);
     finish_test(40000);
   endtask
 
@@ -1194,6 +1205,7 @@ module tb_top;
     longint detnet_bytes_start;
     longint detnet_frames_start;
     longint clock_start;
+    longint clock_end;
     longint span_ps;
     longint busy_ps;
     longint detnet_ps;
@@ -1238,6 +1250,7 @@ module tb_top;
     clock_start = clock;
     $display("tb_top: measuring best effort next to DetNet on port 0 over %0d cycles", cycles);
     wait_clocks(longint'(cycles) * tc * 2 / 5);
+    clock_end = clock;
     for (int c = 0; c < 8; c++) begin
       bytes_end[c] = gtm_be_bytes(0, c) - bytes_start[c];
       total += bytes_end[c];
@@ -1276,7 +1289,7 @@ module tb_top;
     check(lost == 0, $sformatf("%0d admitted DetNet frames lost", lost));
     check(margin_count > 0 && worst_margin_ns >= 0, $sformatf("worst margin %0d ns", worst_margin_ns));
     track_margin = 0;
-    dwrr_order(0);
+    dwrr_order(0, clock_start, clock_end);
     finish_test(100);
   endtask
 
