@@ -57,6 +57,7 @@ typedef struct {
   long long open; /* cells by which its account may exceed what it holds */
   long long dep_first_clock, dep_start_ns, dep_limit_ns, ready_clock;
   int dep_bank;
+  int open_state; /* 1 admitted but may have been refused, 2 the reverse, not yet known */
   int be_origin; /* 1 for a frame demoted to best effort */
   int next;      /* next frame in its queue list, -1 at the tail */
   int depart_seen;
@@ -132,6 +133,12 @@ static struct {
   long long reserve_open[GTM_PORTS];
   long long shared_open;
   long long class_open[GTM_PORTS][GTM_CLASSES];
+  /* Charges of open admissions: admitted ones the block may have refused
+     (in), and refused ones it may have admitted (out), until known */
+  long long in_reserve[GTM_PORTS], in_shared, in_class[GTM_PORTS][GTM_CLASSES];
+  long long out_reserve[GTM_PORTS], out_shared, out_class[GTM_PORTS][GTM_CLASSES];
+  int *out_list[GTM_PORTS][GTM_CLASSES + 1]; /* refused open frames per class queue, DetNet last */
+  int out_count[GTM_PORTS][GTM_CLASSES + 1], out_cap[GTM_PORTS][GTM_CLASSES + 1];
   int waiting[1024];
   int nwaiting;
   refund_t refunds[64];
@@ -199,6 +206,37 @@ static int beats_of(int length) { return (length + GTM_BEAT_BYTES - 1) / GTM_BEA
 static long long charge_of(const frame_t *f) { return m.charge_by_length ? f->cells_length : f->v[GTM_V_CELLS]; }
 
 /* Add a frame's charge and open cells to the account it is in, or take them out */
+static void account(frame_t *f, int sign);
+
+/* Add or take out an open admission's charge, on its side */
+static void open_charge(frame_t *f, int sign) {
+  int p = f->port;
+  long long cells = charge_of(f) * sign;
+  int c = (int)f->v[GTM_V_QUEUE];
+  int detnet = f->v[GTM_V_DETNET] && !f->be_origin;
+  if (f->open_state == 1) {
+    if (detnet) {
+      m.in_reserve[p] += cells;
+    } else {
+      m.in_shared += cells;
+      m.in_class[p][c] += cells;
+    }
+  } else if (f->open_state == 2) {
+    if (detnet) {
+      m.out_reserve[p] += cells;
+    } else {
+      m.out_shared += cells;
+      m.out_class[p][c] += cells;
+    }
+  }
+}
+
+/* The open admission is known now */
+static void settle_open(frame_t *f) {
+  open_charge(f, -1);
+  f->open_state = 0;
+}
+
 static void account(frame_t *f, int sign) {
   int p = f->port;
   long long cells = charge_of(f) * sign;
@@ -270,6 +308,8 @@ static slot_t *contract_slots(int pipe, int flow) { return &m.contract[((long lo
 void gtm_reset(void) {
   free(m.frames);
   free(m.be_log);
+  for (int p = 0; p < GTM_PORTS; p++)
+    for (int c = 0; c <= GTM_CLASSES; c++) free(m.out_list[p][c]);
   free(m.contract);
   free(m.flow_over);
   memset(&m, 0, sizeof(m));
@@ -621,6 +661,7 @@ static void start_cycle(int p) {
    of recent departures as possibly still held. */
 static void release(frame_t *f) {
   int p = f->port;
+  settle_open(f);
   refund_t *late = &m.recent[m.nrecent++ % RECENT];
   late->visible_clock = m.clock + m.release_delay;
   late->kind = f->v[GTM_V_DETNET] && !f->be_origin ? 0 : 1;
@@ -659,6 +700,7 @@ static void leave_list(int p, int *ids, int count, int reason) {
   int demote = bk->demote && cells <= free_shared && m.class_used[p][c] + cells <= threshold;
   for (int i = 0; i < count; i++) {
     frame_t *f = &m.frames[ids[i]];
+    settle_open(f);
     account(f, -1);
     f->in_seq = 0;
     if (demote) {
@@ -703,10 +745,25 @@ static void flush_detnet(int p, int reason) {
 }
 
 /* Close the cycle the port left: what did not depart was left at the boundary */
+static void settle_out_before(int p, int q, int id);
+
 static void close_cycle(int p, long long b) {
   port_t *pt = &m.port[p];
   int ids[4096];
   int count = 0;
+  {
+    int keep = 0;
+    for (int i = 0; i < m.out_count[p][GTM_CLASSES]; i++) {
+      frame_t *o = &m.frames[m.out_list[p][GTM_CLASSES][i]];
+      if (o->open_state != 2) continue;
+      if (o->alt_target >= 0 && o->alt_target <= b) {
+        settle_open(o);
+      } else {
+        m.out_list[p][GTM_CLASSES][keep++] = m.out_list[p][GTM_CLASSES][i];
+      }
+    }
+    m.out_count[p][GTM_CLASSES] = keep;
+  }
   while (m.scan_from < m.nframes && m.frames[m.scan_from].v[GTM_V_STATE] &&
          (m.frames[m.scan_from].v[GTM_V_DROP] != GTM_DROP_NONE || m.frames[m.scan_from].depart_seen ||
           m.frames[m.scan_from].v[GTM_V_FATE] != FATE_QUEUED))
@@ -877,9 +934,9 @@ static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
   if (f->v[GTM_V_DETNET]) {
     long long used = sc->base_reserve[p] + refund_pending(0, p, 0) + sc->reserve[p];
     long long pend = pending_cells(p);
-    long long lo = used - (pend < slack ? pend : slack) - m.reserve_open[p];
+    long long lo = used - (pend < slack ? pend : slack) - m.reserve_open[p] - m.in_reserve[p];
     sc->reserve[p] += cells;
-    int hi_ok = used + recent_cells(0, p, 0) + cells <= m.reserve_cells[p];
+    int hi_ok = used + recent_cells(0, p, 0) + m.out_reserve[p] + cells <= m.reserve_cells[p];
     int lo_ok = lo + cells_min <= m.reserve_cells[p];
     *ambiguous = hi_ok != lo_ok;
     if (!hi_ok) add_refund(0, p, 0, cells);
@@ -893,16 +950,16 @@ static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
   sc->shared += cells;
   sc->cls[p][c] += cells;
   long long free_hi = m.shared_cells - shared;
-  long long free_lo = free_hi + give + m.shared_open;
-  long long shared_late = recent_cells(1, -1, 0);
-  long long used_late = recent_cells(1, p, c);
+  long long free_lo = free_hi + give + m.shared_open + m.in_shared;
+  long long shared_late = recent_cells(1, -1, 0) + m.out_shared;
+  long long used_late = recent_cells(1, p, c) + m.out_class[p][c];
   free_hi -= shared_late;
   int pool_hi = shared + shared_late + cells <= m.shared_cells;
-  int pool_lo = shared - give - m.shared_open + cells_min <= m.shared_cells;
+  int pool_lo = shared - give - m.shared_open - m.in_shared + cells_min <= m.shared_cells;
   int floor_hi = group_floor_ok(shared + shared_late, 0);
-  int floor_lo = group_floor_ok(shared - give - m.shared_open, 1);
+  int floor_lo = group_floor_ok(shared - give - m.shared_open - m.in_shared, 1);
   int thr_hi = used + used_late + cells <= ((free_hi < 0 ? 0 : free_hi) << alpha_code(c)) >> 6;
-  int thr_lo = used - give - m.class_open[p][c] + cells_min <= (free_lo << alpha_code(c)) >> 6;
+  int thr_lo = used - give - m.class_open[p][c] - m.in_class[p][c] + cells_min <= (free_lo << alpha_code(c)) >> 6;
   int reason = !(pool_hi && floor_hi) ? GTM_DROP_POOL_FULL : !thr_hi ? GTM_DROP_CLASS_THRESHOLD : GTM_DROP_NONE;
   *ambiguous = (pool_hi && floor_hi && thr_hi) != (pool_lo && floor_lo && thr_lo) || m.be_open;
   if (reason != GTM_DROP_NONE) add_refund(1, p, c, cells);
@@ -1095,6 +1152,52 @@ static void enqueue(int id) {
   }
 }
 
+/* Keep a refused open frame on its class queue's list, DetNet apart */
+static void remember_out(int id) {
+  frame_t *f = &m.frames[id];
+  int q = f->v[GTM_V_DETNET] ? GTM_CLASSES : (int)f->v[GTM_V_QUEUE];
+  int p = f->port;
+  if (m.out_count[p][q] == m.out_cap[p][q]) {
+    m.out_cap[p][q] = m.out_cap[p][q] ? 2 * m.out_cap[p][q] : 256;
+    m.out_list[p][q] = (int *)realloc(m.out_list[p][q], (size_t)m.out_cap[p][q] * sizeof(int));
+  }
+  m.out_list[p][q][m.out_count[p][q]++] = id;
+}
+
+/* Settle the refused open frames of a list up to a frame id, or all */
+static void settle_out_before(int p, int q, int id) {
+  int keep = 0;
+  for (int i = 0; i < m.out_count[p][q]; i++) {
+    frame_t *f = &m.frames[m.out_list[p][q][i]];
+    if (f->open_state != 2) continue;
+    if (id < 0 || m.out_list[p][q][i] < id) {
+      settle_open(f);
+    } else {
+      m.out_list[p][q][keep++] = m.out_list[p][q][i];
+    }
+  }
+  m.out_count[p][q] = keep;
+}
+
+/* A best-effort departure shows that every earlier open frame of its class
+   queue that has not left was refused: class queues keep decision order */
+static void settle_class_before(int p, int cls, int id) {
+  list_t *q = &m.port[p].be[cls];
+  settle_out_before(p, cls, id);
+  while (q->count > 0 && q->head >= 0 && q->head < id) {
+    int h = q->head;
+    frame_t *f = &m.frames[h];
+    if (!f->v[GTM_V_AMBIGUOUS] || f->v[GTM_V_ALT_DROP] == GTM_DROP_NONE || f->be_origin) break;
+    list_remove(q, h);
+    f->in_be = 0;
+    m.queued_cells[p] -= f->v[GTM_V_CELLS];
+    settle_open(f);
+    account(f, -1);
+    f->v[GTM_V_DROP] = f->v[GTM_V_ALT_DROP];
+    f->v[GTM_V_FATE] = FATE_DROPPED;
+  }
+}
+
 /* Enqueue of every admitted frame whose enqueue clock has come, oldest first */
 static void enqueue_due(void) {
   int keep = 0;
@@ -1155,6 +1258,14 @@ static void decide_clock(void) {
         f->alt_target = target_of(f);
       }
       f->v[GTM_V_DROP] = reason;
+      if (amb && reason == GTM_DROP_NONE) {
+        f->open_state = 1;
+        open_charge(f, 1);
+      } else if (amb) {
+        f->open_state = 2;
+        open_charge(f, 1);
+        remember_out(order[i]);
+      }
       if (reason == GTM_DROP_NONE) enqueue(order[i]);
       if (reason == GTM_DROP_NONE && f->v[GTM_V_AMBIGUOUS] && f->v[GTM_V_ALT_DROP] != GTM_DROP_NONE)
         m.drops_open[f->port][f->v[GTM_V_ALT_DROP]]++;
@@ -1292,6 +1403,7 @@ static int resolve(frame_t *f, int id) {
   f->v[GTM_V_TAG] = f->v[GTM_V_ALT_TAG];
   f->v[GTM_V_TARGET_B] = f->alt_target;
   f->v[GTM_V_FATE] = FATE_QUEUED;
+  settle_open(f);
   f->v[GTM_V_CELLS] = f->cells_max;
   f->ready_clock = f->enqueue_clock;
   m.queued_cells[f->port] += f->cells_max;
@@ -1422,6 +1534,7 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
       *last = id;
     }
     list_t *q = &pt->be[cls];
+    if (!f->be_origin) settle_class_before(port, cls, id);
     if (f->in_be) list_remove(q, id);
     f->in_be = 0;
     m.be_bytes[port][f->v[GTM_V_QUEUE]] += f->length;
@@ -1732,6 +1845,8 @@ int gtm_check_accounts(void) {
 int gtm_finish(long long clock) {
   int missing = 0;
   (void)clock;
+  for (int p = 0; p < GTM_PORTS; p++)
+    for (int q = 0; q <= GTM_CLASSES; q++) settle_out_before(p, q, -1);
   for (int i = 0; i < m.nframes; i++) {
     frame_t *f = &m.frames[i];
     if (!f->v[GTM_V_STATE]) {
@@ -1747,6 +1862,7 @@ int gtm_finish(long long clock) {
       if (f->in_be) list_remove(&m.port[f->port].be[f->v[GTM_V_QUEUE]], i);
       f->in_be = 0;
       m.queued_cells[f->port] -= f->v[GTM_V_CELLS];
+      settle_open(f);
       account(f, -1);
       f->v[GTM_V_DROP] = f->v[GTM_V_ALT_DROP];
       f->v[GTM_V_FATE] = FATE_DROPPED;

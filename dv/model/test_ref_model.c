@@ -663,6 +663,47 @@ static void case_dwrr(void) {
   printf("  done\n");
 }
 
+/* Open admissions kept as ranges: a refused frame the block may have taken
+   counts against later checks, and an admitted one that a later frame of its
+   queue overtook was refused */
+static void case_open_ranges(void) {
+  printf("case: open admissions on the pessimistic and optimistic sides\n");
+  base_config(4, 10000);
+  gtm_set(GTM_CHARGE_BY_LENGTH, 0, 0, 1);
+  gtm_set(GTM_RESERVE_CELLS, 2, 0, 7);
+  gtm_set(GTM_IF_OFFSET, 0, 2, 1);
+  enable(2);
+  run_to_ns(1001000);
+  int first = send(0, 700, 0, tuser(2, 0, 0, 8));
+  run(20);
+  int second = send(0, 700, 0, tuser(2, 0, 0, 8));
+  run(20);
+  int third = send(0, 60, 0, tuser(2, 0, 0, 8));
+  run(20);
+  CHECK(v(first, GTM_V_DROP) == 0 && v(first, GTM_V_AMBIGUOUS) == 0, "4 of 7 cells admitted for certain");
+  CHECK(v(second, GTM_V_DROP) == GTM_DROP_RESERVE_FULL && v(second, GTM_V_AMBIGUOUS) == 1,
+        "4 more fit only if the first holds 3: refused, open");
+  CHECK(v(third, GTM_V_AMBIGUOUS) == 1, "one more cell is open while the block may hold the second");
+  CHECK(gtm_finish(clock_now) >= 0 && gtm_check_accounts() == 0, "accounts agree: %s", gtm_error());
+
+  /* An admitted open frame overtaken by a later one of its queue was refused */
+  gtm_reset();
+  base_config(4, 10000);
+  gtm_set(GTM_BE_OPEN, 0, 0, 1);
+  enable(2);
+  run_to_ns(1001000);
+  int a = send(0, 300, 0, tuser(2, 0, 0, 5));
+  run(1);
+  int b = send(0, 300, 0, tuser(2, 0, 0, 5));
+  run(20);
+  CHECK(v(a, GTM_V_DROP) == 0 && v(b, GTM_V_DROP) == 0, "both admitted, open");
+  CHECK(gtm_depart(b, 2, clock_now, time_ns, time_ns + 40, 0) == 0, "b leaves first: %s", gtm_error());
+  CHECK(v(a, GTM_V_DROP) != 0 && gtm_occupancy(GTM_OCC_SHARED, 2) == 0, "a was refused, nothing held");
+  CHECK(gtm_check_accounts() == 0, "accounts agree: %s", gtm_error());
+  gtm_reset();
+  printf("  done\n");
+}
+
 int main(void) {
   case_three_buffers();
   case_departure();
@@ -680,6 +721,7 @@ int main(void) {
   case_enqueue_lag();
   case_occupancy();
   case_dwrr();
+  case_open_ranges();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }
