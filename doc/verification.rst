@@ -143,9 +143,17 @@ counters are compared within the number of such frames. This happens for:
   latest start the scheduler can give it, where the latest is checked against
   the time to the boundary less 14 clocks of drain, its rounding and one more
   clock of tolerance for the design's pipeline;
-- every best-effort admission in ``top_dwrr_share``, where each class sits at
-  its threshold and the clock on which the buffer reports a free is not
-  specified.
+- every best-effort admission in ``top_dwrr_share`` and ``top_dwrr_detnet``,
+  where each class sits at its threshold and the clock on which the buffer
+  reports a free is not specified.
+
+An open admission counts against later checks on both sides until it is
+settled. A frame that the model refused but the block may have admitted adds
+its cells to the pessimistic side, and one that the model admitted but the
+block may have refused is taken off the optimistic side. It is settled by
+its own departure, by the departure of a later frame of its class queue
+(class queues keep decision order), by the close of its DetNet cycle, or at
+the end of the test.
 
 Frames are charged by one of two rules, which the testbench picks with
 ``+STAGED_PLACEMENT``. With the write placement of the buffer manager page
@@ -168,7 +176,10 @@ empty after a send. A departure fails the replay when a class that was surely
 eligible should have been served instead: its next frame was enqueued before
 the earliest clock the decision can have had (400 clocks before the first
 beat at the MAC, plus 16 for the queue manager) and would have ended at least
-500 ns before the cycle's end less the guard. The model has no model of ECC
+500 ns before the cycle's end less the guard. From the same record the model
+finds every stretch in which a class queue was surely empty, which the DWRR
+tests use to check that every class stayed backlogged while they measured.
+The model has no model of ECC
 errors, error injection, the reclaim engine's timing or interrupts.
 
 The model has its own test, ``dv/model/test_ref_model.c``, which checks it
@@ -267,8 +278,8 @@ Tc is 4 µs unless stated.
      - Best effort of all eight classes on port 0 at about four times line
        rate, 60 to 1,514 bytes, Tc = 10 µs, measured over 50 cycles.
      - Each class within 2 % of quantum over the sum of quanta, best effort
-       on the wire at least 95 % of the time, order within each class, and
-       the DWRR replay.
+       on the wire at least 95 % of the time, order within each class, the
+       DWRR replay, and no class queue empty while measured.
    * - ``top_swap_n4_n5``
      - N from 4 to 5 at a bank swap on every port, at a cycle where both ID
        sequences restart at 0, with every cycle queue occupied (window
