@@ -1596,18 +1596,21 @@ long long gtm_dwrr_checks(void) { return m.dwrr_checks; }
 
 /* Stretches of a window in which a class queue was surely empty: no frame of
    the class that later left was enqueued and not yet sent. Kind 0 counts the
-   stretches, kind 1 their clocks. */
+   stretches, kind 1 their clocks. Kinds 2 and 3 count the stretches in which
+   it may have been empty, with the latest enqueue and the earliest send. */
 long long gtm_be_empty(int port, int cls, long long from, long long to, int kind) {
+  int maybe = kind >= 2;
   long long covered = from - 1;
   long long gaps = 0;
   long long clocks = 0;
   for (int i = 0; i < m.be_nlog && covered < to; i++) {
     frame_t *f = &m.frames[m.be_log[i]];
     if (f->port != port || f->v[GTM_V_QUEUE] != cls) continue;
-    long long sent = f->dep_first_clock - m.dwrr_min;
+    long long sent = f->dep_first_clock - (maybe ? m.dwrr_lead : m.dwrr_min);
+    long long ready = f->ready_clock + (maybe ? m.dwrr_queue_lag : 0);
     if (sent <= covered) continue;
-    if (f->ready_clock > covered + 1) {
-      long long end = f->ready_clock - 1 < to ? f->ready_clock - 1 : to;
+    if (ready > covered + 1) {
+      long long end = ready - 1 < to ? ready - 1 : to;
       if (end > covered) {
         gaps++;
         clocks += end - covered;
@@ -1620,7 +1623,7 @@ long long gtm_be_empty(int port, int cls, long long from, long long to, int kind
   {
     int h = m.port[port].be[cls].head;
     if (covered < to && m.port[port].be[cls].count > 0 && h >= 0 && !m.frames[h].v[GTM_V_AMBIGUOUS]) {
-      long long ready = m.frames[h].ready_clock;
+      long long ready = m.frames[h].ready_clock + (maybe ? m.dwrr_queue_lag : 0);
       if (ready > covered + 1) {
         gaps++;
         clocks += (ready - 1 < to ? ready - 1 : to) - covered;
@@ -1632,7 +1635,7 @@ long long gtm_be_empty(int port, int cls, long long from, long long to, int kind
     gaps++;
     clocks += to - covered;
   }
-  return kind ? clocks : gaps;
+  return kind & 1 ? clocks : gaps;
 }
 
 /* Next frame of a class after a departure: the next to leave, or else the

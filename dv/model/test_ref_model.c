@@ -657,6 +657,8 @@ static void case_dwrr(void) {
   CHECK(gtm_be_empty(0, 0, clock_now - 150, clock_now - 30, 0) == 0, "class 0 never empty while it sends");
   CHECK(gtm_be_empty(0, 2, clock_now - 150, clock_now - 30, 0) == 1 &&
         gtm_be_empty(0, 2, clock_now - 150, clock_now - 30, 1) == 121, "class 2 empty all along");
+  CHECK(gtm_be_empty(0, 0, clock_now - 150, clock_now - 30, 2) >= gtm_be_empty(0, 0, clock_now - 150, clock_now - 30, 0),
+        "at least as many stretches may have been empty as surely were");
   CHECK(dwrr_run(early, 4) > 0, "class 0 still within its deficit when class 1 sends is caught");
   CHECK(dwrr_run(again, 5) > 0, "a new turn for class 1 past an eligible class 0 is caught");
   gtm_reset();

@@ -1112,8 +1112,9 @@ module tb_top;
     for (int c = 0; c < 8; c++) begin
       longint gaps = gtm_be_empty(port, c, from_clock, to_clock, 0);
       longint clocks = gtm_be_empty(port, c, from_clock, to_clock, 1);
-      $display("tb_top: class %0d queue of port %0d empty %0d times for %0d clocks while measured", c, port, gaps,
-               clocks);
+      $display("tb_top: class %0d queue of port %0d empty %0d times for %0d clocks, at most %0d times for %0d clocks",
+               c, port, gaps, clocks, gtm_be_empty(port, c, from_clock, to_clock, 2),
+               gtm_be_empty(port, c, from_clock, to_clock, 3));
       check(gaps == 0, $sformatf("class %0d of port %0d was not saturated: its queue emptied %0d times (%0d clocks)", c,
                                  port, gaps, clocks));
     end
