@@ -14,6 +14,7 @@ rtl/common/gt_decision_if.sv
 rtl/common/gt_depart_if.sv
 rtl/common/gt_egress_if.sv
 rtl/common/gt_enq_if.sv
+rtl/common/gt_occupancy_if.sv
 rtl/common/gt_parse_if.sv
 rtl/common/gt_port_stat_if.sv
 rtl/common/gt_queue_port_if.sv
@@ -42,6 +43,7 @@ rtl/regs/gt_register_block.sv
 rtl/queue/gt_qm_pkg.sv
 rtl/queue/gt_qm_rr_arbiter.sv
 rtl/queue/gt_qm_write_arbiter.sv
+rtl/queue/gt_qm_read_arbiter.sv
 rtl/queue/gt_qm_list.sv
 rtl/queue/gt_qm_block_store.sv
 rtl/queue/gt_queue_manager.sv
@@ -51,6 +53,8 @@ rtl/admission/gt_admission.sv
 
 // Cycle timer, egress scheduler and header rewriter
 rtl/timer/gt_cycle_timer.sv
+rtl/egress/gt_egress_divider.sv
+rtl/egress/gt_egress_tx_model.sv
 rtl/egress/gt_egress_scheduler.sv
 rtl/egress/gt_header_rewriter.sv
 

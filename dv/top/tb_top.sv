@@ -1901,6 +1901,12 @@ module tb_top;
       "round_robin_64": test_bank_pattern(60, 1, frames);
       "contract_phase": test_contract_phase(frames);
       "dwrr_detnet": test_dwrr_detnet(frames);
+      "pe_line_rate": test_pe_line_rate(frames);
+      "wrong_pipe": test_wrong_pipe(frames);
+      "swap_occupied": test_swap_occupied(frames);
+      "reset_detnet": test_reset_detnet(frames);
+      "pool_exhaust": test_pool_exhaust(frames);
+      "long_random": test_long_random(frames);
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
