@@ -60,8 +60,9 @@ the test's checks, so a missing tshark or an unreadable capture fails the test.
 Cell conservation is checked at every quiet point, which is the end of the
 drain and any pause a test makes with nothing in flight. The model's accounts
 must equal a recount from its queued frames, and its free, queued and
-in-flight cells must add up to the buffer. With ``+OCCUPANCY_REGS=1`` the
-testbench also reads the occupancy registers of the interface page there. The
+in-flight cells must add up to the buffer. The testbench also reads the
+occupancy registers of the interface page there, unless ``+OCCUPANCY_REGS=0``
+is given. The
 free cells of the four groups, the reserves, the shared pool, the reclaim
 accounts and the in-flight account must add up to the buffer, with nothing in
 flight or waiting for reclaim, and every reserve and class account must lie

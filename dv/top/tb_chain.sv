@@ -548,7 +548,7 @@ module tb_chain;
     $display("tb_chain: worst spread %0d ns against 2 Tc plus one %0d-byte serialization = %0d ns", worst_spread,
              MAX_FRAME + 4, bound_ns);
     for (int h = 0; h < HOPS; h++) check_node_drops(h);
-    if ($test$plusargs("OCCUPANCY_REGS=1"))
+    if (!$test$plusargs("OCCUPANCY_REGS=0"))
       for (int h = 0; h < HOPS; h++) check_node_occupancy(h);
     for (int h = 0; h < HOPS; h++) check(axil[h].errors == 0, $sformatf("node %0d: AXI4-Lite accesses failed", h));
 

@@ -643,9 +643,10 @@ module tb_top;
     if (occupancy_registers()) compare_occupancy(where);
   endtask
 
-  // The block's occupancy registers are read at quiet points when asked
+  // The block's occupancy registers are read at quiet points unless
+  // +OCCUPANCY_REGS=0 turns them off
   function automatic bit occupancy_registers();
-    int on = 0;
+    int on = 1;
     void'($value$plusargs("OCCUPANCY_REGS=%d", on));
     return on != 0;
   endfunction
