@@ -173,7 +173,8 @@ from the quanta, and replays the best-effort departures of a port against
 the DWRR rules of the egress page. Quanta of at least the largest frame make
 every departure one send, so the pointer and turn follow from the departures,
 and each deficit is kept as a range because a class may or may not have been
-empty after a send. A departure fails the replay when a class that was surely
+empty after a send, or passed over with a head that did not fit and so
+credited its quantum. A departure fails the replay when a class that was surely
 eligible should have been served instead: its next frame was enqueued before
 the earliest clock the decision can have had (400 clocks before the first
 beat at the MAC, plus 16 for the queue manager) and would have ended at least

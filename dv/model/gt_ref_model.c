@@ -13,6 +13,7 @@
 #define HEADER_KEEP 128
 #define NO_TIME (-1LL)
 #define RECENT 256
+#define DEFICIT_MAX 262143
 
 /* Fates of an admitted frame */
 enum { FATE_QUEUED = 0, FATE_DEPARTED, FATE_LEFT, FATE_DEMOTED, FATE_DROPPED };
@@ -1677,11 +1678,15 @@ int gtm_dwrr_replay(int port) {
     long long oldest = f->dep_first_clock - m.dwrr_lead;
     long long newest = f->dep_first_clock - m.dwrr_min;
     int sure[GTM_CLASSES];
+    int backlogged[GTM_CLASSES];
+    int empty[GTM_CLASSES];
     long long head[GTM_CLASSES];
     for (int c = 0; c < GTM_CLASSES; c++) {
       frame_t *hf = queued_head(port, c, list, next[k * GTM_CLASSES + c]);
       sure[c] = 0;
       head[c] = 0;
+      backlogged[c] = hf != NULL && hf->ready_clock + m.dwrr_queue_lag <= oldest;
+      empty[c] = hf == NULL ? m.port[port].be[c].count == 0 : hf->ready_clock > newest;
       if (c == e || hf == NULL) continue;
       long long wire_ns = ((long long)(hf->length + bk->overhead) * bk->byte_fs + 999999) / 1000000;
       head[c] = hf->length;
@@ -1701,24 +1706,38 @@ int gtm_dwrr_replay(int port) {
       lo[e] -= length;
       hi[e] -= length;
     } else if (turn && e == pointer && length <= hi[e]) {
-      /* Either the turn went on or a new one came round to the same class */
+      /* Either the turn went on or a new one came round to the same class,
+         past every other class, which may then have been credited */
       lo[e] = 0;
       hi[e] = hi[e] - length > quantum - 1 ? hi[e] - length : quantum - 1;
+      for (int c = 0; c < GTM_CLASSES; c++)
+        if (c != e && !empty[c])
+          hi[c] = hi[c] + bk->quantum[c] < DEFICIT_MAX ? hi[c] + bk->quantum[c] : DEFICIT_MAX;
     } else {
-      /* A new turn: every class searched ahead of e was not eligible */
+      /* A new turn: every class searched ahead of e was not eligible, and one
+         passed over with frames queued, because its head did not fit, is
+         credited its quantum */
+      int reported = 0;
       for (int j = turn ? pointer + 1 : pointer; j % GTM_CLASSES != e; j++) {
         int c = j % GTM_CLASSES;
+        long long credit = bk->quantum[c];
         m.dwrr_checks++;
-        if (sure[c]) {
+        if (sure[c] && !reported) {
           fail("DWRR on port %d: frame %d of class %d got a new turn although class %d, searched first from "
                "pointer %d, was eligible with a %lld-byte head",
                port, list[k], e, c, pointer, head[c]);
           bad++;
-          break;
+          reported = 1;
+        }
+        if (backlogged[c]) {
+          lo[c] = lo[c] + credit < DEFICIT_MAX ? lo[c] + credit : DEFICIT_MAX;
+          hi[c] = hi[c] + credit < DEFICIT_MAX ? hi[c] + credit : DEFICIT_MAX;
+        } else if (!empty[c]) {
+          hi[c] = hi[c] + credit < DEFICIT_MAX ? hi[c] + credit : DEFICIT_MAX;
         }
       }
-      lo[e] += quantum;
-      hi[e] += quantum;
+      lo[e] = lo[e] + quantum < DEFICIT_MAX ? lo[e] + quantum : DEFICIT_MAX;
+      hi[e] = hi[e] + quantum < DEFICIT_MAX ? hi[e] + quantum : DEFICIT_MAX;
       while (hi[e] < length && quantum > 0) {
         lo[e] += quantum;
         hi[e] += quantum;
