@@ -702,11 +702,19 @@ module tb_top;
                     free_sum, held, shared, reclaim, in_flight, gtm_occupancy(OCC_TOTAL, -1)));
   endtask
 
-  // Wait, within a bound, until the model has nothing in flight, then check
+  // Wait, within a bound, for a quiet point and check there: nothing in
+  // flight in the model, no frame moved for 200 clocks, and no boundary near
+  // enough to move one while the registers are read
   task automatic quiet_point(string where, longint bound);
     longint start = clock;
-    while (gtm_occupancy(OCC_IN_FLIGHT, -1) != 0 && clock - start < bound) @(posedge clk);
-    check_occupancy(where);
+    bit quiet = 0;
+    while (!quiet && clock - start < bound) begin
+      quiet = gtm_occupancy(OCC_IN_FLIGHT, -1) == 0 && clock - last_progress >= 200;
+      for (int p = 0; p < 4; p++) quiet &= gtm_quiet(p, clock + 600, 600) != 0;
+      if (!quiet) @(posedge clk);
+    end
+    check(quiet, $sformatf("%s: no quiet point within %0d clocks", where, bound));
+    if (quiet) check_occupancy(where);
   endtask
 
   // End of a test: drain, compare, decode the captures. drain() alone lets a
@@ -838,7 +846,7 @@ module tb_top;
       end
       wait_idle(4000);
       wait_clocks(20);
-      quiet_point($sformatf("after round %0d", round), 2000);
+      quiet_point($sformatf("after round %0d", round), 20000);
     end
     drain(4 * 4000 * 2 / 5);
 
@@ -1078,7 +1086,7 @@ module tb_top;
     wait_idle(400000);
     while (gtm_bcount(0) < target) @(posedge clk);
     wait_clocks(400);
-    quiet_point("after the swap", 4000);
+    quiet_point("after the swap", 40000);
     for (int p = 0; p < 4; p++) grid_n[p] = 5;
     offer_backlog(frames / 2, 5, 1, 3);
     drain(8 * tc * 2 / 5);
