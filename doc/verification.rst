@@ -60,8 +60,9 @@ the test's checks, so a missing tshark or an unreadable capture fails the test.
 Cell conservation is checked at every quiet point, which is the end of the
 drain and any pause a test makes with nothing in flight. The model's accounts
 must equal a recount from its queued frames, and its free, queued and
-in-flight cells must add up to the buffer. With ``+OCCUPANCY_REGS=1`` the
-testbench also reads the occupancy registers of the interface page there. The
+in-flight cells must add up to the buffer. The testbench also reads the
+occupancy registers of the interface page there, unless ``+OCCUPANCY_REGS=0``
+is given. The
 free cells of the four groups, the reserves, the shared pool, the reclaim
 accounts and the in-flight account must add up to the buffer, with nothing in
 flight or waiting for reclaim, and every reserve and class account must lie
@@ -143,9 +144,17 @@ counters are compared within the number of such frames. This happens for:
   latest start the scheduler can give it, where the latest is checked against
   the time to the boundary less 14 clocks of drain, its rounding and one more
   clock of tolerance for the design's pipeline;
-- every best-effort admission in ``top_dwrr_share``, where each class sits at
-  its threshold and the clock on which the buffer reports a free is not
-  specified.
+- every best-effort admission in ``top_dwrr_share`` and ``top_dwrr_detnet``,
+  where each class sits at its threshold and the clock on which the buffer
+  reports a free is not specified.
+
+An open admission counts against later checks on both sides until it is
+settled. A frame that the model refused but the block may have admitted adds
+its cells to the pessimistic side, and one that the model admitted but the
+block may have refused is taken off the optimistic side. It is settled by
+its own departure, by the departure of a later frame of its class queue
+(class queues keep decision order), by the close of its DetNet cycle, or at
+the end of the test.
 
 Frames are charged by one of two rules, which the testbench picks with
 ``+STAGED_PLACEMENT``. With the write placement of the buffer manager page
@@ -164,11 +173,15 @@ from the quanta, and replays the best-effort departures of a port against
 the DWRR rules of the egress page. Quanta of at least the largest frame make
 every departure one send, so the pointer and turn follow from the departures,
 and each deficit is kept as a range because a class may or may not have been
-empty after a send. A departure fails the replay when a class that was surely
+empty after a send, or passed over with a head that did not fit and so
+credited its quantum. A departure fails the replay when a class that was surely
 eligible should have been served instead: its next frame was enqueued before
 the earliest clock the decision can have had (400 clocks before the first
 beat at the MAC, plus 16 for the queue manager) and would have ended at least
-500 ns before the cycle's end less the guard. The model has no model of ECC
+500 ns before the cycle's end less the guard. From the same record the model
+finds every stretch in which a class queue was surely empty, which the DWRR
+tests use to check that every class stayed backlogged while they measured.
+The model has no model of ECC
 errors, error injection, the reclaim engine's timing or interrupts.
 
 The model has its own test, ``dv/model/test_ref_model.c``, which checks it
@@ -267,8 +280,8 @@ Tc is 4 µs unless stated.
      - Best effort of all eight classes on port 0 at about four times line
        rate, 60 to 1,514 bytes, Tc = 10 µs, measured over 50 cycles.
      - Each class within 2 % of quantum over the sum of quanta, best effort
-       on the wire at least 95 % of the time, order within each class, and
-       the DWRR replay.
+       on the wire at least 95 % of the time, order within each class, the
+       DWRR replay, and no class queue empty while measured.
    * - ``top_swap_n4_n5``
      - N from 4 to 5 at a bank swap on every port, at a cycle where both ID
        sequences restart at 0, with every cycle queue occupied (window
