@@ -769,7 +769,7 @@ The testbench is made of these parts:
        cycle not below N, wrong pipe, disabled interface, PE flow bound to
        another port and PE contract of 0, over budget (two 60-byte frames
        fit a byte budget of 150), late, reserve full, pool full and class
-       threshold. Every drop counter of every port then reads the count the
+       threshold. Bad-class and PE frames come from every pipe. Every drop counter of every port then reads the count the
        testbench sent for it, and 0 elsewhere. Late frames of one
        interface sent on pipe 1 and, after ``IFACE_PIPE`` binds it to pipe
        2, on pipe 2 are counted once in its late counter. Two frames of
@@ -795,7 +795,13 @@ The testbench is made of these parts:
        of one class behind a stalled MAC is charged equally to
        ``SHARED_USED`` and its ``CLASS_USED``, and the free cells make up
        the rest of the buffer. ``IN_FLIGHT`` reads 0 at every quiet point,
-       and every account returns to 0 once the frames have left.
+       and every account returns to 0 once the frames have left. Then, with
+       no reserve, the whole buffer as shared pool and every MAC stalled,
+       1,500-byte frames with pauses inside them fill the buffer until the
+       pipes stall. The free, charged and in-flight cells then make up the
+       buffer, the class accounts sum to ``SHARED_USED``, and once the MACs
+       run again every frame that went in has left or is counted as pool
+       full or over its class threshold.
    * - ``regs_reset_held``
      - Reset 300 clocks into initialization, with an interface table write
        waiting for it. After reset the first-clock write and read complete,

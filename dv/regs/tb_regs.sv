@@ -283,6 +283,7 @@ module tb_regs;
   // Take accepted beats
   always @(posedge clk) begin
     for (int i = 0; i < 4; i++) begin
+      beat_taken[i] = s_tvalid[i] && s_tready[i];
       if (s_tvalid[i] && s_tready[i]) begin
         if (!rst_n) in_reset_transfers++;
         else if (current[i] != null) begin
@@ -299,15 +300,19 @@ module tb_regs;
     end
   end
 
-  // Present beats
+  // Present beats, pausing inside a frame only after a beat was taken
+  int pause_percent;
+  bit beat_taken[4];
   always @(negedge clk) begin
     for (int i = 0; i < 4; i++) begin
+      bit pause;
       if (!drive_enable) current[i] = null;
       if (current[i] == null && drive_enable && pipe_queue[i].size() != 0) begin
         current[i] = pipe_queue[i].pop_front();
         beat_index[i] = 0;
       end
-      if (current[i] == null) begin
+      pause = current[i] != null && beat_index[i] > 0 && beat_taken[i] && $urandom_range(0, 99) < pause_percent;
+      if (current[i] == null || pause) begin
         s_tvalid[i] = 0;
         s_tlast[i] = 0;
         s_tkeep[i] = '0;
@@ -1842,6 +1847,10 @@ module tb_regs;
     // Disabled interface, and regulator drops of PE frames
     for (int k = 0; k < 4; k++) offer_counted(2, make_mpls(100, 2, 2, k, 200 + k), 13);
     for (int k = 0; k < 3; k++) offer_counted(0, make_pe(100, 1, 0, 3, 300 + k), 9);
+    for (int i = 0; i < 4; i++) begin
+      offer_counted(i, make_frame(100, 2, i, 10 + i, 0, 320 + i), 4);
+      offer_counted(i, make_pe(100, 1, i, 7, 330 + i), 9);
+    end
     for (int k = 0; k < 2; k++) offer_counted(0, make_pe(100, 0, 0, 3, 310 + k), 8);
     drain(2000);
 
@@ -1967,6 +1976,7 @@ module tb_regs;
 
   // Test 7: occupancy registers at reset and at quiet points of known traffic
   task automatic test_occupancy();
+    longint sent_before[4];
     int reserve[4] = '{0, 0, 0, 0};
     int reserve_used[4] = '{0, 0, 0, 0};
     int class_used[4][8];
@@ -2047,6 +2057,69 @@ module tb_regs;
     drain(500);
     check(egress_count[1] == 200, $sformatf("%0d of 200 best-effort frames left", egress_count[1]));
     expect_occupancy(reserve_used, 0, class_used, reserve, 6000, "after the best-effort frames left");
+
+    // Fill the whole buffer with best effort behind four stalled MACs
+    $display("tb_regs: buffer filled behind stalled MACs, clock %0d", clock);
+    for (int p = 0; p < 4; p++) write_ok(A_RESERVE_CELLS + 20'(4 * p), 0);
+    write_ok(A_SHARED_CELLS, 32'(4 * group_cells()));
+    write_ok(A_ALPHA, 32'h9999_9999);
+    reserve = '{0, 0, 0, 0};
+    clear_traffic_counts();
+    for (int p = 0; p < 4; p++) read64(A_CNT_SENT + 20'(32'h40 * p + 32'h20), sent_before[p]);
+    @(negedge clk);
+    for (int p = 0; p < 4; p++) m_tready[p] = 0;
+    pause_percent = 5;
+    for (int i = 0; i < 4; i++)
+      for (int k = 0; k < 8 * group_cells() / 40; k++) offer(i, make_frame(1500, (i + k) % 4, i, k % 8, 0, 3000 + k));
+    begin
+      int stalled = 0;
+      longint start = clock;
+      // Stop when every frame is in or pipe 0 has stalled for 2,000 clocks
+      while (stalled < 2000 && pipes_busy() && clock - start < 200000) begin
+        @(posedge clk);
+        if (s_tvalid[0] && !s_tready[0]) stalled++;
+        else stalled = 0;
+      end
+      $display("tb_regs: %0d frames in, pipe 0 stalled for the last %0d clocks", frames_in[0] + frames_in[1] +
+               frames_in[2] + frames_in[3], stalled);
+      wait_clocks(100);
+    end
+    read_ok(A_SHARED_USED, shared_used);
+    free_sum = 0;
+    for (int g = 0; g < 4; g++) begin
+      read_ok(A_FREE_CELLS + 20'(4 * g), value);
+      free_sum += int'(value);
+    end
+    read_ok(A_IN_FLIGHT, value);
+    $display("tb_regs: buffer full with %0d cells charged, %0d free and %0d in flight", shared_used, free_sum,
+             int'(value));
+    check(free_sum + int'(shared_used) + int'(value) == 4 * group_cells() && shared_used <= 4 * group_cells(),
+          $sformatf("full buffer: %0d free, %0d charged and %0d in flight", free_sum, shared_used, int'(value)));
+    begin
+      int class_sum = 0;
+      for (int k = 0; k < 32; k++) begin
+        read_ok(A_CLASS_USED + 20'(4 * k), value);
+        class_sum += int'(value);
+      end
+      check(class_sum == int'(shared_used), $sformatf("class accounts sum to %0d, shared pool %0d", class_sum,
+                                                      shared_used));
+    end
+    pause_percent = 0;
+    @(negedge clk);
+    for (int p = 0; p < 4; p++) m_tready[p] = 1;
+    drain(3000);
+    for (int p = 0; p < 4; p++) begin
+      longint pool_full;
+      longint threshold;
+      read64(A_CNT_DROP + 20'(32'h100 * p + 8 * 16), pool_full);
+      read64(A_CNT_DROP + 20'(32'h100 * p + 8 * 17), threshold);
+      check(egress_count[p] + pool_full + threshold == frames_in_to_port[p] && egress_aborts[p] == 0,
+            $sformatf("port %0d: %0d frames in, %0d left, %0d aborted, %0d pool full, %0d over threshold", p,
+                      frames_in_to_port[p], egress_count[p], egress_aborts[p], pool_full, threshold));
+      expect_counter(A_CNT_SENT + 20'(32'h40 * p + 32'h20), sent_before[p] + egress_count[p],
+                     $sformatf("best-effort frames sent on port %0d after the full buffer", p));
+    end
+    expect_occupancy(reserve_used, 0, class_used, reserve, 4 * group_cells(), "after the full buffer drained");
   endtask
 
   // Frames of one cycle queue through the descriptor blocks
@@ -2238,6 +2311,7 @@ module tb_regs;
     drive_enable = 0;
     check_reset_levels = 0;
     axil_rules = 0;
+    pause_percent = 0;
     for (int i = 0; i < 4; i++) begin
       s_tvalid[i] = 0;
       s_tdata[i] = '0;
