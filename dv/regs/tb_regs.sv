@@ -224,6 +224,8 @@ module tb_regs;
   endclass
 
   tb_frame pipe_queue[4][$];
+  int pause_percent;
+  bit beat_taken[4];
   tb_frame current[4];
   int beat_index[4];
   bit drive_enable;
@@ -301,8 +303,6 @@ module tb_regs;
   end
 
   // Present beats, pausing inside a frame only after a beat was taken
-  int pause_percent;
-  bit beat_taken[4];
   always @(negedge clk) begin
     for (int i = 0; i < 4; i++) begin
       bit pause;
