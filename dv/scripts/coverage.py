@@ -37,6 +37,7 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
              "--coverage-line", "--coverage-user", "-fno-inline",
              "-j", "1", "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=-O0"]
 COVER_MODULE = "dv/coverage/gt_tb_cover.sv"
+PASSED = re.compile(r"^TEST PASSED checks=[1-9]", re.M)
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 UNCOVERED_SHOWN = 20
 
@@ -223,6 +224,8 @@ def main():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=900)
+    parser.add_argument("--report", action="store_true",
+                        help="report on the data that earlier runs left, without building or running")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
     started = time.monotonic()
@@ -263,6 +266,16 @@ def main():
     results = {}
     build_seconds = 0.0
     test_seconds = 0.0
+    if args.report:
+        # Judge each test by the log and data it left
+        order = []
+        for name, *_ in selected:
+            log = os.path.join(test_out, name + ".log")
+            text = open(log, errors="replace").read() if os.path.exists(log) else ""
+            if PASSED.search(text) and os.path.exists(os.path.join(test_out, name, "coverage.dat")):
+                results[name] = ("PASS", "earlier run", 0.0)
+            elif "TEST FAILED" in text:
+                results[name] = ("FAIL", "earlier run", 0.0)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         pending = {}
         for b in order:
