@@ -27,7 +27,7 @@ synth:
 	@# Macro libraries are listed twice on purpose, once for the corner
 	@grep -h -E '^(Warning|ERROR)' $(OUT)/synth.log | grep -v 'LIB-010' | sort | uniq -c | sort -rn | head -n 20 || true
 	@grep -E '^(cells|registers|area|worst slack|total negative slack) ' $(OUT)/synth.log
-	@echo "macros $$(grep -cE '^ *fake(ram|regfile)[0-9a-z_]+ ' $(OUT)/$(DESIGN_NAME).v)"
+	@python3 syn/macro_count.py $(OUT)/$(DESIGN_NAME).v $(DESIGN_NAME)
 	@awk -F'slack ' '/^Path from/ {print $$2 "\t" $$0}' $(OUT)/synth_estimate.txt | sort -g | head -n 1 | cut -f 2
 	@echo "synthesis done: netlist $(OUT)/$(DESIGN_NAME).v"
 	@# Report the ideal-clock slack, which is taken before any buffering, and gate on the
