@@ -45,7 +45,7 @@ lint-checkers: LISTS = rtl/gt_tcqf.f $(CHECKERS)
 $(LINT_TARGETS):
 	@echo "-- lint $(LISTS)"
 	@$(FLIST) check $(LISTS)
-	@if $(FLIST) modules $(LISTS) | grep -qx $(TOP); then \
+	@if $(FLIST) modules $(LISTS) | grep -x $(TOP) > /dev/null; then \
 	  vlt="rtl/lint/waivers.vlt --top-module $(TOP)"; \
 	  sl="-f rtl/lint/slang.f --top $(TOP)"; \
 	else \
