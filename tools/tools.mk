@@ -42,7 +42,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@$(FLIST) split rtl/$*.f $(ELAB_OUT)/$*.f '$(MACRO_MODELS)'
 	@ours=$$(ls $(MACRO_MODELS)*.sv 2> /dev/null | sed 's/^/--ours /'); \
 	design=$$($(FLIST) modules $(ELAB_OUT)/$*.f); \
-	if echo "$$design" | grep -qx $(TOP); then tops=$(TOP); options="$(ELAB_OPTIONS)"; else \
+	if echo "$$design" | grep -x $(TOP) > /dev/null; then tops=$(TOP); options="$(ELAB_OPTIONS)"; else \
 	  echo "note: $(TOP) is not in rtl/$*.f yet, so each module is elaborated alone"; \
 	  echo "note: undriven signals are checked once $(TOP) is listed"; \
 	  tops=$$design; options="$(ELAB_UNIT_OPTIONS)"; fi; \
