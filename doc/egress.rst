@@ -145,15 +145,15 @@ every committed frame if it drains at line rate. ``B`` falls by ``r(i)``
 every clock and never below 0. The scheduler also keeps ``Q``, the sum of
 ``W`` over committed frames whose first beat the MAC has not yet taken, and
 the rewriter reports ``K``, the wire time of what the MAC has taken and not
-yet sent. A frame leaves ``Q`` on the same clock as it enters ``K``, so it is
-never counted in both. The model's busy time is ``E = max(B, K + Q)``, so
+yet sent. ``K`` is used two clocks late and a frame leaves ``Q`` a clock
+after it enters ``K``, so it is never counted in both. The model's busy time is ``E = max(B, K + Q)``, so
 bytes held back by a MAC that does not take them keep the model from
 draining.
 
 A frame starts at ``S = max(A, E)`` and ends at ``S + W``. It is committed
 only if ``S + W <= R - G`` and ``S < P``. On a commit, ``B`` becomes
 ``max(B, A, K + Q) + W`` (less the drain of the two clocks it takes), and
-``Q`` grows by ``W``. The decision reads ``E`` up to six clocks old and adds
+``Q`` grows by ``W``. The decision reads ``E`` up to eight clocks old and adds
 the ``W`` of every frame committed since, so it never sees less busy time
 than there is. Because the model is relative to now, a PTP step changes
 ``R`` and leaves ``B``, which is the same as moving the model by the step
@@ -163,14 +163,15 @@ Service rules
 -------------
 
 The scheduler makes at most one decision every two clocks, because a dequeue
-changes the queue heads two clocks later. A decision is made on a clock when
+changes the queue heads two clocks after its decision. A decision is made on a clock when
 the port's timer runs, no boundary is held or being ordered, the rate is
 known, the commit buffer holds at most two entries, the commit log holds at
 most 58 and the oldest commit is not a discard. Decisions also pause for 8
 clocks after a boundary is taken, after a forward PTP step is reported and
 after ``remain_now_ns`` jumps (rises, or falls by more than 8 ns in one
-clock), so that no decision uses a limit from before the jump. The dequeue is
-driven in the clock of the decision. It goes in this order:
+clock), so that no decision uses a limit from before the jump. The dequeue
+leaves the scheduler from a register on the clock after the decision, and the
+queue manager applies it on that clock. The decision goes in this order:
 
 1. The current cycle queue ``c``, if it is not empty:
 
@@ -210,17 +211,21 @@ one of these steps:
    becomes ``e + 1`` modulo 8, the turn flag is cleared and nothing is sent.
 3. If no class is eligible, nothing changes.
 
-A class that is passed over in the search, because its queue is empty or its
-head does not fit by the transmit model, gets no quantum and keeps its
-deficit. Its place in the rotation is unchanged, so near the end of a cycle
-the classes with shorter heads fill the time left and a class with a long
-head is served first when its turn comes round again. A class loses its turn
-only through step 2, when its own head is not eligible or exceeds its
-deficit.
+In step 2, every class that comes before ``e`` in the search order and is
+passed over although its queue is not empty, because its head does not fit
+by the transmit model, is credited its quantum as if it had taken its turn:
+its deficit grows by its quantum in that same decision. A class passed over
+because its queue is empty gets nothing and keeps its deficit. Near the end
+of a cycle the classes with shorter heads therefore fill the time left, and a
+class with a long head loses no share, because it sends its credit once its
+head fits again. Deficits hold at 262,143 bytes instead of growing further.
+A class loses its turn only through step 2, when its own head is not
+eligible or exceeds its deficit, and the class holding the turn is never
+among those credited (it is last in the order).
 
 A deficit is cleared only when a send leaves the class's queue empty. The
 queue counts as empty when it holds no frame on the second clock after the
-dequeue, so a frame enqueued by then keeps the deficit. No other event
+decision, so a frame enqueued by then keeps the deficit. No other event
 changes a deficit. A queue that reads as empty for a while without a dequeue
 keeps its deficit, and so does a class whose quantum is changed by a swap.
 
@@ -308,8 +313,9 @@ and ``boundary_ready`` are both high:
      - No decision. ``flush_valid`` is high for this clock with the timer's
        ``flush_mask`` plus every orphaned queue of the new N that was not
        empty on the clock before, and with the port's boundary action and
-       demotion class from the new bank. The queue manager applies the last dequeue, made at ``t0-1``
-       at the latest, before the detach. The new ID, ``b``, N and bank are
+       demotion class from the new bank. A dequeue decided at ``t0-1``
+       reaches the queue manager on this clock too, and it applies the
+       dequeue before the detach. The new ID, ``b``, N and bank are
        latched and the hold is cleared.
    * - ``td``
      - The queue manager pulses ``flush_done``, at ``t0+3`` when its detach
@@ -395,12 +401,12 @@ Departure check
 
 The rewriter checks each ``REWRITE_CYCLE`` frame as its first beat moves to
 the last pipeline stage. The frame is dropped, and its beats never reach the
-MAC, if its tag is no longer ``b mod 16`` or if ``K + W > R - G - 4r``. The drop is
+MAC, if its tag is no longer ``b mod 16`` or if ``K + W > R - G - 4 r_max``. The drop is
 reported with reason PTP step if a step came after the commit, boundary
 otherwise. A frame that passes is presented to the MAC and cannot be
 withdrawn.
 
-``K`` falls by ``r`` every clock, never below 0, and grows by ``W`` on the
+``K`` falls by ``r(i)`` every clock, never below 0, and grows by ``W`` on the
 clock the MAC takes a frame's first beat. On that clock, or on the clock of a
 drop, ``W`` leaves ``Q``.
 
@@ -538,10 +544,10 @@ Two properties of the scheduler are proved by ``make formal`` (proof
 ``scheduler``, task ``bmc``) with the transmit model left free, so they hold
 whatever the model decides, and are checked as assertions in every
 simulation. The proof is bounded at 24 clocks from reset, and its task
-``cover`` shows a DetNet send from the cycle queue by the 10th clock and a
+``cover`` shows a DetNet send from the cycle queue by the 11th clock and a
 commit waiting behind two others by the 17th. The queue manager is assumed to
-keep each head and ``nonempty`` unchanged except on the second clock after a
-dequeue of that queue, while the queue is empty, and for a cycle queue from a
+keep each head and ``nonempty`` unchanged except on the clock after a
+dequeue of that queue reaches it, while the queue is empty, and for a cycle queue from a
 flush until the clock after ``flush_done``.
 
 .. list-table::
@@ -569,8 +575,9 @@ Where requests meet
    * - Case
      - Outcome
    * - Boundary while a dequeue is in flight
-     - The flush goes out at ``t0`` with no dequeue on that clock. The queue
-       manager applies a dequeue of ``t0-1`` before the detach.
+     - No decision is made at ``t0``. A dequeue decided at ``t0-1`` reaches
+       the queue manager with the flush, and the queue manager applies it
+       before the detach.
    * - Boundary while a commit waits for ``ready``
      - A DetNet commit is turned into a discard. A best-effort commit goes
        out.

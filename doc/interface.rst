@@ -224,7 +224,9 @@ AXI4-Lite handshakes
 --------------------
 
 The control port accepts accesses from the first clock after ``rst_n`` rises,
-and holds every ready low while ``rst_n`` is low. The write address and the
+and holds every ready, ``s_axil_bvalid`` and ``s_axil_rvalid`` low on every
+clock on which ``rst_n`` is low. A response that was waiting when reset came
+is abandoned. The write address and the
 write data are taken independently, each as soon as its holding register is
 empty. The block holds one write and one read at a time: ``s_axil_awready``
 and ``s_axil_wready`` stay low from the clock after their transfer until the
@@ -587,14 +589,21 @@ Queued
   cell may already be on its way to the MAC.
 
 In flight
-  ``IN_FLIGHT`` counts the cells that the write lanes have taken for frames
-  without a verdict, less the cells that admitted frames were charged at
-  their verdict but have not taken yet. A short frame (one to three beats)
-  waits in its write lane's staging until its verdict, which names its
-  queue, and takes its one cell only when it is placed. Until then it is charged to its account and counts −1 here,
-  which is why ``IN_FLIGHT`` can be negative. A refused frame's cells stay
-  in flight until its write lane frees them, and a refused short frame
-  never takes a cell.
+  ``IN_FLIGHT`` counts the cells of frames that have no verdict yet, plus,
+  for each frame between its verdict and its enqueue, the cells it has
+  taken less the cells it was charged. A frame is charged at its verdict
+  with the cells that its length gives (one for up to three beats, else
+  ceil((beats + 3) / 4)), which is never less than the cells it takes, and
+  when it is enqueued the difference moves from its account back to
+  ``IN_FLIGHT``. A short frame (one to three beats) takes its one cell only
+  when it is placed, after its verdict. ``IN_FLIGHT`` can therefore be
+  negative, by at most one cell for each frame between its verdict and its
+  enqueue. A refused frame's charge returns one clock after its verdict,
+  and its cells stay in flight until its write lane frees them. A refused
+  short frame never takes a cell.
+
+So from its verdict to its enqueue an admitted frame's account holds the
+frame's length-only count, and from then on exactly the cells it took.
 
 The cells that the queue manager holds in its queues are never more than
 the account of their kind: the cycle queues of port ``p`` hold at most
@@ -679,25 +688,31 @@ the reporting path (status bits, mask, ``irq`` and counters). It sets no
 events on the same clock, the counter counts one.
 
 To reach bit 2 and the pointer error counter through the descriptor-block
-memory:
+memory, the flipped bits must land in a block that the queue reads back from
+the RAM. A queue reads its first chained block as soon as it is written, so
+that block must be written before the injection is armed:
 
-#. Enable port ``p`` with N of at least 4 and a window with dmax of at
-   least 2, and program an interface entry of the transit pipe for it.
-#. Write ``INJECT`` with code 3 and bit 4 set (``0x17``).
-#. Send at least 40 DetNet-transit frames of 64 bytes to port ``p`` within
-   one cycle, all with an incoming cycle that gives d = 2, and with a
-   budget and reserve that admit them all. The first eight fill the cycle
-   queue's head block and the next eight its tail block, which is written
-   to the block RAM with two bits flipped.
-#. The bad block is read back at the latest when the queue's head block
-   empties while that cycle is sent. ``ERROR_STATUS`` bit 2, ``IRQ_STATUS``
-   bit 10 and ``HEALTH`` bit 0 are then set, the pointer error counter
-   counts one, and the frames of the bad block and of the blocks after it
-   never leave.
+#. Enable port ``p`` with N of at least 4, a window with dmax of at least 2,
+   a reserve of at least 40 cells, and an interface entry of the transit pipe
+   with budgets that admit every frame below.
+#. Early in a cycle, send 16 DetNet-transit frames of 64 bytes to port
+   ``p``, all with an incoming cycle that gives d = 2. They fill the cycle
+   queue's head block and its first chained block.
+#. Once the last of them has been accepted (100 clocks later is enough),
+   write ``INJECT`` with code 3 and bit 4 set (``0x17``), and send at least
+   24 more such frames within the same cycle. Frames 17 to 24 fill the next
+   block, which is written to the RAM with two bits flipped. No other queue
+   may write a block in between.
+#. When that cycle is sent, the queue's head block empties and the bad block
+   is read. ``ERROR_STATUS`` bit 2, ``IRQ_STATUS`` bit 10 and ``HEALTH`` bit
+   0 are set, and the pointer error counter counts one. The first 16 frames
+   leave and none of the later ones do. Their cells stay in
+   ``RESERVE_USED[p]`` and move to ``RECLAIM_USED[p]`` at the next
+   boundary, where they stay until reset.
 
-A single bit (``INJECT`` = ``0x07``) instead is corrected: the frames leave
-unchanged, ``IRQ_STATUS`` bit 8 is set and the corrected error counter
-counts one.
+With a single bit (``INJECT`` = ``0x07``) in step 3 the error is corrected:
+every frame leaves unchanged, ``IRQ_STATUS`` bit 8 is set and the corrected
+error counter counts one.
 
 Unit outputs left open
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -714,7 +729,7 @@ counter needs them.
      - Reason
    * - Admission
      - ``drop_bytes``
-     - Drops are counted in frames only.
+     - Drops are counted in frames only. The top-level checker reads it.
    * - Admission
      - ``admit_valid``
      - Admitted frames are counted when sent.

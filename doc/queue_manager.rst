@@ -111,9 +111,9 @@ Dequeue and heads
 -----------------
 
 ``head[i]`` is the oldest descriptor of queue i and ``nonempty[i]`` says it
-is valid. A dequeue presented on clock t is registered, removes the head on
-clock t + 1, and ``head`` and ``nonempty`` show the next descriptor from
-clock t + 2. You must not dequeue one queue on two consecutive clocks, and
+is valid. The scheduler drives the dequeue from its own register. A dequeue
+presented on clock t removes the head on that clock, and ``head`` and
+``nonempty`` show the next descriptor from clock t + 1. You must not dequeue one queue on two consecutive clocks, and
 you must not dequeue an empty queue. Different queues of one port can be
 dequeued on consecutive clocks.
 
@@ -134,7 +134,7 @@ queues are dequeued with ``DEQ_SEND``.
 ``nonempty[i]`` is high on every clock on which queue i holds a frame, and
 low on every other clock. The frames a queue holds are counted from its
 requests: an enqueue counts from its clock t + 2, a dequeue removes its frame
-from clock t + 2, a detach empties the queue on the clock it moves, and a
+from clock t + 1, a detach empties the queue on the clock it moves, and a
 merged descriptor counts from the clock after it is placed. This holds through
 block read-back, detach and merge, and the checker asserts it against a frame
 count of its own.
@@ -144,10 +144,12 @@ the same clock. A queue requests a block RAM read for its next block as soon
 as that block is empty and the queue has blocks in RAM. Because a waiting
 block is parked rather than taken while nothing else stands behind the head,
 a queue with blocks in the RAM always has its next block loaded or on its
-way, and the head refilled from it holds eight descriptors. The read takes
-four clocks from the grant to the loaded block, so it must be granted within
-10 clocks of the request, before eight dequeues at least two clocks apart
-have emptied the head. A block that is still in the write-back buffer is read from
+way, and the head refilled from it holds eight descriptors. A granted read
+addresses the RAM on the next clock, the word is registered as it leaves the
+RAM and decoded on the clock after, and the block joins its list four clocks
+after the grant, on the clock the head may take it. The read must therefore
+be granted within 10 clocks of the request, before eight dequeues at least
+two clocks apart have emptied the head. A block that is still in the write-back buffer is read from
 there, with the same timing. Reads are granted one a clock in three tiers,
 each in round-robin order: visible queues whose head holds four descriptors
 or fewer, then other visible queues, then the drop, stale and slot lists.
@@ -174,7 +176,7 @@ First queue moved                t + 2 at the earliest
 ``flush_done``, slot idle        t + 3
 ``flush_done``, slot busy        t + 3 plus the time to empty the slot
 Each further queue in the mask   the time to empty the slot again
-Queue with a prefetch in flight  up to 3 clocks later
+Queue with a prefetch in flight  up to 4 clocks later
 ===============================  =======================================
 
 The slot is emptied by merging its descriptors, in order, into the tail of
@@ -187,7 +189,8 @@ waiting block, and while more than one block waited on the clock before,
 counting the waiting blocks of the queues and the blocks of the write-back
 buffer not yet sent to the RAM. It therefore uses only block RAM writes that
 enqueues leave free. Slots share one merge lane in round-robin order over
-ports.
+ports. The slot that merges is chosen on the clock before, and it merges
+only if these conditions still hold on its own clock.
 
 A slot's target depends on its list.
 

@@ -13,6 +13,7 @@
 #define HEADER_KEEP 128
 #define NO_TIME (-1LL)
 #define RECENT 256
+#define DEFICIT_MAX 262143
 
 /* Fates of an admitted frame */
 enum { FATE_QUEUED = 0, FATE_DEPARTED, FATE_LEFT, FATE_DEMOTED, FATE_DROPPED };
@@ -57,6 +58,7 @@ typedef struct {
   long long open; /* cells by which its account may exceed what it holds */
   long long dep_first_clock, dep_start_ns, dep_limit_ns, ready_clock;
   int dep_bank;
+  int open_state; /* 1 admitted but may have been refused, 2 the reverse, not yet known */
   int be_origin; /* 1 for a frame demoted to best effort */
   int next;      /* next frame in its queue list, -1 at the tail */
   int depart_seen;
@@ -132,6 +134,12 @@ static struct {
   long long reserve_open[GTM_PORTS];
   long long shared_open;
   long long class_open[GTM_PORTS][GTM_CLASSES];
+  /* Charges of open admissions: admitted ones the block may have refused
+     (in), and refused ones it may have admitted (out), until known */
+  long long in_reserve[GTM_PORTS], in_shared, in_class[GTM_PORTS][GTM_CLASSES];
+  long long out_reserve[GTM_PORTS], out_shared, out_class[GTM_PORTS][GTM_CLASSES];
+  int *out_list[GTM_PORTS][GTM_CLASSES + 1]; /* refused open frames per class queue, DetNet last */
+  int out_count[GTM_PORTS][GTM_CLASSES + 1], out_cap[GTM_PORTS][GTM_CLASSES + 1];
   int waiting[1024];
   int nwaiting;
   refund_t refunds[64];
@@ -199,6 +207,37 @@ static int beats_of(int length) { return (length + GTM_BEAT_BYTES - 1) / GTM_BEA
 static long long charge_of(const frame_t *f) { return m.charge_by_length ? f->cells_length : f->v[GTM_V_CELLS]; }
 
 /* Add a frame's charge and open cells to the account it is in, or take them out */
+static void account(frame_t *f, int sign);
+
+/* Add or take out an open admission's charge, on its side */
+static void open_charge(frame_t *f, int sign) {
+  int p = f->port;
+  long long cells = charge_of(f) * sign;
+  int c = (int)f->v[GTM_V_QUEUE];
+  int detnet = f->v[GTM_V_DETNET] && !f->be_origin;
+  if (f->open_state == 1) {
+    if (detnet) {
+      m.in_reserve[p] += cells;
+    } else {
+      m.in_shared += cells;
+      m.in_class[p][c] += cells;
+    }
+  } else if (f->open_state == 2) {
+    if (detnet) {
+      m.out_reserve[p] += cells;
+    } else {
+      m.out_shared += cells;
+      m.out_class[p][c] += cells;
+    }
+  }
+}
+
+/* The open admission is known now */
+static void settle_open(frame_t *f) {
+  open_charge(f, -1);
+  f->open_state = 0;
+}
+
 static void account(frame_t *f, int sign) {
   int p = f->port;
   long long cells = charge_of(f) * sign;
@@ -270,6 +309,8 @@ static slot_t *contract_slots(int pipe, int flow) { return &m.contract[((long lo
 void gtm_reset(void) {
   free(m.frames);
   free(m.be_log);
+  for (int p = 0; p < GTM_PORTS; p++)
+    for (int c = 0; c <= GTM_CLASSES; c++) free(m.out_list[p][c]);
   free(m.contract);
   free(m.flow_over);
   memset(&m, 0, sizeof(m));
@@ -621,6 +662,7 @@ static void start_cycle(int p) {
    of recent departures as possibly still held. */
 static void release(frame_t *f) {
   int p = f->port;
+  settle_open(f);
   refund_t *late = &m.recent[m.nrecent++ % RECENT];
   late->visible_clock = m.clock + m.release_delay;
   late->kind = f->v[GTM_V_DETNET] && !f->be_origin ? 0 : 1;
@@ -659,6 +701,7 @@ static void leave_list(int p, int *ids, int count, int reason) {
   int demote = bk->demote && cells <= free_shared && m.class_used[p][c] + cells <= threshold;
   for (int i = 0; i < count; i++) {
     frame_t *f = &m.frames[ids[i]];
+    settle_open(f);
     account(f, -1);
     f->in_seq = 0;
     if (demote) {
@@ -703,10 +746,25 @@ static void flush_detnet(int p, int reason) {
 }
 
 /* Close the cycle the port left: what did not depart was left at the boundary */
+static void settle_out_before(int p, int q, int id);
+
 static void close_cycle(int p, long long b) {
   port_t *pt = &m.port[p];
   int ids[4096];
   int count = 0;
+  {
+    int keep = 0;
+    for (int i = 0; i < m.out_count[p][GTM_CLASSES]; i++) {
+      frame_t *o = &m.frames[m.out_list[p][GTM_CLASSES][i]];
+      if (o->open_state != 2) continue;
+      if (o->alt_target >= 0 && o->alt_target <= b) {
+        settle_open(o);
+      } else {
+        m.out_list[p][GTM_CLASSES][keep++] = m.out_list[p][GTM_CLASSES][i];
+      }
+    }
+    m.out_count[p][GTM_CLASSES] = keep;
+  }
   while (m.scan_from < m.nframes && m.frames[m.scan_from].v[GTM_V_STATE] &&
          (m.frames[m.scan_from].v[GTM_V_DROP] != GTM_DROP_NONE || m.frames[m.scan_from].depart_seen ||
           m.frames[m.scan_from].v[GTM_V_FATE] != FATE_QUEUED))
@@ -877,9 +935,9 @@ static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
   if (f->v[GTM_V_DETNET]) {
     long long used = sc->base_reserve[p] + refund_pending(0, p, 0) + sc->reserve[p];
     long long pend = pending_cells(p);
-    long long lo = used - (pend < slack ? pend : slack) - m.reserve_open[p];
+    long long lo = used - (pend < slack ? pend : slack) - m.reserve_open[p] - m.in_reserve[p];
     sc->reserve[p] += cells;
-    int hi_ok = used + recent_cells(0, p, 0) + cells <= m.reserve_cells[p];
+    int hi_ok = used + recent_cells(0, p, 0) + m.out_reserve[p] + cells <= m.reserve_cells[p];
     int lo_ok = lo + cells_min <= m.reserve_cells[p];
     *ambiguous = hi_ok != lo_ok;
     if (!hi_ok) add_refund(0, p, 0, cells);
@@ -893,16 +951,16 @@ static int admit(frame_t *f, same_clock_t *sc, int *ambiguous) {
   sc->shared += cells;
   sc->cls[p][c] += cells;
   long long free_hi = m.shared_cells - shared;
-  long long free_lo = free_hi + give + m.shared_open;
-  long long shared_late = recent_cells(1, -1, 0);
-  long long used_late = recent_cells(1, p, c);
+  long long free_lo = free_hi + give + m.shared_open + m.in_shared;
+  long long shared_late = recent_cells(1, -1, 0) + m.out_shared;
+  long long used_late = recent_cells(1, p, c) + m.out_class[p][c];
   free_hi -= shared_late;
   int pool_hi = shared + shared_late + cells <= m.shared_cells;
-  int pool_lo = shared - give - m.shared_open + cells_min <= m.shared_cells;
+  int pool_lo = shared - give - m.shared_open - m.in_shared + cells_min <= m.shared_cells;
   int floor_hi = group_floor_ok(shared + shared_late, 0);
-  int floor_lo = group_floor_ok(shared - give - m.shared_open, 1);
+  int floor_lo = group_floor_ok(shared - give - m.shared_open - m.in_shared, 1);
   int thr_hi = used + used_late + cells <= ((free_hi < 0 ? 0 : free_hi) << alpha_code(c)) >> 6;
-  int thr_lo = used - give - m.class_open[p][c] + cells_min <= (free_lo << alpha_code(c)) >> 6;
+  int thr_lo = used - give - m.class_open[p][c] - m.in_class[p][c] + cells_min <= (free_lo << alpha_code(c)) >> 6;
   int reason = !(pool_hi && floor_hi) ? GTM_DROP_POOL_FULL : !thr_hi ? GTM_DROP_CLASS_THRESHOLD : GTM_DROP_NONE;
   *ambiguous = (pool_hi && floor_hi && thr_hi) != (pool_lo && floor_lo && thr_lo) || m.be_open;
   if (reason != GTM_DROP_NONE) add_refund(1, p, c, cells);
@@ -1095,6 +1153,52 @@ static void enqueue(int id) {
   }
 }
 
+/* Keep a refused open frame on its class queue's list, DetNet apart */
+static void remember_out(int id) {
+  frame_t *f = &m.frames[id];
+  int q = f->v[GTM_V_DETNET] ? GTM_CLASSES : (int)f->v[GTM_V_QUEUE];
+  int p = f->port;
+  if (m.out_count[p][q] == m.out_cap[p][q]) {
+    m.out_cap[p][q] = m.out_cap[p][q] ? 2 * m.out_cap[p][q] : 256;
+    m.out_list[p][q] = (int *)realloc(m.out_list[p][q], (size_t)m.out_cap[p][q] * sizeof(int));
+  }
+  m.out_list[p][q][m.out_count[p][q]++] = id;
+}
+
+/* Settle the refused open frames of a list up to a frame id, or all */
+static void settle_out_before(int p, int q, int id) {
+  int keep = 0;
+  for (int i = 0; i < m.out_count[p][q]; i++) {
+    frame_t *f = &m.frames[m.out_list[p][q][i]];
+    if (f->open_state != 2) continue;
+    if (id < 0 || m.out_list[p][q][i] < id) {
+      settle_open(f);
+    } else {
+      m.out_list[p][q][keep++] = m.out_list[p][q][i];
+    }
+  }
+  m.out_count[p][q] = keep;
+}
+
+/* A best-effort departure shows that every earlier open frame of its class
+   queue that has not left was refused: class queues keep decision order */
+static void settle_class_before(int p, int cls, int id) {
+  list_t *q = &m.port[p].be[cls];
+  settle_out_before(p, cls, id);
+  while (q->count > 0 && q->head >= 0 && q->head < id) {
+    int h = q->head;
+    frame_t *f = &m.frames[h];
+    if (!f->v[GTM_V_AMBIGUOUS] || f->v[GTM_V_ALT_DROP] == GTM_DROP_NONE || f->be_origin) break;
+    list_remove(q, h);
+    f->in_be = 0;
+    m.queued_cells[p] -= f->v[GTM_V_CELLS];
+    settle_open(f);
+    account(f, -1);
+    f->v[GTM_V_DROP] = f->v[GTM_V_ALT_DROP];
+    f->v[GTM_V_FATE] = FATE_DROPPED;
+  }
+}
+
 /* Enqueue of every admitted frame whose enqueue clock has come, oldest first */
 static void enqueue_due(void) {
   int keep = 0;
@@ -1155,6 +1259,14 @@ static void decide_clock(void) {
         f->alt_target = target_of(f);
       }
       f->v[GTM_V_DROP] = reason;
+      if (amb && reason == GTM_DROP_NONE) {
+        f->open_state = 1;
+        open_charge(f, 1);
+      } else if (amb) {
+        f->open_state = 2;
+        open_charge(f, 1);
+        remember_out(order[i]);
+      }
       if (reason == GTM_DROP_NONE) enqueue(order[i]);
       if (reason == GTM_DROP_NONE && f->v[GTM_V_AMBIGUOUS] && f->v[GTM_V_ALT_DROP] != GTM_DROP_NONE)
         m.drops_open[f->port][f->v[GTM_V_ALT_DROP]]++;
@@ -1292,7 +1404,9 @@ static int resolve(frame_t *f, int id) {
   f->v[GTM_V_TAG] = f->v[GTM_V_ALT_TAG];
   f->v[GTM_V_TARGET_B] = f->alt_target;
   f->v[GTM_V_FATE] = FATE_QUEUED;
+  settle_open(f);
   f->v[GTM_V_CELLS] = f->cells_max;
+  f->ready_clock = f->enqueue_clock;
   m.queued_cells[f->port] += f->cells_max;
   account(f, 1);
   if (f->v[GTM_V_DETNET]) {
@@ -1421,6 +1535,7 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
       *last = id;
     }
     list_t *q = &pt->be[cls];
+    if (!f->be_origin) settle_class_before(port, cls, id);
     if (f->in_be) list_remove(q, id);
     f->in_be = 0;
     m.be_bytes[port][f->v[GTM_V_QUEUE]] += f->length;
@@ -1480,6 +1595,50 @@ long long gtm_class_used(int port, int cls) { return m.class_used[port][cls]; }
    have ended well before the cycle's end less the guard. */
 long long gtm_dwrr_checks(void) { return m.dwrr_checks; }
 
+/* Stretches of a window in which a class queue was surely empty: no frame of
+   the class that later left was enqueued and not yet sent. Kind 0 counts the
+   stretches, kind 1 their clocks. Kinds 2 and 3 count the stretches in which
+   it may have been empty, with the latest enqueue and the earliest send. */
+long long gtm_be_empty(int port, int cls, long long from, long long to, int kind) {
+  int maybe = kind >= 2;
+  long long covered = from - 1;
+  long long gaps = 0;
+  long long clocks = 0;
+  for (int i = 0; i < m.be_nlog && covered < to; i++) {
+    frame_t *f = &m.frames[m.be_log[i]];
+    if (f->port != port || f->v[GTM_V_QUEUE] != cls) continue;
+    long long sent = f->dep_first_clock - (maybe ? m.dwrr_lead : m.dwrr_min);
+    long long ready = f->ready_clock + (maybe ? m.dwrr_queue_lag : 0);
+    if (sent <= covered) continue;
+    if (ready > covered + 1) {
+      long long end = ready - 1 < to ? ready - 1 : to;
+      if (end > covered) {
+        gaps++;
+        clocks += end - covered;
+      }
+    }
+    covered = sent;
+  }
+
+  /* A frame still queued that was surely admitted covers the rest */
+  {
+    int h = m.port[port].be[cls].head;
+    if (covered < to && m.port[port].be[cls].count > 0 && h >= 0 && !m.frames[h].v[GTM_V_AMBIGUOUS]) {
+      long long ready = m.frames[h].ready_clock + (maybe ? m.dwrr_queue_lag : 0);
+      if (ready > covered + 1) {
+        gaps++;
+        clocks += (ready - 1 < to ? ready - 1 : to) - covered;
+      }
+      covered = to;
+    }
+  }
+  if (covered < to) {
+    gaps++;
+    clocks += to - covered;
+  }
+  return kind & 1 ? clocks : gaps;
+}
+
 /* Next frame of a class after a departure: the next to leave, or else the
    first still queued if it was certainly admitted */
 static frame_t *queued_head(int port, int cls, const int *list, int next_index) {
@@ -1519,11 +1678,15 @@ int gtm_dwrr_replay(int port) {
     long long oldest = f->dep_first_clock - m.dwrr_lead;
     long long newest = f->dep_first_clock - m.dwrr_min;
     int sure[GTM_CLASSES];
+    int backlogged[GTM_CLASSES];
+    int empty[GTM_CLASSES];
     long long head[GTM_CLASSES];
     for (int c = 0; c < GTM_CLASSES; c++) {
       frame_t *hf = queued_head(port, c, list, next[k * GTM_CLASSES + c]);
       sure[c] = 0;
       head[c] = 0;
+      backlogged[c] = hf != NULL && hf->ready_clock + m.dwrr_queue_lag <= oldest;
+      empty[c] = hf == NULL ? m.port[port].be[c].count == 0 : hf->ready_clock > newest;
       if (c == e || hf == NULL) continue;
       long long wire_ns = ((long long)(hf->length + bk->overhead) * bk->byte_fs + 999999) / 1000000;
       head[c] = hf->length;
@@ -1543,24 +1706,38 @@ int gtm_dwrr_replay(int port) {
       lo[e] -= length;
       hi[e] -= length;
     } else if (turn && e == pointer && length <= hi[e]) {
-      /* Either the turn went on or a new one came round to the same class */
+      /* Either the turn went on or a new one came round to the same class,
+         past every other class, which may then have been credited */
       lo[e] = 0;
       hi[e] = hi[e] - length > quantum - 1 ? hi[e] - length : quantum - 1;
+      for (int c = 0; c < GTM_CLASSES; c++)
+        if (c != e && !empty[c])
+          hi[c] = hi[c] + bk->quantum[c] < DEFICIT_MAX ? hi[c] + bk->quantum[c] : DEFICIT_MAX;
     } else {
-      /* A new turn: every class searched ahead of e was not eligible */
+      /* A new turn: every class searched ahead of e was not eligible, and one
+         passed over with frames queued, because its head did not fit, is
+         credited its quantum */
+      int reported = 0;
       for (int j = turn ? pointer + 1 : pointer; j % GTM_CLASSES != e; j++) {
         int c = j % GTM_CLASSES;
+        long long credit = bk->quantum[c];
         m.dwrr_checks++;
-        if (sure[c]) {
+        if (sure[c] && !reported) {
           fail("DWRR on port %d: frame %d of class %d got a new turn although class %d, searched first from "
                "pointer %d, was eligible with a %lld-byte head",
                port, list[k], e, c, pointer, head[c]);
           bad++;
-          break;
+          reported = 1;
+        }
+        if (backlogged[c]) {
+          lo[c] = lo[c] + credit < DEFICIT_MAX ? lo[c] + credit : DEFICIT_MAX;
+          hi[c] = hi[c] + credit < DEFICIT_MAX ? hi[c] + credit : DEFICIT_MAX;
+        } else if (!empty[c]) {
+          hi[c] = hi[c] + credit < DEFICIT_MAX ? hi[c] + credit : DEFICIT_MAX;
         }
       }
-      lo[e] += quantum;
-      hi[e] += quantum;
+      lo[e] = lo[e] + quantum < DEFICIT_MAX ? lo[e] + quantum : DEFICIT_MAX;
+      hi[e] = hi[e] + quantum < DEFICIT_MAX ? hi[e] + quantum : DEFICIT_MAX;
       while (hi[e] < length && quantum > 0) {
         lo[e] += quantum;
         hi[e] += quantum;
@@ -1690,6 +1867,8 @@ int gtm_check_accounts(void) {
 int gtm_finish(long long clock) {
   int missing = 0;
   (void)clock;
+  for (int p = 0; p < GTM_PORTS; p++)
+    for (int q = 0; q <= GTM_CLASSES; q++) settle_out_before(p, q, -1);
   for (int i = 0; i < m.nframes; i++) {
     frame_t *f = &m.frames[i];
     if (!f->v[GTM_V_STATE]) {
@@ -1698,6 +1877,19 @@ int gtm_finish(long long clock) {
       continue;
     }
     if (f->v[GTM_V_DROP] != GTM_DROP_NONE || f->v[GTM_V_FATE] != FATE_QUEUED || f->depart_seen) continue;
+
+    /* A best-effort frame that could have been refused and never left was
+       refused. Its counters were already compared as open either way. */
+    if (f->v[GTM_V_AMBIGUOUS] && !f->v[GTM_V_DETNET] && !f->waiting && f->v[GTM_V_ALT_DROP] != GTM_DROP_NONE) {
+      if (f->in_be) list_remove(&m.port[f->port].be[f->v[GTM_V_QUEUE]], i);
+      f->in_be = 0;
+      m.queued_cells[f->port] -= f->v[GTM_V_CELLS];
+      settle_open(f);
+      account(f, -1);
+      f->v[GTM_V_DROP] = f->v[GTM_V_ALT_DROP];
+      f->v[GTM_V_FATE] = FATE_DROPPED;
+      continue;
+    }
     if (f->v[GTM_V_AMBIGUOUS]) continue;
     if (f->v[GTM_V_DETNET] && !f->be_origin && f->v[GTM_V_FIT] != FIT_MUST) continue;
     fail("frame %d (pipe %d, port %d, class %d, %d bytes) was admitted and never left", i, f->pipe, f->port, f->cls,

@@ -15,6 +15,9 @@ package gt_pkg;
 `ifdef GT_LAYOUT_BUILD
   localparam int BUF_CELLS = 1024;
   localparam int FLOWS_PER_PIPE = 128;
+`elsif GT_FORMAL_BUILD
+  localparam int BUF_CELLS = 16;
+  localparam int FLOWS_PER_PIPE = 16;
 `else
   localparam int BUF_CELLS = 16384;
   localparam int FLOWS_PER_PIPE = 1024;
@@ -382,6 +385,26 @@ package gt_pkg;
   localparam int LAT_PARSE = 3;
   localparam int LAT_WFRAME = 2;
   localparam int LAT_DECISION = 8;
+
+  // Write-lane staging: beats and frames held, open slots its history may refuse a short frame,
+  // and clocks after its verdict, before it is forced
+  localparam int STAGE_BEATS = 32;
+  localparam int STAGE_FRAMES = 32;
+  localparam int WAIT_LIMIT = 5;
+  localparam int AGE_LIMIT = 12;
+
+  // Rows every group's free list keeps before the write lanes stop taking beats, so that every
+  // staged beat of the four lanes finds its cell
+`ifdef GT_FORMAL_BUILD
+  localparam int FREE_FLOOR = 0;
+`else
+  localparam int FREE_FLOOR = NUM_PIPES * (STAGE_BEATS + 6);
+`endif
+
+  // Clocks from a verdict to its placement record at the latest, and from the last beat to the
+  // enqueue of an admitted frame
+  localparam int PLACE_LIMIT = 81;
+  localparam int LAT_ENQUEUE = 96;
 
   // Clocks from a read-modify-write request to its read data
   localparam int RMW_LATENCY = 2;
