@@ -20,6 +20,7 @@ rtl/checkers/gt_queue_manager_checker.sv
 
 // Admission
 rtl/checkers/gt_admission_checker.sv
+rtl/checkers/gt_admission_accounts_checker.sv
 
 // Cycle timer, egress scheduler and header rewriter
 rtl/checkers/gt_cycle_timer_checker.sv
