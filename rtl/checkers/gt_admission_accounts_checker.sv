@@ -65,18 +65,31 @@ module gt_admission_accounts_checker
   entry_t [NUM_PIPES-1:0]                                 check_q;
   entry_t [NUM_PIPES-1:0]                                 verdict_q;
   entry_t [NUM_PIPES-1:0]                                 excess;
-  entry_t [NUM_PIPES-1:0]                                 excess_q;
-  logic   [NUM_PIPES-1:0][1:0]                            alloc_q;
-  logic   [NUM_FREE_SRC-1:0]                              free_valid_q;
-  acct_t  [NUM_FREE_SRC-1:0]                              free_acct_q;
-  logic   [NUM_FREE_SRC-1:0][2:0]                         free_cells_q;
   logic                                                   demote_q;
-  logic                                                   reclaim_move_q;
-  logic                                                   move_from_shared_q;
   logic   [PORT_W-1:0]                                    move_port_q;
   logic   [BE_CLASS_W-1:0]                                move_cls_q;
   value_t                                                 move_cells_q;
   value_t                                                 move_value;
+
+  // Account changes of one clock's events, applied on the next clock
+  value_t                                                 charge_inflight;
+  value_t [NUM_PORTS-1:0]                                 charge_reserve;
+  value_t                                                 charge_shared;
+  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             charge_class;
+  value_t                                                 charge_inflight_q;
+  value_t [NUM_PORTS-1:0]                                 charge_reserve_q;
+  value_t                                                 charge_shared_q;
+  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             charge_class_q;
+  value_t                                                 event_inflight;
+  value_t [NUM_PORTS-1:0]                                 event_reserve;
+  value_t                                                 event_shared;
+  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             event_class;
+  value_t [NUM_PORTS-1:0]                                 event_reclaim;
+  value_t                                                 event_inflight_q;
+  value_t [NUM_PORTS-1:0]                                 event_reserve_q;
+  value_t                                                 event_shared_q;
+  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             event_class_q;
+  value_t [NUM_PORTS-1:0]                                 event_reclaim_q;
 
   // Ledger of every account
   value_t                                                 inflight_q;
@@ -140,36 +153,6 @@ module gt_admission_accounts_checker
     end
   end
 
-  // Delay events to the clock their accounts change
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      check_q <= '0;
-      verdict_q <= '0;
-      excess_q <= '0;
-      alloc_q <= '0;
-      free_valid_q <= '0;
-      demote_q <= 1'b0;
-      reclaim_move_q <= 1'b0;
-    end else begin
-      check_q <= request;
-      verdict_q <= check_q;
-      excess_q <= excess;
-      alloc_q <= alloc_cells;
-      free_valid_q <= free_valid;
-      demote_q <= move_req && !move_to_reclaim;
-      reclaim_move_q <= move_req && move_to_reclaim;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    free_acct_q <= free_acct;
-    free_cells_q <= free_cells;
-    move_from_shared_q <= move_from_shared;
-    move_port_q <= move_port;
-    move_cls_q <= move_cls;
-    move_cells_q <= move_value;
-  end
-
   // Return the cells of the entries on one account: DetNet on a port, or best effort on a port and
   // class, or best effort on any port when whole_pool is set
   function automatic value_t entry_sum(input entry_t [NUM_PIPES-1:0] entries,
@@ -188,85 +171,127 @@ module gt_admission_accounts_checker
   endfunction
 
   // Return the cells freed from one account
-  function automatic value_t free_sum(input logic [NUM_FREE_SRC-1:0] valid,
-                                      input acct_t [NUM_FREE_SRC-1:0] acct,
-                                      input logic [NUM_FREE_SRC-1:0][2:0] cells,
-                                      input acct_kind_e kind, input logic whole_pool,
+  function automatic value_t free_sum(input acct_kind_e kind, input logic whole_pool,
                                       input logic [PORT_W-1:0] port,
                                       input logic [BE_CLASS_W-1:0] cls);
     value_t sum;
     sum = '0;
     for (int src = 0; src < NUM_FREE_SRC; src++) begin
-      if (valid[src] && (acct[src].kind == kind) &&
-          (whole_pool || ((acct[src].port == port) && ((kind != ACCT_SHARED) || (acct[src].cls == cls))))) begin
-        sum = sum + value_t'(cells[src]);
+      if (free_valid[src] && (free_acct[src].kind == kind) &&
+          (whole_pool || ((free_acct[src].port == port) &&
+                          ((kind != ACCT_SHARED) || (free_acct[src].cls == cls))))) begin
+        sum = sum + value_t'(free_cells[src]);
       end
     end
     return sum;
   endfunction
 
-  // Apply every event of this clock to the ledger
+  // Sum the charges of the requests of this clock on each account
   always_comb begin
-    logic [NUM_PIPES-1:0] refused;
     logic [NUM_PIPES-1:0] every;
-    refused = ~admit_valid;
     every = '1;
-
-    // Charges leave the in-flight account, refunds and enqueue corrections return to it
-    inflight_d = inflight_q - entry_sum(check_q, every, 1'b1, 1'b1, '0, '0) -
-        entry_sum(check_q, every, 1'b0, 1'b1, '0, '0) +
-        entry_sum(verdict_q, refused, 1'b1, 1'b1, '0, '0) +
-        entry_sum(verdict_q, refused, 1'b0, 1'b1, '0, '0) +
-        entry_sum(excess_q, every, 1'b1, 1'b1, '0, '0) +
-        entry_sum(excess_q, every, 1'b0, 1'b1, '0, '0) -
-        free_sum(free_valid_q, free_acct_q, free_cells_q, ACCT_INFLIGHT, 1'b1, '0, '0);
-    for (int k = 0; k < NUM_PIPES; k++) begin
-      inflight_d = inflight_d + value_t'(alloc_q[k]);
-    end
-
-    shared_d = shared_q + entry_sum(check_q, every, 1'b0, 1'b1, '0, '0) -
-        entry_sum(verdict_q, refused, 1'b0, 1'b1, '0, '0) -
-        entry_sum(excess_q, every, 1'b0, 1'b1, '0, '0) -
-        free_sum(free_valid_q, free_acct_q, free_cells_q, ACCT_SHARED, 1'b1, '0, '0);
-
+    charge_inflight = entry_sum(request, every, 1'b1, 1'b1, '0, '0) +
+        entry_sum(request, every, 1'b0, 1'b1, '0, '0);
+    charge_shared = entry_sum(request, every, 1'b0, 1'b1, '0, '0);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      reserve_d[p] = reserve_q[p] + entry_sum(check_q, every, 1'b1, 1'b0, PORT_W'(p), '0) -
-          entry_sum(verdict_q, refused, 1'b1, 1'b0, PORT_W'(p), '0) -
-          entry_sum(excess_q, every, 1'b1, 1'b0, PORT_W'(p), '0) -
-          free_sum(free_valid_q, free_acct_q, free_cells_q, ACCT_RESERVE, 1'b0, PORT_W'(p), '0);
-      reclaim_d[p] = reclaim_q[p] -
-          free_sum(free_valid_q, free_acct_q, free_cells_q, ACCT_RECLAIM, 1'b0, PORT_W'(p), '0);
+      charge_reserve[p] = entry_sum(request, every, 1'b1, 1'b0, PORT_W'(p), '0);
       for (int b = 0; b < NUM_BE_CLASSES; b++) begin
-        class_d[p][b] = class_q[p][b] +
-            entry_sum(check_q, every, 1'b0, 1'b0, PORT_W'(p), 3'(b)) -
-            entry_sum(verdict_q, refused, 1'b0, 1'b0, PORT_W'(p), 3'(b)) -
-            entry_sum(excess_q, every, 1'b0, 1'b0, PORT_W'(p), 3'(b)) -
-            free_sum(free_valid_q, free_acct_q, free_cells_q, ACCT_SHARED, 1'b0, PORT_W'(p),
-                     BE_CLASS_W'(b));
+        charge_class[p][b] = entry_sum(request, every, 1'b0, 1'b0, PORT_W'(p), 3'(b));
       end
     end
+  end
 
-    // Charge a demotion on its request, then settle it by its answer
-    if (move_req && !move_to_reclaim) begin
-      shared_d = shared_d + move_value;
-      class_d[move_port][move_cls] = class_d[move_port][move_cls] + move_value;
+  // Sum allocations, frees, reclaim moves and enqueue corrections of this clock on each account
+  always_comb begin
+    logic [NUM_PIPES-1:0] every;
+    logic                 reclaim_move;
+    every = '1;
+    reclaim_move = move_req && move_to_reclaim;
+    event_inflight = '0;
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      event_inflight = event_inflight + value_t'(alloc_cells[k]);
     end
-    if (demote_q && move_grant) begin
-      reserve_d[move_port_q] = reserve_d[move_port_q] - move_cells_q;
+    event_inflight = event_inflight - free_sum(ACCT_INFLIGHT, 1'b1, '0, '0) +
+        entry_sum(excess, every, 1'b1, 1'b1, '0, '0) + entry_sum(excess, every, 1'b0, 1'b1, '0, '0);
+    event_shared = '0 - free_sum(ACCT_SHARED, 1'b1, '0, '0) -
+        ((reclaim_move && move_from_shared) ? move_value : '0) -
+        entry_sum(excess, every, 1'b0, 1'b1, '0, '0);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      event_reserve[p] = '0 - free_sum(ACCT_RESERVE, 1'b0, PORT_W'(p), '0) -
+          ((reclaim_move && !move_from_shared && (move_port == PORT_W'(p))) ? move_value : '0) -
+          entry_sum(excess, every, 1'b1, 1'b0, PORT_W'(p), '0);
+      event_reclaim[p] = '0 - free_sum(ACCT_RECLAIM, 1'b0, PORT_W'(p), '0) +
+          ((reclaim_move && (move_port == PORT_W'(p))) ? move_value : '0);
+      for (int b = 0; b < NUM_BE_CLASSES; b++) begin
+        event_class[p][b] = '0 - free_sum(ACCT_SHARED, 1'b0, PORT_W'(p), BE_CLASS_W'(b)) -
+            ((reclaim_move && move_from_shared && (move_port == PORT_W'(p)) &&
+              (move_cls == BE_CLASS_W'(b))) ? move_value : '0) -
+            entry_sum(excess, every, 1'b0, 1'b0, PORT_W'(p), 3'(b));
+      end
     end
-    if (demote_q && move_deny) begin
-      shared_d = shared_d - move_cells_q;
-      class_d[move_port_q][move_cls_q] = class_d[move_port_q][move_cls_q] - move_cells_q;
-    end
+  end
 
-    // Move a reclaimed list out of its account
-    if (reclaim_move_q) begin
-      reclaim_d[move_port_q] = reclaim_d[move_port_q] + move_cells_q;
-      if (move_from_shared_q) begin
-        shared_d = shared_d - move_cells_q;
-        class_d[move_port_q][move_cls_q] = class_d[move_port_q][move_cls_q] - move_cells_q;
-      end else begin
-        reserve_d[move_port_q] = reserve_d[move_port_q] - move_cells_q;
+  // Delay charges and events to the clock their accounts change
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_q <= '0;
+      verdict_q <= '0;
+      demote_q <= 1'b0;
+      charge_inflight_q <= '0;
+      charge_reserve_q <= '0;
+      charge_shared_q <= '0;
+      charge_class_q <= '0;
+      event_inflight_q <= '0;
+      event_reserve_q <= '0;
+      event_shared_q <= '0;
+      event_class_q <= '0;
+      event_reclaim_q <= '0;
+    end else begin
+      check_q <= request;
+      verdict_q <= check_q;
+      demote_q <= move_req && !move_to_reclaim;
+      charge_inflight_q <= charge_inflight;
+      charge_reserve_q <= charge_reserve;
+      charge_shared_q <= charge_shared;
+      charge_class_q <= charge_class;
+      event_inflight_q <= event_inflight;
+      event_reserve_q <= event_reserve;
+      event_shared_q <= event_shared;
+      event_class_q <= event_class;
+      event_reclaim_q <= event_reclaim;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    move_port_q <= move_port;
+    move_cls_q <= move_cls;
+    move_cells_q <= move_value;
+  end
+
+  // Apply charges, refunds of refused requests, events and demotions to the ledger
+  always_comb begin
+    logic [NUM_PIPES-1:0] refused;
+    refused = ~admit_valid;
+
+    inflight_d = inflight_q - charge_inflight_q +
+        (entry_sum(verdict_q, refused, 1'b1, 1'b1, '0, '0) +
+         entry_sum(verdict_q, refused, 1'b0, 1'b1, '0, '0)) + event_inflight_q;
+    shared_d = shared_q + charge_shared_q +
+        ((move_req && !move_to_reclaim) ? move_value : '0) -
+        entry_sum(verdict_q, refused, 1'b0, 1'b1, '0, '0) + event_shared_q -
+        ((demote_q && move_deny) ? move_cells_q : '0);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      reserve_d[p] = reserve_q[p] + charge_reserve_q[p] -
+          entry_sum(verdict_q, refused, 1'b1, 1'b0, PORT_W'(p), '0) + event_reserve_q[p] -
+          ((demote_q && move_grant && (move_port_q == PORT_W'(p))) ? move_cells_q : '0);
+      reclaim_d[p] = reclaim_q[p] + event_reclaim_q[p];
+      for (int b = 0; b < NUM_BE_CLASSES; b++) begin
+        class_d[p][b] = class_q[p][b] + charge_class_q[p][b] +
+            ((move_req && !move_to_reclaim && (move_port == PORT_W'(p)) &&
+              (move_cls == BE_CLASS_W'(b))) ? move_value : '0) -
+            entry_sum(verdict_q, refused, 1'b0, 1'b0, PORT_W'(p), 3'(b)) + event_class_q[p][b] -
+            ((demote_q && move_deny && (move_port_q == PORT_W'(p)) &&
+              (move_cls_q == BE_CLASS_W'(b))) ? move_cells_q : '0);
       end
     end
   end
