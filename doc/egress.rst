@@ -257,7 +257,10 @@ new head shows only on the clock of the next decision. For it the look-ahead
 keeps a choice for each value of its three flags (not empty and fits, within
 the deficit, within the deficit plus quantum, or for a cycle queue not
 empty, stale and fits), and the flags compared on the decision clock pick
-one. The order of service is exactly that of the rules above.
+one. The order of service is exactly that of the rules above. The classes
+that a search passes over are found on the look-ahead clock as well, and the
+dequeue leaves from a register, so every path from the heads ends in a
+register of the scheduler.
 
 Two effects follow, and both are covered by the model's margins. A queue
 that becomes not empty is seen by decisions from the clock after it shows
