@@ -169,7 +169,7 @@ module tb_pe_regulator;
   function automatic int cells_of(input int length);
     int beats;
     beats = beats_of(length);
-    return (beats <= 1) ? 1 : (beats + BEATS_PER_CELL - 1) / BEATS_PER_CELL + 1;
+    return (beats <= 3) ? 1 : (beats + 2 * BEATS_PER_CELL - 2) / BEATS_PER_CELL;
   endfunction
 
   function automatic longint counter_key(input int flow, input longint count);
