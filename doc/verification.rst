@@ -191,7 +191,9 @@ in the receiver's cycle 3 with N = 3, window drops, a 9,216-byte frame at
 admission with refunds, the guard, the parser, the class threshold, PTP steps,
 a change of N at a swap, length-only charges, a flow at exactly its contract
 in 256-byte frames, the enqueue latency, occupancy through admission and
-release, and the DWRR replay of sequences that keep and break the rules. Run
+release, the DWRR replay of sequences that keep and break the rules, the
+credit of a class passed over at the end of a cycle, and open admissions on
+both sides of an account. Run
 it with ``make model-check``.
 
 Frames

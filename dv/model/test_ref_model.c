@@ -706,6 +706,43 @@ static void case_open_ranges(void) {
   printf("  done\n");
 }
 
+/* DWRR replay: a class passed over near the boundary with a head that does
+   not fit is credited its quantum, and spends the credit in the next cycle */
+static void case_dwrr_credit(void) {
+  printf("case: DWRR credit of a class passed over at the end of a cycle\n");
+  int big[4];
+  int small[20];
+  base_config(4, 10000);
+  for (int c = 0; c < 8; c++) gtm_set(GTM_PORT_QUANTUM, 0, c, 1500);
+  enable(0);
+  run_to_ns(1001000);
+  for (int i = 0; i < 20; i++) {
+    if (i < 4) big[i] = send(0, 1400, 0, tuser(0, 0, 0, 0));
+    small[i] = send(1, 100, 0, tuser(0, 1, 0, 1));
+    run(1);
+  }
+  run_to_ns(1009700);
+
+  /* Class 0's 1,400-byte head cannot fit before the guard: class 1 sends 15 */
+  for (int i = 0; i < 15; i++) {
+    CHECK(gtm_depart(small[i], 0, clock_now, time_ns, time_ns + 10, 0) == 0, "departure: %s", gtm_error());
+    run(2);
+  }
+
+  /* Next cycle: class 0 sends two frames on its credit, then class 1 */
+  run_to_ns(1011000);
+  CHECK(gtm_depart(big[0], 0, clock_now, time_ns, time_ns + 120, 0) == 0, "departure: %s", gtm_error());
+  run(60);
+  CHECK(gtm_depart(big[1], 0, clock_now, time_ns, time_ns + 120, 0) == 0, "departure: %s", gtm_error());
+  run(60);
+  CHECK(gtm_depart(small[15], 0, clock_now, time_ns, time_ns + 10, 0) == 0, "departure: %s", gtm_error());
+  run(20);
+  CHECK(gtm_dwrr_replay(0) == 0, "the credit pays for the second 1,400-byte frame: %s", gtm_error());
+  CHECK(gtm_dwrr_checks() > 0, "the replay judged the classes passed over");
+  gtm_reset();
+  printf("  done\n");
+}
+
 int main(void) {
   case_three_buffers();
   case_departure();
@@ -724,6 +761,7 @@ int main(void) {
   case_occupancy();
   case_dwrr();
   case_open_ranges();
+  case_dwrr_credit();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }
