@@ -51,174 +51,126 @@ module gt_write_lane
   localparam int RING_W = $clog2(STAGE_BEATS);
   localparam int SLOT_W = $clog2(STAGE_FRAMES);
   localparam int POOL_PTR_W = $clog2(POOL_DEPTH);
-  localparam int LIST_PTR_W = $clog2(LIST_DEPTH);
-  localparam int LIST_CNT_W = $clog2(LIST_DEPTH + 1);
-  localparam int FRAME_PTR_W = $clog2(FRAME_DEPTH);
-  localparam int FRAME_CNT_W = $clog2(FRAME_DEPTH + 1);
   localparam int COUNT_W = 8;
   localparam int WAIT_W = 3;
   localparam int AGE_W = $clog2(AGE_LIMIT + 1);
-  localparam int HISTORY = 3;
   localparam logic [GROUP_W-1:0] LANE_GROUP = GROUP_W'(LANE);
   localparam logic [FRAME_CELLS_W-1:0] CELL_LIMIT = FRAME_CELLS_W'(MAX_FRAME_CELLS);
 
-  // Start phases of a queue's last short frames, newest first
-  typedef struct packed {
-    logic [HISTORY-1:0]      valid;
-    logic [HISTORY-1:0][3:0] phase;
-  } history_t;
-
-  typedef struct packed {
-    logic [FRAME_CELLS_W-1:0] cells;
-    logic [PORT_W-1:0]        port;
-    logic [BE_CLASS_W-1:0]    cls;
-  } frame_entry_t;
-
   // Only the port and class of tuser are kept here
   /* verilator lint_off UNUSEDSIGNAL */
-  in_user_t                                                    user;
+  in_user_t                                               user;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Staged frames, in arrival order
-  logic         [ STAGE_FRAMES-1:0]                            slot_valid;
-  logic         [ STAGE_FRAMES-1:0][    RING_W-1:0]            slot_first;
-  logic         [ STAGE_FRAMES-1:0][   COUNT_W-1:0]            slot_beats;
-  logic         [ STAGE_FRAMES-1:0]                            slot_last;
-  logic         [ STAGE_FRAMES-1:0]                            slot_long;
-  logic         [ STAGE_FRAMES-1:0]                            slot_decided;
-  logic         [ STAGE_FRAMES-1:0]                            slot_admit;
-  logic         [ STAGE_FRAMES-1:0]                            slot_done;
-  logic         [ STAGE_FRAMES-1:0]                            slot_forced;
-  logic         [ STAGE_FRAMES-1:0][    WAIT_W-1:0]            slot_wait;
-  logic         [ STAGE_FRAMES-1:0][     AGE_W-1:0]            slot_age;
-  qid_t         [ STAGE_FRAMES-1:0]                            slot_queue;
-  history_t     [ STAGE_FRAMES-1:0]                            slot_history;
-  wframe_t      [ STAGE_FRAMES-1:0]                            slot_record;
-  logic         [ STAGE_FRAMES-1:0][    PORT_W-1:0]            slot_port;
-  logic         [ STAGE_FRAMES-1:0][BE_CLASS_W-1:0]            slot_cls;
-  logic         [         SLOT_W:0]                            alloc_ptr;
-  logic         [         SLOT_W:0]                            retire_ptr;
-  logic         [         SLOT_W:0]                            verdict_ptr;
-  logic         [         SLOT_W:0]                            plan_head;
-  logic         [         SLOT_W:0]                            oldest_open;
-  logic         [       SLOT_W-1:0]                            arrive_slot;
-  logic                                                        arriving;
-  logic         [         RING_W:0]                            ring_wr;
-  logic         [   NUM_QUEUES-1:0][   HISTORY-1:0]            queue_valid;
-  logic         [   NUM_QUEUES-1:0][   HISTORY-1:0][      3:0] queue_phase;
+  logic     [STAGE_FRAMES-1:0]                            slot_valid;
+  logic     [STAGE_FRAMES-1:0][    RING_W-1:0]            slot_first;
+  logic     [STAGE_FRAMES-1:0][   COUNT_W-1:0]            slot_beats;
+  logic     [STAGE_FRAMES-1:0]                            slot_last;
+  logic     [STAGE_FRAMES-1:0]                            slot_long;
+  logic     [STAGE_FRAMES-1:0]                            slot_decided;
+  logic     [STAGE_FRAMES-1:0]                            slot_admit;
+  logic     [STAGE_FRAMES-1:0]                            slot_done;
+  logic     [STAGE_FRAMES-1:0]                            slot_forced;
+  logic     [STAGE_FRAMES-1:0][    WAIT_W-1:0]            slot_wait;
+  logic     [STAGE_FRAMES-1:0][     AGE_W-1:0]            slot_age;
+  wframe_t  [STAGE_FRAMES-1:0]                            slot_record;
+  logic     [STAGE_FRAMES-1:0][    PORT_W-1:0]            slot_port;
+  logic     [STAGE_FRAMES-1:0][BE_CLASS_W-1:0]            slot_cls;
+  logic     [        SLOT_W:0]                            alloc_ptr;
+  logic     [        SLOT_W:0]                            retire_ptr;
+  logic     [        SLOT_W:0]                            verdict_ptr;
+  logic     [        SLOT_W:0]                            plan_head;
+  logic     [        SLOT_W:0]                            oldest_open;
+  logic     [      SLOT_W-1:0]                            arrive_slot;
+  logic                                                   arriving;
+  logic     [        RING_W:0]                            ring_wr;
 
   // This clock's arrival
-  logic                                                        fire;
-  logic                                                        first_beat;
+  logic                                                   fire;
+  logic                                                   first_beat;
 
   // This clock's slot
-  logic         [              3:0]                            slot_phase;
-  logic         [        POS_W-1:0]                            slot_pos;
-  logic         [      GROUP_W-1:0]                            slot_group;
-  logic         [      GROUP_W-1:0]                            owned_group;
-  logic         [ STAGE_FRAMES-1:0]                            fits;
-  logic         [ STAGE_FRAMES-1:0]                            refused;
-  logic         [ STAGE_FRAMES-1:0]                            short_ready;
-  logic         [ STAGE_FRAMES-1:0]                            rotated;
-  logic                                                        pick_found;
-  logic         [       SLOT_W-1:0]                            pick;
-  logic         [       SLOT_W-1:0]                            head_slot;
-  logic         [         RING_W:0]                            oldest_beat;
-  logic         [         RING_W:0]                            span;
+  logic     [             3:0]                            slot_phase;
+  logic     [       POS_W-1:0]                            slot_pos;
+  logic     [     GROUP_W-1:0]                            slot_group;
+  logic     [     GROUP_W-1:0]                            owned_group;
+  logic     [STAGE_FRAMES-1:0]                            refused;
+  logic                                                   pick_found;
+  logic     [      SLOT_W-1:0]                            pick;
+  logic     [      SLOT_W-1:0]                            head_slot;
+  logic     [        RING_W:0]                            oldest_beat;
+  logic     [        RING_W:0]                            span;
 
   // Short run in progress
-  logic                                                        run_active;
-  logic         [              1:0]                            run_left;
-  logic         [       RING_W-1:0]                            run_beat;
-  logic         [        ROW_W-1:0]                            run_row;
+  logic                                                   run_active;
+  logic     [             1:0]                            run_left;
+  logic     [      RING_W-1:0]                            run_beat;
+  logic     [       ROW_W-1:0]                            run_row;
 
   // Long frame in progress
-  logic                                                        long_active;
-  logic         [       SLOT_W-1:0]                            long_slot;
-  logic         [      COUNT_W-1:0]                            long_taken;
-  logic         [       RING_W-1:0]                            long_beat;
-  logic         [              3:0]                            long_phase;
-  logic                                                        long_overflow;
-  logic         [        ROW_W-1:0]                            cur_row;
-  logic                                                        head_open;
-  wframe_t                                                     long_record;
-  logic                                                        long_staged;
-  logic                                                        long_last;
+  logic                                                   long_active;
+  logic     [      SLOT_W-1:0]                            long_slot;
+  logic     [     COUNT_W-1:0]                            long_taken;
+  logic     [      RING_W-1:0]                            long_beat;
+  logic     [             3:0]                            long_phase;
+  logic                                                   long_overflow;
+  logic     [       ROW_W-1:0]                            cur_row;
+  logic                                                   head_open;
+  wframe_t                                                long_record;
+  wframe_t                                                long_final;
+  logic                                                   long_staged;
+  logic                                                   long_last;
 
   // This clock's plan
-  logic                                                        start_short;
-  logic                                                        start_long;
-  logic                                                        plan_beat;
-  logic                                                        plan_drop;
-  logic         [       RING_W-1:0]                            plan_ring;
-  logic                                                        new_cell;
-  logic                                                        take_cell;
-  logic                                                        want_link;
-  logic         [        ROW_W-1:0]                            take_row;
-  logic         [        ROW_W-1:0]                            beat_row;
-  logic                                                        frame_end;
-  qid_t                                                        start_queue;
-  history_t                                                    start_history;
+  logic                                                   start_short;
+  logic                                                   start_long;
+  logic                                                   plan_beat;
+  logic                                                   plan_drop;
+  logic     [      RING_W-1:0]                            plan_ring;
+  logic                                                   new_cell;
+  logic                                                   take_cell;
+  logic                                                   want_link;
+  logic     [       ROW_W-1:0]                            take_row;
+  logic     [       ROW_W-1:0]                            beat_row;
+  logic                                                   frame_end;
 
   // Pools, one per group
-  logic         [   NUM_GROUPS-1:0][POOL_DEPTH-1:0][ROW_W-1:0] pool_row;
-  logic         [   NUM_GROUPS-1:0][POOL_PTR_W-1:0]            pool_head;
-  logic         [   NUM_GROUPS-1:0][POOL_PTR_W-1:0]            pool_tail;
-  logic         [   NUM_GROUPS-1:0][     ROW_W-1:0]            pool_first;
-  logic         [   NUM_GROUPS-1:0]                            pool_pop;
-  logic         [   NUM_GROUPS-1:0]                            pool_push;
-  logic         [   NUM_GROUPS-1:0]                            pool_has;
+  logic     [  NUM_GROUPS-1:0][POOL_DEPTH-1:0][ROW_W-1:0] pool_row;
+  logic     [  NUM_GROUPS-1:0][POOL_PTR_W-1:0]            pool_head;
+  logic     [  NUM_GROUPS-1:0][POOL_PTR_W-1:0]            pool_tail;
+  logic     [  NUM_GROUPS-1:0][     ROW_W-1:0]            pool_first;
+  logic     [  NUM_GROUPS-1:0]                            pool_pop;
+  logic     [  NUM_GROUPS-1:0]                            pool_push;
+  logic     [  NUM_GROUPS-1:0]                            pool_has;
 
   // Write pipeline: plan, staging read, bank write
-  logic                                                        stage_wr_valid;
-  logic         [       RING_W-1:0]                            stage_wr_index;
-  logic         [       DATA_W-1:0]                            stage_wr_data;
-  logic         [ BEAT_STORE_W-1:0]                            stage_wr_code;
-  logic                                                        plan_valid;
-  logic         [        ROW_W-1:0]                            plan_row;
-  logic                                                        plan_link;
-  logic         [       CELL_W-1:0]                            plan_link_cell;
-  logic         [       RING_W-1:0]                            plan_index;
-  logic         [ BEAT_STORE_W-1:0]                            stage_rd_code;
-  logic                                                        ready_q;
-  logic                                                        ready_next;
+  logic                                                   stage_wr_valid;
+  logic     [      RING_W-1:0]                            stage_wr_index;
+  logic     [      DATA_W-1:0]                            stage_wr_data;
+  logic     [BEAT_STORE_W-1:0]                            stage_wr_code;
+  logic                                                   plan_valid;
+  logic     [       ROW_W-1:0]                            plan_row;
+  logic                                                   plan_link;
+  logic     [      CELL_W-1:0]                            plan_link_cell;
+  logic     [      RING_W-1:0]                            plan_index;
+  logic     [BEAT_STORE_W-1:0]                            stage_rd_code;
+  logic                                                   ready_q;
+  logic                                                   ready_next;
 
   // Frame-end pulse
-  logic         [   LAT_WFRAME-1:0]                            end_q;
+  logic     [  LAT_WFRAME-1:0]                            end_q;
 
   // Long-frame cell list and verdicts
-  logic         [       CELL_W-1:0]                            list_cell         [ LIST_DEPTH];
-  logic         [   LIST_PTR_W-1:0]                            list_wr_ptr;
-  logic         [   LIST_PTR_W-1:0]                            list_rd_ptr;
-  logic         [   LIST_CNT_W-1:0]                            list_count;
-  logic         [   LIST_CNT_W-1:0]                            list_count_next;
-  logic                                                        list_push;
-  logic         [  FRAME_CELLS_W:0]                            list_pop_count;
-  frame_entry_t                                                frame_entry       [FRAME_DEPTH];
-  logic         [  FRAME_PTR_W-1:0]                            frame_wr_ptr;
-  logic         [  FRAME_PTR_W-1:0]                            frame_rd_ptr;
-  logic         [  FRAME_CNT_W-1:0]                            frame_count;
-  logic         [  FRAME_CNT_W-1:0]                            frame_count_next;
-  logic                                                        frame_push;
-  logic         [              1:0]                            frame_pop;
-  logic         [  FRAME_DEPTH-1:0]                            verdict_release;
-  logic         [  FRAME_PTR_W-1:0]                            verdict_wr_ptr;
-  logic         [  FRAME_CNT_W-1:0]                            verdict_count;
-  logic                                                        long_verdict;
-  logic                                                        long_refused;
-  logic                                                        releasing;
-  logic         [FRAME_CELLS_W-1:0]                            release_left;
-  logic                                                        release_start;
-  logic                                                        release_active;
-  logic         [FRAME_CELLS_W-1:0]                            release_remaining;
-  frame_entry_t                                                head_frame;
-  logic         [FRAME_CELLS_W-1:0]                            second_cells;
-  logic                                                        head_decided;
-  logic                                                        second_accepted;
+  logic                                                   list_push;
+  logic                                                   frame_push;
+  logic                                                   long_verdict;
+  logic                                                   long_refused;
+  logic                                                   list_room;
 
   // Retirement
-  logic         [       SLOT_W-1:0]                            retire_slot;
-  logic                                                        retire;
+  logic     [      SLOT_W-1:0]                            retire_slot;
+  logic                                                   retire;
 
   assign user = in_user_t'(ingress.tuser);
   assign owned_group = LANE_GROUP + phase[3:2];
@@ -273,38 +225,31 @@ module gt_write_lane
     span = ring_wr - oldest_beat;
   end
 
-  // Decide which decided short frames may start in this slot
-  always_comb begin
-    for (int e = 0; e < STAGE_FRAMES; e++) begin
-      logic in_history;
-      logic is_short;
-      in_history = 1'b0;
-      for (int h = 0; h < HISTORY; h++) begin
-        if (slot_history[e].valid[h] && (slot_history[e].phase[h] == slot_phase)) begin
-          in_history = 1'b1;
-        end
-      end
-      is_short = slot_last[e] && !slot_long[e];
-      fits[e] = (32'(slot_pos) + 32'(slot_beats[e]) <= BEATS_PER_CELL);
-      refused[e] = fits[e] && in_history;
-      short_ready[e] = slot_valid[e] && slot_decided[e] && slot_admit[e] && is_short &&
-          !slot_done[e] && fits[e] &&
-          (!in_history || slot_forced[e]);
-    end
-  end
-
-  // Pick the oldest ready short frame, counting from the oldest unwritten frame
-  always_comb begin
-    rotated = (short_ready >> head_slot) | (short_ready << (STAGE_FRAMES - 32'(head_slot)));
-    pick_found = 1'b0;
-    pick = '0;
-    for (int e = STAGE_FRAMES - 1; e >= 0; e--) begin
-      if (rotated[e]) begin
-        pick_found = 1'b1;
-        pick = SLOT_W'(e) + head_slot;
-      end
-    end
-  end
+  // Pick a short frame by its queue's history
+  gt_write_pick #(
+      .COUNT_W(COUNT_W)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_phase(slot_phase),
+      .slot_pos(slot_pos),
+      .slot_valid(slot_valid),
+      .slot_decided(slot_decided),
+      .slot_admit(slot_admit),
+      .slot_last(slot_last),
+      .slot_long(slot_long),
+      .slot_done(slot_done),
+      .slot_forced(slot_forced),
+      .slot_beats(slot_beats),
+      .head_slot(head_slot),
+      .verdict_valid(verdict_valid),
+      .verdict_slot(verdict_ptr[SLOT_W-1:0]),
+      .verdict_queue(verdict_queue),
+      .refused(refused),
+      .pick_found(pick_found),
+      .pick(pick),
+      .start_short(start_short)
+  );
 
   // Plan this clock's slot: continue a run, else start the oldest frame that may go
   always_comb begin
@@ -360,13 +305,6 @@ module gt_write_lane
     take_cell = plan_beat && new_cell;
     take_row  = pool_first[slot_group];
     beat_row  = new_cell ? take_row : (run_active ? run_row : cur_row);
-  end
-
-  // Pass the new start phase into the queue's history
-  assign start_queue = slot_queue[pick];
-  always_comb begin
-    start_history.valid = {queue_valid[start_queue][HISTORY-2:0], 1'b1};
-    start_history.phase = {queue_phase[start_queue][HISTORY-2:0], slot_phase};
   end
 
   // Take and refill pool cells
@@ -496,7 +434,6 @@ module gt_write_lane
       plan_head    <= '0;
       arriving     <= 1'b0;
       ring_wr      <= '0;
-      queue_valid  <= '0;
     end else begin
       // Take the beat
       if (fire) begin
@@ -555,7 +492,6 @@ module gt_write_lane
       // Mark starts and ends
       if (start_short) begin
         slot_done[pick] <= 1'b1;
-        queue_valid[start_queue] <= start_history.valid;
       end
       if (long_active && frame_end) begin
         slot_done[long_slot] <= 1'b1;
@@ -577,25 +513,6 @@ module gt_write_lane
       slot_cls[arrive_slot]   <= user.cls[BE_CLASS_W-1:0];
     end
     if (start_short) begin
-      for (int e = 0; e < STAGE_FRAMES; e++) begin
-        if (slot_decided[e] && (slot_queue[e] == start_queue)) begin
-          slot_history[e] <= start_history;
-        end
-      end
-    end
-    if (verdict_valid) begin
-      slot_queue[verdict_ptr[SLOT_W-1:0]] <= verdict_queue;
-      if (start_short && (start_queue == verdict_queue)) begin
-        slot_history[verdict_ptr[SLOT_W-1:0]] <= start_history;
-      end else begin
-        slot_history[verdict_ptr[SLOT_W-1:0]] <= '{
-            valid: queue_valid[verdict_queue],
-            phase: queue_phase[verdict_queue]
-        };
-      end
-    end
-    if (start_short) begin
-      queue_phase[start_queue] <= start_history.phase;
       slot_record[pick] <= '{
           head_cell: {slot_group, take_row},
           start_pos: slot_pos,
@@ -604,21 +521,19 @@ module gt_write_lane
       };
     end
     if (long_active && frame_end) begin
-      slot_record[long_slot] <= long_record_final();
+      slot_record[long_slot] <= long_final;
     end
   end
 
   // Record of the long frame including this clock's beat
-  function automatic wframe_t long_record_final();
-    wframe_t value;
-    value = long_record;
+  always_comb begin
+    long_final = long_record;
     if (take_cell) begin
-      value.cells = long_record.cells + 1'b1;
+      long_final.cells = long_record.cells + 1'b1;
     end else if (plan_beat && head_open) begin
-      value.first_beats_m1 = long_record.first_beats_m1 + 1'b1;
+      long_final.first_beats_m1 = long_record.first_beats_m1 + 1'b1;
     end
-    return value;
-  endfunction
+  end
 
   // Return placement records in verdict order
   always_ff @(posedge clk) begin
@@ -728,9 +643,7 @@ module gt_write_lane
     span_next = span + (RING_W + 1)'(fire);
     frames_next = alloc_ptr - retire_ptr + (SLOT_W + 1)'(fire && first_beat);
     ready_next = init_done && !cells_low && (span_next <= (RING_W + 1)'(STAGE_BEATS - 3)) &&
-        (frames_next <= (SLOT_W + 1)'(STAGE_FRAMES - 2)) &&
-        (list_count_next <= LIST_CNT_W'(LIST_DEPTH - 2)) &&
-        (frame_count_next <= FRAME_CNT_W'(FRAME_DEPTH - 2));
+        (frames_next <= (SLOT_W + 1)'(STAGE_FRAMES - 2)) && list_room;
   end
 
   always_ff @(posedge clk) begin
@@ -746,100 +659,26 @@ module gt_write_lane
   assign frame_push = long_active && frame_end;
   assign long_verdict = retire && slot_long[retire_slot];
   assign long_refused = !slot_admit[retire_slot];
-  assign head_frame = frame_entry[frame_rd_ptr];
-  assign second_cells = frame_entry[frame_rd_ptr+1'b1].cells;
-  assign head_decided = (frame_count != '0) && (verdict_count != '0);
-  assign second_accepted = (frame_count >= FRAME_CNT_W'(2)) && (verdict_count >= FRAME_CNT_W'(2)) &&
-      !verdict_release[frame_rd_ptr+1'b1];
 
-  // Release a refused frame from the clock its verdict is at the head
-  assign release_start = !releasing && head_decided && verdict_release[frame_rd_ptr];
-  assign release_active = releasing || release_start;
-  assign release_remaining = releasing ? release_left : head_frame.cells;
-
-  // Retire up to two accepted frames a clock, so the list catches up after a slow release
-  always_comb begin
-    list_pop_count = '0;
-    frame_pop = '0;
-    if (release_active) begin
-      if (release_ready) begin
-        list_pop_count = (FRAME_CELLS_W + 1)'(1);
-        frame_pop = 2'(release_remaining == FRAME_CELLS_W'(1));
-      end
-    end else if (head_decided) begin
-      if (second_accepted) begin
-        list_pop_count = (FRAME_CELLS_W + 1)'(head_frame.cells) +
-            (FRAME_CELLS_W + 1)'(second_cells);
-        frame_pop = 2'd2;
-      end else begin
-        list_pop_count = (FRAME_CELLS_W + 1)'(head_frame.cells);
-        frame_pop = 2'd1;
-      end
-    end
-  end
-
-  assign list_count_next  = list_count + LIST_CNT_W'(list_push) - list_pop_count;
-  assign frame_count_next = frame_count + FRAME_CNT_W'(frame_push) - FRAME_CNT_W'(frame_pop);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      list_wr_ptr    <= '0;
-      list_rd_ptr    <= '0;
-      list_count     <= '0;
-      frame_wr_ptr   <= '0;
-      frame_rd_ptr   <= '0;
-      frame_count    <= '0;
-      verdict_wr_ptr <= '0;
-      verdict_count  <= '0;
-      releasing      <= 1'b0;
-      release_left   <= '0;
-    end else begin
-      if (list_push) begin
-        list_wr_ptr <= list_wr_ptr + 1'b1;
-      end
-      list_rd_ptr <= list_rd_ptr + LIST_PTR_W'(list_pop_count);
-      list_count  <= list_count_next;
-      if (frame_push) begin
-        frame_wr_ptr <= frame_wr_ptr + 1'b1;
-      end
-      frame_rd_ptr <= frame_rd_ptr + FRAME_PTR_W'(frame_pop);
-      frame_count  <= frame_count_next;
-      if (long_verdict) begin
-        verdict_wr_ptr <= verdict_wr_ptr + 1'b1;
-      end
-      verdict_count <= verdict_count + FRAME_CNT_W'(long_verdict) - FRAME_CNT_W'(frame_pop);
-
-      // Step a release
-      if (release_active) begin
-        if (release_ready) begin
-          release_left <= release_remaining - 1'b1;
-          releasing    <= (release_remaining != FRAME_CELLS_W'(1));
-        end else begin
-          release_left <= release_remaining;
-          releasing    <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (list_push) begin
-      list_cell[list_wr_ptr] <= {slot_group, take_row};
-    end
-    if (frame_push) begin
-      frame_entry[frame_wr_ptr] <= '{
-          cells: long_record_final().cells,
-          port: slot_port[long_slot],
-          cls: slot_cls[long_slot]
-      };
-    end
-    if (long_verdict) begin
-      verdict_release[verdict_wr_ptr] <= long_refused;
-    end
-  end
-
-  assign release_valid = release_active;
-  assign release_cell  = list_cell[list_rd_ptr];
-  assign release_acct  = '{kind: ACCT_INFLIGHT, port: head_frame.port, cls: head_frame.cls};
+  gt_write_cell_list #(
+      .LIST_DEPTH (LIST_DEPTH),
+      .FRAME_DEPTH(FRAME_DEPTH)
+  ) u_cell_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .list_push(list_push),
+      .push_cell({slot_group, take_row}),
+      .frame_push(frame_push),
+      .push_cells(long_final.cells),
+      .push_port(slot_port[long_slot]),
+      .push_cls(slot_cls[long_slot]),
+      .long_verdict(long_verdict),
+      .long_refused(long_refused),
+      .has_room(list_room),
+      .release_valid(release_valid),
+      .release_cell(release_cell),
+      .release_acct(release_acct),
+      .release_ready(release_ready)
+  );
 
 endmodule
