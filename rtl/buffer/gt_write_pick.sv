@@ -52,25 +52,24 @@ module gt_write_pick
   logic     [STAGE_FRAMES-1:0]                   short_ready;
   logic     [STAGE_FRAMES-1:0]                   rotated;
   qid_t                                          start_queue;
+  logic     [             3:0]                   next_phase;
+  logic     [  NUM_QUEUES-1:0]                   queue_hit_older;
+  logic     [  NUM_QUEUES-1:0]                   queue_hit;
+  logic                                          start_hit;
+  logic     [STAGE_FRAMES-1:0]                   history_hit;
+  logic     [STAGE_FRAMES-1:0]                   history_hit_next;
   history_t                                      start_history;
 
   // Decide which decided short frames may start in this slot
   always_comb begin
     for (int e = 0; e < STAGE_FRAMES; e++) begin
-      logic in_history;
       logic is_short;
-      in_history = 1'b0;
-      for (int h = 0; h < HISTORY; h++) begin
-        if (slot_history[e].valid[h] && (slot_history[e].phase[h] == slot_phase)) begin
-          in_history = 1'b1;
-        end
-      end
       is_short = slot_last[e] && !slot_long[e];
       fits[e] = (32'(slot_pos) + 32'(slot_beats[e]) <= BEATS_PER_CELL);
-      refused[e] = fits[e] && in_history;
+      refused[e] = fits[e] && history_hit[e];
       short_ready[e] = slot_valid[e] && slot_decided[e] && slot_admit[e] && is_short &&
           !slot_done[e] && fits[e] &&
-          (!in_history || slot_forced[e]);
+          (!history_hit[e] || slot_forced[e]);
     end
   end
 
@@ -92,6 +91,50 @@ module gt_write_pick
   always_comb begin
     start_history.valid = {queue_valid[start_queue][HISTORY-2:0], 1'b1};
     start_history.phase = {queue_phase[start_queue][HISTORY-2:0], slot_phase};
+  end
+
+  // Match every history against the next slot's phase a clock ahead, since the phase only counts
+  // up. The newest entry of a start history is this slot's phase, so it never matches the next.
+  assign next_phase = slot_phase + 1'b1;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_hit_older[q] = 1'b0;
+      for (int h = 0; h < HISTORY - 1; h++) begin
+        if (queue_valid[q][h] && (queue_phase[q][h] == next_phase)) begin
+          queue_hit_older[q] = 1'b1;
+        end
+      end
+      queue_hit[q] = queue_hit_older[q] ||
+          (queue_valid[q][HISTORY-1] && (queue_phase[q][HISTORY-1] == next_phase));
+    end
+  end
+
+  assign start_hit = queue_hit_older[start_queue];
+
+  always_comb begin
+    for (int e = 0; e < STAGE_FRAMES; e++) begin
+      history_hit_next[e] = 1'b0;
+      for (int h = 0; h < HISTORY; h++) begin
+        if (slot_history[e].valid[h] && (slot_history[e].phase[h] == next_phase)) begin
+          history_hit_next[e] = 1'b1;
+        end
+      end
+      if (start_short && slot_decided[e] && (slot_queue[e] == start_queue)) begin
+        history_hit_next[e] = start_hit;
+      end
+    end
+    if (verdict_valid) begin
+      if (start_short && (start_queue == verdict_queue)) begin
+        history_hit_next[verdict_slot] = start_hit;
+      end else begin
+        history_hit_next[verdict_slot] = queue_hit[verdict_queue];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    history_hit <= history_hit_next;
   end
 
   always_ff @(posedge clk) begin
