@@ -153,34 +153,35 @@ module gt_admission_accounts_checker
     end
   end
 
-  // Return the cells of the entries on one account: DetNet on a port, or best effort on a port and
-  // class, or best effort on any port when whole_pool is set
-  function automatic value_t entry_sum(input entry_t [NUM_PIPES-1:0] entries,
-                                       input logic [NUM_PIPES-1:0] taken, input logic detnet,
+  // Add or take the cells of the entries on one account to start: DetNet on a port, best effort on
+  // a port and class, either kind on the whole pool, or best effort on the whole pool
+  function automatic value_t entry_sum(input value_t start, input entry_t [NUM_PIPES-1:0] entries,
+                                       input logic [NUM_PIPES-1:0] taken, input logic take,
+                                       input logic any_kind, input logic detnet,
                                        input logic whole_pool, input logic [PORT_W-1:0] port,
                                        input logic [2:0] index);
     value_t sum;
-    sum = '0;
+    sum = start;
     for (int k = 0; k < NUM_PIPES; k++) begin
-      if (taken[k] && entries[k].valid && (entries[k].detnet == detnet) &&
+      if (taken[k] && entries[k].valid && (any_kind || (entries[k].detnet == detnet)) &&
           (whole_pool || ((entries[k].port == port) && (detnet || (entries[k].index == index))))) begin
-        sum = sum + entries[k].cells;
+        sum = take ? sum - entries[k].cells : sum + entries[k].cells;
       end
     end
     return sum;
   endfunction
 
-  // Return the cells freed from one account
-  function automatic value_t free_sum(input acct_kind_e kind, input logic whole_pool,
-                                      input logic [PORT_W-1:0] port,
+  // Take the cells freed from one account from start
+  function automatic value_t free_sum(input value_t start, input acct_kind_e kind,
+                                      input logic whole_pool, input logic [PORT_W-1:0] port,
                                       input logic [BE_CLASS_W-1:0] cls);
     value_t sum;
-    sum = '0;
+    sum = start;
     for (int src = 0; src < NUM_FREE_SRC; src++) begin
       if (free_valid[src] && (free_acct[src].kind == kind) &&
           (whole_pool || ((free_acct[src].port == port) &&
                           ((kind != ACCT_SHARED) || (free_acct[src].cls == cls))))) begin
-        sum = sum + value_t'(free_cells[src]);
+        sum = sum - value_t'(free_cells[src]);
       end
     end
     return sum;
@@ -190,13 +191,13 @@ module gt_admission_accounts_checker
   always_comb begin
     logic [NUM_PIPES-1:0] every;
     every = '1;
-    charge_inflight = entry_sum(request, every, 1'b1, 1'b1, '0, '0) +
-        entry_sum(request, every, 1'b0, 1'b1, '0, '0);
-    charge_shared = entry_sum(request, every, 1'b0, 1'b1, '0, '0);
+    charge_inflight = entry_sum('0, request, every, 1'b0, 1'b1, 1'b0, 1'b1, '0, '0);
+    charge_shared = entry_sum('0, request, every, 1'b0, 1'b0, 1'b0, 1'b1, '0, '0);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      charge_reserve[p] = entry_sum(request, every, 1'b1, 1'b0, PORT_W'(p), '0);
+      charge_reserve[p] = entry_sum('0, request, every, 1'b0, 1'b0, 1'b1, 1'b0, PORT_W'(p), '0);
       for (int b = 0; b < NUM_BE_CLASSES; b++) begin
-        charge_class[p][b] = entry_sum(request, every, 1'b0, 1'b0, PORT_W'(p), 3'(b));
+        charge_class[p][b] = entry_sum('0, request, every, 1'b0, 1'b0, 1'b0, 1'b0, PORT_W'(p),
+                                       3'(b));
       end
     end
   end
@@ -211,22 +212,24 @@ module gt_admission_accounts_checker
     for (int k = 0; k < NUM_PIPES; k++) begin
       event_inflight = event_inflight + value_t'(alloc_cells[k]);
     end
-    event_inflight = event_inflight - free_sum(ACCT_INFLIGHT, 1'b1, '0, '0) +
-        entry_sum(excess, every, 1'b1, 1'b1, '0, '0) + entry_sum(excess, every, 1'b0, 1'b1, '0, '0);
-    event_shared = '0 - free_sum(ACCT_SHARED, 1'b1, '0, '0) -
-        ((reclaim_move && move_from_shared) ? move_value : '0) -
-        entry_sum(excess, every, 1'b0, 1'b1, '0, '0);
+    event_inflight = entry_sum(free_sum(event_inflight, ACCT_INFLIGHT, 1'b1, '0, '0), excess, every,
+                               1'b0, 1'b1, 1'b0, 1'b1, '0, '0);
+    event_shared = free_sum('0, ACCT_SHARED, 1'b1, '0, '0) -
+        ((reclaim_move && move_from_shared) ? move_value : '0);
+    event_shared = entry_sum(event_shared, excess, every, 1'b1, 1'b0, 1'b0, 1'b1, '0, '0);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      event_reserve[p] = '0 - free_sum(ACCT_RESERVE, 1'b0, PORT_W'(p), '0) -
-          ((reclaim_move && !move_from_shared && (move_port == PORT_W'(p))) ? move_value : '0) -
-          entry_sum(excess, every, 1'b1, 1'b0, PORT_W'(p), '0);
-      event_reclaim[p] = '0 - free_sum(ACCT_RECLAIM, 1'b0, PORT_W'(p), '0) +
+      event_reserve[p] = free_sum('0, ACCT_RESERVE, 1'b0, PORT_W'(p), '0) -
+          ((reclaim_move && !move_from_shared && (move_port == PORT_W'(p))) ? move_value : '0);
+      event_reserve[p] = entry_sum(event_reserve[p], excess, every, 1'b1, 1'b0, 1'b1, 1'b0,
+                                   PORT_W'(p), '0);
+      event_reclaim[p] = free_sum('0, ACCT_RECLAIM, 1'b0, PORT_W'(p), '0) +
           ((reclaim_move && (move_port == PORT_W'(p))) ? move_value : '0);
       for (int b = 0; b < NUM_BE_CLASSES; b++) begin
-        event_class[p][b] = '0 - free_sum(ACCT_SHARED, 1'b0, PORT_W'(p), BE_CLASS_W'(b)) -
+        event_class[p][b] = free_sum('0, ACCT_SHARED, 1'b0, PORT_W'(p), BE_CLASS_W'(b)) -
             ((reclaim_move && move_from_shared && (move_port == PORT_W'(p)) &&
-              (move_cls == BE_CLASS_W'(b))) ? move_value : '0) -
-            entry_sum(excess, every, 1'b0, 1'b0, PORT_W'(p), 3'(b));
+              (move_cls == BE_CLASS_W'(b))) ? move_value : '0);
+        event_class[p][b] = entry_sum(event_class[p][b], excess, every, 1'b1, 1'b0, 1'b0, 1'b0,
+                                      PORT_W'(p), 3'(b));
       end
     end
   end
@@ -274,22 +277,23 @@ module gt_admission_accounts_checker
     refused = ~admit_valid;
 
     inflight_d = inflight_q - charge_inflight_q +
-        (entry_sum(verdict_q, refused, 1'b1, 1'b1, '0, '0) +
-         entry_sum(verdict_q, refused, 1'b0, 1'b1, '0, '0)) + event_inflight_q;
+        entry_sum('0, verdict_q, refused, 1'b0, 1'b1, 1'b0, 1'b1, '0, '0) + event_inflight_q;
     shared_d = shared_q + charge_shared_q +
         ((move_req && !move_to_reclaim) ? move_value : '0) -
-        entry_sum(verdict_q, refused, 1'b0, 1'b1, '0, '0) + event_shared_q -
+        entry_sum('0, verdict_q, refused, 1'b0, 1'b0, 1'b0, 1'b1, '0, '0) + event_shared_q -
         ((demote_q && move_deny) ? move_cells_q : '0);
     for (int p = 0; p < NUM_PORTS; p++) begin
       reserve_d[p] = reserve_q[p] + charge_reserve_q[p] -
-          entry_sum(verdict_q, refused, 1'b1, 1'b0, PORT_W'(p), '0) + event_reserve_q[p] -
+          entry_sum('0, verdict_q, refused, 1'b0, 1'b0, 1'b1, 1'b0, PORT_W'(p), '0) +
+          event_reserve_q[p] -
           ((demote_q && move_grant && (move_port_q == PORT_W'(p))) ? move_cells_q : '0);
       reclaim_d[p] = reclaim_q[p] + event_reclaim_q[p];
       for (int b = 0; b < NUM_BE_CLASSES; b++) begin
         class_d[p][b] = class_q[p][b] + charge_class_q[p][b] +
             ((move_req && !move_to_reclaim && (move_port == PORT_W'(p)) &&
               (move_cls == BE_CLASS_W'(b))) ? move_value : '0) -
-            entry_sum(verdict_q, refused, 1'b0, 1'b0, PORT_W'(p), 3'(b)) + event_class_q[p][b] -
+            entry_sum('0, verdict_q, refused, 1'b0, 1'b0, 1'b0, 1'b0, PORT_W'(p), 3'(b)) +
+            event_class_q[p][b] -
             ((demote_q && move_deny && (move_port_q == PORT_W'(p)) &&
               (move_cls_q == BE_CLASS_W'(b))) ? move_cells_q : '0);
       end
