@@ -2245,6 +2245,32 @@ module tb_regs;
     check(irq == 0, "irq after reset");
   endtask
 
+  // Test 10: health stays set from a double-bit descriptor-block error until reset
+  task automatic test_health();
+    int cycle;
+    wait_init();
+    expect_reg(A_HEALTH, '1, 0, "HEALTH after reset");
+
+    // Send frames of one cycle queue through a block with a double-bit error
+    setup_ports(4, 10000, 0, 3);
+    for (int b = 0; b < 2; b++) write_entry(b, 0, 0, 32'h3FFF_0001, 32'h00FF_FFFF);
+    clear_traffic_counts();
+    drive_enable = 1;
+    $display("tb_regs: double-bit error in a descriptor block, clock %0d", clock);
+    write_ok(A_INJECT, 32'h17);
+    send_block_frames(40, 1300, cycle);
+    expect_reg(A_HEALTH, '1, 32'h1, "HEALTH after a double-bit block error");
+
+    // Clear the error cause, then check that only reset clears the health
+    write_ok(A_ERROR_STATUS, 32'hF);
+    wait_clocks(100);
+    expect_reg(A_HEALTH, '1, 32'h1, "HEALTH after clearing the error cause");
+    $display("tb_regs: reset after the error, clock %0d", clock);
+    reset_dut(8);
+    wait_init();
+    expect_reg(A_HEALTH, '1, 0, "HEALTH after reset");
+  endtask
+
   // Test 9: reset during initialization and with responses held
   task automatic test_reset_held();
     bit [31:0] value;
@@ -2342,6 +2368,7 @@ module tb_regs;
       "regs_occupancy": test_occupancy();
       "regs_errors": test_errors();
       "regs_reset_held": test_reset_held();
+      "regs_health": test_health();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
