@@ -552,6 +552,10 @@ The bound checker asserts these in every simulation, and the formal proofs
        sources never free one cell on the same clock, and the free counts
        plus the cells reported held equal ``BUF_CELLS``.
      - ``a_take_once``, ``a_free_once``, ``a_cells_conserved``
+   * - A write lane matches each decided frame's history against the next
+       slot's phase a clock ahead, and the match equals the one taken
+       against the slot's own phase.
+     - ``a_history_hit``
 
 The ownership of cells across the write lanes, read lanes and reclaim walker
 is checked in simulation only. No proof of the whole unit has been run.

@@ -28,6 +28,7 @@ rtl/checkers/gt_header_rewriter_checker.sv
 
 // Buffer manager
 rtl/checkers/gt_buffer_manager_checker.sv
+rtl/checkers/gt_write_pick_checker.sv
 
 // Top
 rtl/checkers/gt_tcqf_top_checker.sv

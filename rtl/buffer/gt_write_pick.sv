@@ -133,6 +133,8 @@ module gt_write_pick
     end
   end
 
+  // The match is not reset. It is wrong for one clock after reset, when the phase restarts, and
+  // that is harmless because no frame is decided then.
   always_ff @(posedge clk) begin
     history_hit <= history_hit_next;
   end
