@@ -28,8 +28,10 @@ fi
 vseed=$seed
 [ "$seed" = 0 ] && vseed=1
 echo "coverage run of $top, seed $seed" >>"$log"
+# Keep running past an error, as the regression simulator does, so that a
+# known failure still measures the whole test
 "$binary" +verilator+seed+"$vseed" +verilator+rand+reset+2 \
-  +verilator+coverage+file+"$work/coverage.dat" \
+  +verilator+error+limit+1000000 +verilator+coverage+file+"$work/coverage.dat" \
   +seed="$seed" "$@" >>"$log" 2>&1
 status=$?
 [ "$status" -ne 0 ] && status=1
