@@ -938,13 +938,21 @@ The testbench is made of these parts:
        and then a read response, is held by ``bready`` or ``rready`` low:
        the reset monitor sees every valid and ready low, and the first-clock
        access gets its own response.
+   * - ``regs_flow_tables``
+     - Flows 0, 1 and the last of every pipe: both contracts of both banks
+       and the binding read 0 after initialization, and read back what was
+       written after word 0, word 1 and binding writes. Word 1 and binding
+       writes and every read answer in 5 or 6 clocks without PE traffic,
+       and a word 0 write in 3. Word 0 staging is shared across pipes.
+       Bindings past the last flow and the unused parts of each pipe's range
+       answer SLVERR with 0. Reset restores every picked flow.
 
 You run one test with ``make test TESTS=regs_irq``, and each takes under a
 minute in the simulator. The testbench also builds under Verilator for
 coverage.
 
 The interface page leaves some points open, and the testbench does not check
-them: the addresses of the flow tables in the default build, the write
+them: the write
 latency of a counter (the writes take the counter's read latency), the value
 a peak reads after a clearing read while its queue is still occupied, and
 the drop reason under which an aborted frame is counted. Every counter stays

@@ -2300,6 +2300,104 @@ module tb_regs;
     axil_rules = 0;
   endtask
 
+  // Flow tables of the PE regulators
+  function automatic bit [19:0] flow_word(int pipe, int bank, int flow, int word);
+    return 20'h40000 + 20'(32'h10000 * pipe + 32'h2000 * bank + 8 * flow + 4 * word);
+  endfunction
+
+  function automatic bit [19:0] flow_binding(int pipe, int flow);
+    return 20'h44000 + 20'(32'h10000 * pipe + 4 * flow);
+  endfunction
+
+  task automatic expect_access(bit write, bit [19:0] addr, bit [31:0] data, bit [1:0] want_resp, int lat_min,
+                               int lat_max, output bit [31:0] value);
+    bit [1:0] resp;
+    int latency;
+    if (write) axil_write_full(addr, data, 4'hF, 0, resp, latency);
+    else axil_read_full(addr, 0, value, resp, latency);
+    check(resp == want_resp && (want_resp != OKAY || (latency >= lat_min && latency <= lat_max)),
+          $sformatf("%s of 0x%05h answered %0d after %0d clocks", write ? "write" : "read", addr, resp, latency));
+  endtask
+
+  // Test 10: flow tables, their staging, bindings and range
+  task automatic test_flow_tables();
+    bit [31:0] value;
+    int flows = FLOWS_PER_PIPE;
+    int picks[3] = '{0, 1, FLOWS_PER_PIPE - 1};
+    wait_init();
+
+    // Contracts and bindings after initialization
+    $display("tb_regs: flow tables after initialization, clock %0d", clock);
+    for (int q = 0; q < 4; q++)
+      foreach (picks[i]) begin
+        for (int b = 0; b < 2; b++)
+          for (int w = 0; w < 2; w++) begin
+            expect_access(0, flow_word(q, b, picks[i], w), 0, OKAY, 5, 6, value);
+            check(value == 0, $sformatf("pipe %0d bank %0d flow %0d word %0d reads 0x%08h after reset", q, b,
+                                        picks[i], w, value));
+          end
+        expect_access(0, flow_binding(q, picks[i]), 0, OKAY, 5, 6, value);
+        check(value == 0, $sformatf("pipe %0d flow %0d bound to port %0d after reset", q, picks[i], value));
+      end
+
+    // Write and read back every picked entry, word 0 staged
+    $display("tb_regs: flow table writes, clock %0d", clock);
+    for (int q = 0; q < 4; q++)
+      foreach (picks[i])
+        for (int b = 0; b < 2; b++) begin
+          expect_access(1, flow_word(q, b, picks[i], 0), pattern_of(flow_word(q, b, picks[i], 0), 3), OKAY,
+                        LAT_REG_WRITE, LAT_REG_WRITE, value);
+          expect_access(1, flow_word(q, b, picks[i], 1), pattern_of(flow_word(q, b, picks[i], 1), 3), OKAY, 5, 6,
+                        value);
+          expect_access(1, flow_binding(q, picks[i]), 32'(q + i + b), OKAY, 5, 6, value);
+        end
+    for (int q = 0; q < 4; q++)
+      foreach (picks[i]) begin
+        for (int b = 0; b < 2; b++) begin
+          expect_access(0, flow_word(q, b, picks[i], 0), 0, OKAY, 5, 6, value);
+          check(value == (pattern_of(flow_word(q, b, picks[i], 0), 3) & 32'h3FFF),
+                $sformatf("pipe %0d bank %0d flow %0d cell contract reads 0x%08h", q, b, picks[i], value));
+          expect_access(0, flow_word(q, b, picks[i], 1), 0, OKAY, 5, 6, value);
+          check(value == (pattern_of(flow_word(q, b, picks[i], 1), 3) & 32'hFF_FFFF),
+                $sformatf("pipe %0d bank %0d flow %0d byte contract reads 0x%08h", q, b, picks[i], value));
+        end
+        expect_access(0, flow_binding(q, picks[i]), 0, OKAY, 5, 6, value);
+        check(value == ((q + i + 1) & 3), $sformatf("pipe %0d flow %0d bound to port %0d", q, picks[i], value));
+      end
+
+    // The staging register is shared by every flow of every pipe
+    expect_access(1, flow_word(1, 0, 5, 0), 32'h0000_1111, OKAY, LAT_REG_WRITE, LAT_REG_WRITE, value);
+    expect_access(1, flow_word(3, 1, 9, 0), 32'h0000_2222, OKAY, LAT_REG_WRITE, LAT_REG_WRITE, value);
+    expect_access(1, flow_word(1, 0, 5, 1), 32'h0003_3333, OKAY, 5, 6, value);
+    expect_access(0, flow_word(1, 0, 5, 0), 0, OKAY, 5, 6, value);
+    check(value == 32'h2222, $sformatf("contract written after two staging writes reads 0x%08h", value));
+    expect_access(0, flow_word(3, 1, 9, 1), 0, OKAY, 5, 6, value);
+    check(value == 0, $sformatf("flow whose word 0 was staged but not committed reads 0x%08h", value));
+
+    // Bindings past the last flow and the rest of the range answer SLVERR
+    $display("tb_regs: flow table range, clock %0d", clock);
+    for (int q = 0; q < 4; q++) begin
+      bit [19:0] outside[3] = '{flow_binding(q, flows), 20'h46000 + 20'(32'h10000 * q),
+                                20'h4FFFC + 20'(32'h10000 * q)};
+      foreach (outside[k]) begin
+        expect_access(1, outside[k], 32'hFFFF_FFFF, SLVERR, 0, 0, value);
+        expect_access(0, outside[k], 0, SLVERR, 0, 0, value);
+        check(value == 0, $sformatf("unlisted flow address 0x%05h reads 0x%08h", outside[k], value));
+      end
+    end
+
+    // Reset returns every flow to its initial contracts and binding
+    reset_dut(8);
+    wait_init();
+    for (int q = 0; q < 4; q++)
+      foreach (picks[i]) begin
+        expect_access(0, flow_word(q, 1, picks[i], 1), 0, OKAY, 5, 6, value);
+        check(value == 0, $sformatf("pipe %0d flow %0d byte contract 0x%08h after reset", q, picks[i], value));
+        expect_access(0, flow_binding(q, picks[i]), 0, OKAY, 5, 6, value);
+        check(value == 0, $sformatf("pipe %0d flow %0d binding %0d after reset", q, picks[i], value));
+      end
+  endtask
+
   // Test selection
   initial begin
     rst_n = 0;
@@ -2342,6 +2440,7 @@ module tb_regs;
       "regs_occupancy": test_occupancy();
       "regs_errors": test_errors();
       "regs_reset_held": test_reset_held();
+      "regs_flow_tables": test_flow_tables();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
