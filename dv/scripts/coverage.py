@@ -28,14 +28,16 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 FLIST = [sys.executable, os.path.join(HERE, "flist.py")]
 HOOK = os.path.join(HERE, "coverage_hook.sh")
 SHIPPED_LISTS = ["rtl/gt_tcqf.f", "rtl/gt_tcqf_mpls.f"]
-# Modules are not inlined, so that every instance of a unit shares its code,
-# and the model is compiled without optimization, which builds several times
-# faster than the default -Os. Output groups are off, because with one build
-# job Verilator would join the whole model into one file of over 100 MB.
+# Modules are not inlined, so that every instance of a unit shares its code.
+# The model is compiled at -O1, which builds in about half the time of the
+# default -Os; at -O0 the top-level tests ran about ten times slower than in
+# the regression simulator, which cost more than the build saved. Output
+# groups are off, because with one build job Verilator would join the whole
+# model into one file of over 100 MB.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
              "--x-assign", "unique", "--x-initial", "unique",
              "--coverage-line", "--coverage-user", "-fno-inline",
-             "-j", "1", "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=-O0"]
+             "-j", "1", "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=-O1"]
 COVER_MODULE = "dv/coverage/gt_tb_cover.sv"
 PASSED = re.compile(r"^TEST PASSED checks=[1-9]", re.M)
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
