@@ -2223,7 +2223,9 @@ module tb_regs;
     expect_counter(A_CNT_ECC_FATAL, 1, "pointer errors after a double-bit block error");
     check(irq == 1, "irq low after a double-bit block error");
     $display("tb_regs: %0d of 40 frames left after a double-bit block error", egress_count[0]);
-    check(egress_count[0] == 8, $sformatf("%0d frames left, expected the 8 of the head block", egress_count[0]));
+    check(egress_count[0] == 16,
+          $sformatf("%0d frames left, expected the 16 of the head block and its first chained block",
+                    egress_count[0]));
     for (int k = 0; k < egress_frames[0].size(); k++) begin
       tb_frame frame = egress_frames[0][k];
       check({frame.data[8], frame.data[9], frame.data[10], frame.data[11]} == 32'(1200 + k),
