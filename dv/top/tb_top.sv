@@ -384,9 +384,9 @@ module tb_top;
     for (int i = 0; i < 4; i++) npu[i].phase_zero = clock + 1;
   endfunction
 
-  // Write placement of the buffer: 1 for short frames staged until their verdict
+  // Write placement of the buffer: 1 (the default) for short frames staged until their verdict
   function automatic bit staged_placement();
-    int staged = 0;
+    int staged = 1;
     void'($value$plusargs("STAGED_PLACEMENT=%d", staged));
     return staged != 0;
   endfunction
