@@ -1,12 +1,15 @@
 [tasks]
-accounts
+accounts_base
+accounts_step
 
 [options]
-mode prove
-depth 10
+accounts_base: mode bmc
+accounts_step: mode prove
+depth 8
 
 [engines]
-smtbmc yices
+accounts_base: smtbmc bitwuzla
+accounts_step: smtbmc --induction bitwuzla
 
 [script]
 read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv

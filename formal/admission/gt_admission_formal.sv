@@ -3,7 +3,9 @@
 // Every input of admission is a free input of the harness. The harness only holds reset for the
 // first clocks and keeps stream lengths within the frame limit. The bound ledger checker asserts
 // that every account equals the cells charged, refunded, corrected at enqueue, freed and moved on
-// the interfaces.
+// the interfaces. The proof is a k-induction of depth 8: accounts_base checks the first 8 clocks
+// from reset and accounts_step the induction step. The enqueue ring and the placement record FIFOs
+// are replaced by one-word stand-ins, so an enqueue takes any record and the last word written.
 module gt_admission_formal
   import gt_pkg::*;
 (
