@@ -1082,6 +1082,17 @@ cores.
        leave the queue or the slot exactly at their place in list order,
        exactly once, and never share a place (``k4_order``).
      - 10 s (counts), 45 s (order)
+   * - ``gt_admission``
+     - The formal build (``GT_FORMAL_BUILD``): 16 cells and accounts of 7
+       bits. The enqueue ring and the placement record FIFOs are one-word
+       stand-ins.
+     - Every account (in flight, reserve, shared pool, class, reclaim)
+       equals a ledger of the cells charged at the check, refunded at a
+       refusal, corrected at the enqueue, allocated, freed and moved on the
+       unit's interfaces. Only a charged request is admitted, and every
+       demotion gets exactly one answer. k-induction of depth 8
+       (``accounts_base``, ``accounts_step``).
+     - Not decided, see below
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1119,6 +1130,25 @@ script proves copies of the common and queue manager packages in which the
 descriptor, the block size and the counts are small. The order property did
 not finish unbounded in 15 minutes, and six clocks do not reach a block read
 back from the store, so that path rests on the simulation checks.
+
+The admission proof drives every input of ``gt_admission`` from a free
+input of its harness, holds reset for the first three clocks and keeps
+stream lengths within the frame limit. The enqueue ring is replaced by one
+word that returns the last word written, and each placement record FIFO by
+one entry fed from free inputs. Every ring word is built from one decision,
+so an enqueue still pairs a queue, a length and its charge, and a record
+can carry any placed cell count at any enqueue. The ledger is the bound
+checker ``gt_admission_accounts_checker``, which follows the timing of the
+admission specification (Charges and refunds, Account moves) and runs in
+every simulation that contains admission (``a_inflight_ledger``,
+``a_reserve_ledger``, ``a_shared_ledger``, ``a_class_ledger``,
+``a_reclaim_ledger``, ``a_admit_charged``, ``a_demotion_answered``). The
+accounts are compared modulo 2 to the power of the account width.
+
+The admission proof is not decided yet. Its base case does not finish at
+step 5, the first clock at which frees and moves reach the class accounts.
+Both tasks are in ``make formal``, so the target fails until they finish
+within its time limit.
 
 The free lists and the bank rotation of the buffer manager are not proved.
 Their sizes come from the package (4,096 rows a group), with no parameter
