@@ -42,7 +42,7 @@ Output                   Width              Meaning
 ``peak_valid[4]``        1                  Event, a clock late: a cycle queue was detached
 ``peak_cycle[4]``        3                  Cycle queue of that event
 ``peak_cells[4]``        15                 Largest ``queue_cells`` since its last detach
-``stale_drop_valid[4]``  1                  Event: a head was removed with ``DEQ_DROP``
+``stale_drop_valid[4]``  1                  Event, a clock late: a head left by ``DEQ_DROP``
 ``stale_drop_bytes[4]``  14                 Length of that frame
 ``list_drop_valid``      1                  Event: a detached list went to the drop queue
 ``list_drop_port``       2                  Its port

@@ -101,6 +101,7 @@ module gt_queue_manager
   logic        [      NUM_PORTS-1:0]                                   deq_valid_q;
   logic        [      NUM_PORTS-1:0][         QIDX_W-1:0]              deq_queue_q;
   deq_op_e     [      NUM_PORTS-1:0]                                   deq_op_q;
+  logic        [      NUM_PORTS-1:0][QUEUES_PER_PORT-1:0]              deq_hit_q;
 
   // Dequeue results
   logic        [      NUM_PORTS-1:0]                                   deq_fire;
@@ -234,6 +235,17 @@ module gt_queue_manager
       deq_queue_q[p] <= port_if[p].deq_queue;
       deq_op_q[p]    <= port_if[p].deq_op;
     end
+
+    // Decode the dequeued queue before the register, so no queue select reaches a list
+    for (genvar i = 0; i < QUEUES_PER_PORT; i++) begin : g_hit
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          deq_hit_q[p][i] <= 1'b0;
+        end else begin
+          deq_hit_q[p][i] <= port_if[p].deq_valid && (port_if[p].deq_queue == QIDX_W'(i));
+        end
+      end
+    end
   end
 
   // Apply dequeues and send dropped or demoted heads to the internal queues
@@ -245,8 +257,19 @@ module gt_queue_manager
     assign redirect_stale[p] = (deq_op_q[p] == DEQ_DEMOTE);
     assign drop_new[p] = (deq_fire[p] && (deq_op_q[p] == DEQ_DROP)) ?
         COUNT_W'(deq_desc[p].cells) : '0;
-    assign stale_drop_valid[p] = deq_fire[p] && (deq_op_q[p] == DEQ_DROP);
-    assign stale_drop_bytes[p] = deq_desc[p].length;
+
+    // Report a dropped head a clock late, its queue select would otherwise reach the port
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stale_drop_valid[p] <= 1'b0;
+      end else begin
+        stale_drop_valid[p] <= deq_fire[p] && (deq_op_q[p] == DEQ_DROP);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      stale_drop_bytes[p] <= deq_desc[p].length;
+    end
   end
 
   // Route lanes and pops to every list
@@ -288,7 +311,7 @@ module gt_queue_manager
 
       // Pop the scheduler's dequeues and the reclaim engine's takes
       if (i < QUEUES_PER_PORT) begin : g_pop_visible
-        assign pop_count[L] = POP_W'(deq_fire[p] && (deq_queue_q[p] == QIDX_W'(i)));
+        assign pop_count[L] = POP_W'(deq_hit_q[p][i] && (head_avail[L] != '0));
       end else if (i == DROP_INDEX) begin : g_pop_drop
         assign pop_count[L] = POP_W'(reclaim_grant[p]);
       end else begin : g_pop_stale
