@@ -133,11 +133,11 @@ queues are dequeued with ``DEQ_SEND``.
 
 ``nonempty[i]`` is high on every clock on which queue i holds a frame, and
 low on every other clock. The frames a queue holds are counted from its
-requests: an enqueue counts from its clock t + 2, a dequeue removes its frame
-from clock t + 2, a detach empties the queue on the clock it moves, and a
-merged descriptor counts from the clock after it is placed. This holds through
-block read-back, detach and merge, and the checker asserts it against a frame
-count of its own.
+requests: an enqueue counts from its clock t + 2, a dequeue removes its
+frame from clock t + 2, a detach empties the queue on the clock it moves,
+and a merged descriptor counts from the clock after it is placed. This holds
+through block read-back, detach and merge, within the read limit given under
+Limits, and the checker asserts it against a frame count of its own.
 
 When the head block empties, the prefetched next block takes its place in
 the same clock. A queue requests a block RAM read for its next block as soon
@@ -149,10 +149,11 @@ addresses the RAM on the next clock, the word is registered as it leaves the
 RAM and decoded on the clock after, and the block joins its list four clocks
 after the grant, on the clock the head may take it. The read must therefore
 be granted within 10 clocks of the request, before eight dequeues at least
-two clocks apart have emptied the head. A block that is still in the write-back buffer is read from
-there, with the same timing. Reads are granted one a clock in three tiers,
-each in round-robin order: visible queues whose head holds four descriptors
-or fewer, then other visible queues, then the drop, stale and slot lists.
+two clocks apart have emptied the head. A block that is still in the
+write-back buffer is read from there, with the same timing. Reads are
+granted one a clock in three tiers, each in round-robin order: visible
+queues whose head holds four descriptors or fewer, then other visible
+queues, then the drop, stale and slot lists.
 
 Flush, detach and demotion
 --------------------------
@@ -347,13 +348,13 @@ allow. It brings every visible queue to a full head, a loaded next block and
 seven descriptors in its active block, and every drop queue to the same
 shape with reclaim held. Then on every clock each enqueue lane closes an
 active block or makes a waiting block urgent, and every port drops a head
-into its drop queue. The write-back buffer peaks at 40 blocks
-(``make test TESTS=qm_wb_worst``), and the checker asserts on every clock
-that it never holds more than 76. The free buffer has as many entries as the write-back buffer. A take
-moves one block from it to the write-back buffer, and every RAM write is
-matched by a refill on the same clock, so once it has filled after reset the
-free buffer holds at least as many blocks as the write-back buffer has room
-for.
+into its drop queue. The write-back buffer peaks at 40 blocks (``make test
+TESTS=qm_wb_worst``), and the checker asserts on every clock that it never
+holds more than 76. The free buffer has as many entries as the write-back
+buffer. A take moves one block from it to the write-back buffer, and every
+RAM write is matched by a refill on the same clock, so once it has filled
+after reset the free buffer holds at least as many blocks as the write-back
+buffer has room for.
 
 Errors
 ------
