@@ -511,8 +511,12 @@ Rewriter timing
 The rewriter is a five-stage pipeline followed by a two-entry output buffer.
 The pipeline advances as a whole while the buffer holds fewer than two beats,
 so ``rd.ready`` depends on registered state only and ``mac.tready`` drives
-nothing but the buffer. A beat taken from the read lane reaches
-``mac.tvalid`` 6 clocks later. The read lane must present a frame's beats on
+nothing but the buffer. The buffer keeps its oldest beat in the register that
+drives ``mac.tvalid``, ``mac.tdata``, ``mac.tkeep``, ``mac.tlast`` and
+``mac.tuser``, and reloads it from its second entry only when it is full.
+Every MAC output therefore comes straight from a flop (``mac.tvalid`` is also
+held low while ``rst_n`` is low), and no path runs from ``mac.tready`` to an
+output. A beat taken from the read lane reaches ``mac.tvalid`` 6 clocks later. The read lane must present a frame's beats on
 consecutive clocks once its first beat is valid, and the rewriter then
 presents them to the MAC on consecutive clocks as long as ``mac.tready`` is
 high. After a forward PTP step the four stages in front of the last one stop

@@ -19,7 +19,8 @@ module gt_header_rewriter_checker
     input logic                  mac_tlast,
     input logic                  mac_abort,
     input logic                  check_hold,
-    input logic                  enter_check
+    input logic                  enter_check,
+    input logic     [       1:0] buffer_count
 );
 
   logic rd_take;
@@ -67,6 +68,15 @@ module gt_header_rewriter_checker
   assert property (@(posedge clk) disable iff (!rst_n) mac_tvalid && mac_abort |-> mac_tlast)
   else $error("abort flag on a beat that is not the last");
 
+  // Output buffer holds at most two beats and shows one whenever it holds any
+  a_buffer_count :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_count <= 2'd2)
+  else $error("output buffer count %0d over its depth", buffer_count);
+
+  a_buffer_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) mac_tvalid == (buffer_count != 2'd0))
+  else $error("MAC valid disagrees with the output buffer count %0d", buffer_count);
+
   // Nothing leaves in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !rd_ready)
@@ -86,21 +96,22 @@ module gt_header_rewriter_checker
 endmodule
 
 bind gt_header_rewriter gt_header_rewriter_checker u_gt_header_rewriter_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rd_valid   (rd.valid),
-    .rd_ready   (rd.ready),
-    .rd_last    (rd.last),
-    .rd_rewrite (rd.meta.rewrite),
-    .in_frame   (in_frame),
-    .log_valid  (depart.log_valid),
-    .log_rewrite(depart.log_entry.rewrite),
-    .mac_tvalid (mac.tvalid),
-    .mac_tready (mac.tready),
-    .mac_tdata  (mac.tdata),
-    .mac_tkeep  (mac.tkeep),
-    .mac_tlast  (mac.tlast),
-    .mac_abort  (mac.tuser[0]),
-    .check_hold (check_hold_q),
-    .enter_check(enter_first && stage[LAST-1].entry.check)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rd_valid    (rd.valid),
+    .rd_ready    (rd.ready),
+    .rd_last     (rd.last),
+    .rd_rewrite  (rd.meta.rewrite),
+    .in_frame    (in_frame),
+    .log_valid   (depart.log_valid),
+    .log_rewrite (depart.log_entry.rewrite),
+    .mac_tvalid  (mac.tvalid),
+    .mac_tready  (mac.tready),
+    .mac_tdata   (mac.tdata),
+    .mac_tkeep   (mac.tkeep),
+    .mac_tlast   (mac.tlast),
+    .mac_abort   (mac.tuser[0]),
+    .check_hold  (check_hold_q),
+    .enter_check (enter_first && stage[LAST-1].entry.check),
+    .buffer_count(skid_count)
 );

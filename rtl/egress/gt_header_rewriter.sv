@@ -46,6 +46,7 @@ module gt_header_rewriter
     logic [KEEP_W-1:0]  keep;
     logic               last;
     logic               first;
+    logic               abort_flag;
     logic               data_abort;
     logic               time_abort;
     logic [MODEL_W-1:0] wire_time;
@@ -85,9 +86,13 @@ module gt_header_rewriter
   // Output buffer
   out_beat_t                           skid_in;
   out_beat_t                           skid_out;
+  out_beat_t                           skid_spare;
   logic                                skid_push;
   logic                                skid_push_ready;
+  logic                                skid_full;
   logic        [     COUNT_W-1:0]      skid_count;
+  logic        [     COUNT_W-1:0]      skid_count_next;
+  logic                                skid_valid_q;
   logic                                taken_valid_q;
   logic        [     MODEL_W-1:0]      taken_wire_q;
   logic        [       MODEL_W:0]      end_estimate;
@@ -355,6 +360,8 @@ module gt_header_rewriter
   end
 
   // Hand beats to the MAC through a two-entry buffer, so MAC ready never reaches the pipeline
+  assign skid_full = (skid_count == COUNT_W'(SKID_DEPTH));
+  assign skid_push_ready = rst_n && !skid_full;
   assign skid_push = advance && stage_valid[LAST] && !out_drop && skid_push_ready;
 
   always_comb begin
@@ -365,34 +372,57 @@ module gt_header_rewriter
     skid_in.first      = stage[LAST].first;
     skid_in.data_abort = stage[LAST].last && out_abort;
     skid_in.time_abort = stage[LAST].last && out_time_abort;
+    skid_in.abort_flag = skid_in.data_abort || skid_in.time_abort;
     skid_in.wire_time  = stage[LAST].entry.wire_time;
     skid_in.rewrite    = stage[LAST].entry.rewrite;
     skid_in.length     = stage[LAST].entry.length;
     skid_in.step_gen   = stage[LAST].entry.step_gen;
   end
 
-  gt_fifo #(
-      .WIDTH($bits(out_beat_t)),
-      .DEPTH(SKID_DEPTH)
-  ) u_output_buffer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(skid_push),
-      .push_ready(skid_push_ready),
-      .push_data (skid_in),
-      .pop_valid (mac.tvalid),
-      .pop_ready (mac.tready),
-      .pop_data  (skid_out),
-      .count     (skid_count)
-  );
+  // Count the beats held
+  always_comb begin
+    skid_count_next = skid_count;
+    if (skid_push && !mac_take) begin
+      skid_count_next = skid_count + 1'b1;
+    end else if (mac_take && !skid_push) begin
+      skid_count_next = skid_count - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_count   <= '0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      skid_count   <= skid_count_next;
+      skid_valid_q <= (skid_count_next != '0);
+    end
+  end
+
+  // Keep the head beat in the register that drives the MAC. The head reloads from the spare
+  // only when the buffer is full, so the select is registered and MAC ready only enables it.
+  always_ff @(posedge clk) begin
+    if (mac_take || !skid_valid_q) begin
+      skid_out <= skid_full ? skid_spare : skid_in;
+    end
+  end
+
+  // Park a beat behind the head. When the MAC takes the head on the same clock the spare copy
+  // is simply not counted, which keeps MAC ready off this enable.
+  always_ff @(posedge clk) begin
+    if (skid_push && (skid_count == COUNT_W'(1))) begin
+      skid_spare <= skid_in;
+    end
+  end
 
   // Drive the MAC stream
-  assign mac.tdata = skid_out.data;
-  assign mac.tkeep = skid_out.keep;
-  assign mac.tlast = skid_out.last;
+  assign mac.tvalid = rst_n && skid_valid_q;
+  assign mac.tdata  = skid_out.data;
+  assign mac.tkeep  = skid_out.keep;
+  assign mac.tlast  = skid_out.last;
   always_comb begin
     mac.tuser    = '0;
-    mac.tuser[0] = skid_out.data_abort || skid_out.time_abort;
+    mac.tuser[0] = skid_out.abort_flag;
   end
   assign mac_take = mac.tvalid && mac.tready;
   assign first_taken = mac_take && skid_out.first;
