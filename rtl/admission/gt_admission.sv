@@ -33,7 +33,6 @@ module gt_admission
 );
 
   localparam int DELAY = LAT_DECISION - LAT_WFRAME;
-  localparam int REFUND_W = FRAME_CELLS_W + 2;
   localparam int ENQ_WAIT = LAT_ENQUEUE - LAT_DECISION - 2;
   localparam int ENQ_RING = 128;
   localparam int ENQ_RING_W = $clog2(ENQ_RING);
@@ -100,6 +99,9 @@ module gt_admission
   decision_t    [     NUM_PIPES-1:0]                                         s2_dec_q;
   logic                                                                      answer_grant_q;
   logic                                                                      answer_deny_q;
+  logic         [        PORT_W-1:0]                                         answer_port_q;
+  logic         [    BE_CLASS_W-1:0]                                         answer_cls_q;
+  logic         [        ACCT_W-1:0]                                         answer_cells_q;
 
   // Accounts and their deltas from the previous clock
   logic signed  [        ACCT_W-1:0]                                         inflight_q;
@@ -130,11 +132,16 @@ module gt_admission
   // Refunds
   logic         [     NUM_PIPES-1:0][     NUM_PORTS-1:0]                     s2_reserve_hot_q;
   logic         [     NUM_PIPES-1:0][     NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] s2_class_hot_q;
-  logic         [     NUM_PIPES-1:0][      REFUND_W-1:0]                     lane_refund;
-  logic         [      REFUND_W-1:0]                                         refund_total;
-  logic         [     NUM_PORTS-1:0][      REFUND_W-1:0]                     refund_reserve;
-  logic         [      REFUND_W-1:0]                                         refund_shared;
-  logic         [     NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][      REFUND_W-1:0] refund_class;
+  logic         [     NUM_PIPES-1:0][        ACCT_W-1:0]                     lane_refund;
+  logic         [        ACCT_W-1:0]                                         refund_total;
+  logic         [     NUM_PORTS-1:0][        ACCT_W-1:0]                     refund_reserve;
+  logic         [        ACCT_W-1:0]                                         refund_shared;
+  logic         [     NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][        ACCT_W-1:0] refund_class;
+  acct_value_t  [     NUM_PIPES-1:0]                                         excess;
+  acct_value_t  [     NUM_PIPES-1:0]                                         excess_q;
+  logic         [     NUM_PIPES-1:0]                                         excess_shared_q;
+  logic         [     NUM_PIPES-1:0][     NUM_PORTS-1:0]                     excess_reserve_hot_q;
+  logic         [     NUM_PIPES-1:0][     NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] excess_class_hot_q;
 
   // Enqueue delay and placement records
   typedef struct packed {
@@ -453,6 +460,9 @@ module gt_admission
     s2_cells_q <= s1_cells_q;
     s2_reason_q <= reason;
     s2_dec_q <= s1_dec_q;
+    answer_port_q <= acct_move.port;
+    answer_cls_q <= acct_move.cls;
+    answer_cells_q <= move_cells;
   end
 
   assign acct_move.grant = answer_grant_q;
@@ -497,7 +507,7 @@ module gt_admission
         end
       end
 
-      // Moves: a granted demotion leaves the reserve, a denied one is refunded
+      // Reclaim moves leave the reserve or the shared pool
       if (acct_move.port == PORT_W'(p)) begin
 
         if (acct_move.req && acct_move.to_reclaim) begin
@@ -513,47 +523,9 @@ module gt_admission
           end
         end
       end
-
-      // Checked demotions: a granted one leaves the reserve, a denied one is refunded
-      if (move_check && (acct_move.port == PORT_W'(p))) begin
-        if (move_ok) begin
-          delta_reserve[p] = delta_reserve[p] - $signed(move_cells);
-        end
-        for (int b = 0; b < NUM_BE_CLASSES; b++) begin
-          if (!move_ok && (acct_move.cls == BE_CLASS_W'(b))) begin
-            delta_class[p][b] = delta_class[p][b] - $signed(move_cells);
-          end
-        end
-      end
     end
     if (acct_move.req && acct_move.to_reclaim && acct_move.from_shared) begin
       delta_shared = delta_shared - $signed(move_cells);
-    end
-    if (move_check && !move_ok) begin
-      delta_shared = delta_shared - $signed(move_cells);
-    end
-
-    // Enqueues give back what the length-only charge held beyond the cells taken
-    for (int k = 0; k < NUM_PIPES; k++) begin
-      logic signed [ACCT_W-1:0] excess;
-      excess = enq_fire[k] ? $signed(ACCT_W'(hold_out[k].cells) - ACCT_W'(place_head[k].cells)) :
-          '0;
-      delta_inflight = delta_inflight + excess;
-      if (!hold_out[k].detnet) begin
-        delta_shared = delta_shared - excess;
-      end
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (hold_out[k].qid.port == PORT_W'(p)) begin
-          if (hold_out[k].detnet) begin
-            delta_reserve[p] = delta_reserve[p] - excess;
-          end
-          for (int b = 0; b < NUM_BE_CLASSES; b++) begin
-            if (!hold_out[k].detnet && (hold_out[k].qid.index == BE_CLASS_W'(b))) begin
-              delta_class[p][b] = delta_class[p][b] - excess;
-            end
-          end
-        end
-      end
     end
   end
 
@@ -573,14 +545,17 @@ module gt_admission
     end
   end
 
-  // Sum refunds of last clock's refusals, narrow because a lane refunds one frame
+  // Sum refunds of last clock's refusals, enqueue excess and the demotion answered this clock.
+  // Enqueue excess and a checked demotion are settled here from registered values rather than
+  // through the deltas, because they are known too late in their clock to feed the delta sums.
+  // Both routes reach the accounts at the end of the following clock.
   always_comb begin
     refund_total   = '0;
     refund_reserve = '0;
     refund_shared  = '0;
     refund_class   = '0;
     for (int k = 0; k < NUM_PIPES; k++) begin
-      lane_refund[k] = s2_refund_q[k] ? REFUND_W'(s2_cells_q[k]) : '0;
+      lane_refund[k] = s2_refund_q[k] ? s2_cells_q[k] : '0;
       refund_total   = refund_total + lane_refund[k];
       if (!s2_detnet_q[k]) begin
         refund_shared = refund_shared + lane_refund[k];
@@ -600,6 +575,39 @@ module gt_admission
         end
       end
     end
+
+    // Give back what enqueues held beyond the cells taken
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      refund_total = refund_total + excess_q[k];
+      if (excess_shared_q[k]) begin
+        refund_shared = refund_shared + excess_q[k];
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (excess_reserve_hot_q[k][p]) begin
+          refund_reserve[p] = refund_reserve[p] + excess_q[k];
+        end
+        for (int b = 0; b < NUM_BE_CLASSES; b++) begin
+          if (excess_class_hot_q[k][p][b]) begin
+            refund_class[p][b] = refund_class[p][b] + excess_q[k];
+          end
+        end
+      end
+    end
+
+    // Take a granted demotion from the reserve, refund a denied one
+    if (answer_deny_q) begin
+      refund_shared = refund_shared + answer_cells_q;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (answer_grant_q && (answer_port_q == PORT_W'(p))) begin
+        refund_reserve[p] = refund_reserve[p] + answer_cells_q;
+      end
+      for (int b = 0; b < NUM_BE_CLASSES; b++) begin
+        if (answer_deny_q && (answer_port_q == PORT_W'(p)) && (answer_cls_q == BE_CLASS_W'(b))) begin
+          refund_class[p][b] = refund_class[p][b] + answer_cells_q;
+        end
+      end
+    end
   end
 
   // Update accounts: this clock's charges, refunds of last clock's refusals, and the deltas
@@ -616,25 +624,24 @@ module gt_admission
       inflight_q <= inflight_q - $signed(
           s1_charge_total_q
       ) + $signed(
-          ACCT_W'(refund_total)
+          refund_total
       ) + delta_inflight_q;
       shared_q <= shared_q + $signed(
           s1_charge_shared_q
       ) + move_charge - $signed(
-          ACCT_W'(refund_shared)
+          refund_shared
       ) + delta_shared_q;
       for (int p = 0; p < NUM_PORTS; p++) begin
         reserve_q[p] <= reserve_q[p] + $signed(
             s1_charge_reserve_q[p]
         ) - $signed(
-            ACCT_W'(refund_reserve[p])
+            refund_reserve[p]
         ) + delta_reserve_q[p];
         reclaim_q[p] <= reclaim_q[p] + delta_reclaim_q[p];
         for (int b = 0; b < NUM_BE_CLASSES; b++) begin
           class_q[p][b] <= class_q[p][b] + $signed(s1_charge_class_q[p][b]) +
               ((move_check && (acct_move.port == PORT_W'(p)) && (acct_move.cls == BE_CLASS_W'(b))) ?
-               $signed(move_cells) : '0) - $signed(ACCT_W'(refund_class[p][b])) +
-              delta_class_q[p][b];
+               $signed(move_cells) : '0) - $signed(refund_class[p][b]) + delta_class_q[p][b];
         end
       end
     end
@@ -700,8 +707,33 @@ module gt_admission
         .count(place_count[k])
     );
 
-    assign enq_due[k]  = enq_due_q[k][due_index];
+    assign enq_due[k] = enq_due_q[k][due_index];
     assign enq_fire[k] = enq_due[k] && place_held[k];
+    assign excess[k] = enq_fire[k] ? $signed(
+        ACCT_W'(hold_out[k].cells) - ACCT_W'(place_head[k].cells)
+    ) : '0;
+  end
+
+  // Register the cells each enqueue gives back, with the account they return from
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      excess_q <= '0;
+    end else begin
+      excess_q <= excess;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      excess_shared_q[k] <= !hold_out[k].detnet;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        excess_reserve_hot_q[k][p] <= hold_out[k].detnet && (hold_out[k].qid.port == PORT_W'(p));
+        for (int b = 0; b < NUM_BE_CLASSES; b++) begin
+          excess_class_hot_q[k][p][b] <= !hold_out[k].detnet &&
+              (hold_out[k].qid.port == PORT_W'(p)) && (hold_out[k].qid.index == BE_CLASS_W'(b));
+        end
+      end
+    end
   end
 
   // Present enqueues, verdicts and events
