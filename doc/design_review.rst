@@ -164,14 +164,18 @@ admission specifications by another.
      - High
      - A short frame that its history refuses waits and the slot idles. It
        is forced only after five refusals or twelve open slots.
-     - ``bm_adversarial`` (round robin at low load, no forced start)
+     - ``bm_adversarial`` (round robin at low load, no forced start),
+       ``top_round_robin_64``
    * - 17
      - Spreading by port lets one cycle queue's 64-byte frames sit in one
        bank while best effort takes the other three positions.
      - High
      - The history is kept per queue, and the verdict names the queue.
        Refused short frames take no cell.
-     - ``bm_adversarial`` (DetNet and best effort by phase)
+     - ``bm_adversarial`` (DetNet and best effort by phase),
+       ``top_bank_pattern_64``, ``top_bank_pattern_128``,
+       ``top_bank_pattern_133`` (no DetNet frame lost; best effort fills
+       about 92.7 % of the free time, a known issue)
    * - 18
      - 133-byte frames of three beats, all starting in one bank, hold the
        port to 92 % of line rate.
@@ -185,7 +189,9 @@ admission specifications by another.
      - Budgets, contracts and the reserve charge the length-only count. The
        accounts count the cells taken, corrected at the enqueue.
      - ``adm_random`` (length-only charge and enqueue correction),
-       ``bm_random`` (cells taken never above the length-only count)
+       ``bm_random`` (cells taken never above the length-only count),
+       ``top_contract_phase`` (a flow at its exact contract in 256-byte
+       frames at all 16 phases)
    * - 20
      - A 64-byte frame and a 960-byte frame filling every 16 clocks at full
        pipe rate: each short frame's natural slot repeats its phase, it
@@ -213,5 +219,6 @@ admission specifications by another.
      - The check moves the length-only charge out of the in-flight account,
        and the enqueue moves the excess back. The admission specification
        lists the account of a cell at every step.
-     - ``adm_random`` and the admission checker's cell conservation
+     - ``adm_random``, the admission checker's cell conservation and the
+       top-level checker's free + queued + in flight = total in every top test
 
