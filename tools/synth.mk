@@ -14,6 +14,8 @@ export NUM_CORES ?= 2
 export SYNTH_HDL_FRONTEND = slang
 export GT_BEFORE_PLACEMENT = 1
 export SYNTH_HIERARCHICAL = 1
+# Write more paths than the flow's estimate report
+export SYNTH_GATESYN_TCL ?= $(abspath tools/synth_after.tcl)
 # Reuse modules that an earlier run built from the same text and settings
 export SYNTH_GATESYN_BUILD_CACHE_DIR ?= $(abspath build/synth-cache)
 export VERILOG_FILES = $(shell python3 dv/scripts/flist.py split $(FILELIST) /dev/stdout '$(MACRO_MODELS)' | grep -v '^[+-]')
