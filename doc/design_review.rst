@@ -102,39 +102,116 @@ Second review
        so that every frame lands in one bank. The port's read lane reads that
        bank three times in 16 clocks, below the arrival rate.
      - High
-     - None yet. A bank can be read three times in 16 clocks, and at one frame a clock a write lane has no free slot to move a frame to another bank. The buffer manager specification states the bound. DetNet at 50 % in 64-byte frames fits it, best effort at line rate in one bank does not. Open.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``0
+     - Short frames are held until their verdict and placed by a history of
+       their queue's last three banks from each lane (see the review of the
+       write placement below).
+     - ``bm_same_slot``, ``bm_one_group``, ``bm_adversarial``
    * - 11
      - A pipe sending 480-byte frames keeps using two groups, one group runs
        dry while the accounts show room, and a frame whose last beats were
        never written is enqueued and read.
      - High
      - A write lane accepts a beat only when its cell, and the next cell where a link is due, are already held, so a decided frame is always fully written. Admission refuses best effort when any group's free count falls below its share of the unused reserves and headroom.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``1
+     - ``bm_fill_read``, ``adm_group_floor``
    * - 12
      - A swap from N = 8 to N = 4 leaves frames in cycle queues 4 to 7,
        which are never served again and hold reserve cells.
      - Medium
      - The swap flushes every cycle queue at or above the new N, and the scheduler keeps flushing such a queue whenever it refills, by the port's drop or demote rule.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``2
+     - ``tb_egress_swap_lower_n``, ``timer_swap_n8_n4``
    * - 13
      - The reserve rule ignored the PE look-ahead, so a flow at three times
        its contract could fill every cycle up to the look-ahead and starve
        other flows of reserve.
      - Medium
      - The configuration rule is now interface cell budgets times (dmax + 1) plus flow cell contracts times (look-ahead + 1) plus the cells of committed frames not yet read, within the reserve.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``3
+     - ``pe_three_times``, ``top_isolation_flow``
    * - 14
      - A MAC that holds ``tready`` low before a boundary lets committed DetNet
        frames leave in the next cycle, because the transmit model never sees
        the stall.
      - High
      - The transmit model adds bytes the MAC has not taken. Each DetNet frame is checked again before its first beat and dropped if late, and a started frame that overruns is aborted.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``4
+     - ``tb_egress_mac_stall``
    * - 15
      - Demoting one frame at each boundary into a slow best-effort class
        leaves nearly empty descriptor blocks in the chain until the block
        memory runs out while cells are free.
      - High
      - A detached list is merged into its class queue one descriptor at a time through the normal tail block, so only full blocks reach the block memory.
-     - ``pe_three_times`` (flow over its contract loses only its excess), ``top_budget_9216``, ``top_target_load``5
+     - ``qm_demote_blocks``
+
+Review of the write placement
+-----------------------------
+
+The write placement was changed so that short frames are spread over the
+banks by queue, and the change was reviewed twice: the plan by a reviewer
+with only the requirements and the plan, then the buffer manager and
+admission specifications by another.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 16
+     - Forcing a slot whenever a short frame waits restores the fixed
+       placement, so the case of row 10 is unchanged at low load.
+     - High
+     - A short frame that its history refuses waits and the slot idles. It
+       is forced only after five refusals or twelve open slots.
+     - ``bm_adversarial`` (round robin at low load, no forced start)
+   * - 17
+     - Spreading by port lets one cycle queue's 64-byte frames sit in one
+       bank while best effort takes the other three positions.
+     - High
+     - The history is kept per queue, and the verdict names the queue.
+       Refused short frames take no cell.
+     - ``bm_adversarial`` (DetNet and best effort by phase)
+   * - 18
+     - 133-byte frames of three beats, all starting in one bank, hold the
+       port to 92 % of line rate.
+     - Medium
+     - Frames of up to three beats are short, fit one cell and are spread.
+     - ``bm_adversarial`` (133-byte frames at one phase)
+   * - 19
+     - A long frame's cell count depends on its write slot, so a flow at its
+       exact contract is dropped or not by timing.
+     - Medium
+     - Budgets, contracts and the reserve charge the length-only count. The
+       accounts count the cells taken, corrected at the enqueue.
+     - ``adm_random`` (length-only charge and enqueue correction),
+       ``bm_random`` (cells taken never above the length-only count)
+   * - 20
+     - A 64-byte frame and a 960-byte frame filling every 16 clocks at full
+       pipe rate: each short frame's natural slot repeats its phase, it
+       waits past five fit slots behind the long frame and is forced into
+       one bank on every lane.
+     - High
+     - Waits are counted only on open slots (not behind an older long
+       frame), and a full staging buffer drops ``tready`` instead of forcing
+       a slot. The pipe then runs at 16 beats in 17 clocks for this
+       pattern, and nothing is forced.
+     - ``bm_adversarial`` (short and 15-beat frames at full rate)
+   * - 21
+     - Three-beat and two-beat frames alternating leave position 3 of every
+       three-beat frame's cell empty, so the lane writes five beats in six
+       clocks.
+     - Medium
+     - None. A short frame fits one cell. The buffer manager specification
+       states the rates that stay below one beat a clock.
+     - Stated limit, not tested
+   * - 22
+     - An admitted frame's cells were counted in flight and in its own
+       account between its check and its enqueue, so the accounts did not
+       add up to the cells allocated.
+     - Medium
+     - The check moves the length-only charge out of the in-flight account,
+       and the enqueue moves the excess back. The admission specification
+       lists the account of a cell at every step.
+     - ``adm_random`` and the admission checker's cell conservation
+

@@ -60,8 +60,9 @@ the test's checks, so a missing tshark or an unreadable capture fails the test.
 Cell conservation is checked at every quiet point, which is the end of the
 drain and any pause a test makes with nothing in flight. The model's accounts
 must equal a recount from its queued frames, and its free, queued and
-in-flight cells must add up to the buffer. With ``+OCCUPANCY_REGS=1`` the
-testbench also reads the occupancy registers of the interface page there. The
+in-flight cells must add up to the buffer. The testbench also reads the
+occupancy registers of the interface page there, unless ``+OCCUPANCY_REGS=0``
+is given. The
 free cells of the four groups, the reserves, the shared pool, the reclaim
 accounts and the in-flight account must add up to the buffer, with nothing in
 flight or waiting for reclaim, and every reserve and class account must lie
@@ -143,9 +144,17 @@ counters are compared within the number of such frames. This happens for:
   latest start the scheduler can give it, where the latest is checked against
   the time to the boundary less 14 clocks of drain, its rounding and one more
   clock of tolerance for the design's pipeline;
-- every best-effort admission in ``top_dwrr_share``, where each class sits at
-  its threshold and the clock on which the buffer reports a free is not
-  specified.
+- every best-effort admission in ``top_dwrr_share`` and ``top_dwrr_detnet``,
+  where each class sits at its threshold and the clock on which the buffer
+  reports a free is not specified.
+
+An open admission counts against later checks on both sides until it is
+settled. A frame that the model refused but the block may have admitted adds
+its cells to the pessimistic side, and one that the model admitted but the
+block may have refused is taken off the optimistic side. It is settled by
+its own departure, by the departure of a later frame of its class queue
+(class queues keep decision order), by the close of its DetNet cycle, or at
+the end of the test.
 
 Frames are charged by one of two rules, which the testbench picks with
 ``+STAGED_PLACEMENT``. With the write placement of the buffer manager page
@@ -164,11 +173,15 @@ from the quanta, and replays the best-effort departures of a port against
 the DWRR rules of the egress page. Quanta of at least the largest frame make
 every departure one send, so the pointer and turn follow from the departures,
 and each deficit is kept as a range because a class may or may not have been
-empty after a send. A departure fails the replay when a class that was surely
+empty after a send, or passed over with a head that did not fit and so
+credited its quantum. A departure fails the replay when a class that was surely
 eligible should have been served instead: its next frame was enqueued before
 the earliest clock the decision can have had (400 clocks before the first
 beat at the MAC, plus 16 for the queue manager) and would have ended at least
-500 ns before the cycle's end less the guard. The model has no model of ECC
+500 ns before the cycle's end less the guard. From the same record the model
+finds every stretch in which a class queue was surely empty, which the DWRR
+tests use to check that every class stayed backlogged while they measured.
+The model has no model of ECC
 errors, error injection, the reclaim engine's timing or interrupts.
 
 The model has its own test, ``dv/model/test_ref_model.c``, which checks it
@@ -178,7 +191,9 @@ in the receiver's cycle 3 with N = 3, window drops, a 9,216-byte frame at
 admission with refunds, the guard, the parser, the class threshold, PTP steps,
 a change of N at a swap, length-only charges, a flow at exactly its contract
 in 256-byte frames, the enqueue latency, occupancy through admission and
-release, and the DWRR replay of sequences that keep and break the rules. Run
+release, the DWRR replay of sequences that keep and break the rules, the
+credit of a class passed over at the end of a cycle, and open admissions on
+both sides of an account. Run
 it with ``make model-check``.
 
 Frames
@@ -267,8 +282,8 @@ Tc is 4 µs unless stated.
      - Best effort of all eight classes on port 0 at about four times line
        rate, 60 to 1,514 bytes, Tc = 10 µs, measured over 50 cycles.
      - Each class within 2 % of quantum over the sum of quanta, best effort
-       on the wire at least 95 % of the time, order within each class, and
-       the DWRR replay.
+       on the wire at least 95 % of the time, order within each class, the
+       DWRR replay, and no class queue empty while measured.
    * - ``top_swap_n4_n5``
      - N from 4 to 5 at a bank swap on every port, at a cycle where both ID
        sequences restart at 0, with every cycle queue occupied (window
@@ -345,7 +360,8 @@ must show every cell of the buffer free and every account at 0.
        Tc = 10 µs.
      - No admitted DetNet frame lost, no reserve-full drop, best effort
        refused as pool full and at a class threshold, drop counters by
-       reason. ``RESERVE_USED`` and ``SHARED_USED`` read in turn all
+       reason. On each port the best-effort frames sent in equal those sent
+       out plus the pool-full and class-threshold drops. ``RESERVE_USED`` and ``SHARED_USED`` read in turn all
        through the run: a reserve never above its size, the pool never
        above its size but for four refused frames, and the pool's peak
        within 5 % of its size.
@@ -360,8 +376,12 @@ must show every cell of the buffer free and every account at 0.
      - 20,000 frames of 64 to 9,216 bytes from all four pipes, transit, PE
        and best effort, MAC stalls, PTP steps, a swap to a bank with a
        narrower window and demotion, and a reset after the first quarter.
-     - Everything the model predicts. The second part alone stores more
-       cells than the buffer holds.
+     - Everything the model predicts, and no flow sending more than its
+       byte contract in one cycle. The second part alone stores more cells
+       than the buffer holds.
+
+``top_mpls_wrong_pipe`` and ``top_mpls_swap_occupied`` run the same cases in
+the MPLS-only build, where every PE frame is dropped as PE not built.
 
 The MPLS-only build runs ``top_mpls_transit``, ``top_mpls_parse_errors``,
 ``top_mpls_reference_n3``, ``top_mpls_line_rate_64``, ``top_mpls_reset_mid``
@@ -396,19 +416,23 @@ expected is read from the design.
      - One per pipe. Send frames of random bytes with their sideband, with
        random gaps between and inside frames, and keep ``tvalid`` and the
        beat steady until ``tready``. A test can aim a frame's first beat at
-       a clock phase, so that its head cell lands in a chosen group and
-       position, or space frame starts.
+       a clock phase (mod 16), or space frame starts.
    * - Admission
-     - Pairs each ``store.frame`` with the frame whose last beat was taken
-       ``LAT_WFRAME`` clocks before, checks the head position, the beats in
-       the head cell and the cell count, and answers in frame order. A
-       verdict comes 2 to 24 clocks after the last beat (10 in the rate
-       tests), at most one a clock, so it can meet ``frame_valid``.
+     - Pairs each ``frame_valid`` with the frame whose last beat was taken
+       ``LAT_WFRAME`` clocks before and answers in frame order, naming a
+       queue for an admitted frame. A verdict comes 2 to 24 clocks after the
+       last beat (10 in the rate tests), at most one a clock. Each placement
+       record must come within ``PLACE_LIMIT`` clocks of its verdict, in
+       verdict order, and is checked for the head position, the beats in the
+       head cell, one cell for a short frame and a cell count no higher than the
+       length-only count. The placement rule is applied to the records of
+       short frames: a start in a bank of the queue's last three from that
+       lane counts as forced.
    * - Schedulers
-     - One per port. Commit admitted frames no earlier than nine clocks after
-       their last beat, with random tag location, cycle ID, rewrite and
+     - One per port. Commit admitted frames no earlier than two clocks after
+       their placement record, with random tag location, cycle ID, rewrite and
        account, and ``discard`` on a share of them. A test can hold a port's
-       commits to build a backlog.
+       commits to build a backlog, or commit one queue's frames only.
    * - Reclaim
      - Sends a share of the admitted frames to ``reclaim`` with their port.
    * - Rewriters
@@ -455,7 +479,7 @@ You run one test with ``make test TESTS=bm_random``. The test is chosen by
        and between frames, egress ``ready`` at 70 %, 20 % released, 5 %
        discarded, 5 % reclaimed, and 1 % giants of up to 12,000 bytes,
        released.
-     - Every beat of every frame, every stored-frame record (a giant keeps
+     - Every beat of every frame, every placement record (a giant keeps
        ``MAX_FRAME_CELLS`` cells), cell conservation on every clock, every
        cell free after the drain.
    * - ``bm_random_small``
@@ -463,24 +487,25 @@ You run one test with ``make test TESTS=bm_random``. The test is chosen by
        ``ready`` at 50 %.
      - As ``bm_random``.
    * - ``bm_one_group``
-     - Frame heads aimed at group 0 with commits held, then committed at
-       once with ``ready`` high. Three phases: 60-byte frames between
-       7-beat frames, 65-byte frames at positions 0 and 2, and 60-byte frames
-       all at position 0.
-     - At least 95 % of heads land as aimed. Each port must reach line rate
-       for its frames. In the last two phases, whose frames lie wholly in
-       their head cells, each port must also reach the specification's
-       bound of three reads per bank in 16 clocks for its busiest bank.
+     - Frames arriving at the phases that put every head in group 0 under a
+       fixed placement, with commits held, then committed at once with
+       ``ready`` high. Three phases: 60-byte frames between 7-beat frames,
+       65-byte frames at two phases, and 60-byte frames all at one phase.
+     - Each port must reach line rate for its frames. In the last two
+       phases, whose frames lie wholly in their head cells, each port must
+       also be no slower than the larger of its wire time and three reads
+       per bank in 16 clocks for its busiest bank.
    * - ``bm_free_lists``
      - Back-to-back 1,514-byte and 9,212-byte frames on all pipes with
        commits held until every pipe has stalled for 2,000 clocks.
-     - The first stall comes with at most the write-lane pools (128 cells)
-       free, every group falls to 32 free cells or fewer, and no pipe stalls
-       while every group has more free cells than the pools can hold.
+     - The first stall comes with at most the free-list floor and the
+       write-lane pools (200 cells a group) free, every group falls that
+       low, and no pipe stalls while every group has more free cells.
    * - ``bm_same_slot``
-     - The four pipes each send port 0 a 60-byte frame every 16 clocks,
-       aimed at group 0 position 1 (design review case 10).
-     - The backlog of port 0 stays within 16 frames.
+     - The four pipes each send port 0 a 60-byte frame every 16 clocks at
+       one phase (design review case 10).
+     - The backlog of port 0 stays within 16 frames, and no short frame
+       starts in a bank of its queue's last three.
    * - ``bm_fill_read``
      - Pipe 0 sends 480-byte frames every 16 clocks, answered and committed
        as early as allowed, while pipes 1 to 3 fill the buffer and their
@@ -513,6 +538,18 @@ You run one test with ``make test TESTS=bm_random``. The test is chosen by
        to all ports, stored with commits held (up to 240 a port), then
        committed at once with ``ready`` high.
      - Each port sends its frames within their wire time at 100 Gb/s.
+   * - ``bm_adversarial``
+     - Arrival patterns that put one queue's short frames in one bank under
+       a fixed placement, each stored with commits held: the round robin of
+       16 sources at low load and at one frame a clock, a 64-byte and a
+       960-byte frame filling every 16 clocks, one DetNet and three
+       best-effort frames at the four positions of a window, 133-byte frames
+       at one phase, and random phased sources.
+     - Each queue of port 0 read alone, and two best-effort queues read
+       mixed, within the wire time of its frames. No forced start where
+       the lanes are never backed up, at most one in 32 of a queue where
+       they are. No ``tready`` low at one frame a clock, and at least 16
+       beats in 19 clocks for the 64-byte and 960-byte pattern.
 
 Cycle timer unit testbench
 --------------------------
@@ -714,6 +751,33 @@ The checks are:
    * - ``qm_reset``
      - Four resets in mid-traffic, each followed by enqueues on the first
        clock after reset.
+   * - ``qm_top_list``
+     - A flush lands on a queue whose head runs empty as its tail block
+       waits.
+   * - ``qm_detach_waiting``
+     - A stale queue is detached on the clock its first tail block waits for
+       the RAM.
+   * - ``qm_wb_worst``
+     - Every visible and drop queue is brought to a full head, a loaded next
+       block and seven descriptors in its active block, reclaim held. Then
+       every lane closes a block or makes a waiting block urgent on every
+       clock for 600 clocks, and every port drops a head. The test prints
+       the write-back peak (40 blocks).
+
+The bound checker ``gt_queue_manager_checker`` adds checks that hold on
+every clock in every test that contains the unit, the top-level tests
+included:
+
+* ``nonempty`` of each visible queue equals a frame count that the checker
+  keeps from the registered enqueues, merges, dequeues and detaches, and the
+  unit's own ``queue_frames`` equals that count (until ``fatal``);
+* one descriptor at a time, picked from the enqueue lanes, is followed
+  through its queue, a detach, its slot, a merge, a redirect into a drop or
+  stale queue and reclaim. It must leave each list exactly at its place,
+  never be popped or placed anywhere else, and leave the unit only from a
+  visible queue or a drop queue;
+* the write-back buffer never holds more than 76 blocks, and the indices of
+  the write-back and free buffers stay below 84.
 
 The testbench does not check the peak occupancy events, error injection or
 the exact clocks of merges.
@@ -892,7 +956,7 @@ The testbench is made of these parts:
        cycle not below N, wrong pipe, disabled interface, PE flow bound to
        another port and PE contract of 0, over budget (two 60-byte frames
        fit a byte budget of 150), late, reserve full, pool full and class
-       threshold. Every drop counter of every port then reads the count the
+       threshold. Bad-class and PE frames come from every pipe. Every drop counter of every port then reads the count the
        testbench sent for it, and 0 elsewhere. Late frames of one
        interface sent on pipe 1 and, after ``IFACE_PIPE`` binds it to pipe
        2, on pipe 2 are counted once in its late counter. Two frames of
@@ -918,7 +982,13 @@ The testbench is made of these parts:
        of one class behind a stalled MAC is charged equally to
        ``SHARED_USED`` and its ``CLASS_USED``, and the free cells make up
        the rest of the buffer. ``IN_FLIGHT`` reads 0 at every quiet point,
-       and every account returns to 0 once the frames have left.
+       and every account returns to 0 once the frames have left. Then, with
+       no reserve, the whole buffer as shared pool and every MAC stalled,
+       1,500-byte frames with pauses inside them fill the buffer until the
+       pipes stall. The free, charged and in-flight cells then make up the
+       buffer, the class accounts sum to ``SHARED_USED``, and once the MACs
+       run again every frame that went in has left or is counted as pool
+       full or over its class threshold.
    * - ``regs_reset_held``
      - Reset 300 clocks into initialization, with an interface table write
        waiting for it. After reset the first-clock write and read complete,
@@ -995,6 +1065,15 @@ cores.
        word, check bits included, is corrected and flagged as single. Every
        double-bit error is flagged as uncorrectable and not as single.
      - 2 to 6 s, about 40 s at 52 and 64
+   * - ``gt_qm_list``
+     - A queue and its detach slot, blocks of 4 descriptors, a store of 4
+       blocks, descriptors of 4 bits, 2 enqueue lanes.
+     - Unbounded: no lane is ever lost and each list's frame count equals
+       the descriptors placed less those popped (``k4_counts``). Bounded to
+       6 clocks after reset: two tagged descriptors, entered on any lanes,
+       leave the queue or the slot exactly at their place in list order,
+       exactly once, and never share a place (``k4_order``).
+     - 10 s (counts), 45 s (order)
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1013,9 +1092,25 @@ words taken (``a_count_model``, ``a_pop_order``) and checks
 table and checks slot timing, addresses, the latest value, lost request
 slots and the wait of a table access (``a_rsp_slot``, ``a_rsp_addr``,
 ``a_rsp_latest``, ``a_cfg_slot``, ``a_cfg_latest``,
-``a_slot_lost_to_access``, ``a_access_served``). The SECDED properties are
+``a_slot_lost_to_access``, ``a_access_served``). ``gt_queue_manager_checker`` holds the
+queue list properties for every list of the unit: no lost lane
+(``a_no_tail_overflow``), frame counts against its own count
+(``a_frames_match``, ``a_frames_conserved``) and one followed descriptor
+leaving every list at its place (``a_order_pop``, ``a_order_lane``,
+``a_order_held``, ``a_order_left``). The SECDED properties are
 combinational and relate the encoder to the decoder, so they run in
 simulation as the checks of ``tb_secded``, not in a bound checker.
+
+The queue list proof instantiates ``gt_qm_list`` twice, as a queue and as
+its detach slot, around a store that writes a taken block with its link and
+returns a granted read two clocks later. Its environment follows the queue
+manager's rules: an urgent waiting block is always taken, a detach needs an
+empty slot and no read in flight, and the slot merges into the queue's tail
+only while no block waits there, within the room of the active block. The
+script proves copies of the common and queue manager packages in which the
+descriptor, the block size and the counts are small. The order property did
+not finish unbounded in 15 minutes, and six clocks do not reach a block read
+back from the store, so that path rests on the simulation checks.
 
 The free lists and the bank rotation of the buffer manager are not proved.
 Their sizes come from the package (4,096 rows a group), with no parameter

@@ -40,6 +40,9 @@ rtl/ingress/gt_pe_regulator.sv
 rtl/stats/gt_statistics.sv
 
 // Register block
+rtl/regs/gt_regs_pkg.sv
+rtl/regs/gt_reg_tables.sv
+rtl/regs/gt_reg_interrupts.sv
 rtl/regs/gt_register_block.sv
 
 // Queue manager
@@ -64,6 +67,8 @@ rtl/egress/gt_header_rewriter.sv
 // Buffer manager
 rtl/buffer/gt_free_list.sv
 rtl/buffer/gt_cell_bank.sv
+rtl/buffer/gt_write_pick.sv
+rtl/buffer/gt_write_cell_list.sv
 rtl/buffer/gt_write_lane.sv
 rtl/buffer/gt_read_reorder.sv
 rtl/buffer/gt_read_lane.sv

@@ -610,6 +610,17 @@ static void case_occupancy(void) {
   run(20);
   CHECK(gtm_occupancy(GTM_OCC_FREE, -1) == gtm_occupancy(GTM_OCC_TOTAL, -1), "every cell free at the end");
   CHECK(gtm_check_accounts() == 0, "accounts agree at the end: %s", gtm_error());
+
+  /* An open best-effort admission that never left was refused */
+  gtm_set(GTM_BE_OPEN, 0, 0, 1);
+  int open = send(1, 700, 0, tuser(2, 1, 0, 3));
+  run(20);
+  CHECK(v(open, GTM_V_AMBIGUOUS) == 1 && gtm_occupancy(GTM_OCC_SHARED, 2) == v(open, GTM_V_CELLS),
+        "open admission held as queued");
+  CHECK(gtm_finish(clock_now) == 0, "nothing certain is missing: %s", gtm_error());
+  CHECK(v(open, GTM_V_DROP) != 0 && gtm_occupancy(GTM_OCC_QUEUED, -1) == 0 && gtm_occupancy(GTM_OCC_SHARED, 2) == 0,
+        "taken as refused at the end");
+  CHECK(gtm_check_accounts() == 0, "accounts agree after the finish: %s", gtm_error());
   gtm_reset();
   printf("  done\n");
 }
@@ -643,8 +654,91 @@ static void case_dwrr(void) {
   static const int again[5] = {0, 0, 1, 1, 1};
   CHECK(dwrr_run(good, 8) == 0, "two frames a turn for each class: %s", gtm_error());
   CHECK(gtm_dwrr_checks() > 0, "the replay checked the classes passed over");
+  CHECK(gtm_be_empty(0, 0, clock_now - 150, clock_now - 30, 0) == 0, "class 0 never empty while it sends");
+  CHECK(gtm_be_empty(0, 2, clock_now - 150, clock_now - 30, 0) == 1 &&
+        gtm_be_empty(0, 2, clock_now - 150, clock_now - 30, 1) == 121, "class 2 empty all along");
+  CHECK(gtm_be_empty(0, 0, clock_now - 150, clock_now - 30, 2) >= gtm_be_empty(0, 0, clock_now - 150, clock_now - 30, 0),
+        "at least as many stretches may have been empty as surely were");
   CHECK(dwrr_run(early, 4) > 0, "class 0 still within its deficit when class 1 sends is caught");
   CHECK(dwrr_run(again, 5) > 0, "a new turn for class 1 past an eligible class 0 is caught");
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Open admissions kept as ranges: a refused frame the block may have taken
+   counts against later checks, and an admitted one that a later frame of its
+   queue overtook was refused */
+static void case_open_ranges(void) {
+  printf("case: open admissions on the pessimistic and optimistic sides\n");
+  base_config(4, 10000);
+  gtm_set(GTM_CHARGE_BY_LENGTH, 0, 0, 1);
+  gtm_set(GTM_RESERVE_CELLS, 2, 0, 7);
+  gtm_set(GTM_IF_OFFSET, 0, 2, 1);
+  enable(2);
+  run_to_ns(1001000);
+  int first = send(0, 700, 0, tuser(2, 0, 0, 8));
+  run(20);
+  int second = send(0, 700, 0, tuser(2, 0, 0, 8));
+  run(20);
+  int third = send(0, 60, 0, tuser(2, 0, 0, 8));
+  run(20);
+  CHECK(v(first, GTM_V_DROP) == 0 && v(first, GTM_V_AMBIGUOUS) == 0, "4 of 7 cells admitted for certain");
+  CHECK(v(second, GTM_V_DROP) == GTM_DROP_RESERVE_FULL && v(second, GTM_V_AMBIGUOUS) == 1,
+        "4 more fit only if the first holds 3: refused, open");
+  CHECK(v(third, GTM_V_AMBIGUOUS) == 1, "one more cell is open while the block may hold the second");
+  CHECK(gtm_finish(clock_now) >= 0 && gtm_check_accounts() == 0, "accounts agree: %s", gtm_error());
+
+  /* An admitted open frame overtaken by a later one of its queue was refused */
+  gtm_reset();
+  base_config(4, 10000);
+  gtm_set(GTM_BE_OPEN, 0, 0, 1);
+  enable(2);
+  run_to_ns(1001000);
+  int a = send(0, 300, 0, tuser(2, 0, 0, 5));
+  run(1);
+  int b = send(0, 300, 0, tuser(2, 0, 0, 5));
+  run(20);
+  CHECK(v(a, GTM_V_DROP) == 0 && v(b, GTM_V_DROP) == 0, "both admitted, open");
+  CHECK(gtm_depart(b, 2, clock_now, time_ns, time_ns + 40, 0) == 0, "b leaves first: %s", gtm_error());
+  CHECK(v(a, GTM_V_DROP) != 0 && gtm_occupancy(GTM_OCC_SHARED, 2) == 0, "a was refused, nothing held");
+  CHECK(gtm_check_accounts() == 0, "accounts agree: %s", gtm_error());
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* DWRR replay: a class passed over near the boundary with a head that does
+   not fit is credited its quantum, and spends the credit in the next cycle */
+static void case_dwrr_credit(void) {
+  printf("case: DWRR credit of a class passed over at the end of a cycle\n");
+  int big[4];
+  int small[20];
+  base_config(4, 10000);
+  for (int c = 0; c < 8; c++) gtm_set(GTM_PORT_QUANTUM, 0, c, 1500);
+  enable(0);
+  run_to_ns(1001000);
+  for (int i = 0; i < 20; i++) {
+    if (i < 4) big[i] = send(0, 1400, 0, tuser(0, 0, 0, 0));
+    small[i] = send(1, 100, 0, tuser(0, 1, 0, 1));
+    run(1);
+  }
+  run_to_ns(1009700);
+
+  /* Class 0's 1,400-byte head cannot fit before the guard: class 1 sends 15 */
+  for (int i = 0; i < 15; i++) {
+    CHECK(gtm_depart(small[i], 0, clock_now, time_ns, time_ns + 10, 0) == 0, "departure: %s", gtm_error());
+    run(2);
+  }
+
+  /* Next cycle: class 0 sends two frames on its credit, then class 1 */
+  run_to_ns(1011000);
+  CHECK(gtm_depart(big[0], 0, clock_now, time_ns, time_ns + 120, 0) == 0, "departure: %s", gtm_error());
+  run(60);
+  CHECK(gtm_depart(big[1], 0, clock_now, time_ns, time_ns + 120, 0) == 0, "departure: %s", gtm_error());
+  run(60);
+  CHECK(gtm_depart(small[15], 0, clock_now, time_ns, time_ns + 10, 0) == 0, "departure: %s", gtm_error());
+  run(20);
+  CHECK(gtm_dwrr_replay(0) == 0, "the credit pays for the second 1,400-byte frame: %s", gtm_error());
+  CHECK(gtm_dwrr_checks() > 0, "the replay judged the classes passed over");
   gtm_reset();
   printf("  done\n");
 }
@@ -666,6 +760,8 @@ int main(void) {
   case_enqueue_lag();
   case_occupancy();
   case_dwrr();
+  case_open_ranges();
+  case_dwrr_credit();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

@@ -643,9 +643,10 @@ module tb_top;
     if (occupancy_registers()) compare_occupancy(where);
   endtask
 
-  // The block's occupancy registers are read at quiet points when asked
+  // The block's occupancy registers are read at quiet points unless
+  // +OCCUPANCY_REGS=0 turns them off
   function automatic bit occupancy_registers();
-    int on = 0;
+    int on = 1;
     void'($value$plusargs("OCCUPANCY_REGS=%d", on));
     return on != 0;
   endfunction
@@ -701,11 +702,19 @@ module tb_top;
                     free_sum, held, shared, reclaim, in_flight, gtm_occupancy(OCC_TOTAL, -1)));
   endtask
 
-  // Wait, within a bound, until the model has nothing in flight, then check
+  // Wait, within a bound, for a quiet point and check there: nothing in
+  // flight in the model, no frame moved for 200 clocks, and no boundary near
+  // enough to move one while the registers are read
   task automatic quiet_point(string where, longint bound);
     longint start = clock;
-    while (gtm_occupancy(OCC_IN_FLIGHT, -1) != 0 && clock - start < bound) @(posedge clk);
-    check_occupancy(where);
+    bit quiet = 0;
+    while (!quiet && clock - start < bound) begin
+      quiet = gtm_occupancy(OCC_IN_FLIGHT, -1) == 0 && clock - last_progress >= 200;
+      for (int p = 0; p < 4; p++) quiet &= gtm_quiet(p, clock + 600, 600) != 0;
+      if (!quiet) @(posedge clk);
+    end
+    check(quiet, $sformatf("%s: no quiet point within %0d clocks", where, bound));
+    if (quiet) check_occupancy(where);
   endtask
 
   // End of a test: drain, compare, decode the captures. drain() alone lets a
@@ -837,7 +846,7 @@ module tb_top;
       end
       wait_idle(4000);
       wait_clocks(20);
-      quiet_point($sformatf("after round %0d", round), 2000);
+      quiet_point($sformatf("after round %0d", round), 20000);
     end
     drain(4 * 4000 * 2 / 5);
 
@@ -1077,7 +1086,7 @@ module tb_top;
     wait_idle(400000);
     while (gtm_bcount(0) < target) @(posedge clk);
     wait_clocks(400);
-    quiet_point("after the swap", 4000);
+    quiet_point("after the swap", 40000);
     for (int p = 0; p < 4; p++) grid_n[p] = 5;
     offer_backlog(frames / 2, 5, 1, 3);
     drain(8 * tc * 2 / 5);
@@ -1095,8 +1104,9 @@ module tb_top;
   endtask
 
   // Best-effort departures of a port against the DWRR rules, replayed by the
-  // model once the port's best effort has drained
-  task automatic dwrr_order(int port);
+  // model once the port's best effort has drained, and the saturation that
+  // the share target assumes: no class queue empty between from and to
+  task automatic dwrr_order(int port, longint from_clock, longint to_clock);
     int unexplained;
     longint start;
     wait_idle(2000000);
@@ -1108,6 +1118,15 @@ module tb_top;
     check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
                                       gtm_error()));
     check(gtm_dwrr_checks() > 0, $sformatf("port %0d: the DWRR replay found no class it could judge", port));
+    for (int c = 0; c < 8; c++) begin
+      longint gaps = gtm_be_empty(port, c, from_clock, to_clock, 0);
+      longint clocks = gtm_be_empty(port, c, from_clock, to_clock, 1);
+      $display("tb_top: class %0d queue of port %0d empty %0d times for %0d clocks, at most %0d times for %0d clocks",
+               c, port, gaps, clocks, gtm_be_empty(port, c, from_clock, to_clock, 2),
+               gtm_be_empty(port, c, from_clock, to_clock, 3));
+      check(gaps == 0, $sformatf("class %0d of port %0d was not saturated: its queue emptied %0d times (%0d clocks)", c,
+                                 port, gaps, clocks));
+    end
   endtask
 
   // Best effort at saturation on port 0: DWRR shares over 50 cycles and the
@@ -1118,6 +1137,7 @@ module tb_top;
     longint bytes_end[8];
     longint busy_start;
     longint clock_start;
+    longint clock_end;
     longint total = 0;
     longint quanta = 0;
     bit feeding = 1;
@@ -1147,6 +1167,7 @@ module tb_top;
     clock_start = clock;
     $display("tb_top: measuring best effort on port 0 over %0d cycles", cycles);
     wait_clocks(longint'(cycles) * tc * 2 / 5);
+    clock_end = clock;
     for (int c = 0; c < 8; c++) begin
       bytes_end[c] = gtm_be_bytes(0, c) - bytes_start[c];
       total += bytes_end[c];
@@ -1170,7 +1191,7 @@ module tb_top;
       $display("tb_top: port 0 wire busy %0d ppm of the time", busy * 1000000 / span);
       check(busy * 100 >= span * 95, $sformatf("best effort filled %0d ppm of the wire time", busy * 1000000 / span));
     end
-    dwrr_order(0);
+    dwrr_order(0, clock_start, clock_end);
     finish_test(40000);
   endtask
 
@@ -1194,6 +1215,7 @@ module tb_top;
     longint detnet_bytes_start;
     longint detnet_frames_start;
     longint clock_start;
+    longint clock_end;
     longint span_ps;
     longint busy_ps;
     longint detnet_ps;
@@ -1238,6 +1260,7 @@ module tb_top;
     clock_start = clock;
     $display("tb_top: measuring best effort next to DetNet on port 0 over %0d cycles", cycles);
     wait_clocks(longint'(cycles) * tc * 2 / 5);
+    clock_end = clock;
     for (int c = 0; c < 8; c++) begin
       bytes_end[c] = gtm_be_bytes(0, c) - bytes_start[c];
       total += bytes_end[c];
@@ -1276,7 +1299,7 @@ module tb_top;
     check(lost == 0, $sformatf("%0d admitted DetNet frames lost", lost));
     check(margin_count > 0 && worst_margin_ns >= 0, $sformatf("worst margin %0d ns", worst_margin_ns));
     track_margin = 0;
-    dwrr_order(0);
+    dwrr_order(0, clock_start, clock_end);
     finish_test(100);
   endtask
 
