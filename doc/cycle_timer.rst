@@ -153,15 +153,16 @@ grid boundary ``k'+1``. That time keeps the fraction of ``Ts``, so the time
 left after a derivation is exact in units of 2^-16 ns like every other. You
 must keep ``phase`` at or below the node time.
 
-A step derivation takes 75 clocks from the clock that starts it to the clock
-its result takes effect: 4 clocks to form ``D``, 64 quotient clocks, and 7
+A step derivation takes 76 clocks from the clock that starts it to the clock
+its result takes effect: 4 clocks to form ``D``, 64 quotient clocks, and 8
 clocks to finish and classify. This is within the bound of 80 clocks for a
 derivation. The classification takes the gap between the old and the new time
-left on one clock and adds the step on the next, so no 50-bit sum of three
-terms has to fit one clock. The previous schedule keeps running meanwhile, in
-the time base it had before any step that started the derivation. A boundary
-of that schedule that falls due in the last 4 clocks of a step derivation is
-raised once the outcome has taken effect, up to 4 clocks late.
+left on one clock and adds the step to it in two halves on the next two, so
+no carry has to run through 50 bits in one clock. The previous schedule keeps
+running meanwhile, in the time base it had before any step that started the
+derivation. A boundary of that schedule that falls due in the last 5 clocks
+of a step derivation is raised once the outcome has taken effect, up to 5
+clocks late.
 
 PTP steps
 ---------
@@ -170,8 +171,8 @@ A step is seen on the clock ``t`` where ``ptp_step`` is high. The timer
 reports it on ``tmr.step`` at ``t+4`` with
 ``step_delta_ns = floor(T(t) - T(t-1) - a)``, where ``a`` is the last advance
 seen on a clock without a step, and starts a derivation at ``t+3`` with
-``Ts = T(t)``. The outcome takes effect at ``t+78``, and a skipped or jump
-boundary is raised at ``t+79``. The old schedule keeps counting on the
+``Ts = T(t)``. The outcome takes effect at ``t+79``, and a skipped or jump
+boundary is raised at ``t+80``. The old schedule keeps counting on the
 advance alone, as if no step had been made, and ``remain_ns`` follows it.
 ``remain_now_ns`` instead drops by every forward step from ``t+5`` until the
 outcome takes effect. When the derivation ends, the
@@ -189,7 +190,7 @@ timer compares the new grid position ``k'`` with the cycle ``k`` it is in
        so it is stretched, never repeated. ``b`` and the ID do not change.
    * - ``k + 1`` to ``k + N - 1``
      - The ``k' - k`` skipped boundaries are issued one after another, each
-       on the clock after the scheduler took the previous one (6 clocks
+       on the clock after the scheduler took the previous one (7 clocks
        after, when another step's outcome waits to be classified), each a normal
        boundary that flushes the queue of the cycle that ends. The time left
        is then that to grid boundary ``k' + 1``.
@@ -254,7 +255,7 @@ Where requests meet
    * - Step while skipped boundaries are issued
      - The remaining skips stay pending and count in ``k``, and a skip held
        when the outcome is ready is issued as usual. The next skip waits
-       until the outcome is classified and rises 6 clocks after the held one
+       until the outcome is classified and rises 7 clocks after the held one
        was taken. If ``k'`` passes ``k + N - 1`` with ``k`` counting the
        pending skips, those are dropped and the jump comes next. Otherwise
        the new skips are added behind them. At most 31 skipped boundaries
@@ -262,7 +263,7 @@ Where requests meet
    * - Step while a swap derivation runs or its result waits
      - The swap result is discarded and the step derivation runs. The swap
        derivation is run again afterwards, so a swap boundary may be held for
-       up to two derivations (150 clocks).
+       up to two derivations (152 clocks).
    * - Skipped boundary or jump reaching the swap target
      - The swap is derived from the time at which that boundary is issued
        (not the grid time), the boundary is held until the derivation ends,

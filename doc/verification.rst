@@ -579,10 +579,10 @@ is compared with the model on these points:
      - Exactly 4 clocks after the first clock whose node time is at or past
        the boundary.
    * - Clock of a skipped or jump boundary
-     - The first exactly 79 clocks after the last step clock. Each further
+     - The first exactly 80 clocks after the last step clock. Each further
        one rises on the clock after the previous one was taken. The first
        one after a skip that was held when a step's outcome was ready rises
-       exactly 6 clocks after that skip was taken.
+       exactly 7 clocks after that skip was taken.
    * - Clock of a start boundary
      - Exactly 72 clocks after the clock on which ``port_enable`` is first
        seen high. Ports are enabled 3 clocks or more after reset, because
@@ -670,7 +670,7 @@ that the specification leaves free.
        2 and 4 cycles (skips added behind), 8 and 9 cycles (pending skips
        dropped, one jump), a third of a cycle back (cycle kept) and exactly
        7 cycles (9 skips, since ``k'`` is ``k + N - 1``). The boundary after
-       the held skip rises 6 clocks after it is taken.
+       the held skip rises 7 clocks after it is taken.
    * - ``timer_step_start``
      - N = 5. A step of -2 to 4 cycles and a third while the port starts,
        from 2 clocks before enable to 70 clocks after it, with every clock

@@ -25,6 +25,7 @@ module gt_cycle_timer
   localparam int PART_W = LOW_W / 2;
   localparam int REM_W = 40;
   localparam int ACC_W = 50;
+  localparam int ACC_HALF_W = ACC_W / 2;
   localparam int DIV_REM_W = TC_W + 1;
   localparam int DIV_STEPS = TIME_W;
   localparam int STEP_CNT_W = $clog2(DIV_STEPS + 1);
@@ -46,9 +47,10 @@ module gt_cycle_timer
     DS_TO_NEXT  = 4'd6,
     DS_RESULT   = 4'd7,
     DS_GAP      = 4'd8,
-    DS_DISTANCE = 4'd9,
-    DS_CLASSIFY = 4'd10,
-    DS_APPLY    = 4'd11
+    DS_SUM_LOW  = 4'd9,
+    DS_SUM_HIGH = 4'd10,
+    DS_CLASSIFY = 4'd11,
+    DS_APPLY    = 4'd12
   } div_state_e;
 
   typedef enum logic [2:0] {
@@ -140,6 +142,8 @@ module gt_cycle_timer
   logic signed [     ACC_W-1:0] step_acc;
   logic                         acc_huge;
   logic signed [       REM_W:0] gap;
+  logic        [     ACC_W-1:0] gap_wide;
+  logic                         half_carry;
   logic signed [     ACC_W-1:0] distance;
   logic        [           3:0] class_hit;
   logic signed [           4:0] class_j;
@@ -263,8 +267,9 @@ module gt_cycle_timer
       ((bcount + 32'd2) == cfg.swap_bcount[PORT]);
   assign swap_now_based = (skips != '0) || jump_pending;
   assign due = !remain[REM_W-1] ? (remain == '0) : 1'b1;
-  assign in_classify = (div_state == DS_GAP) || (div_state == DS_DISTANCE) ||
-      (div_state == DS_CLASSIFY) || (div_state == DS_APPLY);
+  assign in_classify = (div_state == DS_GAP) || (div_state == DS_SUM_LOW) ||
+      (div_state == DS_SUM_HIGH) || (div_state == DS_CLASSIFY) || (div_state == DS_APPLY);
+  assign gap_wide = ACC_W'(gap);
   assign accept = bnd_valid && tmr.boundary_ready;
 
   // Add new skips behind the pending ones, which already count in the distance
@@ -324,6 +329,7 @@ module gt_cycle_timer
       step_acc     <= '0;
       acc_huge     <= 1'b0;
       gap          <= '0;
+      half_carry   <= 1'b0;
       distance     <= '0;
       class_ok_q   <= 1'b0;
       class_j_q    <= '0;
@@ -450,11 +456,19 @@ module gt_cycle_timer
           DS_GAP: begin
             if (!bnd_valid) begin
               gap       <= (REM_W + 1)'(remain_new) - (REM_W + 1)'(remain);
-              div_state <= DS_DISTANCE;
+              div_state <= DS_SUM_LOW;
             end
           end
-          DS_DISTANCE: begin
-            distance  <= ACC_W'(gap) + step_acc;
+
+          // Add the step sum in two halves, so that no carry runs through all 50 bits in a clock
+          DS_SUM_LOW: begin
+            {half_carry, distance[ACC_HALF_W-1:0]} <= {1'b0, gap_wide[ACC_HALF_W-1:0]} +
+                {1'b0, step_acc[ACC_HALF_W-1:0]};
+            div_state <= DS_SUM_HIGH;
+          end
+          DS_SUM_HIGH: begin
+            distance[ACC_W-1:ACC_HALF_W] <= gap_wide[ACC_W-1:ACC_HALF_W] +
+                step_acc[ACC_W-1:ACC_HALF_W] + (ACC_W - ACC_HALF_W)'(half_carry);
             div_state <= DS_CLASSIFY;
           end
           DS_CLASSIFY: begin
