@@ -1092,7 +1092,7 @@ cores.
        unit's interfaces. Only a charged request is admitted, and every
        demotion gets exactly one answer. k-induction of depth 8
        (``accounts_base``, ``accounts_step``).
-     - Not decided, see below
+     - Not decided, not in ``make formal``
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1145,10 +1145,10 @@ every simulation that contains admission (``a_inflight_ledger``,
 ``a_reclaim_ledger``, ``a_admit_charged``, ``a_demotion_answered``). The
 accounts are compared modulo 2 to the power of the account width.
 
-The admission proof is not decided yet. Its base case does not finish at
-step 5, the first clock at which frees and moves reach the class accounts.
-Both tasks are in ``make formal``, so the target fails until they finish
-within its time limit.
+The admission proof is not decided yet, so ``make formal`` does not run it
+and the ledger is checked in simulation only. Its base case does not finish
+at step 5, the first clock at which frees and moves reach the class
+accounts. You run it with ``sby -f admission.sby`` in ``formal/admission``.
 
 The free lists and the bank rotation of the buffer manager are not proved.
 Their sizes come from the package (4,096 rows a group), with no parameter

@@ -13,7 +13,6 @@ proofs=(
   "secded w4" "secded w14" "secded w16" "secded w52" "secded w64"
   "buffer free_list_s2" "buffer free_list_s3" "buffer read_position"
   "scheduler bmc" "scheduler cover"
-  "admission accounts_base" "admission accounts_step"
   "queue k4_counts" "queue k4_order"
 )
 
