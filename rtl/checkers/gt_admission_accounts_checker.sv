@@ -106,11 +106,13 @@ module gt_admission_accounts_checker
   // Return the cells of a frame by its length alone, ceil((B + 3) / 4) for B beats over three
   function automatic value_t length_cells(input logic [LEN_W-1:0] length);
     logic [LEN_W:0] beats;
+    logic [LEN_W:0] cells;
     beats = ((LEN_W + 1)'(length) + (LEN_W + 1)'(BEAT_BYTES - 1)) >> BEAT_SHIFT;
+    cells = (beats + (LEN_W + 1)'(3 + BEATS_PER_CELL - 1)) >> $clog2(BEATS_PER_CELL);
     if (beats <= (LEN_W + 1)'(3)) begin
       return value_t'(1);
     end
-    return value_t'((beats + (LEN_W + 1)'(3 + BEATS_PER_CELL - 1)) >> $clog2(BEATS_PER_CELL));
+    return value_t'(cells);
   endfunction
 
   assign move_value = value_t'(move_cells);
