@@ -1349,6 +1349,125 @@ module tb_queue_manager;
     drain();
   endtask
 
+  // Count detaches of a stale queue that meet its waiting block
+  int stale_detach_waiting;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stale_detach_waiting <= 0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (u_dut.detach[port*LISTS_PER_PORT+STALE_INDEX] &&
+            u_dut.waiting[port*LISTS_PER_PORT+STALE_INDEX])
+          stale_detach_waiting <= stale_detach_waiting + 1;
+      end
+    end
+  end
+
+  // Detach a stale queue on the clock a tail block behind its loaded next block waits for the
+  // write-back buffer. Each port merges a long demoted list while its stale queue collects 23
+  // heads (a full head block, a parked next block and seven in the tail), and the 24th head is
+  // demoted near the end of the merge, at an offset swept over the rounds, so the detach that
+  // follows the merge meets the waiting block.
+  task automatic test_stale_detach_waiting();
+    int length[NUM_PORTS];
+    int long_queue[NUM_PORTS];
+    int cls[NUM_PORTS];
+    int target[NUM_PORTS];
+    int base[NUM_PORTS];
+    int demoted[NUM_PORTS];
+    int aim[NUM_PORTS];
+    int delay[NUM_PORTS];
+    int remaining;
+    int longest;
+    int idle;
+    bit pending;
+    grant_pct  = 100;
+    ready_pct  = 100;
+    drop_pct   = 0;
+    demote_pct = 0;
+    for (int round = 0; round < 64; round++) begin
+      longest = 0;
+      foreach (length[p]) begin
+        long_queue[p] = $urandom_range(MAX_N - 1);
+        length[p] = 96 + $urandom_range(32);
+        cls[p] = $urandom_range(DEMOTE_CLASS - 1);
+        target[p] = qnum(p, 8 + cls[p]);
+        demoted[p] = 0;
+        aim[p] = (round + 5 * p) % 16;
+        delay[p] = (round / 16 + p) % 4;
+        if (length[p] + 28 > longest) longest = length[p] + 28;
+      end
+
+      // Fill each port's long queue on its own lane, then four heads into each other cycle queue
+      allow_deq = 1'b0;
+      for (int step = 0; step < longest; step++) begin
+        run_clock();
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (step < length[p]) enqueue(p, p, 1'b0, long_queue[p]);
+          else if (step < length[p] + 28)
+            enqueue(p, p, 1'b0, (long_queue[p] + 1 + (step - length[p]) % (MAX_N - 1)) % MAX_N);
+        end
+        finish_clock();
+      end
+
+      // Demote the long lists
+      run_clock();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        base[p] = int'(queue_frames[target[p]]);
+        flush(p, 8'(1) << long_queue[p], 1'b1, cls[p]);
+      end
+      finish_clock();
+
+      // Demote 23 heads once the flush is done, then the 24th as the merge ends
+      for (int step = 0; step < 600; step++) begin
+        run_clock();
+        pending = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          remaining = length[p] - (int'(queue_frames[target[p]]) - base[p]);
+          if (flush_busy[p] || demoted[p] < 23) begin
+            if (!flush_busy[p] && demote_head(p, long_queue[p])) demoted[p]++;
+            pending = 1'b1;
+          end else if (demoted[p] == 23) begin
+            if (remaining <= aim[p] && delay[p] == 0) begin
+              if (demote_head(p, long_queue[p])) demoted[p]++;
+            end else if (remaining <= aim[p]) begin
+              delay[p]--;
+            end
+            pending = 1'b1;
+          end
+        end
+        finish_clock();
+        if (!pending) break;
+      end
+
+      // Send every frame and check that every block came back
+      allow_deq = 1'b1;
+      deq_pct = 100;
+      idle = 0;
+      for (int step = 0; step < 3000 && idle < 100; step++) begin
+        run_clock();
+        random_dequeues();
+        finish_clock();
+        if (outstanding == 0) idle++;
+      end
+      check(outstanding == 0,
+            $sformatf("round %0d: %0d descriptors never left", round, outstanding));
+      check(int'(blocks_used) == OWNED_BLOCKS, $sformatf(
+            "round %0d: blocks_used %0d when empty, expected %0d", round, blocks_used, OWNED_BLOCKS
+            ));
+      if (round % 8 == 0) begin
+        $display("progress: stale detach round %0d, clock %0d, detaches on a waiting block %0d",
+                 round, clock, stale_detach_waiting);
+      end
+    end
+    drain();
+
+    // The sweep must have landed a detach on a waiting block at least once
+    $display("progress: stale detaches on a waiting block: %0d", stale_detach_waiting);
+    check(stale_detach_waiting > 0, "coverage: no stale queue was detached with a waiting block");
+  endtask
+
   // Visible queue to list number
   function automatic int list_of_queue(int q);
     return (q / QUEUES_PER_PORT) * LISTS_PER_PORT + q % QUEUES_PER_PORT;
@@ -1586,6 +1705,7 @@ module tb_queue_manager;
       "adversary": test_adversary();
       "top_list": test_top_list();
       "detach_waiting": test_detach_waiting();
+      "stale_detach_waiting": test_stale_detach_waiting();
       "wb_worst": test_wb_worst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
