@@ -1178,6 +1178,10 @@ file, the largest runs of lines never reached and the count of every cover
 point, and ``build/coverage/annotated`` holds the RTL sources with their
 counts.
 
+Coverage is not part of ``make ci``. A complete run on two cores is
+estimated at over an hour, beyond the CI budget, and no complete run has
+been made on the current tree, so no coverage figure is claimed.
+
 The cover points of the top level are written in ``dv/coverage/gt_tb_cover.sv``,
 a module bound to ``gt_tcqf_top`` that sees only its ports. Every top-level
 and register testbench lists it. The cover properties of the bound checkers
