@@ -31,17 +31,17 @@ TC or the DSCP. Everything runs on one 400 MHz clock.
 
 These work in the default build and are exercised by `make test`:
 
-- Four ingress pipes at one beat a clock for every frame size from 64 to 9,216 bytes, and one 64-byte frame a clock.
+- Four ingress pipes, each taking one beat a clock for back-to-back frames of every size from 64 to 9,216 bytes, one 64-byte frame a clock included. Three mixes stay below one beat a clock, as the buffer manager specification states: three-beat frames back to back (0.75), three- and two-beat frames alternating (5/6), and a short frame with a long one filling exactly 16 clocks (16/17).
 - Parser for up to two VLAN tags, up to four MPLS labels with the cycle in the TC at the interface's label depth, and IPv4 or IPv6 DSCP through each port's DSCP-to-cycle table, with runt, giant, bad `tkeep`, bad class and missing-tag drops.
-- Mapper with the cycle offset per (interface, port), the [dmin, dmax] window with late and early drops, interface-to-pipe binding, and per-(interface, port, cycle) byte and cell budgets.
+- Mapper with the cycle offset per (interface, port), the [dmin, dmax] window with late and early drops, interface-to-pipe binding, and per-(interface, port, cycle) byte and cell budgets charged with the length-only cell count.
 - PE regulator with 1,024 flows a pipe, per-cycle byte and cell contracts in both banks, placement in the earliest cycle with room within the look-ahead, and epoch tags with a scrubber.
-- Admission with per-port DetNet reserves, the shared best-effort pool with per-class dynamic thresholds, the charge-then-refund rule for same-clock requests, and a per-group floor that keeps best effort from emptying a cell group.
-- Buffer manager with 16 banks on the four-clock window rotation, four write lanes and four read lanes, free lists, reclaim, SECDED on data, links and free-list entries, and error injection.
-- Queue manager with 64 queues of descriptor blocks, four enqueues a clock into any mix of queues, a shared write-back buffer, detach at boundaries, demotion merged one descriptor at a time, and reclaim of dropped lists.
+- Admission with per-port DetNet reserves, the shared best-effort pool with per-class dynamic thresholds, the charge-then-refund rule for same-clock requests, a per-group floor, and an enqueue at a fixed 96 clocks after the last beat with the descriptor completed from the write lane's placement record.
+- Buffer manager with 16 banks on the four-clock window rotation, four write lanes and four read lanes, free lists, reclaim, SECDED on data, links and free-list entries, and error injection. Short frames (one to three beats) are staged until their verdict and spread over the banks by a per-(lane, queue) history, so every queue is read at line rate whatever bank its frames arrive for.
+- Queue manager with 64 queues of descriptor blocks, four enqueues a clock into any mix of queues, a shared write-back buffer, detach at boundaries, demotion merged one descriptor at a time, and reclaim of dropped lists. A queue that holds frames never reads as empty.
 - Cycle timer per port with phase, Tc from 2 to 20 us and N from 3 to 8, PTP step handling (stretch, skipped boundaries, resynchronization) and the shadow swap.
-- Egress scheduler per port with boundary ordering, the transmit time model including the MAC backlog, the guard and lead time, stale-head removal and DWRR over eight best-effort classes.
-- Header rewriter per port with MPLS TC and DSCP marking, demotion marking, the incremental IPv4 checksum, departure checks and aborts.
-- AXI4-Lite register block with both table banks, swap control, interrupts, error injection and 64-bit counters. The register map is in [doc/interface.rst](doc/interface.rst) and the C header in [sw/gt_tcqf_regs.h](sw/gt_tcqf_regs.h).
+- Egress scheduler per port with boundary ordering, a transmit time model that drains exactly at every accepted byte time and includes the MAC backlog, the guard and lead time, stale-head removal, and DWRR over eight best-effort classes in which a class passed over for time keeps its deficit and is credited its quantum.
+- Header rewriter per port with MPLS TC and DSCP marking, demotion marking, the incremental IPv4 checksum, departure checks and aborts, and MAC outputs driven from flops.
+- AXI4-Lite register block with both table banks, swap control, interrupts, error injection, 64-bit counters, buffer occupancy registers (free cells per group, reserve, shared, per-class and reclaim cells, cells in flight, descriptor blocks) and error causes with their counters and a health register. The register map is in [doc/interface.rst](doc/interface.rst) and the C header in [sw/gt_tcqf_regs.h](sw/gt_tcqf_regs.h).
 - The MPLS-only transit build (`rtl/gt_tcqf_mpls.f`) leaves out the PE regulator and IP support, and passes lint, elab and its tests.
 
 The specification is in `doc/`: one page per unit, the interface page, the verification plan and the design review table.
@@ -52,45 +52,55 @@ Each figure below names the make target that measured it. All simulation figures
 
 | Requirement | Target | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DetNet at 50 %, best effort at 200 %, frames 64 to 9,216 bytes on four pipes | no admitted DetNet frame lost, last byte before its boundary | 2,786 admitted DetNet frames, none lost, worst margin 4,147 ns before the boundary | `make test`, `top_target_load` |
-| Three chained instances, Tc = 4 us, N = 4, link variation 0.45 Tc, 0 % best effort | latency spread at most 2 Tc plus one 9,216-byte serialization (8,739 ns) | 5,304 ns | `make test`, `top_chain_be0` |
-| The same at 200 % best effort | 8,739 ns | 5,055 ns | `make test`, `top_chain_be200` |
+| DetNet at 50 %, best effort at 200 %, frames 64 to 9,216 bytes on four pipes | no admitted DetNet frame lost, last byte before its boundary | 2,782 admitted DetNet frames, none lost, worst margin 4,092 ns before the boundary | `make test`, `top_target_load` |
+| Three chained instances, Tc = 4 us, N = 4, link variation 0.45 Tc, 0 % best effort | latency spread at most 2 Tc plus one 9,216-byte serialization (8,739 ns) | 4,891 ns | `make test`, `top_chain_be0` |
+| The same at 200 % best effort | 8,739 ns | 4,729 ns | `make test`, `top_chain_be200` |
 | Link variation 0.45 Tc, N = 4 | zero late frames | 0 late | `make test`, `top_variation_045` |
 | Link variation 0.6 Tc | late count equal to the model's | 14 and 14 | `make test`, `top_variation_060` |
 | One interface at twice its budget, one flow at three times its contract | others see zero loss and unchanged cycles | zero loss, every other frame in its chosen cycle | `make test`, `top_isolation_iface`, `top_isolation_flow` |
-| DWRR under saturation, frames up to 1,518 bytes | each class within 2 % of its share over 50 cycles | 5 of 8 classes off by 3.0 to 3.9 % of their share (missed) | `make test`, `top_dwrr_share` |
-| Best effort fills the time DetNet leaves free | at least 95 % | 96.9 % of the wire busy | `make test`, `top_dwrr_share` |
-| Line and branch coverage of the RTL | 90 % | 96.6 % of lines and 95.5 % of branches on a run of an earlier tree in which six tests could not run, so not a pass (not in CI) | `make coverage` |
-| Mutants | every one caught, at most two waived | 31 mutants, 29 caught by their tests, 2 waived (one equivalent, one unreachable) | `make mutants` |
-| Formal proofs | proofs pass | 13 proofs pass (FIFO and RMW pipeline unbounded, SECDED complete) | `make formal` |
-| Timing at 400 MHz, ASAP7 slow corner | no negative slack | missed by 57 ps by the layout estimate, latest path the step classification add in the cycle timer (missed) | `make synth` |
+| DWRR under saturation, frames up to 1,518 bytes | each class within 2 % of its share over 50 cycles | every class within 0.8 % of its share (worst class 3, 111,970 ppm against 111,111) | `make test`, `top_dwrr_share` |
+| The same with DetNet at 50 % on the port | each class within 2 % of its share | every class within 1.3 % of its share | `make test`, `top_dwrr_detnet` |
+| Best effort fills the time DetNet leaves free | at least 95 % | 95.0 % beside DetNet at 50 % (`top_dwrr_detnet`), 97.6 % of the wire busy with best effort alone (`top_dwrr_share`); 92.6 to 92.8 % in the one-bank patterns (missed) | `make test`, `top_dwrr_detnet`, `top_dwrr_share`, `top_bank_pattern_64`, `_128`, `_133` |
+| Short frames of one queue for one bank (design review cases 10 to 13) | each queue read at line rate | 600 64-byte frames of one queue read in 613 clocks against 1,612 of wire time; no admitted DetNet frame lost at the top level | `make test`, `bm_adversarial`, `bm_same_slot`, `top_round_robin_64`, `top_bank_pattern_64` |
+| A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
+| Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
+| Line and branch coverage of the RTL | 90 % | not measured on this tree (a partial run of 13 tests on an earlier tree gave 95.7 % of lines and 92.2 % of branches, the register block 86.3 % and 80.4 %) | `make coverage` (not in CI) |
+| Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: 35 caught by their tests, 2 waived (one equivalent, one unreachable) | `make model-check` | Builds the reference model's own cases and runs them. |
+| `make formal` | Runs the SymbiYosys proofs listed in `formal/run_proofs.sh` and fails on any proof that is not passed, an undecided one included. |
+| `make coverage` | Builds each testbench once under Verilator with line, branch and user coverage, runs the tests, and fails below 90 % of lines or branches, on an exclusion without a reason or on a cover point never hit. It is not part of `make ci`. |
+| `make mutants` |
+| Formal proofs | proofs pass, bounded ones with their depth | 20 of 20 proofs pass: FIFO, RMW pipeline, buffer free lists, read position and queue counts unbounded, SECDED complete, queue order bounded at depth 6, scheduler bounded at depth 24. The admission accounts proof is undecided and not listed | `make formal` |
+| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | missed by 52 ps by the layout estimate (205 ps before the admission, rewriter and timer fixes), latest paths the 64-bit counter add of the statistics unit (-52 ps) and a cycle timer's time compare (-24 ps). 2,292,225 cells, 2,237,060 um2, 1,637 macros, ideal-clock worst slack -6.0 ns and total -13,022 ns before buffering | `make synth` |
+| The same, MPLS-only build | no negative slack | missed by 127 ps by the layout estimate, on a tree before the last timing fixes: the cycle timer's 50-bit step sum, since split over two clocks and not measured again. 2,021,289 cells, 2,088,760 um2, 1,234 macros, ideal-clock worst slack -6.0 ns and total -23,198 ns before buffering | `make synth BUILD=gt_tcqf_mpls` |
+| CI on two cores | within 60 minutes | not measured on two cores. `.ci/run` took 14 min 38 s on eight cores and used 79 CPU-minutes, so at least 40 minutes on two | `.ci/run` |
 
-`make pnr` was not run on the layout build of the whole design. The flow has been run on small units only.
+`make pnr` has not been run on the whole layout build. The cycle timer alone went through it (`make pnr TOP=gt_cycle_timer`): every net routed, no router DRC violation, setup slack +181 ps at the slow corner, hold slack +4.9 ps at the fast corner, and the routed netlist proved equal to the RTL.
 
 ## Verification
 
-Unit testbenches check the buffer manager, queue manager, admission, cycle timer and PE regulator against independent models written from their specification pages. The top-level testbench drives `gt_tcqf_top` through its ports and checks every frame against the C reference model in `dv/model/` over DPI, and decodes the egress pcap captures with tshark to check TC, DSCP, TTL and IPv4 checksums. Register and interrupt tests, a three-node chain, and egress and common-block benches complete the list. Every test starts the unit under test from a random state and runs with its bound checkers. The test plan is [doc/verification.rst](doc/verification.rst). The tools that run each step are listed in [tools/README.rst](tools/README.rst).
+Unit testbenches check the buffer manager, queue manager, admission, cycle timer, PE regulator and egress scheduler against independent models written from their specification pages. The top-level testbench drives `gt_tcqf_top` through its ports and checks every frame against the C reference model in `dv/model/` over DPI, compares the occupancy registers with the model at quiet points, and decodes the egress pcap captures with tshark to check TC, DSCP, TTL and IPv4 checksums. Register and interrupt tests, the requirement cases (`dv/top/tb_top_cases.svh`), a three-node chain, and egress and common-block benches complete the list. Every test starts the unit under test from a random state and runs with its bound checkers, including the top-level checker of cell conservation and reserve isolation. The test plan is [doc/verification.rst](doc/verification.rst). The tools that run each step are listed in [tools/README.rst](tools/README.rst).
+
+This is not release 1.0. The layout of the whole design, a full coverage run, the admission accounts proof and the known issues below stand in the way.
 
 ## Known issues
 
 Each line names a failing test, a missed target, a limit or a part not built, with its reason.
 
-- `bm_same_slot` and the one-bank phase of `bm_one_group` fail. A read lane can read one bank three times in 16 clocks, so 64-byte frames of one port that all sit in one bank are read at 0.188 frames a clock against 0.372 at line rate. DetNet at 50 % in 64-byte frames (0.186 a clock) fits the bound, best effort at line rate does not. No write-side placement was found that keeps every slot in use at one frame a clock (design review case 10).
-- `top_dwrr_share` fails. Five of eight best-effort classes are 3.0 to 3.9 % off their DWRR share over 50 cycles (up to 4.7 % on earlier runs), against 2 %. A class's deficit is cleared when its queue's `nonempty` drops, which the queue manager lets happen for a few clocks while a block is read back.
-- `make synth` misses 400 MHz by 57 ps in the layout estimate, on the 50-bit step classification sum of the cycle timer, after one fix of the derivation-time add (96 ps before). The scheduler's decision runs from the queue manager's head registers to its dequeue register in one clock, and the queue manager's block-memory read path misses by 141 ps when the unit is synthesized alone.
-- `make pnr` was not run on the layout build of the whole design, so routing, hold at the fast corner, the equivalence proof of the routed netlist and the gate-level run from X are not done.
-- `make coverage` is not in CI, because a clean run spends about 20 minutes building the Verilator testbenches. It has not been run on the final tree. The register block and statistics units are below 90 % on their own.
+- `top_bank_pattern_64`, `_128` and `_133` fail one target. Each pipe sends one port a DetNet frame and three best-effort frames per period at fixed phases. No DetNet frame is lost and DetNet holds 50 % of the port, but best effort fills 92.6 to 92.8 % of the time DetNet leaves free, against 95 %, with the port busy 96.4 % of the time. The buffer unit test reads streams of the same shape above line rate (`bm_adversarial`), so the read lane is not thought to be the cause, but the cause has not been found.
+- `make synth` misses 400 MHz on the full default build by 52 ps in the layout estimate, after two rounds of fixes (205 ps before the second). The latest path is the 64-bit counter add of the statistics unit, then a cycle timer's time compare (-24 ps). The MPLS-only build missed by 127 ps on the cycle timer's step sum before that sum was split over two clocks, and has not been synthesized again.
+- `make pnr` was not run on the whole layout build, because its synthesis ran out of memory on the shared machine. Routing, hold at the fast corner, the equivalence proof of the routed netlist, the netlist test and the gate-level run from X are therefore not done for the whole design. The netlist test also needs the top-level testbench and the reference model sized for the 1,024-cell layout build, which they are not yet.
+- `make coverage` is not in CI. A Verilator coverage build of the top-level testbench took about 25 minutes on the shared machine, and its tests run about ten times slower than in the simulator, so coverage alone was estimated at about 70 minutes on two cores. No complete run was made on this tree. The register block was below 90 % on the last partial run, which predates the flow-table and register tests added since.
+- The admission accounts proof (`formal/admission`) is undecided: its bounded run stalls at step 5, where frees reach the 32 class accounts. It is not in `make formal`. The same ledger is asserted every clock in simulation by the admission accounts checker.
+- The queue manager's order proof is bounded at depth 6, which does not reach a block read back from the block memory. That path is covered by simulation only. The scheduler proofs are bounded at depth 24.
+- No cell lost or duplicated across the write lanes, read lanes and reclaim is proved formally. The bound checkers assert it in simulation.
+- A queue holding frames reads as non-empty only while each block prefetch is granted within 10 clocks, which holds while at most ten visible queues wait for a read at once. No test goes beyond that.
+- The write lanes stop taking beats when a group's free list falls below 152 rows, so the buffer headroom must be at least 4 x 152 cells plus the cells in flight, or a lane can stop while the accounts show room.
+- The queue manager's worst write-back sequence reaches 40 blocks in `qm_wb_worst`, against the derived bound of 76 and the 84-entry buffer. The lanes do not allow the full sequence to be driven.
+- The lost-descriptor, block-overrun and admission pairing errors cannot be reached by traffic or by a memory injection. Injection code 5 raises them to test the reporting path only.
 - Per-flow over-contract counters are not built. Over-contract drops are counted per port.
-- No register shows cell occupancy, so cell conservation is checked in the buffer manager and admission benches, not at the top.
-- `make formal` does not prove the free lists or the bank rotation. Simulation assertions cover them.
-- No top-level test sends an interface on a pipe it is not bound to. The mapper's drop for it is tested only by the budget tests around it.
-- No test drives the queue manager's worst write-back sequence (76 blocks). `qm_adversary` reaches 14.
 - Stale heads are removed one every two clocks, not one a clock. The egress specification bounds the delay this adds.
 - A one-beat DetNet frame already offered to a MAC that then stops taking beats can still leave after its boundary, because AXI4-Stream cannot withdraw a beat.
-- Budgets charge a frame's worst-case cell count, so a budget can refuse a frame that would have fitted by one cell.
-- The regulator's hold gates the pipe's `tvalid`. A hold right after a write-lane stall would fire the parser checker's stream rule although no beat is lost. No test reaches it.
-- At byte times where the scheduler's per-clock drain is not exact, its busy time drifts long during a busy stretch. Every test uses 100 Gb/s, where it is exact.
-- Verilator builds of the largest testbenches take 10 to 15 minutes each.
+- A frame is enqueued 96 clocks (240 ns) after its last beat, to cover the longest wait of a staged short frame. A frame decided with the current cycle (d = 0) near the end of the cycle can reach its queue after the boundary and is then removed as a stale head.
 
 ## Running
 
@@ -105,7 +115,7 @@ The flow runs from the repository root with GNU make. It needs the simulator and
 | `make test TESTS="a b"` | Runs the named tests only. |
 | `make test SIM=verilator` | Runs the same tests built by Verilator (`--binary --timing --assert`). Logs go to `build/test/verilator/`. |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the repository in `build/mutants/` and runs the test that should catch it. Add `MUTANTS="m01 m02"` to run some rows only. |
-| `make synth` | Synthesizes the full-size default build for ASAP7 at 400 MHz, slow corner, with `syn/gt_tcqf.sdc`. Reports and netlist go to `build/synth/`, and the target fails if a path misses the clock. Add `TOP=<module>` to synthesize one unit. |
+| `make synth` | Synthesizes the full-size default build for ASAP7 at 400 MHz, slow corner, with `syn/gt_tcqf.sdc`. Reports and netlist go to `build/synth/`, and the target fails if a path misses the clock. Add `TOP=<module>` to synthesize one unit, or `BUILD=gt_tcqf_mpls` for the MPLS-only build. |
 | `make pnr` | Synthesizes the reduced layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) and places and routes it with the stock OpenROAD-flow-scripts and `syn/config.mk`. It fails on an open net, a router DRC violation or a negative setup or hold slack at either corner, and then proves the routed netlist equal to the RTL. Add `TOP=<module>` to lay out one unit. Results go to `build/pnr/`. |
 | `make clean` | Removes `build/`. |
 
