@@ -65,10 +65,7 @@ Each figure below names the make target that measured it. All simulation figures
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
 | Line and branch coverage of the RTL | 90 % | not measured on this tree (a partial run of 13 tests on an earlier tree gave 95.7 % of lines and 92.2 % of branches, the register block 86.3 % and 80.4 %) | `make coverage` (not in CI) |
-| Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: 35 caught by their tests, 2 waived (one equivalent, one unreachable) | `make model-check` | Builds the reference model's own cases and runs them. |
-| `make formal` | Runs the SymbiYosys proofs listed in `formal/run_proofs.sh` and fails on any proof that is not passed, an undecided one included. |
-| `make coverage` | Builds each testbench once under Verilator with line, branch and user coverage, runs the tests, and fails below 90 % of lines or branches, on an exclusion without a reason or on a cover point never hit. It is not part of `make ci`. |
-| `make mutants` |
+| Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: 35 caught by their tests, 2 waived (one equivalent, one unreachable) | `make mutants` |
 | Formal proofs | proofs pass, bounded ones with their depth | 20 of 20 proofs pass: FIFO, RMW pipeline, buffer free lists, read position and queue counts unbounded, SECDED complete, queue order bounded at depth 6, scheduler bounded at depth 24. The admission accounts proof is undecided and not listed | `make formal` |
 | Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | missed by 52 ps by the layout estimate (205 ps before the admission, rewriter and timer fixes), latest paths the 64-bit counter add of the statistics unit (-52 ps) and a cycle timer's time compare (-24 ps). 2,292,225 cells, 2,237,060 um2, 1,637 macros, ideal-clock worst slack -6.0 ns and total -13,022 ns before buffering | `make synth` |
 | The same, MPLS-only build | no negative slack | missed by 127 ps by the layout estimate, on a tree before the last timing fixes: the cycle timer's 50-bit step sum, since split over two clocks and not measured again. 2,021,289 cells, 2,088,760 um2, 1,234 macros, ideal-clock worst slack -6.0 ns and total -23,198 ns before buffering | `make synth BUILD=gt_tcqf_mpls` |
@@ -114,6 +111,9 @@ The flow runs from the repository root with GNU make. It needs the simulator and
 | `make test` | Runs every test of `dv/tests.list` in the simulator, with assertions on and a random start state in the unit under test. |
 | `make test TESTS="a b"` | Runs the named tests only. |
 | `make test SIM=verilator` | Runs the same tests built by Verilator (`--binary --timing --assert`). Logs go to `build/test/verilator/`. |
+| `make model-check` | Builds the reference model's own cases and runs them. |
+| `make formal` | Runs the SymbiYosys proofs listed in `formal/run_proofs.sh` and fails on any proof that is not passed, an undecided one included. |
+| `make coverage` | Builds each testbench once under Verilator with line, branch and user coverage, runs the tests, and fails below 90 % of lines or branches, on an exclusion without a reason or on a cover point never hit. It is not part of `make ci`. |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the repository in `build/mutants/` and runs the test that should catch it. Add `MUTANTS="m01 m02"` to run some rows only. |
 | `make synth` | Synthesizes the full-size default build for ASAP7 at 400 MHz, slow corner, with `syn/gt_tcqf.sdc`. Reports and netlist go to `build/synth/`, and the target fails if a path misses the clock. Add `TOP=<module>` to synthesize one unit, or `BUILD=gt_tcqf_mpls` for the MPLS-only build. |
 | `make pnr` | Synthesizes the reduced layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) and places and routes it with the stock OpenROAD-flow-scripts and `syn/config.mk`. It fails on an open net, a router DRC violation or a negative setup or hold slack at either corner, and then proves the routed netlist equal to the RTL. Add `TOP=<module>` to lay out one unit. Results go to `build/pnr/`. |
