@@ -27,4 +27,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+export PRE_FLOORPLAN_TCL = $(abspath $(SYN_DIR)floorplan.tcl)
+export PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
 export PLACE_DENSITY ?= 0.60

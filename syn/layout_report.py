@@ -11,16 +11,23 @@ SLACK_LINE = re.compile(
     r"total (?P<total>-?\d+(\.\d+)?)$"
 )
 WIRING_LINE = re.compile(r"^wiring faults (?P<faults>\d+)$")
+STATUS_LINE = re.compile(r"^exit (?P<code>\d+) seconds (?P<seconds>\d+)$")
+VERDICT_LINE = re.compile(r"Verdict\W+(?P<verdict>[A-Za-z_ ]+?)\s*(\(|$|:|,)")
 METRICS = {
     "router DRC violations": ("5_2_route.json", "detailedroute__route__drc_errors"),
-    "cells": ("6_report.json", "finish__design__instance__count"),
+    "instances": ("6_report.json", "finish__design__instance__count"),
+    "macros": ("6_report.json", "finish__design__instance__count__macros"),
     "cell area (um^2)": ("6_report.json", "finish__design__instance__area"),
 }
+# Fill and tap cells, left out of the cell count; a class with none has no key
+FILLERS = ("finish__design__instance__count__class:fill_cell",
+           "finish__design__instance__count__class:tap_cell")
+FLOW = "flow/{kind}/asap7/gt_tcqf/base"
+SLOW, FAST = "WC", "BC"
 
 
-def fail(message):
-    print(f"layout report: {message}")
-    sys.exit(1)
+class ReportError(Exception):
+    pass
 
 
 # Parse the sign-off file line by line
@@ -30,7 +37,7 @@ def read_signoff(path, corners):
     try:
         lines = open(path).read().splitlines()
     except OSError as error:
-        fail(f"cannot read {path}: {error}")
+        raise ReportError(f"cannot read {path}: {error}")
     for number, line in enumerate(lines, 1):
         if not line.strip():
             continue
@@ -40,60 +47,146 @@ def read_signoff(path, corners):
         elif match := WIRING_LINE.match(line):
             faults = int(match["faults"])
         else:
-            fail(f"{path}:{number}: unparsed line: {line}")
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
     for corner in corners:
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
-                fail(f"{path}: no {check} slack for corner {corner}")
+                raise ReportError(f"{path}: no {check} slack for corner {corner}")
     if faults is None:
-        fail(f"{path}: no wiring fault count")
+        raise ReportError(f"{path}: no wiring fault count")
     return slacks, faults
 
 
 # Take single figures from the flow's metrics files
 def read_metrics(logs):
     figures = {}
+    fillers = 0
     for name, (file_name, key) in METRICS.items():
         path = f"{logs}/{file_name}"
         try:
             metrics = json.load(open(path))
         except (OSError, ValueError) as error:
-            fail(f"cannot read {path}: {error}")
+            raise ReportError(f"cannot read {path}: {error}")
         if key not in metrics:
-            fail(f"{path}: no {key}")
+            raise ReportError(f"{path}: no {key}")
         figures[name] = metrics[key]
+        if file_name == "6_report.json":
+            fillers = sum(metrics.get(filler, 0) for filler in FILLERS)
+    figures["cells"] = figures.pop("instances") - fillers
     return figures
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--reports", required=True, help="folder of the final reports")
-    parser.add_argument("--logs", required=True, help="folder of the metrics files")
-    parser.add_argument("--corners", nargs="+", required=True, help="corners to check")
-    args = parser.parse_args()
+# List the misses of one layout
+def misses_of(slacks, faults, figures):
+    misses = []
+    for (corner, check), (worst, _) in sorted(slacks.items()):
+        if worst < 0:
+            misses.append(f"{check} slack {worst} ps at corner {corner}")
+    if faults:
+        misses.append(f"{faults} wiring faults")
+    if figures["router DRC violations"] != 0:
+        misses.append(f"{figures['router DRC violations']} router DRC violations")
+    return misses
 
+
+def check_one(args):
     print("-- reading layout results")
     slacks, faults = read_signoff(f"{args.reports}/6_signoff.rpt", args.corners)
     figures = read_metrics(args.logs)
 
-    # Print the table and collect the misses
-    misses = []
+    # Print the figures and collect the misses
     print(f"{'check':<28}{'worst (ps)':>14}{'total (ps)':>14}")
     for (corner, check), (worst, total) in sorted(slacks.items()):
         print(f"{check + ' slack, ' + corner:<28}{worst:>14.1f}{total:>14.1f}")
-        if worst < 0:
-            misses.append(f"{check} slack {worst} ps at corner {corner}")
     print(f"{'open wiring faults':<28}{faults:>14}")
-    if faults:
-        misses.append(f"{faults} wiring faults")
     for name, value in figures.items():
         print(f"{name:<28}{value:>14}")
-    if figures["router DRC violations"] != 0:
-        misses.append(f"{figures['router DRC violations']} router DRC violations")
-
+    misses = misses_of(slacks, faults, figures)
     if misses:
-        fail("layout checks failed: " + ", ".join(misses))
+        raise ReportError("layout checks failed: " + ", ".join(misses))
     print("layout checks passed")
+
+
+# Read the verdict of the equivalence proof
+def read_verdict(path):
+    try:
+        text = open(path).read()
+    except OSError:
+        return "not run"
+    verdicts = [match["verdict"].strip() for match in VERDICT_LINE.finditer(text)]
+    if not verdicts:
+        return "no verdict"
+    return verdicts[-1]
+
+
+# Gather one unit's row, with the reason when it failed
+def unit_row(folder, unit):
+    row = {"unit": unit, "cells": "-", "macros": "-", "area": "-", "routed": "-", "drc": "-",
+           "setup": "-", "hold": "-", "equivalence": "-", "minutes": "-"}
+    try:
+        status = open(f"{folder}/{unit}.status").read().strip()
+    except OSError:
+        return row, "not run"
+    if not (match := STATUS_LINE.match(status)):
+        return row, f"{folder}/{unit}.status: unparsed line: {status}"
+    row["minutes"] = f"{int(match['seconds']) / 60:.0f}"
+    unit_folder = f"{folder}/{unit}"
+    try:
+        figures = read_metrics(f"{unit_folder}/{FLOW.format(kind='logs')}")
+        slacks, faults = read_signoff(f"{unit_folder}/{FLOW.format(kind='reports')}/6_signoff.rpt",
+                                      [SLOW, FAST])
+    except ReportError as error:
+        return row, f"flow did not finish: {error}"
+    row.update(cells=f"{figures['cells']}", macros=f"{figures['macros']}", area=f"{figures['cell area (um^2)']:.0f}",
+               routed="yes" if faults == 0 else f"{faults} open",
+               drc=f"{figures['router DRC violations']}",
+               setup=f"{slacks[(SLOW, 'setup')][0]:.1f}", hold=f"{slacks[(FAST, 'hold')][0]:.1f}")
+    row["equivalence"] = read_verdict(f"{unit_folder}/equivalence/check.log")
+    misses = misses_of(slacks, faults, figures)
+    if row["equivalence"] != "EQUIVALENT":
+        misses.append(f"equivalence {row['equivalence']}")
+    if match["code"] != "0" and not misses:
+        misses.append(f"layout run exited with {match['code']}")
+    return row, ", ".join(misses)
+
+
+def check_units(args):
+    columns = [("unit", 22), ("cells", 8), ("macros", 8), ("area", 8), ("routed", 8), ("drc", 5),
+               ("setup", 9), ("hold", 8), ("equivalence", 14), ("minutes", 8)]
+    print(f"-- layout of {len(args.units)} units in {args.folder}")
+    print("".join(f"{name:<{width}}" for name, width in columns) + "result")
+    failures = 0
+    for unit in args.units:
+        row, problem = unit_row(args.folder, unit)
+        failures += bool(problem)
+        print("".join(f"{row[name]:<{width}}" for name, width in columns)
+              + (problem or "passed"))
+    print(f"setup is the worst slack at {SLOW}, hold at {FAST}, both in ps; area in um^2")
+    if failures:
+        raise ReportError(f"{failures} of {len(args.units)} units failed")
+    print("every unit passed")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--reports", help="folder of the final reports")
+    parser.add_argument("--logs", help="folder of the metrics files")
+    parser.add_argument("--corners", nargs="+", help="corners to check")
+    parser.add_argument("--folder", help="folder of the unit layouts, for the unit table")
+    parser.add_argument("--units", nargs="+", help="units to list in the table")
+    args = parser.parse_args()
+    try:
+        if args.units:
+            if not args.folder:
+                parser.error("--units needs --folder")
+            check_units(args)
+        else:
+            if not (args.reports and args.logs and args.corners):
+                parser.error("give --reports, --logs and --corners, or --folder and --units")
+            check_one(args)
+    except ReportError as error:
+        print(f"layout report: {error}")
+        sys.exit(1)
 
 
 if __name__ == "__main__":
