@@ -65,3 +65,20 @@ synth:
 pnr:
 	@$(FLIST) check rtl/gt_tcqf.f
 	@$(MAKE) --no-print-directory -f tools/pnr.mk DESIGN_NAME=$(TOP) FILELIST=rtl/gt_tcqf.f OUT=$(PNR_OUT) MACRO_MODELS=$(MACRO_MODELS)
+
+# Lay out each unit of syn/units.list, or those named by PNR_UNITS, then list every unit
+PNR_UNITS_OUT ?= build/pnr-units
+ALL_PNR_UNITS := $(shell grep -v '^\#' syn/units.list)
+PNR_UNITS ?= $(ALL_PNR_UNITS)
+
+.PHONY: pnr-units
+pnr-units:
+	@mkdir -p $(PNR_UNITS_OUT)
+	@for unit in $(PNR_UNITS); do \
+	  echo "-- layout of $$unit, log in $(PNR_UNITS_OUT)/$$unit.log"; \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory pnr TOP=$$unit PNR_OUT=$(PNR_UNITS_OUT)/$$unit > $(PNR_UNITS_OUT)/$$unit.log 2>&1; \
+	  echo "exit $$? seconds $$(( $$(date +%s) - start ))" > $(PNR_UNITS_OUT)/$$unit.status; \
+	  grep -h -E '^(layout checks|layout report|Verdict)' $(PNR_UNITS_OUT)/$$unit.log || tail -n 3 $(PNR_UNITS_OUT)/$$unit.log; \
+	done
+	@python3 syn/layout_report.py --folder $(PNR_UNITS_OUT) --units $(ALL_PNR_UNITS)
