@@ -11,6 +11,12 @@ SLACK_LINE = re.compile(
     r"total (?P<total>-?\d+(\.\d+)?)$"
 )
 WIRING_LINE = re.compile(r"^wiring faults (?P<faults>\d+)$")
+DELAY_LINE = re.compile(
+    r"^set_(?P<side>input|output)_delay \S+ -clock \[get_clocks \{\S+\}\] -(?P<bound>min|max)"
+    r"(?: -add_delay)? \[get_ports \{(?P<ports>[^}]+)\}\]$"
+)
+CLOCK_LINE = re.compile(r"^create_clock .*\[get_ports \{(?P<ports>[^}]+)\}\]")
+DEF_PIN = re.compile(r"^\s*- (?P<name>\S+) \+ NET .*\+ DIRECTION (?P<direction>\w+) \+ USE (?P<use>\w+)")
 STATUS_LINE = re.compile(r"^exit (?P<code>\d+) seconds (?P<seconds>\d+)$")
 VERDICT_LINE = re.compile(r"Verdict\W+(?P<verdict>[A-Za-z_ ]+?)\s*(\(|$|:|,)")
 METRICS = {
@@ -76,9 +82,45 @@ def read_metrics(logs):
     return figures
 
 
+# Find the ports that lack a minimum or a maximum delay in the final SDC
+def read_port_delays(def_path, sdc_path):
+    bounds = {}
+    clocks = set()
+    try:
+        sdc_lines = open(sdc_path).read().splitlines()
+        def_lines = open(def_path).read().splitlines()
+    except OSError as error:
+        raise ReportError(f"cannot read the final layout: {error}")
+    for number, line in enumerate(sdc_lines, 1):
+        if match := CLOCK_LINE.match(line):
+            clocks.update(match["ports"].replace("\\", "").split())
+        elif line.startswith(("set_input_delay", "set_output_delay")):
+            if not (match := DELAY_LINE.match(line)):
+                raise ReportError(f"{sdc_path}:{number}: unparsed line: {line}")
+            for port in match["ports"].replace("\\", "").split():
+                bounds.setdefault(port, set()).add((match["side"], match["bound"]))
+    ports = [match for line in def_lines if (match := DEF_PIN.match(line))]
+    if not ports:
+        raise ReportError(f"{def_path}: no pins")
+    signals = [port for port in ports if port["use"] in ("SIGNAL", "CLOCK")]
+    lacking = []
+    for port in signals:
+        name = port["name"].replace("\\", "")
+        if name in clocks:
+            continue
+        side = {"INPUT": "input", "OUTPUT": "output"}.get(port["direction"], "both")
+        wanted = {(side, "min"), (side, "max")}
+        if side == "both" or not wanted <= bounds.get(name, set()):
+            lacking.append(name)
+    return len(signals), lacking
+
+
 # List the misses of one layout
-def misses_of(slacks, faults, figures):
+def misses_of(slacks, faults, figures, lacking=()):
     misses = []
+    if lacking:
+        misses.append(f"{len(lacking)} ports without a minimum and a maximum delay, "
+                      f"first {lacking[0]}")
     for (corner, check), (worst, _) in sorted(slacks.items()):
         if worst < 0:
             misses.append(f"{check} slack {worst} ps at corner {corner}")
@@ -93,6 +135,7 @@ def check_one(args):
     print("-- reading layout results")
     slacks, faults = read_signoff(f"{args.reports}/6_signoff.rpt", args.corners)
     figures = read_metrics(args.logs)
+    pins, lacking = read_port_delays(f"{args.results}/6_final.def", f"{args.results}/6_final.sdc")
 
     # Print the figures and collect the misses
     print(f"{'check':<28}{'worst (ps)':>14}{'total (ps)':>14}")
@@ -101,7 +144,9 @@ def check_one(args):
     print(f"{'open wiring faults':<28}{faults:>14}")
     for name, value in figures.items():
         print(f"{name:<28}{value:>14}")
-    misses = misses_of(slacks, faults, figures)
+    print(f"{'pins':<28}{pins:>14}")
+    print(f"{'ports lacking min or max':<28}{len(lacking):>14}")
+    misses = misses_of(slacks, faults, figures, lacking)
     if misses:
         raise ReportError("layout checks failed: " + ", ".join(misses))
     print("layout checks passed")
@@ -121,7 +166,7 @@ def read_verdict(path):
 
 # Gather one unit's row, with the reason when it failed
 def unit_row(folder, unit):
-    row = {"unit": unit, "cells": "-", "macros": "-", "area": "-", "routed": "-", "drc": "-",
+    row = {"unit": unit, "pins": "-", "cells": "-", "macros": "-", "area": "-", "routed": "-", "drc": "-",
            "setup": "-", "hold": "-", "equivalence": "-", "minutes": "-"}
     try:
         status = open(f"{folder}/{unit}.status").read().strip()
@@ -135,14 +180,16 @@ def unit_row(folder, unit):
         figures = read_metrics(f"{unit_folder}/{FLOW.format(kind='logs')}")
         slacks, faults = read_signoff(f"{unit_folder}/{FLOW.format(kind='reports')}/6_signoff.rpt",
                                       [SLOW, FAST])
+        results = f"{unit_folder}/{FLOW.format(kind='results')}"
+        pins, lacking = read_port_delays(f"{results}/6_final.def", f"{results}/6_final.sdc")
     except ReportError as error:
         return row, f"flow did not finish: {error}"
-    row.update(cells=f"{figures['cells']}", macros=f"{figures['macros']}", area=f"{figures['cell area (um^2)']:.0f}",
+    row.update(pins=f"{pins}", cells=f"{figures['cells']}", macros=f"{figures['macros']}", area=f"{figures['cell area (um^2)']:.0f}",
                routed="yes" if faults == 0 else f"{faults} open",
                drc=f"{figures['router DRC violations']}",
                setup=f"{slacks[(SLOW, 'setup')][0]:.1f}", hold=f"{slacks[(FAST, 'hold')][0]:.1f}")
     row["equivalence"] = read_verdict(f"{unit_folder}/equivalence/check.log")
-    misses = misses_of(slacks, faults, figures)
+    misses = misses_of(slacks, faults, figures, lacking)
     if row["equivalence"] != "EQUIVALENT":
         misses.append(f"equivalence {row['equivalence']}")
     if match["code"] != "0" and not misses:
@@ -151,7 +198,7 @@ def unit_row(folder, unit):
 
 
 def check_units(args):
-    columns = [("unit", 22), ("cells", 8), ("macros", 8), ("area", 8), ("routed", 8), ("drc", 5),
+    columns = [("unit", 22), ("pins", 7), ("cells", 8), ("macros", 8), ("area", 8), ("routed", 8), ("drc", 5),
                ("setup", 9), ("hold", 8), ("equivalence", 14), ("minutes", 8)]
     print(f"-- layout of {len(args.units)} units in {args.folder}")
     print("".join(f"{name:<{width}}" for name, width in columns) + "result")
@@ -171,6 +218,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reports", help="folder of the final reports")
     parser.add_argument("--logs", help="folder of the metrics files")
+    parser.add_argument("--results", help="folder of the final layout and SDC")
     parser.add_argument("--corners", nargs="+", help="corners to check")
     parser.add_argument("--folder", help="folder of the unit layouts, for the unit table")
     parser.add_argument("--units", nargs="+", help="units to list in the table")
@@ -181,8 +229,9 @@ def main():
                 parser.error("--units needs --folder")
             check_units(args)
         else:
-            if not (args.reports and args.logs and args.corners):
-                parser.error("give --reports, --logs and --corners, or --folder and --units")
+            if not (args.reports and args.logs and args.results and args.corners):
+                parser.error("give --reports, --logs, --results and --corners, "
+                             "or --folder and --units")
             check_one(args)
     except ReportError as error:
         print(f"layout report: {error}")
