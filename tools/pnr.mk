@@ -32,7 +32,7 @@ pnr:
 # Check routing, wiring and timing at both corners
 .PHONY: check
 check:
-	@python3 syn/layout_report.py --reports $(REPORTS) --logs $(LOGS) --corners WC BC
+	@python3 syn/layout_report.py --reports $(REPORTS) --logs $(LOGS) --results $(RESULTS) --corners WC BC
 
 # Prove the routed netlist equal to the RTL; the checker wants its inputs one
 # folder below the folder it runs in
