@@ -20,13 +20,18 @@ export SYNTH_MEMORY_MAX_BITS = 4096
 MACRO_NAMES := $(basename $(notdir $(wildcard $(SYN_DIR)../rtl/common/macros/*.sv)))
 export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(FLOW_HOME)/platforms/$(PLATFORM)/lib/NLDM/$(m).lib)
 export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(FLOW_HOME)/platforms/$(PLATFORM)/lef/$(m).lef)
-export MACRO_PLACE_HALO = 2 2
+# Leave 10 um beside the pin edge of each macro for the wires of its pins,
+# and put the pins on the routing tracks after macro placement
+export MACRO_PLACE_HALO = 10 10
+export POST_MACRO_PLACE_TCL = $(abspath $(SYN_DIR)macro_snap.tcl)
+export POST_DETAIL_ROUTE_TCL = $(abspath $(SYN_DIR)route_again.tcl)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+# Size the die for the pins of a unit laid out alone, and for macro halos
 export PRE_FLOORPLAN_TCL = $(abspath $(SYN_DIR)floorplan.tcl)
 export PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
 export PLACE_DENSITY ?= 0.60

@@ -164,6 +164,15 @@ def read_verdict(path):
     return verdicts[-1]
 
 
+# Take the router's fault count of a layout that stopped after routing
+def route_faults(unit_folder):
+    path = f"{unit_folder}/{FLOW.format(kind='logs')}/5_2_route.json"
+    try:
+        return f"{json.load(open(path))[METRICS['router DRC violations'][1]]}"
+    except (OSError, ValueError, KeyError):
+        return "-"
+
+
 # Gather one unit's row, with the reason when it failed
 def unit_row(folder, unit):
     row = {"unit": unit, "pins": "-", "cells": "-", "macros": "-", "area": "-", "routed": "-", "drc": "-",
@@ -183,6 +192,7 @@ def unit_row(folder, unit):
         results = f"{unit_folder}/{FLOW.format(kind='results')}"
         pins, lacking = read_port_delays(f"{results}/6_final.def", f"{results}/6_final.sdc")
     except ReportError as error:
+        row["drc"] = route_faults(unit_folder)
         return row, f"flow did not finish: {error}"
     row.update(pins=f"{pins}", cells=f"{figures['cells']}", macros=f"{figures['macros']}", area=f"{figures['cell area (um^2)']:.0f}",
                routed="yes" if faults == 0 else f"{faults} open",
