@@ -60,6 +60,8 @@ equivalence:
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
+	  echo "reset: {rst_n: 0}"; \
+	  echo "reset_cycles: 1"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: 1800"; } > $(EQ)/job.yaml
 	@cd $(EQ) && eqcheck --config job.yaml > check.log 2>&1; status=$$?; \
