@@ -35,3 +35,7 @@ export CORE_MARGIN = 2
 export PRE_FLOORPLAN_TCL = $(abspath $(SYN_DIR)floorplan.tcl)
 export PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
 export PLACE_DENSITY ?= 0.60
+
+# Repair hold with 20 ps to spare, because the fast corner lost a few ps
+# between the repair and the routed extraction
+export HOLD_SLACK_MARGIN = 20
