@@ -50,6 +50,11 @@ rows=$(grep -v -e '^#' -e '^id	' -e '^[[:space:]]*$' "$table" || true)
 if [ $# -gt 0 ]; then
   rows=$(echo "$rows" | awk -F'\t' -v ids=" $* " 'index(ids, " " $1 " ")')
 fi
+
+# Start the rows whose test runs the whole top first, because they take longest
+top_tests=" $(awk '!/^#/ && $2 ~ /^dv\/(top|regs)\// {print $1}' "$root/dv/tests.list" | tr '\n' ' ') "
+rows=$(printf '%s\n' "$rows" | awk -F'\t' -v t="$top_tests" 'index(t, " " $6 " ")'
+  printf '%s\n' "$rows" | awk -F'\t' -v t="$top_tests" '!index(t, " " $6 " ")')
 count=$(printf '%s' "$rows" | grep -c . || true)
 echo "Running $count mutants on $SIM, $jobs at a time"
 [ "$count" -eq 0 ] && { echo "0 mutants in $table"; exit 0; }
