@@ -6,7 +6,7 @@ set -o pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${FORMAL_OUT:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-300}
-jobs=${FORMAL_JOBS:-4}
+jobs=${FORMAL_JOBS:-$(nproc)}
 proofs=(
   "fifo flop_d3" "fifo flop_d4" "fifo ram_d2" "fifo ram_d4" "fifo ram_d5"
   "rmw_pipe d4_steal0" "rmw_pipe d4_steal2" "rmw_pipe d8_steal3"
