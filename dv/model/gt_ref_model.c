@@ -116,6 +116,8 @@ static struct {
   int port_enable[GTM_PORTS];
   long long reserve_cells[GTM_PORTS];
   long long shared_cells;
+  long long buf_cells;
+  int flows;
   int alpha_log2[GTM_CLASSES];
   int if_pipe[GTM_IFS];
   int build_pe, build_ip;
@@ -354,6 +356,8 @@ void gtm_reset(void) {
   m.dwrr_queue_lag = 16;
   m.bcount_start = 1;
   m.clock = -1;
+  m.buf_cells = GTM_BUF_CELLS;
+  m.flows = GTM_FLOWS;
 }
 
 void gtm_set(int field, int a, int b, long long value) {
@@ -418,6 +422,14 @@ void gtm_set(int field, int a, int b, long long value) {
     case GTM_DWRR_MIN: m.dwrr_min = (int)value; break;
     case GTM_DWRR_MARGIN_NS: m.dwrr_margin_ns = (int)value; break;
     case GTM_DWRR_QUEUE_LAG: m.dwrr_queue_lag = (int)value; break;
+    case GTM_BUILD_CELLS:
+      if (value <= 0 || value > GTM_BUF_CELLS || value % 4 != 0) fail("buffer of %lld cells not supported", value);
+      else m.buf_cells = value;
+      break;
+    case GTM_BUILD_FLOWS:
+      if (value <= 0 || value > GTM_FLOWS || (value & (value - 1)) != 0) fail("%lld flows not supported", value);
+      else m.flows = (int)value;
+      break;
     default: fail("unknown field %d", field); break;
   }
 }
@@ -429,6 +441,8 @@ long long gtm_get(int field, int a, int b) {
     case GTM_PORT_ENABLE: return m.port_enable[a];
     case GTM_RESERVE_CELLS: return m.reserve_cells[a];
     case GTM_SHARED_CELLS: return m.shared_cells;
+    case GTM_BUILD_CELLS: return m.buf_cells;
+    case GTM_BUILD_FLOWS: return m.flows;
     default: return 0;
   }
 }
@@ -917,13 +931,13 @@ static int group_floor_ok(long long shared, int optimistic) {
     reserved += m.reserve_cells[p];
     used += m.reserve_used[p];
   }
-  long long headroom = GTM_BUF_CELLS - reserved - m.shared_cells;
+  long long headroom = m.buf_cells - reserved - m.shared_cells;
   if (headroom < 0) headroom = 0;
   long long floor = (unused + headroom) / 4;
   /* Cells in flight and how unevenly frees spread over the groups are not
      known here, so up to 200 cells a group are left open */
   long long spread = optimistic ? 0 : 4 * 200;
-  long long group_free = (GTM_BUF_CELLS - used - spread) / 4;
+  long long group_free = (m.buf_cells - used - spread) / 4;
   return group_free >= floor;
 }
 
@@ -1340,7 +1354,7 @@ int gtm_frame(int pipe, long long last_clock, long long first_clock, int tuser, 
   f->tuser = tuser;
   f->port = tuser & 3;
   f->iface = (tuser >> 2) & 63;
-  f->flow = (tuser >> 8) & 1023;
+  f->flow = (tuser >> 8) & (m.flows - 1);
   f->cls = (tuser >> 18) & 15;
   f->length = m.nbytes;
   f->keep_error = flags & 1;
@@ -1789,8 +1803,8 @@ static long long in_flight(int port) {
 long long gtm_occupancy(int kind, int port) {
   long long sum = 0;
   switch (kind) {
-    case GTM_OCC_TOTAL: return GTM_BUF_CELLS;
-    case GTM_OCC_FREE: return GTM_BUF_CELLS - gtm_occupancy(GTM_OCC_QUEUED, -1) - in_flight(-1);
+    case GTM_OCC_TOTAL: return m.buf_cells;
+    case GTM_OCC_FREE: return m.buf_cells - gtm_occupancy(GTM_OCC_QUEUED, -1) - in_flight(-1);
     case GTM_OCC_QUEUED:
       for (int p = 0; p < GTM_PORTS; p++)
         if (port < 0 || p == port) sum += m.queued_cells[p];

@@ -13,7 +13,7 @@ extern "C" {
 #define GTM_PIPES 4
 #define GTM_PORTS 4
 #define GTM_IFS 64
-#define GTM_FLOWS 1024
+#define GTM_FLOWS 1024 /* most flows of a pipe */
 #define GTM_MAX_N 8
 #define GTM_CLASSES 8
 #define GTM_MAX_FRAME 9212
@@ -21,7 +21,7 @@ extern "C" {
 #define GTM_BEAT_BYTES 64
 #define GTM_BEATS_PER_CELL 4
 #define GTM_TAG_MOD 16
-#define GTM_BUF_CELLS 16384
+#define GTM_BUF_CELLS 16384 /* most cells of the buffer */
 #define GTM_DECISION_POINT 2
 #define GTM_LAT_DECISION 8
 
@@ -115,6 +115,8 @@ enum gtm_field {
   GTM_DWRR_MIN,         /* DWRR replay: fewest such clocks */
   GTM_DWRR_MARGIN_NS,   /* DWRR replay: slack of the fit test a class must clear to count as eligible */
   GTM_DWRR_QUEUE_LAG,   /* DWRR replay: most clocks from an enqueue until the scheduler sees the frame */
+  GTM_BUILD_CELLS,      /* cells of the buffer, GTM_BUF_CELLS after a reset */
+  GTM_BUILD_FLOWS,      /* flows of a pipe, a power of two up to GTM_FLOWS, which a reset restores */
   GTM_NUM_FIELDS
 };
 

@@ -743,6 +743,27 @@ static void case_dwrr_credit(void) {
   printf("  done\n");
 }
 
+/* Sizes of the layout build, and a reset back to the default build */
+static void case_build_sizes(void) {
+  printf("case: buffer and flow table sizes of the layout build\n");
+  base_config(4, 10000);
+  CHECK(gtm_occupancy(GTM_OCC_TOTAL, -1) == GTM_BUF_CELLS, "default buffer of %d cells, got %lld", GTM_BUF_CELLS,
+        gtm_occupancy(GTM_OCC_TOTAL, -1));
+  gtm_set(GTM_BUILD_CELLS, 0, 0, 1024);
+  gtm_set(GTM_BUILD_FLOWS, 0, 0, 128);
+  CHECK(gtm_errors() == 0, "layout sizes taken: %s", gtm_error());
+  CHECK(gtm_occupancy(GTM_OCC_TOTAL, -1) == 1024 && gtm_occupancy(GTM_OCC_FREE, -1) == 1024,
+        "1,024 cells, all free, got %lld and %lld", gtm_occupancy(GTM_OCC_TOTAL, -1), gtm_occupancy(GTM_OCC_FREE, -1));
+  gtm_set(GTM_BUILD_FLOWS, 0, 0, 100);
+  CHECK(gtm_errors() == 1, "100 flows refused");
+  gtm_set(GTM_BUILD_CELLS, 0, 0, 2 * GTM_BUF_CELLS);
+  CHECK(gtm_errors() == 2 && gtm_get(GTM_BUILD_CELLS, 0, 0) == 1024, "a buffer above the default refused");
+  gtm_reset();
+  CHECK(gtm_get(GTM_BUILD_CELLS, 0, 0) == GTM_BUF_CELLS && gtm_get(GTM_BUILD_FLOWS, 0, 0) == GTM_FLOWS,
+        "a reset restores the default sizes");
+  printf("  done\n");
+}
+
 int main(void) {
   case_three_buffers();
   case_departure();
@@ -762,6 +783,7 @@ int main(void) {
   case_dwrr();
   case_open_ranges();
   case_dwrr_credit();
+  case_build_sizes();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

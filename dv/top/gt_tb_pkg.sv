@@ -95,7 +95,9 @@ package gt_tb_pkg;
   localparam int F_DWRR_MIN = 51;
   localparam int F_DWRR_MARGIN_NS = 52;
   localparam int F_DWRR_QUEUE_LAG = 53;
-  localparam int F_NUM = 54;
+  localparam int F_BUILD_CELLS = 54;
+  localparam int F_BUILD_FLOWS = 55;
+  localparam int F_NUM = 56;
 
   localparam int V_STATE = 0;
   localparam int V_DROP = 1;

@@ -12,6 +12,10 @@ module tb_top;
   localparam int OVERHEAD = 24;
   localparam int BYTE_FS = 80000;
 
+  // Reserves and shared pool of the common setup, 12.2 % and 36.6 % of the buffer
+  localparam int RESERVE_CELLS = gt_pkg::BUF_CELLS * 2000 / 16384;
+  localparam int SHARED_CELLS = gt_pkg::BUF_CELLS * 6000 / 16384;
+
   // Clock, reset and time
   logic clk;
   logic rst_n;
@@ -401,6 +405,8 @@ module tb_top;
     gtm_set(F_BUILD_IP, 0, 0, 1);
 `endif
     gtm_set(F_BUILD_PE, 0, 0, 0);
+    gtm_set(F_BUILD_CELLS, 0, 0, gt_pkg::BUF_CELLS);
+    gtm_set(F_BUILD_FLOWS, 0, 0, gt_pkg::FLOWS_PER_PIPE);
     // Boundary due at t, raised at t + 4, taken at once, flushed at t + 5, the
     // flush done at t + 7 and the new cycle published at t + 8
     void'($value$plusargs("PUBLISH_MIN=%d", publish_min));
@@ -463,8 +469,9 @@ module tb_top;
 
   // Settings shared by every test: N, Tc and the transit window on every
   // port and bank, interfaces 0 to ifaces - 1 on pipe f mod 4 with open
-  // budgets, reserves of 2,000 cells, a 6,000-cell shared pool, quanta of
-  // 1,536 (c + 1) bytes, and every port enabled. Returns with the grids running.
+  // budgets, reserves of 2,000 cells and a 6,000-cell shared pool in the
+  // default build (125 and 375 in the layout build), quanta of 1,536 (c + 1)
+  // bytes, and every port enabled. Returns with the grids running.
   task automatic base_setup(int n, int tc_ns, int dmin, int dmax, int ifaces);
     wait_init();
     for (int p = 0; p < 4; p++) begin
@@ -483,9 +490,9 @@ module tb_top;
           cfg.dscp_to_cycle(p, bank, k << 2 | 3, k, 1);
         end
       end
-      cfg.reserve(p, 2000);
+      cfg.reserve(p, RESERVE_CELLS);
     end
-    cfg.shared(6000);
+    cfg.shared(SHARED_CELLS);
     for (int c = 0; c < 8; c++) cfg.alpha(c, 8);
     for (int f = 0; f < ifaces; f++) begin
       cfg.iface_pipe(f, f % 4);

@@ -1,0 +1,3 @@
+// Top-level testbench on the layout build
++define+GT_LAYOUT_BUILD
+-f dv/top/tb_top.f
