@@ -20,9 +20,11 @@ SYNTH := $(MAKE) --no-print-directory -f tools/synth.mk
 BUILD ?= gt_tcqf
 SYNTH_OUT ?= build/synth$(if $(filter-out gt_tcqf,$(BUILD)),-$(BUILD))
 PNR_OUT ?= build/pnr
+GATE_OUT ?= build/gate
+GATE_CORES ?= 2
 ELAB_OUT ?= build/elab
 
-.PHONY: check-tools $(addprefix elab-,$(BUILDS))
+.PHONY: check-tools $(addprefix elab-,$(BUILDS)) gatesim gatesim-synth gatesim-run
 
 # Fail early when a tool of the flow is missing
 TOOL_COMMANDS := poppy gatesyn verilator slang
@@ -65,3 +67,16 @@ synth:
 pnr:
 	@$(FLIST) check rtl/gt_tcqf.f
 	@$(MAKE) --no-print-directory -f tools/pnr.mk DESIGN_NAME=$(TOP) FILELIST=rtl/gt_tcqf.f OUT=$(PNR_OUT) MACRO_MODELS=$(MACRO_MODELS)
+
+# Synthesize the reduced build and run its netlist from unknown state, without
+# the layout; gatesim-run repeats the simulations on the last netlist
+gatesim: gatesim-synth
+	@$(MAKE) --no-print-directory gatesim-run
+
+gatesim-synth:
+	@$(FLIST) check rtl/gt_tcqf.f
+	@$(SYNTH) DESIGN_NAME=$(TOP) FILELIST=rtl/gt_tcqf.f OUT=$(GATE_OUT)/synth MACRO_MODELS=$(MACRO_MODELS) \
+	  EXTRA_DEFINES=-DGT_LAYOUT_BUILD NUM_CORES=$(GATE_CORES)
+
+gatesim-run:
+	@$(MAKE) --no-print-directory -f tools/pnr.mk gatesim DESIGN_NAME=$(TOP) OUT=$(GATE_OUT) MACRO_MODELS=$(MACRO_MODELS)
