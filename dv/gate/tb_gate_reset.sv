@@ -6,7 +6,6 @@ module tb_gate_reset;
 
   localparam int CLOCK_PS = 2500;
   localparam int RESET_CLOCKS = 16;
-  localparam int WATCH_CLOCKS = 200;
   localparam int DATA_W = 512;
   localparam int KEEP_W = DATA_W / 8;
 
@@ -14,6 +13,7 @@ module tb_gate_reset;
   logic rst_n;
   int   checks;
   int   errors;
+  int   watch_clocks;
 
   // Inputs held at idle values
   logic [3:0] s_tvalid;
@@ -97,12 +97,13 @@ module tb_gate_reset;
   initial begin
     checks = 0;
     errors = 0;
+    if (!$value$plusargs("WATCH_CLOCKS=%d", watch_clocks)) watch_clocks = 200;
     rst_n  = 1'b0;
     $display("progress: reset held for %0d clocks from unknown state", RESET_CLOCKS);
     repeat (RESET_CLOCKS) @(posedge clk);
     #1 rst_n = 1'b1;
-    $display("progress: reset released, watching control outputs for %0d clocks", WATCH_CLOCKS);
-    repeat (WATCH_CLOCKS) begin
+    $display("progress: reset released, watching control outputs for %0d clocks", watch_clocks);
+    repeat (watch_clocks) begin
       @(negedge clk);
       expect_known("s*_tready", s_tready);
       expect_known("m*_tvalid", m_tvalid);

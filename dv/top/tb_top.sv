@@ -766,6 +766,7 @@ module tb_top;
     status = $system($sformatf("python3 dv/scripts/check_pcap.py --dir %s", out_dir));
     check(status == 0, $sformatf("capture check failed with status %0d", status));
 
+    $display("tb_top: ended at clock %0d", clock);
     if (errors == 0 && checks > 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED %0d errors in %0d checks", errors, checks);
     $finish;
