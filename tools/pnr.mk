@@ -71,7 +71,7 @@ GATE = $(OUT)/gate
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
 GATE_SEED ?= 11
 GATE_TEST ?= +TEST=transit +FRAMES=40
-TOP_BENCH = dv/top/gt_tb_if.sv dv/top/gt_tb_pkg.sv dv/top/tb_top.sv dv/model/gt_ref_model.c
+GATE_WATCH ?= 200
 
 .PHONY: gatesim
 gatesim:
@@ -79,13 +79,17 @@ gatesim:
 	@rm -rf $(GATE) && mkdir -p $(GATE)
 	@{ echo $(abspath $(OUT))/synth/$(DESIGN_NAME).v; ls $(abspath $(MACRO_MODELS))/*.sv; \
 	  for model in $(CELL_MODELS); do echo $$model; done; } > $(GATE)/netlist.f
-	@poppy sim -f $(GATE)/netlist.f dv/gate/tb_gate_reset.sv --top tb_gate_reset \
-	  -nospecify --seed 1 --threads 1 > $(GATE)/reset.log 2>&1; \
+	@start=$$(date +%s); \
+	  poppy sim -f $(GATE)/netlist.f dv/gate/tb_gate_reset.sv --top tb_gate_reset \
+	  -nospecify --seed 1 --threads 1 +WATCH_CLOCKS=$(GATE_WATCH) > $(GATE)/reset.log 2>&1; \
+	  echo "reset check ran $$(( $$(date +%s) - start )) s"; \
 	  grep -q '^TEST PASSED' $(GATE)/reset.log || { tail -n 25 $(GATE)/reset.log; echo "reset from unknown state failed"; exit 1; }
 	@grep '^TEST PASSED' $(GATE)/reset.log | sed 's/^/reset from unknown state: /'
-	@poppy sim -f $(GATE)/netlist.f $(TOP_BENCH) --top tb_top -nospecify \
+	@start=$$(date +%s); \
+	  poppy sim -f $(GATE)/netlist.f -f dv/gate/tb_gate_top.f --top tb_top -nospecify \
 	  --seed $(GATE_SEED) --threads 1 +seed=$(GATE_SEED) $(GATE_TEST) +OUT=$(abspath $(GATE))/top \
 	  > $(GATE)/top.log 2>&1; \
+	  echo "netlist test ran $$(( $$(date +%s) - start )) s"; \
 	  grep -q '^TEST PASSED' $(GATE)/top.log && ! grep -Eq '^(ERROR|FATAL)|TEST FAILED' $(GATE)/top.log \
 	  || { tail -n 25 $(GATE)/top.log; echo "netlist test failed: $(GATE_TEST)"; exit 1; }
 	@grep '^TEST PASSED' $(GATE)/top.log | sed 's/^/netlist test $(GATE_TEST): /'
