@@ -389,6 +389,12 @@ and ``top_mpls_budget_9216`` from ``dv/top/tb_top_mpls.f``. There the model
 drops frames of interfaces that read DSCP as IP not built and PE frames as PE
 not built.
 
+The layout build (``GT_LAYOUT_BUILD``, 1,024 cells and 128 flows a pipe) runs
+``top_layout_transit`` from ``dv/top/tb_top_layout.f``, 40 frames of the
+transit mix over every pipe and port. The testbench scales the reserves and
+the shared pool of its common setup with the buffer, to 125 cells a port and
+375 shared, and gives the model the build's buffer and flow table sizes.
+
 You run one test with ``make test TESTS=top_transit``. The plusargs of its
 line in ``dv/tests.list`` choose the test (``+TEST``), its size
 (``+FRAMES``) and its output folder (``+OUT``). The testbench also builds
