@@ -70,13 +70,17 @@ pnr:
 
 # Synthesize the reduced build and run its netlist from unknown state, without
 # the layout; gatesim-run repeats the simulations on the last netlist
-gatesim: gatesim-synth
+gatesim:
+	@$(MAKE) --no-print-directory gatesim-synth || \
+	  { grep -qx 'timing is not met' $(GATE_OUT)/synth.txt && \
+	  echo "note: the netlist is simulated without timing, so it runs although timing is not met"; }
 	@$(MAKE) --no-print-directory gatesim-run
 
 gatesim-synth:
 	@$(FLIST) check rtl/gt_tcqf.f
+	@mkdir -p $(GATE_OUT)
 	@$(SYNTH) DESIGN_NAME=$(TOP) FILELIST=rtl/gt_tcqf.f OUT=$(GATE_OUT)/synth MACRO_MODELS=$(MACRO_MODELS) \
-	  EXTRA_DEFINES=-DGT_LAYOUT_BUILD NUM_CORES=$(GATE_CORES)
+	  EXTRA_DEFINES=-DGT_LAYOUT_BUILD NUM_CORES=$(GATE_CORES) | tee $(GATE_OUT)/synth.txt
 
 gatesim-run:
 	@$(MAKE) --no-print-directory -f tools/pnr.mk gatesim DESIGN_NAME=$(TOP) OUT=$(GATE_OUT) MACRO_MODELS=$(MACRO_MODELS)
