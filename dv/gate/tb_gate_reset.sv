@@ -99,6 +99,14 @@ module tb_gate_reset;
     errors = 0;
     if (!$value$plusargs("WATCH_CLOCKS=%d", watch_clocks)) watch_clocks = 200;
     rst_n  = 1'b0;
+
+    // Confirm the unknown start, which a simulator that starts at zero would hide
+    #1;
+    checks++;
+    if (!$isunknown({s_tready, m_tvalid, awready, wready, bvalid, arready, rvalid, irq})) begin
+      errors++;
+      $display("ERROR: every control output is known before the first clock");
+    end
     $display("progress: reset held for %0d clocks from unknown state", RESET_CLOCKS);
     repeat (RESET_CLOCKS) @(posedge clk);
     #1 rst_n = 1'b1;
