@@ -65,6 +65,7 @@ module gt_statistics
   localparam int ENTRY_ADDR_W = IF_W + PORT_W;
   localparam int NUM_ENTRIES = NUM_IFS * NUM_PORTS;
   localparam int IFACE_WORD_W = NUM_IFACE_KINDS * COUNTER_W;
+  localparam int HALF_SUM_W = COUNTER_W / 2;
 
   // Counter addresses
   localparam logic [AXIL_ADDR_W-1:0] ADDR_DROP = 20'h80000;
@@ -135,7 +136,8 @@ module gt_statistics
   logic         [   NUM_PIPES-1:0][     NUM_ENTRIES-1:0]                 word_written;
   logic         [   NUM_PIPES-1:0][    IFACE_WORD_W-1:0]                 mirror_data;
   logic         [   NUM_PIPES-1:0][       COUNTER_W-1:0]                 pipe_count;
-  logic         [             1:0][       COUNTER_W-1:0]                 pair_sum;
+  logic         [  HALF_SUM_W+1:0]                                       sum_low;
+  logic         [             1:0][      HALF_SUM_W-1:0]                 sum_high_pair;
 
   // Reads
   read_state_e                                                           read_state;
@@ -589,7 +591,7 @@ module gt_statistics
     end
   end
 
-  // Add the four pipes' counts in two steps
+  // Take the kind read from each pipe
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pick
     always_ff @(posedge clk) begin
       pipe_count[pipe] <= '0;
@@ -601,9 +603,15 @@ module gt_statistics
     end
   end
 
+  // Add the low halves of all four pipes and the high halves in pairs, then carry the low sum
+  // into the high one. A 64-bit carry chain does not fit the clock.
   always_ff @(posedge clk) begin
-    pair_sum[0] <= pipe_count[0] + pipe_count[1];
-    pair_sum[1] <= pipe_count[2] + pipe_count[3];
+    sum_low <= (HALF_SUM_W + 2)'(pipe_count[0][HALF_SUM_W-1:0])
+             + (HALF_SUM_W + 2)'(pipe_count[1][HALF_SUM_W-1:0])
+             + (HALF_SUM_W + 2)'(pipe_count[2][HALF_SUM_W-1:0])
+             + (HALF_SUM_W + 2)'(pipe_count[3][HALF_SUM_W-1:0]);
+    sum_high_pair[0] <= pipe_count[0][COUNTER_W-1:HALF_SUM_W] + pipe_count[1][COUNTER_W-1:HALF_SUM_W];
+    sum_high_pair[1] <= pipe_count[2][COUNTER_W-1:HALF_SUM_W] + pipe_count[3][COUNTER_W-1:HALF_SUM_W];
   end
 
   always_ff @(posedge clk) begin
@@ -613,7 +621,10 @@ module gt_statistics
       counters.hit  <= picked_hit;
       counters.data <= flop_value;
     end else if (read_state == READ_IFACE_SUM) begin
-      counters.data <= pair_sum[0] + pair_sum[1];
+      counters.data <= {
+        sum_high_pair[0] + sum_high_pair[1] + HALF_SUM_W'(sum_low[HALF_SUM_W+1:HALF_SUM_W]),
+        sum_low[HALF_SUM_W-1:0]
+      };
     end
   end
 

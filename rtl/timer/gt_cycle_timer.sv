@@ -23,6 +23,7 @@ module gt_cycle_timer
   localparam int LOW_W = 32 + FRAC_W;
   localparam int HIGH_W = FULL_W - LOW_W;
   localparam int PART_W = LOW_W / 2;
+  localparam int ADV_HIGH_W = LOW_W - PART_W;
   localparam int REM_W = 40;
   localparam int ACC_W = 50;
   localparam int ACC_HALF_W = ACC_W / 2;
@@ -79,7 +80,13 @@ module gt_cycle_timer
   logic                         step_q;
   logic                         step_qq;
   logic        [           1:0] warm;
-  logic        [     LOW_W-1:0] adv_raw;
+  logic        [     REM_W-1:0] adv_raw;
+  logic        [      PART_W:0] adv_low_q;
+  logic        [ADV_HIGH_W-1:0] adv_high_q;
+  logic        [ADV_HIGH_W-1:0] adv_high_less_q;
+  logic                         adv_prev_ok;
+  logic        [     LOW_W-1:0] adv_prev;
+  logic        [     LOW_W-1:0] adv_hold;
   logic        [     LOW_W-1:0] adv_last;
   logic signed [     REM_W-1:0] adv_q;
   logic        [     LOW_W+1:0] step_low;
@@ -201,21 +208,41 @@ module gt_cycle_timer
   end
 
   // Take the advance from the low bits, and the last normal advance on a step clock
-  assign adv_raw = ptp_q[LOW_W-1:0] - ptp_qq[LOW_W-1:0];
+  assign adv_raw = ptp_q[REM_W-1:0] - ptp_qq[REM_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      adv_q    <= '0;
-      adv_last <= '0;
+      adv_q <= '0;
     end else if (warm < 2'd2) begin
       adv_q <= '0;
     end else if (step_q) begin
       adv_q <= $signed(REM_W'(adv_last));
     end else begin
-      adv_q    <= $signed(REM_W'(adv_raw));
-      adv_last <= adv_raw;
+      adv_q <= $signed(adv_raw);
     end
   end
+
+  // Keep the last advance a clock late, with the upper half taken both with and without the
+  // borrow of the lower, because the 48-bit subtract and a select do not fit one clock. The last
+  // advance is the one of the clock before, unless that clock stepped or the pipeline was filling.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adv_low_q       <= '0;
+      adv_high_q      <= '0;
+      adv_high_less_q <= '0;
+      adv_prev_ok     <= 1'b0;
+      adv_hold        <= '0;
+    end else begin
+      adv_low_q       <= {1'b0, ptp_q[PART_W-1:0]} - {1'b0, ptp_qq[PART_W-1:0]};
+      adv_high_q      <= ptp_q[LOW_W-1:PART_W] - ptp_qq[LOW_W-1:PART_W];
+      adv_high_less_q <= ptp_q[LOW_W-1:PART_W] - ptp_qq[LOW_W-1:PART_W] - 1'b1;
+      adv_prev_ok     <= (warm >= 2'd2) && !step_q;
+      adv_hold        <= adv_last;
+    end
+  end
+
+  assign adv_prev = {adv_low_q[PART_W] ? adv_high_less_q : adv_high_q, adv_low_q[PART_W-1:0]};
+  assign adv_last = adv_prev_ok ? adv_prev : adv_hold;
 
   // Measure a step as the jump less the normal advance, over two clocks
   // Subtract both terms through one carry-save layer, so only one carry chain is left. The two
