@@ -49,6 +49,7 @@ rtl/queue/gt_qm_write_arbiter.sv
 rtl/queue/gt_qm_read_arbiter.sv
 rtl/queue/gt_qm_list.sv
 rtl/queue/gt_qm_block_store.sv
+rtl/queue/gt_qm_detach.sv
 rtl/queue/gt_queue_manager.sv
 
 // Admission
