@@ -118,7 +118,6 @@ module gt_queue_manager
   logic        [    MERGE_LANES-1:0]                      merge_valid;
   desc_t       [    MERGE_LANES-1:0]                      merge_desc;
 
-
   // Reclaim engine
   logic        [      NUM_PORTS-1:0]                      reclaim_req;
   logic        [      NUM_PORTS-1:0]                      reclaim_grant;
