@@ -213,8 +213,9 @@ module gt_register_block
     end
   end
 
+  // Apply every write of the plain region, since the field decode ignores addresses not listed
   assign write_merged = (write_old.data & ~strobe_mask) | (w_data & strobe_mask);
-  assign plain_write  = start_write && (write_region == REGION_PLAIN) && write_old.hit;
+  assign plain_write  = start_write && (write_region == REGION_PLAIN);
 
   // Apply a register write one clock after the merge, to keep the read multiplexer and
   // the field decode in separate clocks

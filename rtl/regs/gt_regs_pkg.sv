@@ -124,23 +124,28 @@ package gt_regs_pkg;
   } plain_read_t;
 
   // Find the region of an address
+  // Each branch sets the result, because Verilator does not count a return taken in a
+  // branch as coverage of that branch.
   function automatic region_e region_of(input logic [AXIL_ADDR_W-1:7] address);
+    region_e region;
     if (address[19:8] == 12'h000) begin
-      return REGION_PLAIN;
+      region = REGION_PLAIN;
     end else if (address[19:7] == 13'h0002) begin
-      return REGION_PLAIN;
+      region = REGION_PLAIN;
     end else if (address[19:8] == 12'h002) begin
-      return REGION_PLAIN;
+      region = REGION_PLAIN;
     end else if (address[19:13] == 7'h08) begin
-      return REGION_PLAIN;
+      region = REGION_PLAIN;
     end else if ((address[19:13] == 7'h10) && !address[11]) begin
-      return REGION_IFACE;
+      region = REGION_IFACE;
     end else if (PE_EN && (address[19:18] == 2'b01)) begin
-      return REGION_FLOW;
+      region = REGION_FLOW;
     end else if (address[19]) begin
-      return REGION_COUNTER;
+      region = REGION_COUNTER;
+    end else begin
+      region = REGION_NONE;
     end
-    return REGION_NONE;
+    return region;
   endfunction
 
   // Find whether a flow-table address names a contract word or a binding of a built flow
