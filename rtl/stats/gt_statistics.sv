@@ -159,11 +159,13 @@ module gt_statistics
 
   // Map a drop reason of the interface counters to its kind
   function automatic logic [KIND_W-1:0] iface_kind_of(input drop_reason_e reason);
+    logic [KIND_W-1:0] kind;
     case (reason)
-      DROP_LATE: return KIND_W'(0);
-      DROP_EARLY: return KIND_W'(1);
-      default: return KIND_W'(2);
+      DROP_LATE: kind = KIND_W'(0);
+      DROP_EARLY: kind = KIND_W'(1);
+      default: kind = KIND_W'(2);
     endcase
+    return kind;
   endfunction
 
   // Gather drop events from every source
