@@ -2426,6 +2426,79 @@ module tb_regs;
       end
   endtask
 
+  // Test 12: frames left at a boundary, demoted and then dropped
+  localparam int DEMOTE_TC = 7;
+
+  task automatic test_boundary();
+    int cycle;
+    int left[2];
+    longint counted;
+    wait_init();
+    setup_ports(4, 10000, 0, 3);
+
+    // Port 1 at 10 Gb/s takes 12,500 bytes a cycle, so 20 frames of 1,000 bytes overfill it
+    for (int b = 0; b < 2; b++) begin
+      write_ok(port_reg(1, b, 'h00C), 32'h0201_0201);
+      write_ok(port_reg(1, b, 'h018), 32'd800000 << 12 | 32'd24);
+      write_entry(b, 0, 1, 32'h3FFF_0001, 32'h00FF_FFFF);
+    end
+    drive_enable = 1;
+    for (int round = 0; round < 2; round++) begin
+      bit demote = round == 0;
+      int in_cycle = 0;
+      int demoted = 0;
+      int order_errors = 0;
+      $display("tb_regs: 20 frames into one cycle of port 1, %s at the boundary, clock %0d",
+               demote ? "demoted" : "dropped", clock);
+      for (int b = 0; b < 2; b++)
+        write_ok(port_reg(1, b, 'h01C), 32'h2E << 16 | 32'(DEMOTE_TC) << 8 | 32'h6 << 4 | 32'(demote));
+      clear_traffic_counts();
+      mid_cycle(1, cycle);
+      for (int k = 0; k < 20; k++) offer(0, make_mpls(1000, 1, 0, (cycle + 2) % 4, 8000 + 100 * round + k));
+      wait_clocks(4 * 4000);
+      drain(500);
+
+      // Sort what left by its TC: the cycle ID in its cycle, the demotion TC later
+      for (int k = 0; k < egress_frames[1].size(); k++) begin
+        tb_frame frame = egress_frames[1][k];
+        int tc = int'(frame.data[16] >> 1) & 7;
+        int mark = int'({frame.data[8], frame.data[9], frame.data[10], frame.data[11]}) - 8000 - 100 * round;
+        if (tc == (cycle + 2) % 4 && demoted == 0) begin
+          if (mark != in_cycle) order_errors++;
+          in_cycle++;
+        end else if (tc == DEMOTE_TC) begin
+          if (mark != in_cycle + demoted) order_errors++;
+          demoted++;
+        end else begin
+          order_errors++;
+        end
+      end
+      left[round] = 20 - in_cycle;
+      $display("tb_regs: %0d frames sent in their cycle, %0d sent after it as demoted", in_cycle, demoted);
+      check(frames_in[0] == 20 && order_errors == 0 && egress_aborts[1] == 0,
+            $sformatf("%0d frames in, %0d out of order or with a wrong TC, %0d aborted", frames_in[0], order_errors,
+                      egress_aborts[1]));
+      check(in_cycle >= 5 && in_cycle <= 12, $sformatf("%0d frames of 1,000 bytes left in a cycle of 12,500 bytes",
+                                                       in_cycle));
+      check(demoted == (demote ? left[round] : 0), $sformatf("%0d demoted frames left, %0d were left at the boundary",
+                                                             demoted, left[round]));
+    end
+
+    // Counters of port 1 over both rounds
+    expect_counter(A_CNT_SENT + 20'h40, 40 - left[0] - left[1], "DetNet frames sent on port 1");
+    expect_counter(A_CNT_SENT + 20'h48, 1000 * (40 - left[0] - left[1]), "DetNet bytes sent on port 1");
+    expect_counter(A_CNT_SENT + 20'h50, left[0], "demoted frames sent on port 1");
+    expect_counter(A_CNT_SENT + 20'h58, 1000 * left[0], "demoted bytes sent on port 1");
+    expect_counter(A_CNT_SENT + 20'h60, 0, "best-effort frames sent on port 1");
+    expect_counter(A_CNT_DEMOTED + 20'h8, left[0], "frames demoted at a boundary on port 1");
+    expect_counter(A_CNT_DROP + 20'(32'h100 + 8 * 18), left[1], "boundary drops on port 1");
+    for (int p = 0; p < 4; p++) begin
+      if (p != 1) expect_counter(A_CNT_DEMOTED + 20'(8 * p), 0, $sformatf("frames demoted on port %0d", p));
+    end
+    read64(A_CNT_DROP + 20'(32'h100 + 8 * 19), counted);
+    check(counted == 0, $sformatf("%0d stale drops on port 1", counted));
+  endtask
+
   // Test selection
   initial begin
     rst_n = 0;
@@ -2470,6 +2543,7 @@ module tb_regs;
       "regs_reset_held": test_reset_held();
       "regs_flow_tables": test_flow_tables();
       "regs_health": test_health();
+      "regs_boundary": test_boundary();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
