@@ -1005,6 +1005,18 @@ The testbench is made of these parts:
        and a word 0 write in 3. Word 0 staging is shared across pipes.
        Bindings past the last flow and the unused parts of each pipe's range
        answer SLVERR with 0. Reset restores every picked flow.
+   * - ``regs_health``
+     - A double-bit error in a descriptor block sets ``HEALTH`` bit 0,
+       which stays set after ``ERROR_STATUS`` is cleared and is cleared by
+       reset.
+   * - ``regs_boundary``
+     - Twenty DetNet frames of 1,000 bytes for one cycle of a port running
+       at 10 Gb/s, which sends 5 to 12 of them in that cycle. With demotion
+       at the boundary the rest leave later in order with the demotion TC,
+       and with drops they never leave. The DetNet and demoted frame and
+       byte counters, the demotion counter and the boundary drop counter of
+       the port match the frames seen at the MAC, and no other port counts
+       a demotion.
 
 You run one test with ``make test TESTS=regs_irq``, and each takes under a
 minute in the simulator. The testbench also builds under Verilator for
