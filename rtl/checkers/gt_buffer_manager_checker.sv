@@ -42,7 +42,25 @@ module gt_buffer_manager_checker
     input logic [NUM_GROUPS-1:0]             refill,
     input logic [NUM_GROUPS-1:0][ ROW_W-1:0] refill_row,
     input logic [   NUM_SRC-1:0]             free_take,
-    input logic [   NUM_SRC-1:0][CELL_W-1:0] free_cell
+    input logic [   NUM_SRC-1:0][CELL_W-1:0] free_cell,
+
+    // Cell owners: the lane a refill goes to, links planned by the write lanes, placement records,
+    // commits and drops
+    input logic    [NUM_GROUPS-1:0][GROUP_W-1:0] refill_lane,
+    input logic    [NUM_GROUPS-1:0]              link_write,
+    input logic    [NUM_GROUPS-1:0][  ROW_W-1:0] link_row,
+    input logic    [NUM_GROUPS-1:0][ CELL_W-1:0] link_cell,
+    input logic    [ NUM_PIPES-1:0]              place_valid,
+    input logic    [ NUM_PIPES-1:0]              place_release,
+    input logic    [ NUM_PIPES-1:0][ CELL_W-1:0] place_head,
+    input logic    [ NUM_PIPES-1:0][FRAME_CELLS_W-1:0] place_cells,
+    input logic    [ NUM_PORTS-1:0]              commit_valid,
+    input logic    [ NUM_PORTS-1:0][ CELL_W-1:0] commit_head,
+    input logic    [ NUM_PORTS-1:0][FRAME_CELLS_W-1:0] commit_cells,
+    input logic    [ NUM_PORTS-1:0]              commit_discard,
+    input logic                                  reclaim_valid,
+    input logic    [ CELL_W-1:0]                 reclaim_head,
+    input logic    [FRAME_CELLS_W-1:0]           reclaim_cells
 );
 
   // Bank access by the rotation
@@ -145,6 +163,195 @@ module gt_buffer_manager_checker
                        !(free_take[s] && free_take[k] && (free_cell[s] == free_cell[k])))
       else $error("sources %0d and %0d free cell %0h on one clock", k, s, free_cell[s]);
     end
+  end
+
+  // Every cell has one owner: its free list, the pool of one write lane, that lane while its frame
+  // is undecided or being written, the queues once placed, then one read lane or the reclaim walker.
+  // A frame's cells are found by the links its write lane planned, so the links are checked too.
+  typedef enum logic [2:0] {
+    OWN_FREE,
+    OWN_POOL,
+    OWN_LANE,
+    OWN_QUEUE,
+    OWN_READ,
+    OWN_RECLAIM
+  } owner_e;
+
+  owner_e own_state[BUF_CELLS];
+  logic [1:0] own_index[BUF_CELLS];
+  logic [CELL_W-1:0] link_of[BUF_CELLS];
+
+  logic [NUM_PORTS-1:0] commit_fire;
+  logic reclaim_fire;
+  logic [NUM_PIPES-1:0] place_owned;
+  logic [NUM_PORTS-1:0] commit_owned;
+  logic reclaim_owned;
+  logic [NUM_SRC-1:0] free_owned;
+
+  assign commit_fire  = commit_valid & commit_ready;
+  assign reclaim_fire = reclaim_valid && reclaim_ready;
+
+  // Follow a frame's links and tell whether every cell has the given owner, each cell once
+  function automatic logic chain_owned(input logic [CELL_W-1:0] head,
+                                       input logic [FRAME_CELLS_W-1:0] count, input owner_e state,
+                                       input logic [1:0] index, input logic any_index);
+    logic [CELL_W-1:0] cursor;
+    logic [MAX_FRAME_CELLS-1:0][CELL_W-1:0] seen;
+    logic ok;
+    cursor = head;
+    ok = (count != '0) && (32'(count) <= MAX_FRAME_CELLS);
+    for (int k = 0; k < MAX_FRAME_CELLS; k++) begin
+      if (ok && (k < 32'(count))) begin
+        ok = (own_state[cursor] == state) && (any_index || (own_index[cursor] == index));
+        for (int j = 0; j < k; j++) begin
+          if (seen[j] == cursor) begin
+            ok = 1'b0;
+          end
+        end
+        seen[k] = cursor;
+        cursor = link_of[cursor];
+      end
+    end
+    return ok;
+  endfunction
+
+  always_comb begin
+    for (int w = 0; w < NUM_PIPES; w++) begin
+      place_owned[w] = 1'b1;
+      if (place_valid[w] && !place_release[w]) begin
+        place_owned[w] = chain_owned(place_head[w], place_cells[w], OWN_LANE, 2'(w), 1'b0);
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      commit_owned[p] = 1'b1;
+      if (commit_fire[p]) begin
+        commit_owned[p] = chain_owned(commit_head[p], commit_cells[p],
+                                      OWN_QUEUE, '0, 1'b1);
+      end
+    end
+    reclaim_owned = 1'b1;
+    if (reclaim_fire) begin
+      reclaim_owned = chain_owned(reclaim_head, reclaim_cells, OWN_QUEUE, '0, 1'b1);
+    end
+    for (int s = 0; s < NUM_SRC; s++) begin
+      free_owned[s] = 1'b1;
+      if (free_take[s]) begin
+        if (s < NUM_PORTS) begin
+          free_owned[s] = (own_state[free_cell[s]] == OWN_READ) &&
+              (own_index[free_cell[s]] == 2'(s));
+        end else if (s < 2 * NUM_PORTS) begin
+          free_owned[s] = (own_state[free_cell[s]] == OWN_LANE) &&
+              (own_index[free_cell[s]] == 2'(s - NUM_PORTS));
+        end else begin
+          free_owned[s] = (own_state[free_cell[s]] == OWN_RECLAIM);
+        end
+      end
+    end
+  end
+
+  // Move cells to their new owners
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_state <= '{default: OWN_FREE};
+      own_index <= '{default: '0};
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (refill[g]) begin
+          own_state[{GROUP_W'(g), refill_row[g]}] <= OWN_POOL;
+          own_index[{GROUP_W'(g), refill_row[g]}] <= refill_lane[g];
+        end
+      end
+      for (int w = 0; w < NUM_PIPES; w++) begin
+        if (lane_take[w]) begin
+          own_state[lane_take_cell[w]] <= OWN_LANE;
+        end
+        if (place_valid[w] && !place_release[w]) begin
+          logic [CELL_W-1:0] cursor;
+          cursor = place_head[w];
+          for (int k = 0; k < MAX_FRAME_CELLS; k++) begin
+            if (k < 32'(place_cells[w])) begin
+              own_state[cursor] <= OWN_QUEUE;
+              cursor = link_of[cursor];
+            end
+          end
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (commit_fire[p]) begin
+          logic [CELL_W-1:0] cursor;
+          cursor = commit_head[p];
+          for (int k = 0; k < MAX_FRAME_CELLS; k++) begin
+            if (k < 32'(commit_cells[p])) begin
+              own_state[cursor] <= commit_discard[p] ? OWN_RECLAIM : OWN_READ;
+              own_index[cursor] <= 2'(p);
+              cursor = link_of[cursor];
+            end
+          end
+        end
+      end
+      if (reclaim_fire) begin
+        logic [CELL_W-1:0] cursor;
+        cursor = reclaim_head;
+        for (int k = 0; k < MAX_FRAME_CELLS; k++) begin
+          if (k < 32'(reclaim_cells)) begin
+            own_state[cursor] <= OWN_RECLAIM;
+            cursor = link_of[cursor];
+          end
+        end
+      end
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (free_take[s]) begin
+          own_state[free_cell[s]] <= OWN_FREE;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (link_write[g]) begin
+        link_of[{GROUP_W'(g), link_row[g]}] <= link_cell[g];
+      end
+    end
+  end
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_refill_own
+    a_refill_owner :
+    assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
+                     refill[g] |-> own_state[{GROUP_W'(g), refill_row[g]}] == OWN_FREE)
+    else $error("group %0d free list hands out row %0d, which it does not own", g, refill_row[g]);
+  end
+
+  for (genvar w = 0; w < NUM_PIPES; w++) begin : g_lane_own
+    a_take_owner :
+    assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
+                     lane_take[w] |-> (own_state[lane_take_cell[w]] == OWN_POOL) &&
+                                      (own_index[lane_take_cell[w]] == 2'(w)))
+    else $error("lane %0d takes cell %0h from another owner", w, lane_take_cell[w]);
+
+    a_place_owner :
+    assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
+                     place_owned[w])
+    else $error("lane %0d places a frame whose linked cells it does not own", w);
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_commit_own
+    a_commit_owner :
+    assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
+                     commit_owned[p])
+    else $error("port %0d commit names cells that no queued frame owns", p);
+  end
+
+  a_reclaim_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
+                   reclaim_owned)
+  else $error("reclaim names cells that no queued frame owns");
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_free_own
+    a_free_owner :
+    assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
+                     free_owned[s])
+    else $error("source %0d frees cell %0h, which it does not own", s, free_cell[s]);
   end
 
   // Nothing accepted before initialization ends
@@ -296,5 +503,39 @@ bind gt_buffer_manager gt_buffer_manager_checker u_checker (
     .refill(list_pop_valid & list_pop_ready),
     .refill_row(list_pop_row),
     .free_take(src_valid & src_ready),
-    .free_cell(src_cell)
+    .free_cell(src_cell),
+    .refill_lane(group_writer),
+    .link_write(bank_link_write),
+    .link_row(bank_write_row),
+    .link_cell({
+      lane_link_cell[group_writer[3]],
+      lane_link_cell[group_writer[2]],
+      lane_link_cell[group_writer[1]],
+      lane_link_cell[group_writer[0]]
+    }),
+    .place_valid(store.place_valid),
+    .place_release(store.place_release),
+    .place_head({
+      store.place[3].head_cell, store.place[2].head_cell, store.place[1].head_cell, store.place[0].head_cell
+    }),
+    .place_cells({store.place[3].cells, store.place[2].cells, store.place[1].cells, store.place[0].cells}),
+    .commit_valid(commit.valid),
+    .commit_head({
+      commit.commit[3].desc.head_cell,
+      commit.commit[2].desc.head_cell,
+      commit.commit[1].desc.head_cell,
+      commit.commit[0].desc.head_cell
+    }),
+    .commit_cells({
+      commit.commit[3].desc.cells,
+      commit.commit[2].desc.cells,
+      commit.commit[1].desc.cells,
+      commit.commit[0].desc.cells
+    }),
+    .commit_discard({
+      commit.commit[3].discard, commit.commit[2].discard, commit.commit[1].discard, commit.commit[0].discard
+    }),
+    .reclaim_valid(reclaim.valid),
+    .reclaim_head(reclaim.desc.head_cell),
+    .reclaim_cells(reclaim.desc.cells)
 );
