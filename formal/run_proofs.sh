@@ -12,6 +12,8 @@ proofs=(
   "rmw_pipe d4_steal0" "rmw_pipe d4_steal2" "rmw_pipe d8_steal3"
   "secded w4" "secded w14" "secded w16" "secded w52" "secded w64"
   "buffer free_list_s2" "buffer free_list_s3" "buffer read_position"
+  "buffer write_cells" "buffer write_cells_cover" "buffer read_cells" "buffer read_cells_cover"
+  "buffer reclaim_cells" "buffer reclaim_cells_cover"
   "scheduler bmc" "scheduler cover"
   "queue k4_counts" "queue k4_order"
 )
@@ -37,6 +39,15 @@ sed -e 's/BLOCK_DESCS = 8;/BLOCK_DESCS = 4;/' -e 's/FILL_W = 4;/FILL_W = 3;/' \
   "$root/rtl/queue/gt_qm_pkg.sv" > "$out/src/gt_qm_pkg_k4.sv"
 if [ "$(grep -cE 'BLOCK_DESCS = 4;|FILL_W = 3;|NUM_BLOCKS = 4;|COUNT_W = 6;|BYTES_W = 6;' "$out/src/gt_qm_pkg_k4.sv")" -ne 5 ]; then
   echo "formal: cannot prepare the small queue manager package"
+  exit 1
+fi
+
+# Shrink the write-lane staging and the queue count for the write lane cell proof, in a copy
+sed -e 's/STAGE_BEATS = 32;/STAGE_BEATS = 8;/' -e 's/STAGE_FRAMES = 32;/STAGE_FRAMES = 4;/' \
+  -e 's/QUEUES_PER_PORT = 16;/QUEUES_PER_PORT = 2;/' -e 's/QIDX_W = 4;/QIDX_W = 1;/' \
+  "$root/rtl/common/gt_pkg.sv" > "$out/src/gt_pkg_cells.sv"
+if [ "$(grep -cE 'STAGE_BEATS = 8;|STAGE_FRAMES = 4;|QUEUES_PER_PORT = 2;|QIDX_W = 1;' "$out/src/gt_pkg_cells.sv")" -ne 4 ]; then
+  echo "formal: cannot prepare the small write lane package"
   exit 1
 fi
 
