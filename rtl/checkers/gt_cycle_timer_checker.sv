@@ -108,7 +108,8 @@ module gt_cycle_timer_checker
   cover property (@(posedge clk) disable iff (!rst_n) accept && bnd_swap);
 
   c_skips_stacked :
-  cover property (@(posedge clk) disable iff (!rst_n) 32'(skips) >= 32'(act_n));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      running && (skips != '0) && (32'(skips) >= 32'(act_n)));
 
 
 endmodule
