@@ -186,8 +186,24 @@ module gt_egress_scheduler_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       commit_valid && commit_ready && commit_data.discard);
 
+  // Stopped after running, for the restart cover. The scheduler passes
+  // through its flush states on the way back, so the cover waits for the
+  // next run rather than the next clock.
+  logic has_run;
+  logic stopped_after_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      has_run           <= 1'b0;
+      stopped_after_run <= 1'b0;
+    end else begin
+      if (state == ST_RUN) has_run <= 1'b1;
+      if (has_run && (state == ST_STOP)) stopped_after_run <= 1'b1;
+    end
+  end
+
   c_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) state == ST_STOP ##1 state == ST_RUN);
+  cover property (@(posedge clk) disable iff (!rst_n) stopped_after_run && (state == ST_RUN));
 
 endmodule
 
