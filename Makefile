@@ -29,6 +29,7 @@ ci: check-tools
 	@echo "==== lint ====" && $(MAKE) --no-print-directory lint
 	@echo "==== elab ====" && $(MAKE) --no-print-directory elab
 	@echo "==== test ====" && $(MAKE) --no-print-directory test
+	@echo "==== coverage ====" && $(MAKE) --no-print-directory coverage
 	@echo "==== model-check ====" && $(MAKE) --no-print-directory model-check
 	@echo "==== formal ====" && $(MAKE) --no-print-directory formal
 	@echo "==== mutants ====" && $(MAKE) --no-print-directory mutants; status=$$?; \

@@ -3,11 +3,12 @@
 
   coverage.py [--out DIR] [--jobs N] [--timeout S] [TEST..]
 
-Builds each file list and top module of the test list once with coverage,
-runs the tests of each build as soon as it is ready, merges their data and reports
-the line and branch coverage of rtl/ (checkers left out) per unit folder and
-in total. Exits 1 when a total is under the minimum, or when a test does not
-build, run or pass.
+Builds each file list and top module of the coverage test list, or of the
+named tests, once with coverage, runs the tests of each build as soon as it is
+ready, merges their data and reports the line and branch coverage of rtl/
+(checkers left out) per unit folder and in total. Exits 1 when a total is
+under the minimum, when a cover point is missed on a run of the whole list,
+or when a test does not build, run or pass.
 """
 
 import argparse
@@ -28,16 +29,21 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 FLIST = [sys.executable, os.path.join(HERE, "flist.py")]
 HOOK = os.path.join(HERE, "coverage_hook.sh")
 SHIPPED_LISTS = ["rtl/gt_tcqf.f", "rtl/gt_tcqf_mpls.f"]
-# Modules are not inlined, so that every instance of a unit shares its code.
-# The model is compiled at -O1, which builds in about half the time of the
-# default -Os; at -O0 the top-level tests ran about ten times slower than in
-# the regression simulator, which cost more than the build saved. Output
-# groups are off, because with one build job Verilator would join the whole
-# model into one file of over 100 MB.
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+# Modules are not inlined, so that every instance of a unit shares its code,
+# and wide words are not expanded, which leaves about a third less C++ to
+# compile for the full top level. The C++ files are joined into groups,
+# because each file spends about a second loading the precompiled header.
+VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
              "--x-assign", "unique", "--x-initial", "unique",
-             "--coverage-line", "--coverage-user", "-fno-inline",
-             "-j", "1", "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=-O1"]
+             "--coverage-line", "--coverage-user", "-fno-inline", "-fno-expand",
+             "--output-groups", "12"]
+# The model is compiled at -O1, which builds in about half the time of the
+# default -Os and runs the tests nearly as fast. The testbench's own files
+# are compiled at -O0, because its test sequence becomes one coroutine that
+# takes gcc several times longer at -O1 while the run spends little time in
+# it; that file is started first, since it is the longest single compile.
+MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW="]
+TESTBENCH_MAKEFILE = "V{top}_{top}__%.o: OPT_FAST := -O0\n"
 COVER_MODULE = "dv/coverage/gt_tb_cover.sv"
 PASSED = re.compile(r"^TEST PASSED checks=[1-9]", re.M)
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
@@ -57,14 +63,27 @@ def build_key(filelist, top):
     return filelist.replace("/", "_").replace(".", "_") + "__" + top
 
 
-def build_one(filelist, top, duts, directory):
+def build_one(filelist, top, duts, directory, compile_jobs=1):
     """Verilate one file list and top module with coverage"""
     os.makedirs(directory, exist_ok=True)
     log_path = os.path.join(directory, "build.log")
     binary = os.path.join(directory, "obj", "V" + top)
-    if os.path.exists(binary):
-        os.remove(binary)
+    stamp = os.path.join(directory, "options")
+    options = " ".join(VERILATOR + MAKE_OPTIONS + [TESTBENCH_MAKEFILE])
     start = time.monotonic()
+
+    # Keep a build whose options are the same and that is newer than its sources
+    sources_now = subprocess.run(FLIST + ["sources", filelist], capture_output=True,
+                                 text=True).stdout.split()
+    sources_now += subprocess.run(FLIST + ["models", filelist], capture_output=True,
+                                  text=True).stdout.split()
+    if os.path.exists(binary) and os.path.exists(stamp) and open(stamp).read() == options:
+        built = os.path.getmtime(binary)
+        if all(os.path.getmtime(p) < built for p in sources_now + [filelist]):
+            return True, "kept", time.monotonic() - start
+    for path in (binary, stamp):
+        if os.path.exists(path):
+            os.remove(path)
     with open(log_path, "w") as log:
         def step(command):
             log.write("$ " + " ".join(command) + "\n")
@@ -91,14 +110,31 @@ def build_one(filelist, top, duts, directory):
                 return False, f"C model {model} does not compile", time.monotonic() - start
             objects.append(obj)
 
-        # Verilate and build the binary
+        # Verilate
         sources = os.path.join(directory, "sources.f")
+        obj = os.path.join(directory, "obj")
         if not step(FLIST + ["split", filelist, sources]):
             return False, "file list split failed", time.monotonic() - start
-        command = VERILATOR + ["-f", sources] + objects + [
-            "--top-module", top, "-Mdir", os.path.join(directory, "obj")]
+        command = VERILATOR + ["-f", sources] + objects + ["--top-module", top, "-Mdir", obj]
+        if not step(command):
+            return False, "Verilator front end failed", time.monotonic() - start
+        verilated = time.monotonic()
+
+        # Compile the C++ model, the testbench's own files first
+        extra = os.path.join(directory, "testbench.mk")
+        with open(extra, "w") as handle:
+            handle.write(TESTBENCH_MAKEFILE.format(top=top))
+        with open(os.path.join(obj, f"V{top}_classes.mk")) as handle:
+            classes = handle.read().split()
+        first = [f"{name}.o" for name in classes if re.fullmatch(rf"V{top}_{top}__\d+", name)]
+        command = ["make", "-C", obj, "-f", f"V{top}.mk", "-f", os.path.abspath(extra),
+                   "-j", str(compile_jobs)] + MAKE_OPTIONS + first + [f"V{top}"]
         if not step(command) or not os.path.exists(binary):
-            return False, "Verilator build failed", time.monotonic() - start
+            return False, "C++ compile failed", time.monotonic() - start
+        log.write(f"front end {verilated - start:.0f} s, C++ compile "
+                  f"{time.monotonic() - verilated:.0f} s\n")
+    with open(stamp, "w") as handle:
+        handle.write(options)
     return True, "built", time.monotonic() - start
 
 
@@ -202,6 +238,21 @@ def cover_names(path):
     return names
 
 
+def test_out_root(out):
+    return os.path.join(out, "tests")
+
+
+def with_plusargs(test, overrides, out):
+    """The test's row with each override replacing its plusarg of that name"""
+    fixed, plusargs = test[:5], test[5:]
+    for item in overrides + [f"+OUT={os.path.join(out, test[0], 'out')}"]:
+        name = item.split("=", 1)[0] + "="
+        if item.startswith("+OUT=") and not any(p.startswith(name) for p in plusargs):
+            continue
+        plusargs = [p for p in plusargs if not p.startswith(name)] + [item]
+    return fixed + plusargs
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -223,6 +274,8 @@ def main():
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--known", default="dv/known_failures.list")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--tests-list", default="dv/coverage/tests.list",
+                        help="tests that a run without named tests measures")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=float, default=900)
@@ -235,13 +288,16 @@ def main():
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
 
-    # Read the test list and the exclusions
+    # Read the test lists and the exclusions
     tests = read_table(args.list, 5)
-    unknown = sorted(set(args.tests) - {t[0] for t in tests})
+    chosen = {row[0]: row[1:] for row in read_table(args.tests_list, 1)}
+    unknown = sorted((set(args.tests) | set(chosen)) - {t[0] for t in tests})
     if unknown:
         say(f"ERROR not in {args.list}: {' '.join(unknown)}")
         return 1
-    selected = [t for t in tests if not args.tests or t[0] in args.tests]
+    wanted = set(args.tests or chosen)
+    selected = [with_plusargs(t, chosen.get(t[0], []), test_out_root(args.out))
+                for t in tests if t[0] in wanted]
     exclusions, errors = read_exclusions(args.exclusions)
     for message in errors:
         say(f"ERROR {message}")
@@ -249,14 +305,14 @@ def main():
         say("ERROR no test to run" if not selected else "ERROR exclusions unreadable")
         return 1
 
-    # Build each file list and top module once, largest lists first, and run
-    # the tests of a build as soon as it is ready, so that one slow build
-    # leaves the other job free for tests
+    # Build each file list and top module once, in the order of the list, and
+    # run the tests of a build as soon as it is ready, so that the first and
+    # largest build leaves the other jobs free for the smaller ones and tests
+    rank = {name: index for index, name in enumerate(args.tests or chosen)}
     builds = {}
-    for test in selected:
+    for test in sorted(selected, key=lambda t: rank[t[0]]):
         builds.setdefault((test[1], test[2]), []).append(test)
-    order = sorted(builds, key=lambda b: -len(subprocess.run(
-        FLIST + ["sources", b[0]], capture_output=True, text=True).stdout.split()))
+    order = list(builds)
     known = {row[0] for row in read_table(args.known, 1)}
     build_root = os.path.join(out, "builds")
     test_out = os.path.join(out, "tests")
@@ -280,10 +336,12 @@ def main():
                 results[name] = ("FAIL", "earlier run", 0.0)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         pending = {}
-        for b in order:
+        for index, b in enumerate(order):
             duts = sorted({t[3] for t in builds[b]})
+            # The largest build compiles on every job, the others on one
             future = pool.submit(build_one, b[0], b[1], duts,
-                                 os.path.join(build_root, build_key(*b)))
+                                 os.path.join(build_root, build_key(*b)),
+                                 args.jobs if index == 0 else 1)
             pending[future] = ("build", b)
         while pending:
             done, _ = wait(pending, return_when=FIRST_COMPLETED)
@@ -293,7 +351,7 @@ def main():
                     filelist, top = item
                     ok, reason, seconds = future.result()
                     build_seconds += seconds
-                    say(f"  {'built' if ok else 'NOBUILD':8s} {top} from {filelist} ({seconds:.0f} s)"
+                    say(f"  {reason if ok else 'NOBUILD':8s} {top} from {filelist} ({seconds:.0f} s)"
                         + ("" if ok else f": {reason}, log "
                            f"{os.path.join(build_root, build_key(filelist, top), 'build.log')}"))
                     if not ok:
