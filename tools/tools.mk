@@ -84,6 +84,7 @@ gatesim-synth:
 
 gatesim-run:
 	@$(MAKE) --no-print-directory -f tools/pnr.mk gatesim DESIGN_NAME=$(TOP) OUT=$(GATE_OUT) MACRO_MODELS=$(MACRO_MODELS)
+
 # Lay out each unit of syn/units.list, or those named by PNR_UNITS, then list every unit
 PNR_UNITS_OUT ?= build/pnr-units
 ALL_PNR_UNITS := $(shell grep -v '^\#' syn/units.list)
