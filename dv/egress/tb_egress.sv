@@ -27,6 +27,9 @@ module tb_egress;
   localparam int RACE_STEPS = 4;
   localparam int RACE_LAND_NS = 400;
   localparam int BOUND_STEPS = 40;
+  localparam int STALE_FRAMES = 3;
+  localparam int HOLD_BEFORE_NS = 600;
+  localparam int HOLD_AFTER_CLOCKS = 20;
 
   // Clock, reset and node time
   logic clk;
@@ -386,10 +389,12 @@ module tb_egress;
   read_job_t read_job;
   logic commit_ready_q;
 
+  logic commit_hold = 1'b0;
+
   always @(posedge clk) commit_ready_q <= ($urandom_range(0, 9) != 0);
   always_comb begin
     commit_lane.ready = '0;
-    commit_lane.ready[PORT] = rst_n && commit_ready_q;
+    commit_lane.ready[PORT] = rst_n && commit_ready_q && !commit_hold;
   end
 
   always @(posedge clk) begin
@@ -599,6 +604,26 @@ module tb_egress;
       if (stat.depart_drop_valid) stat_depart_drops++;
       if (stat.abort_valid) stat_aborts++;
       if (stat.sent_valid) stat_sent++;
+    end
+  end
+
+  // Count stale and boundary drops, and the discarded commits behind the latter
+  int stale_drops;
+  int boundary_drops;
+  int discard_commits;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (stat.drop_valid && (stat.drop_reason == DROP_STALE)) stale_drops++;
+      if (stat.drop_valid && (stat.drop_reason == DROP_BOUNDARY)) boundary_drops++;
+      if (commit_lane.valid[PORT] && commit_lane.ready[PORT] && commit_lane.commit[PORT].discard) begin
+        discard_commits++;
+        checks++;
+        if (commit_lane.commit[PORT].rewrite != REWRITE_CYCLE) begin
+          fail($sformatf("discarded commit of frame %0d with rewrite %0d",
+                         commit_lane.commit[PORT].desc.head_cell, commit_lane.commit[PORT].rewrite));
+        end
+      end
     end
   end
 
@@ -1045,6 +1070,9 @@ module tb_egress;
     race_alone = 0;
     window_checks = 0;
     window_aborts = 0;
+    stale_drops = 0;
+    boundary_drops = 0;
+    discard_commits = 0;
     // Drain per clock from the byte time, at least the wire time of a 2.5 ns clock rounded down
     if (!$value$plusargs("byte_time_fs=%d", byte_time_fs)) byte_time_fs = DEFAULT_BYTE_TIME_FS;
     byte_ns = real'(byte_time_fs) / 1.0e6;
@@ -1225,6 +1253,61 @@ module tb_egress;
                  pace_sends, pace_paced, pace_low, pace_high);
         checks++;
         if (pace_paced < 100) fail($sformatf("only %0d sends paced by the lead time", pace_paced));
+      end
+
+      // Stale heads: frames of the old cycle that reach its queue after the
+      // boundary detach, then a DetNet commit held by the read lane across a boundary
+      8: begin
+        int old_queue;
+        longint old_count;
+        int stale_ids[$];
+        wait_boundary(4);
+        run_clocks(100);
+        old_queue = int'(cycle.cycle_id[PORT]);
+        old_count = longint'(cycle.bcount[PORT]);
+        wait_boundary(5);
+        run_clocks(FLUSH_CLOCKS + 8);
+        for (int i = 0; i < STALE_FRAMES; i++) begin
+          int id;
+          id = make_frame(1'b1, 100, old_queue, old_count, 0);
+          queue_frames[old_queue].push_back(id);
+          stale_ids.push_back(id);
+        end
+        $display("%0d frames of count %0d queued in queue %0d after its detach", STALE_FRAMES,
+                 old_count, old_queue);
+
+        // The queue is current again N cycles on, where its heads are stale
+        wait_boundary(5 + 8 + 1);
+        foreach (stale_ids[i]) begin
+          checks++;
+          if (frames[stale_ids[i]].fate != FATE_DROPPED) begin
+            fail($sformatf("stale frame %0d not dropped (fate %0d)", stale_ids[i],
+                           frames[stale_ids[i]].fate));
+          end
+        end
+        checks++;
+        if (stale_drops != STALE_FRAMES) begin
+          fail($sformatf("%0d stale drops reported for %0d stale heads", stale_drops,
+                         STALE_FRAMES));
+        end
+
+        // Hold the read lane from a burst shortly before a boundary to after it
+        run_clocks(int'((to_boundary_ns() - real'(HOLD_BEFORE_NS)) / CLOCK_NS));
+        current_burst(30, 64);
+        commit_hold = 1'b1;
+        wait_boundary(timer_bcount + 1);
+        run_clocks(HOLD_AFTER_CLOCKS);
+        commit_hold = 1'b0;
+        run_clocks(40);
+        $display("stale drops %0d, commits discarded %0d, boundary drops %0d", stale_drops,
+                 discard_commits, boundary_drops);
+        checks++;
+        if (discard_commits == 0) fail("no DetNet commit held across the boundary was discarded");
+        checks++;
+        if (boundary_drops != discard_commits) begin
+          fail($sformatf("%0d boundary drops reported for %0d discarded commits", boundary_drops,
+                         discard_commits));
+        end
       end
 
       default: begin
