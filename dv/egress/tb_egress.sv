@@ -28,7 +28,7 @@ module tb_egress;
   localparam int RACE_LAND_NS = 400;
   localparam int BOUND_STEPS = 40;
   localparam int STALE_FRAMES = 3;
-  localparam int HOLD_BEFORE_NS = 600;
+  localparam int HOLD_BEFORE_NS = 3000;
   localparam int HOLD_AFTER_CLOCKS = 20;
 
   // Clock, reset and node time
@@ -1291,14 +1291,17 @@ module tb_egress;
                          STALE_FRAMES));
         end
 
-        // Hold the read lane from a burst shortly before a boundary to after it
-        run_clocks(int'((to_boundary_ns() - real'(HOLD_BEFORE_NS)) / CLOCK_NS));
-        current_burst(30, 64);
-        commit_hold = 1'b1;
-        wait_boundary(timer_bcount + 1);
-        run_clocks(HOLD_AFTER_CLOCKS);
-        commit_hold = 1'b0;
-        run_clocks(40);
+        // Hold the read lane from a burst before a boundary to after it, on up
+        // to three boundaries, until DetNet commits wait across one
+        for (int k = 0; (k < 3) && (discard_commits == 0); k++) begin
+          run_clocks(int'((to_boundary_ns() - real'(HOLD_BEFORE_NS)) / CLOCK_NS));
+          current_burst(30, 64);
+          commit_hold = 1'b1;
+          wait_boundary(timer_bcount + 1);
+          run_clocks(HOLD_AFTER_CLOCKS);
+          commit_hold = 1'b0;
+          run_clocks(40);
+        end
         $display("stale drops %0d, commits discarded %0d, boundary drops %0d", stale_drops,
                  discard_commits, boundary_drops);
         checks++;
