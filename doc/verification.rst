@@ -1176,29 +1176,133 @@ were never handed out.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL and the cover
-points below under Verilator. It builds each testbench once per file list,
-with every C model linked, runs every test of ``dv/tests.list`` on that
-build with the test's seed and plusargs, and merges the data of all tests.
-The RTL counted is every file under ``rtl/`` except the bound checkers, in
-the default build and in the MPLS-only build, so the lines that only the
-MPLS-only build compiles are counted too. A line or branch of a file that
-several instances share is hit when any instance hits it.
+``make coverage`` measures line and branch coverage of the RTL, and the cover
+points below, under Verilator. It runs in ``make ci`` after ``make test``.
+It runs the tests of ``dv/coverage/tests.list``, a selection of
+``dv/tests.list``. A plusarg on a line of that list replaces the test's own
+plusarg of that name, so that a long test can run fewer frames, and every
+output folder (``+OUT``) is moved under ``build/coverage``. Each file list and
+top module is built once with coverage, and every test of that build runs the
+same binary with its own seed and plusargs. Builds start in the order of the
+list, ``JOBS`` at a time, and the tests of a build start as soon as it is
+ready. The list begins with the register testbench, the only full top level
+that coverage builds, which compiles on ``JOBS`` jobs while the unit
+testbenches build beside it on one.
 
-The target fails when lines or branches are below 90 % in total, when a
-test does not build, times out, or fails without a line in
-``dv/known_failures.list``, when a cover point is never hit, and when an
-exclusion matches no code or matches code that a test reached. Every
-exclusion in ``dv/coverage/exclusions.txt`` names a file with a line range
-or a function and gives its reason. The report in
-``build/coverage/summary.txt`` gives the figures per unit folder and per
-file, the largest runs of lines never reached and the count of every cover
-point, and ``build/coverage/annotated`` holds the RTL sources with their
+The list holds every register test, which together reach every unit of the
+top level, the egress tests that add lines or cover points of the scheduler
+and rewriter, and the cycle timer tests. The top-level testbench is not
+built, because a second full top level would double the build time of
+coverage, and in a trial four of its tests added about 1 % to the lines and
+branches that the register tests reach.
+
+The full top level gives about 65 MB of C++, so the build is set for compile
+time. Modules are not inlined, wide words are not expanded, the generated
+files are joined into 12 groups because every file pays about a second to
+load the precompiled header, and the model is compiled at ``-O1``. The
+testbench's own file is compiled at ``-O0``, because its test sequence is one
+coroutine that gcc takes several times longer to compile at ``-O1``, and the
+run spends little time in it.
+
+Counted RTL
+~~~~~~~~~~~
+
+The RTL counted is every file under ``rtl/`` except the bound checkers. A line
+or branch of a file that several instances or builds share is hit when any of
+them hits it. The MPLS-only build compiles the same files as the default
+build, less the PE regulator, and differs from it only in branches on
+``PE_EN`` and ``IP_EN``. The default build holds a point for each of those
+branches, unreachable there, so the lines and branches that only the
+MPLS-only build can run are counted in the total. Coverage builds no
+MPLS-only testbench, to stay within the time of CI, so these points (the
+parser's drops for PE and IP not built, and the header rewriter's IP fields
+left alone) are counted as missed.
+
+Thresholds
+~~~~~~~~~~
+
+The target fails when lines or branches are below 90 % of the counted RTL in
+total, when a test does not build, times out, or fails without a line in
+``dv/known_failures.list``, when a cover point of the tables below is not
+measured or never hit, and when an exclusion matches no code or matches code
+that a test reached. The figures per unit and per file are reported and not
+judged. Every exclusion in ``dv/coverage/exclusions.txt`` names a file with a
+line range or a function and gives its reason. Only code that cannot run is
+excluded, such as the constant functions that set localparams.
+
+The report in ``build/coverage/summary.txt`` gives the figures per unit folder
+and per file, the largest runs of lines never reached and the count of every
+cover point, and ``build/coverage/annotated`` holds the RTL sources with their
 counts.
 
-Coverage is not part of ``make ci``. A complete run on two cores is
-estimated at over an hour, beyond the CI budget, and no complete run has
-been made on the current tree, so no coverage figure is claimed.
+Running coverage for a few tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage TESTS="regs_irq regs_counters"`` measures the named tests of
+``dv/tests.list`` alone, with the plusargs of the coverage list where it
+names them. Cover points are then reported but not judged. A build is kept
+when it is newer than its sources and was made with the same options, so a
+second run with other tests of the same testbench starts at once.
+``python3 dv/scripts/coverage.py --report`` reports again on the data that
+the last run left.
+
+Results
+~~~~~~~
+
+The figures below are from ``make coverage`` on the tree of this page, run
+with ``JOBS=2`` and pinned to two cores (``taskset -c 0,1``) on a shared
+machine at a load of about 30. It took 33 minutes of wall time and 28
+CPU-minutes, so on two idle cores it takes about 14 minutes. The figure is
+pessimistic. The three builds took 47 minutes and the 32 tests 10 minutes of
+job time, added over both jobs, and the register testbench alone 28 minutes
+of it to build. The stale-head egress test was changed after the run to hold the read lane
+longer, and its own coverage run was merged into these figures.
+
+.. list-table:: Line and branch coverage of the counted RTL (``make coverage``)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - admission
+     - 325 of 330 (98.5 %)
+     - 91 of 96 (94.8 %)
+   * - buffer
+     - 934 of 947 (98.6 %)
+     - 321 of 330 (97.3 %)
+   * - common
+     - 84 of 92 (91.3 %)
+     - 46 of 56 (82.1 %)
+   * - egress
+     - 762 of 767 (99.3 %)
+     - 210 of 218 (96.3 %)
+   * - ingress
+     - 488 of 517 (94.4 %)
+     - 113 of 124 (91.1 %)
+   * - queue
+     - 603 of 623 (96.8 %)
+     - 171 of 182 (94.0 %)
+   * - regs
+     - 490 of 491 (99.8 %)
+     - 120 of 120 (100 %)
+   * - stats
+     - 255 of 257 (99.2 %)
+     - 69 of 70 (98.6 %)
+   * - timer
+     - 348 of 357 (97.5 %)
+     - 82 of 84 (97.6 %)
+   * - top
+     - 5 of 5 (100 %)
+     - 2 of 2 (100 %)
+   * - Total
+     - 4,294 of 4,386 (97.9 %)
+     - 1,225 of 1,282 (95.6 %)
+
+Of the 60 cover points, 58 are hit. The jumbo bin of ``ingress_length_cg``
+(1,519 to 9,211 bytes) and ``c_ptp_step_back`` are never hit, because no
+register test sends a jumbo frame or steps the node time back, so
+``make coverage`` fails on them.
 
 The cover points of the top level are written in ``dv/coverage/gt_tb_cover.sv``,
 a module bound to ``gt_tcqf_top`` that sees only its ports. Every top-level

@@ -197,8 +197,12 @@ module gt_egress_scheduler_checker
       has_run           <= 1'b0;
       stopped_after_run <= 1'b0;
     end else begin
-      if (state == ST_RUN) has_run <= 1'b1;
-      if (has_run && (state == ST_STOP)) stopped_after_run <= 1'b1;
+      if (state == ST_RUN) begin
+        has_run           <= 1'b1;
+        stopped_after_run <= 1'b0;
+      end else if (has_run && (state == ST_STOP)) begin
+        stopped_after_run <= 1'b1;
+      end
     end
   end
 
