@@ -13,6 +13,7 @@ or when a test does not build, run or pass.
 
 import argparse
 import fnmatch
+import glob
 import os
 import re
 import resource
@@ -44,7 +45,7 @@ VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-W
 # it; that file is started first, since it is the longest single compile.
 MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW="]
 TESTBENCH_MAKEFILE = "V{top}_{top}__%.o: OPT_FAST := -O0\n"
-COVER_MODULE = "dv/coverage/gt_tb_cover.sv"
+COVER_FILES = ["dv/coverage/gt_tb_cover.sv", "rtl/checkers/*.sv"]
 PASSED = re.compile(r"^TEST PASSED checks=[1-9]", re.M)
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 UNCOVERED_SHOWN = 20
@@ -556,12 +557,14 @@ def main():
                       f"{path}:{line} {label}")
 
     # Every cover point of the plan must be measured and hit on a full run
-    measured = [key[2] for key in user if key[0] == COVER_MODULE]
-    missing = [name for name in cover_names(COVER_MODULE)
-               if not any(re.search(rf"(^|\.){name}($|\.)", label) for label in measured)]
+    missing = []
+    for path in sorted(p for pattern in COVER_FILES for p in glob.glob(pattern)):
+        measured = [key[2] for key in user if key[0] == path]
+        missing += [(name, path) for name in cover_names(path)
+                    if not any(re.search(rf"(^|\.){name}($|\.)", label) for label in measured)]
     if not args.tests:
-        for name in missing:
-            failures.append(f"cover point {name} of {COVER_MODULE} was not measured")
+        for name, path in missing:
+            failures.append(f"cover point {name} of {path} was not measured")
         for path, line, label in never:
             failures.append(f"cover point {label} ({path}:{line}) was never hit")
     elif never or missing:
