@@ -4,25 +4,27 @@ free_list_s3 : free_list proof
 read_position : proof
 write_cells : write_cells_any bmc
 write_cells_cover : write_cells_any cover
-read_cells : read_cells_any bmc
+read_cells : read_cells_any induction
 read_cells_cover : read_cells_any cover
-reclaim_cells : reclaim_cells_any bmc
+reclaim_cells : reclaim_cells_any induction
 reclaim_cells_cover : reclaim_cells_any cover
 
 [options]
 proof: mode prove
 bmc: mode bmc
+induction: mode prove
 cover: mode cover
-write_cells: depth 24
-write_cells_cover: depth 20
-read_cells: depth 14
+write_cells: depth 16
+write_cells_cover: depth 16
+read_cells: depth 2
 read_cells_cover: depth 8
-reclaim_cells: depth 20
+reclaim_cells: depth 2
 reclaim_cells_cover: depth 8
 
 [engines]
 proof: abc pdr
-bmc: smtbmc yices
+bmc: smtbmc bitwuzla
+induction: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -210,6 +210,113 @@ module gt_read_cells_formal
     end
   end
 
+  // Hold the tracked cell in exactly one queued commit, context, staged free or queued free while
+  // it is read, and keep every link read in step with its context
+  localparam int COMMIT_DEPTH = 2;
+  localparam int FREE_DEPTH = 16;
+  localparam int CTX_W = $clog2(NUM_CTX);
+  logic [COMMIT_DEPTH-1:0] in_commit;
+  logic [COMMIT_DEPTH-1:0] in_discard;
+  logic [COMMIT_DEPTH-1:0] commit_ok;
+  logic [NUM_CTX-1:0] in_context;
+  logic in_stage;
+  logic [FREE_DEPTH-1:0] in_queue;
+  logic [NUM_CTX-1:0] ctx_live;
+  logic [GROUP_W-1:0] read_group;
+
+  assign read_group = GROUP_W'(2) + phase[3:2];
+
+  always_comb begin
+    for (int i = 0; i < COMMIT_DEPTH; i++) begin
+      commit_t entry;
+      logic [CELL_W-1:0] cursor;
+      entry = commit_t'(u_dut.u_commit_fifo.g_flop.memory[1'(u_dut.u_commit_fifo.g_flop.read_ptr +
+                                                              1'(i))]);
+      cursor = entry.desc.head_cell;
+      commit_ok[i] = (i >= 32'(u_dut.commit_fill)) ||
+          ((entry.desc.cells != '0) && (32'(entry.desc.cells) <= 3));
+      in_commit[i]  = 1'b0;
+      in_discard[i] = 1'b0;
+      for (int k = 0; k < 4; k++) begin
+        if ((i < 32'(u_dut.commit_fill)) && (k < 32'(entry.desc.cells)) && (cursor == track_cell))
+        begin
+          in_commit[i]  = !entry.discard;
+          in_discard[i] = entry.discard;
+        end
+        cursor = {cursor[CELL_W-1-:GROUP_W] + 1'b1, link_rows[cursor]};
+      end
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic [CELL_W-1:0] cursor;
+      cursor = u_dut.ctx[c].cell_id;
+      in_context[c] = 1'b0;
+      for (int k = 0; k < 4; k++) begin
+        if (u_dut.ctx[c].valid && !u_dut.ctx[c].fetch_done &&
+            (k < 32'(u_dut.ctx[c].cells) - 32'(u_dut.ctx[c].index)) && (cursor == track_cell)) begin
+          in_context[c] = 1'b1;
+        end
+        cursor = {cursor[CELL_W-1-:GROUP_W] + 1'b1, link_rows[cursor]};
+      end
+    end
+    in_stage = u_dut.free_stage_valid && (u_dut.free_push_entry.cell_id == track_cell);
+    for (int i = 0; i < FREE_DEPTH; i++) begin
+      logic [3:0] slot;
+      slot = 4'(u_dut.u_free_fifo.g_flop.read_ptr + 4'(i));
+      in_queue[i] = (i < 32'(u_dut.free_fill)) &&
+          (u_dut.u_free_fifo.g_flop.memory[slot][$bits(acct_t)+:CELL_W] == track_cell);
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_live[c] = (CTX_W'(c - u_dut.head) < CTX_W'(u_dut.ctx_count)) || (u_dut.ctx_count == 2'(NUM_CTX));
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      assert ($countones({in_commit, in_context, in_stage, in_queue}) == 32'(state == CELL_READ));
+      if (in_discard != '0) begin
+        assert (state == CELL_DISCARD);
+      end
+      assert (32'(u_dut.commit_fill) <= COMMIT_DEPTH);
+      assert (commit_ok == '1);
+      assert (u_dut.u_commit_fifo.g_flop.write_ptr ==
+              1'(u_dut.u_commit_fifo.g_flop.read_ptr + 1'(u_dut.commit_fill)));
+      assert (32'(u_dut.free_fill) <= FREE_DEPTH);
+      assert (u_dut.u_free_fifo.g_flop.write_ptr ==
+              4'(u_dut.u_free_fifo.g_flop.read_ptr + 4'(u_dut.free_fill)));
+      assert (32'(u_dut.ctx_count) <= NUM_CTX);
+      assert (u_dut.tail == CTX_W'(u_dut.head + CTX_W'(u_dut.ctx_count)));
+      for (int c = 0; c < NUM_CTX; c++) begin
+        assert (u_dut.ctx[c].valid == ctx_live[c]);
+        if (u_dut.ctx[c].valid) begin
+          assert (u_dut.ctx[c].cells != '0 && 32'(u_dut.ctx[c].cells) <= 3);
+          assert (u_dut.ctx[c].index < u_dut.ctx[c].cells);
+          assert (!u_dut.ctx[c].garbage && !u_dut.ctx[c].link_bad);
+          if (u_dut.ctx[c].link_ok) begin
+            assert (u_dut.ctx[c].link_req);
+            assert (u_dut.ctx[c].next_cell == {u_dut.ctx[c].cell_id[CELL_W-1-:GROUP_W] + 1'b1,
+                                               link_rows[u_dut.ctx[c].cell_id]});
+          end
+          if (u_dut.ctx[c].link_req) begin
+            assert (u_dut.ctx[c].index != u_dut.ctx[c].cells - 1'b1);
+          end
+          if (u_dut.ctx[c].fetch_done) begin
+            assert (u_dut.ctx[c].index == u_dut.ctx[c].cells - 1'b1);
+          end
+        end
+      end
+      if (u_dut.link_issue_valid) begin
+        assert (u_dut.ctx[u_dut.link_issue_ctx].valid);
+        assert (u_dut.ctx[u_dut.link_issue_ctx].link_req && !u_dut.ctx[u_dut.link_issue_ctx].link_ok);
+        assert (u_dut.ctx[u_dut.link_issue_ctx].cell_id == {read_group, u_dut.link_issue_row});
+      end
+      if (u_dut.link_q_valid) begin
+        assert (u_dut.ctx[u_dut.link_q_ctx].valid);
+        assert (u_dut.ctx[u_dut.link_q_ctx].link_req && !u_dut.ctx[u_dut.link_q_ctx].link_ok);
+        assert (u_dut.ctx[u_dut.link_q_ctx].cell_id == {link_group_q, link_row_q});
+      end
+    end
+  end
+
   // Reach a free of the tracked cell
   always_comb begin
     if (started && rst_n) begin

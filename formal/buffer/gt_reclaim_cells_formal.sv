@@ -4,7 +4,7 @@ module gt_reclaim_cells_formal
   import gt_pkg::*;
 #(
     parameter int MAX_CELLS = 3,
-    parameter int WALKS     = 2
+    parameter int WALKS     = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -208,6 +208,67 @@ module gt_reclaim_cells_formal
         assert (!walker_idle);
       end
       assert ($countones(req_fire) <= 1);
+    end
+  end
+
+  // Hold the tracked cell in exactly one walk or queued free while it is held, and keep every
+  // link read in step with its walk
+  localparam int FREE_DEPTH = 4;
+  logic [WALKS-1:0] in_walk;
+  logic [FREE_DEPTH-1:0] in_queue;
+
+  always_comb begin
+    for (int k = 0; k < WALKS; k++) begin
+      logic [CELL_W-1:0] cursor;
+      cursor = u_dut.walk[k].cell_id;
+      in_walk[k] = 1'b0;
+      for (int j = 0; j < MAX_CELLS; j++) begin
+        if (u_dut.walk[k].valid && (j < 32'(u_dut.walk[k].left)) && (cursor == track_cell)) begin
+          in_walk[k] = 1'b1;
+        end
+        cursor = {cursor[CELL_W-1-:GROUP_W] + 1'b1, link_rows[cursor]};
+      end
+    end
+    for (int i = 0; i < FREE_DEPTH; i++) begin
+      logic [1:0] slot;
+      slot = 2'(u_dut.u_free_fifo.g_flop.read_ptr + 2'(i));
+      in_queue[i] = (i < 32'(u_dut.free_fill)) &&
+          (u_dut.u_free_fifo.g_flop.memory[slot][$bits(acct_t)+:CELL_W] == track_cell);
+    end
+  end
+
+  always_comb begin
+    if (started && rst_n) begin
+      assert ($countones({in_walk, in_queue}) == 32'(held));
+      assert (32'(u_dut.free_fill) <= FREE_DEPTH);
+      assert (u_dut.u_free_fifo.g_flop.write_ptr ==
+              2'(u_dut.u_free_fifo.g_flop.read_ptr + 2'(u_dut.free_fill)));
+      for (int k = 0; k < WALKS; k++) begin
+        if (u_dut.walk[k].valid) begin
+          assert (u_dut.walk[k].left != '0 && 32'(u_dut.walk[k].left) <= MAX_CELLS);
+          assert (!u_dut.walk[k].link_bad);
+          if (u_dut.walk[k].link_ok) begin
+            assert (u_dut.walk[k].link_req);
+            assert (u_dut.walk[k].next_cell == {u_dut.walk[k].cell_id[CELL_W-1-:GROUP_W] + 1'b1,
+                                                link_rows[u_dut.walk[k].cell_id]});
+          end
+        end
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (u_dut.pend_valid[g]) begin
+          assert (u_dut.walk[u_dut.pend_walk[g]].valid);
+          assert (!u_dut.walk[u_dut.pend_walk[g]].link_req);
+          assert (!u_dut.walk[u_dut.pend_walk[g]].link_ok);
+          assert (u_dut.walk[u_dut.pend_walk[g]].left != FRAME_CELLS_W'(1));
+          assert (u_dut.walk[u_dut.pend_walk[g]].cell_id == {GROUP_W'(g), u_dut.pend_row[g]});
+        end
+        if (u_dut.read_q_valid[g]) begin
+          assert (u_dut.walk[u_dut.read_q_walk[g]].valid);
+          assert (u_dut.walk[u_dut.read_q_walk[g]].link_req);
+          assert (!u_dut.walk[u_dut.read_q_walk[g]].link_ok);
+          assert (u_dut.walk[u_dut.read_q_walk[g]].cell_id == {GROUP_W'(g), link_row_q[g]});
+        end
+      end
     end
   end
 

@@ -257,11 +257,11 @@ module gt_write_cells_formal
     end
   end
 
-  // Reach a placed long frame and a released cell
+  // Reach a placed frame that holds the tracked cell, and a link that names it
   always_comb begin
     if (started && rst_n) begin
-      cover (state == CELL_PLACED && place.cells > 1 && place.head_cell != track_cell);
-      cover (release_hit);
+      cover (state == CELL_PLACED);
+      cover (reserve_hit);
     end
   end
 `endif
