@@ -60,7 +60,12 @@ module gt_buffer_manager_checker
     input logic    [ NUM_PORTS-1:0]              commit_discard,
     input logic                                  reclaim_valid,
     input logic    [ CELL_W-1:0]                 reclaim_head,
-    input logic    [FRAME_CELLS_W-1:0]           reclaim_cells
+    input logic    [FRAME_CELLS_W-1:0]           reclaim_cells,
+
+    // Read lanes and the walker holding nothing: no frame, commit or free left
+    input logic    [ NUM_PORTS-1:0]              read_idle,
+    input logic    [ NUM_PORTS-1:0]              commit_queued,
+    input logic                                  walker_idle
 );
 
   // Bank access by the rotation
@@ -315,6 +320,54 @@ module gt_buffer_manager_checker
     end
   end
 
+  // Count the cells each read lane and the walker own
+  int read_held[NUM_PORTS];
+  int reclaim_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_held <= '{default: 0};
+      reclaim_held <= 0;
+    end else begin
+      automatic int read_next[NUM_PORTS] = read_held;
+      automatic int reclaim_next = reclaim_held;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (commit_fire[p]) begin
+          if (commit_discard[p]) begin
+            reclaim_next += int'(commit_cells[p]);
+          end else begin
+            read_next[p] += int'(commit_cells[p]);
+          end
+        end
+      end
+      if (reclaim_fire) begin
+        reclaim_next += int'(reclaim_cells);
+      end
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (free_take[s] && (own_state[free_cell[s]] == OWN_READ)) begin
+          read_next[own_index[free_cell[s]]] -= 1;
+        end
+        if (free_take[s] && (own_state[free_cell[s]] == OWN_RECLAIM)) begin
+          reclaim_next -= 1;
+        end
+      end
+      read_held <= read_next;
+      reclaim_held <= reclaim_next;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_read_holds
+    a_read_idle_empty :
+    assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
+                     read_idle[p] |-> (read_held[p] == 0))
+    else $error("read lane %0d is idle but still owns %0d cells", p, read_held[p]);
+  end
+
+  a_walker_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
+                   walker_idle && (commit_queued == '0) |-> (reclaim_held == 0))
+  else $error("reclaim walker is idle but still owns %0d cells", reclaim_held);
+
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_refill_own
     a_refill_owner :
     assert property (@(posedge clk) disable iff (!rst_n || owner_lost || (ecc_fatal != '0))
@@ -537,5 +590,23 @@ bind gt_buffer_manager gt_buffer_manager_checker u_checker (
     }),
     .reclaim_valid(reclaim.valid),
     .reclaim_head(reclaim.desc.head_cell),
-    .reclaim_cells(reclaim.desc.cells)
+    .reclaim_cells(reclaim.desc.cells),
+    .read_idle({
+      (g_read[3].u_lane.ctx_count == '0) && !g_read[3].u_lane.commit_pop_valid &&
+          !g_read[3].u_lane.free_stage_valid && !src_valid[3],
+      (g_read[2].u_lane.ctx_count == '0) && !g_read[2].u_lane.commit_pop_valid &&
+          !g_read[2].u_lane.free_stage_valid && !src_valid[2],
+      (g_read[1].u_lane.ctx_count == '0) && !g_read[1].u_lane.commit_pop_valid &&
+          !g_read[1].u_lane.free_stage_valid && !src_valid[1],
+      (g_read[0].u_lane.ctx_count == '0) && !g_read[0].u_lane.commit_pop_valid &&
+          !g_read[0].u_lane.free_stage_valid && !src_valid[0]
+    }),
+    .commit_queued({
+      g_read[3].u_lane.commit_pop_valid,
+      g_read[2].u_lane.commit_pop_valid,
+      g_read[1].u_lane.commit_pop_valid,
+      g_read[0].u_lane.commit_pop_valid
+    }),
+    .walker_idle(!u_walker.walk[0].valid && !u_walker.walk[1].valid && !u_walker.walk[2].valid &&
+                 !u_walker.walk[3].valid && !src_valid[SRC_RECLAIM])
 );
