@@ -527,8 +527,10 @@ replaces an armed one.
 Properties checked
 ------------------
 
-The bound checker asserts these in every simulation, and the formal proofs
-(``make formal``) prove the first two at a small size with no depth bound.
+The bound checker asserts these in every simulation. The formal proofs
+(``make formal``) prove the first two at a small size with no depth bound,
+and follow one chosen cell through a write lane, a read lane and the
+reclaim walker (Verification, Formal proofs).
 
 .. list-table::
    :header-rows: 1
@@ -552,13 +554,27 @@ The bound checker asserts these in every simulation, and the formal proofs
        sources never free one cell on the same clock, and the free counts
        plus the cells reported held equal ``BUF_CELLS``.
      - ``a_take_once``, ``a_free_once``, ``a_cells_conserved``
+   * - Every cell has one owner: its free list, the pool of one write lane,
+       that lane's frame, the queues, one read lane or the reclaim walker.
+       A cell moves only from its owner, a record, commit or drop names
+       only cells linked from its head that the previous owner held, and a
+       free comes only from the source that owns the cell.
+     - ``a_refill_owner``, ``a_take_owner``, ``a_place_owner``,
+       ``a_commit_owner``, ``a_reclaim_owner``, ``a_free_owner``, the
+       ``read_cells`` and ``reclaim_cells`` proofs (unbounded) and the
+       ``write_cells`` proof (19 clocks)
+   * - No cell is lost: a read lane or the reclaim walker that holds no
+       frame, commit or free owns no cell.
+     - ``a_read_idle_empty``, ``a_walker_idle_empty``, and the
+       ``read_cells`` and ``reclaim_cells`` proofs
    * - A write lane matches each decided frame's history against the next
        slot's phase a clock ahead, and the match equals the one taken
        against the slot's own phase.
      - ``a_history_hit``
 
-The ownership of cells across the write lanes, read lanes and reclaim walker
-is checked in simulation only. No proof of the whole unit has been run.
+The hand-over of cells between the parts, a refill to the lane that owns
+the group and a free to the list of the cell's group, is checked in
+simulation only. No proof of the whole unit has been run.
 
 Requests that meet
 ------------------

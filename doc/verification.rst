@@ -1150,10 +1150,103 @@ and the ledger is checked in simulation only. Its base case does not finish
 at step 5, the first clock at which frees and moves reach the class
 accounts. You run it with ``sby -f admission.sby`` in ``formal/admission``.
 
-The free lists and the bank rotation of the buffer manager are not proved.
-Their sizes come from the package (4,096 rows a group), with no parameter
-to shrink them, and a bounded run at that size would only reach rows that
-were never handed out.
+The buffer manager proofs read the formal build of the package, 16 cells in
+four groups of four rows. Each takes one part of the unit, drives its
+neighbours' side of the cell hand-over from free inputs, and follows one
+cell chosen at start (any of the 16) with a shadow of its owner. The
+environment hands the part that cell only while no one else holds it. For
+the read lane and the walker, a link table chosen at start (any table whose
+links point into the next group) stands in for the link RAM.
+
+.. list-table:: Buffer manager proofs
+   :header-rows: 1
+   :widths: 18 27 41 14
+
+   * - Task
+     - Part and size
+     - Property
+     - Run time
+   * - ``free_list_s2``, ``free_list_s3``
+     - ``gt_free_list``, two or three free sources, an output buffer of
+       two rows.
+     - Unbounded (``abc pdr``): a row is handed out only while it is free,
+       and the count equals the rows held.
+     - 15 s, 33 s
+   * - ``read_position``
+     - ``gt_read_lane``, two contexts.
+     - Unbounded (``abc pdr``): the lane never reads the position its group
+       is written at.
+     - 6 s
+   * - ``read_cells``
+     - ``gt_read_lane``, two contexts, commits of up to 8 beats laid out as
+       a write lane places them.
+     - Unbounded (k-induction of depth 2): the lane frees the chosen cell
+       only while a commit that holds it in its chain is in the lane, once,
+       never for a discarded frame, and while it holds the cell it is never
+       idle. The cell is in exactly one queued commit, context, staged free
+       or queued free, and every link read returns to the context that
+       asked for it.
+     - 18 s
+   * - ``reclaim_cells``
+     - ``gt_reclaim_walker``, four walks, frames of one to three cells from
+       the reclaim port and the four read lanes, link ports idle on any
+       clock.
+     - Unbounded (k-induction of depth 2): as ``read_cells`` for dropped and
+       discarded frames. The cell is in exactly one walk or queued free,
+       and the walker takes at most one frame a clock.
+     - 4 s
+   * - ``write_cells``
+     - ``gt_write_lane`` (lane 0), pools of two cells, staging of 8 beats and
+       4 frames, a cell list of 8 cells and 4 frames, 2 queues a port,
+       frames of up to 6 beats.
+     - Bounded to 19 clocks after reset: the lane takes the chosen
+       cell only from its pool, a link names it only while the pool holds
+       it, the frame that wrote that link takes it next and no other frame
+       takes it first, a record names it as head only for its own frame, a
+       release returns it only from a refused long frame, and while the
+       lane holds it, its pool, its frame's stage slot or the cell list is
+       in use.
+     - 84 s
+
+Run times are the processor time of each task in ``make formal``, on a
+shared machine. Each proof has a cover task (``read_cells_cover``,
+``reclaim_cells_cover``, ``write_cells_cover``, 2 to 5 seconds each) that
+must reach the chosen cell's round trip through the part: freed by the read lane (clock 6),
+freed by the walker from behind the head of its frame (clock 7), and placed
+in a frame (clock 8) and named by a link (clock 14) in the write lane.
+The write lane's bound falls one clock short of a release of the chosen
+cell, which first comes at clock 19 (a long frame refused after it is
+written), and a bound of 20 did not finish within 150 seconds of processor
+time. Releases rest on ``a_free_owner`` and the drain checks of the unit
+tests.
+
+The helper assertions that close the induction (the cell is held in exactly
+one place, pointers and counts of the FIFOs agree, a context or walk that
+waits for a link is the one the link read serves) hold on every clock as
+well, so they are part of what is proved.
+
+Together with the free lists these parts cover every hand-over of a cell:
+free list to pool, pool to frame, frame to the queues by its record, queues
+to a read lane or the walker by a commit or a drop, and back to the free
+list. The wiring between the parts (a refill goes to the lane that owns the
+group, a free to the list of its cell's group) and the bank rotation of the
+whole unit are checked in simulation only, by ``gt_buffer_manager_checker``.
+A proof of the whole unit with one chosen cell does not fit the time of
+``make formal``: a bounded run reached clock 17 in 300 seconds of solver
+time, each clock slower than the last, and a cover of the first round trip
+was not reached by clock 20.
+
+In simulation the checker keeps the owner of every cell (free list, pool of
+one lane, that lane, the queues, one read lane or the walker) and the link
+written into each cell, and asserts that a refill takes a free cell
+(``a_refill_owner``), a lane takes only from its own pool
+(``a_take_owner``), a record, a commit and a drop name only linked cells of
+the owner that passes them on (``a_place_owner``, ``a_commit_owner``,
+``a_reclaim_owner``), a free comes only from the source that owns the cell
+(``a_free_owner``), and a read lane or the walker that has nothing left to
+do owns no cell (``a_read_idle_empty``, ``a_walker_idle_empty``). The
+shadow owner stops at the first uncorrectable pointer, because the cells
+behind it are lost until reset.
 
 Coverage
 --------

@@ -14,7 +14,7 @@ proof: mode prove
 bmc: mode bmc
 induction: mode prove
 cover: mode cover
-write_cells: depth 16
+write_cells: depth 19
 write_cells_cover: depth 16
 read_cells: depth 2
 read_cells_cover: depth 8
