@@ -400,6 +400,54 @@ line in ``dv/tests.list`` choose the test (``+TEST``), its size
 (``+FRAMES``) and its output folder (``+OUT``). The testbench also builds
 under Verilator (``--binary --timing --assert``).
 
+Netlist simulation
+------------------
+
+``make gatesim`` synthesizes the layout build of ``gt_tcqf_top`` and
+simulates the netlist with the kit's cell models and the macro models, without
+timing, from unknown values in every register and memory. It is not part of
+``make ci``, because the synthesis alone takes about 40 minutes and 8 GB.
+``make gatesim-run`` repeats the two checks on the last netlist.
+
+The reset check ``tb_gate_reset`` (``dv/gate``) first confirms that the
+control outputs are unknown before the first clock. It then holds reset for
+16 clocks with idle inputs and checks after every clock of the next 200 that
+each control output is known: ``tready`` of every pipe, ``tvalid`` and
+``tlast`` of every port, the AXI4-Lite ready and valid outputs and ``irq``.
+The netlist test runs ``tb_top`` from ``dv/gate/tb_gate_top.f`` with the test
+of ``top_layout_transit`` (``+TEST=transit +FRAMES=40``, seed 11), so frames
+go in on every pipe and out of every port and are checked against the model as
+in RTL simulation. The testbench's own check that every pipe and port output
+is 0 from the second clock of reset applies there too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Figure
+     - Result
+     - Target
+   * - Layout build netlist
+     - 2,174,918 cells, 348,099 registers, 827 macros. The layout estimate
+       misses 400 MHz by 121 ps (the 64-bit add of the statistics unit),
+       which the netlist checks do not depend on.
+     - ``make gatesim-synth``
+   * - Synthesis run
+     - 36 min 53 s on 3 threads, 8.0 GB at its peak
+     - ``make gatesim-synth``
+   * - Reset from unknown state
+     - passed, 1,801 checks, 121 s with the build of the netlist
+     - ``make gatesim-run``
+   * - Simulator speed on the netlist
+     - 18 clocks a second on the reset check (2,000 more clocks took 113 s
+       more) and about 34 in the transit test, on a loaded machine
+     - ``make gatesim-run GATE_WATCH=2200``
+   * - Transit test on the netlist
+     - passed, 291 checks. 38 of the 40 frames left and were checked, and 2
+       were dropped as the model predicts. 16,225 clocks in 585 s with the
+       build of the netlist, 6.3 GB at its peak
+     - ``make gatesim-run``
+
 Buffer manager unit testbench
 -----------------------------
 
