@@ -389,10 +389,64 @@ and ``top_mpls_budget_9216`` from ``dv/top/tb_top_mpls.f``. There the model
 drops frames of interfaces that read DSCP as IP not built and PE frames as PE
 not built.
 
+The layout build (``GT_LAYOUT_BUILD``, 1,024 cells and 128 flows a pipe) runs
+``top_layout_transit`` from ``dv/top/tb_top_layout.f``, 40 frames of the
+transit mix over every pipe and port. The testbench scales the reserves and
+the shared pool of its common setup with the buffer, to 125 cells a port and
+375 shared, and gives the model the build's buffer and flow table sizes.
+
 You run one test with ``make test TESTS=top_transit``. The plusargs of its
 line in ``dv/tests.list`` choose the test (``+TEST``), its size
 (``+FRAMES``) and its output folder (``+OUT``). The testbench also builds
 under Verilator (``--binary --timing --assert``).
+
+Netlist simulation
+------------------
+
+``make gatesim`` synthesizes the layout build of ``gt_tcqf_top`` and
+simulates the netlist with the kit's cell models and the macro models, without
+timing, from unknown values in every register and memory. It is not part of
+``make ci``, because the synthesis alone takes about 40 minutes and 8 GB.
+``make gatesim-run`` repeats the two checks on the last netlist.
+
+The reset check ``tb_gate_reset`` (``dv/gate``) first confirms that the
+control outputs are unknown before the first clock. It then holds reset for
+16 clocks with idle inputs and checks after every clock of the next 200 that
+each control output is known: ``tready`` of every pipe, ``tvalid`` and
+``tlast`` of every port, the AXI4-Lite ready and valid outputs and ``irq``.
+The netlist test runs ``tb_top`` from ``dv/gate/tb_gate_top.f`` with the test
+of ``top_layout_transit`` (``+TEST=transit +FRAMES=40``, seed 11), so frames
+go in on every pipe and out of every port and are checked against the model as
+in RTL simulation. The testbench's own check that every pipe and port output
+is 0 from the second clock of reset applies there too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Figure
+     - Result
+     - Target
+   * - Layout build netlist
+     - 2,174,918 cells, 348,099 registers, 827 macros. The layout estimate
+       misses 400 MHz by 121 ps (the 64-bit add of the statistics unit),
+       which the netlist checks do not depend on.
+     - ``make gatesim-synth``
+   * - Synthesis run
+     - 36 min 53 s on 3 threads, 8.0 GB at its peak
+     - ``make gatesim-synth``
+   * - Reset from unknown state
+     - passed, 1,801 checks, 121 s with the build of the netlist
+     - ``make gatesim-run``
+   * - Simulator speed on the netlist
+     - 18 clocks a second on the reset check (2,000 more clocks took 113 s
+       more) and about 34 in the transit test, on a loaded machine
+     - ``make gatesim-run GATE_WATCH=2200``
+   * - Transit test on the netlist
+     - passed, 291 checks. 38 of the 40 frames left and were checked, and 2
+       were dropped as the model predicts. 16,225 clocks in 585 s with the
+       build of the netlist, 6.3 GB at its peak
+     - ``make gatesim-run``
 
 Buffer manager unit testbench
 -----------------------------
@@ -1005,6 +1059,18 @@ The testbench is made of these parts:
        and a word 0 write in 3. Word 0 staging is shared across pipes.
        Bindings past the last flow and the unused parts of each pipe's range
        answer SLVERR with 0. Reset restores every picked flow.
+   * - ``regs_health``
+     - A double-bit error in a descriptor block sets ``HEALTH`` bit 0,
+       which stays set after ``ERROR_STATUS`` is cleared and is cleared by
+       reset.
+   * - ``regs_boundary``
+     - Twenty DetNet frames of 1,000 bytes for one cycle of a port running
+       at 10 Gb/s, which sends 5 to 12 of them in that cycle. With demotion
+       at the boundary the rest leave later in order with the demotion TC,
+       and with drops they never leave. The DetNet and demoted frame and
+       byte counters, the demotion counter and the boundary drop counter of
+       the port match the frames seen at the MAC, and no other port counts
+       a demotion.
 
 You run one test with ``make test TESTS=regs_irq``, and each takes under a
 minute in the simulator. The testbench also builds under Verilator for
