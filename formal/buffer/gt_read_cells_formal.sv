@@ -11,7 +11,7 @@ module gt_read_cells_formal
     input logic init_done,
 
     // Tracked cell and the link table, chosen once
-    input logic [  CELL_W-1:0]            track_cell,
+    input logic [   CELL_W-1:0]            track_cell,
     input logic [BUF_CELLS-1:0][ROW_W-1:0] link_rows,
 
     input logic                                           commit_valid,
@@ -157,7 +157,7 @@ module gt_read_cells_formal
   // Find the tracked cell in the committed frame's chain
   always_comb begin
     logic [CELL_W-1:0] cursor;
-    cursor = commit_in.desc.head_cell;
+    cursor   = commit_in.desc.head_cell;
     in_chain = 1'b0;
     for (int k = 0; k < 4; k++) begin
       if (k < 32'(cells) && cursor == track_cell) begin
@@ -168,7 +168,7 @@ module gt_read_cells_formal
   end
 
   assign commit_fire = commit_valid && commit_ready;
-  assign free_fire = free_valid && free_ready;
+  assign free_fire   = free_valid && free_ready;
 
   // Hand the lane the tracked cell only while it holds it nowhere else
   always_comb begin
@@ -235,7 +235,7 @@ module gt_read_cells_formal
       cursor = entry.desc.head_cell;
       commit_ok[i] = (i >= 32'(u_dut.commit_fill)) ||
           ((entry.desc.cells != '0) && (32'(entry.desc.cells) <= 3));
-      in_commit[i]  = 1'b0;
+      in_commit[i] = 1'b0;
       in_discard[i] = 1'b0;
       for (int k = 0; k < 4; k++) begin
         if ((i < 32'(u_dut.commit_fill)) && (k < 32'(entry.desc.cells)) && (cursor == track_cell))

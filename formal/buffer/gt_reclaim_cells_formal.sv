@@ -14,16 +14,16 @@ module gt_reclaim_cells_formal
     input logic [   CELL_W-1:0]            track_cell,
     input logic [BUF_CELLS-1:0][ROW_W-1:0] link_rows,
 
-    input logic                                reclaim_valid,
-    input logic [   CELL_W-1:0]                reclaim_head,
-    input logic [FRAME_CELLS_W-1:0]            reclaim_cells,
-    input logic [   PORT_W-1:0]                reclaim_port,
-    input logic [NUM_PORTS-1:0]                discard_valid,
-    input logic [NUM_PORTS-1:0][   CELL_W-1:0] discard_head,
-    input logic [NUM_PORTS-1:0][FRAME_CELLS_W-1:0] discard_cells,
-    input acct_t [NUM_PORTS-1:0]               discard_acct,
-    input logic [NUM_GROUPS-1:0]               link_idle,
-    input logic                                free_ready
+    input logic                                         reclaim_valid,
+    input logic  [       CELL_W-1:0]                    reclaim_head,
+    input logic  [FRAME_CELLS_W-1:0]                    reclaim_cells,
+    input logic  [       PORT_W-1:0]                    reclaim_port,
+    input logic  [    NUM_PORTS-1:0]                    discard_valid,
+    input logic  [    NUM_PORTS-1:0][       CELL_W-1:0] discard_head,
+    input logic  [    NUM_PORTS-1:0][FRAME_CELLS_W-1:0] discard_cells,
+    input acct_t [    NUM_PORTS-1:0]                    discard_acct,
+    input logic  [   NUM_GROUPS-1:0]                    link_idle,
+    input logic                                         free_ready
 );
 
   localparam int NUM_REQ = NUM_PORTS + 1;
@@ -44,7 +44,7 @@ module gt_reclaim_cells_formal
   );
 
   assign reclaim.valid = reclaim_valid;
-  assign reclaim.port = reclaim_port;
+  assign reclaim.port  = reclaim_port;
 
   always_comb begin
     reclaim.desc = '0;
