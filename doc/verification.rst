@@ -913,7 +913,8 @@ The testbench is made of these parts:
        best-effort frame, which leaves intact or aborted), a bank swap of ports
        0 and 1 (bits 4 and 5) and a PTP step of ten cycles with N = 4 (bits 0
        to 3 and the resynchronization counters) each set their bit and
-       counter. ``irq`` is checked on the clock each mask or clear write takes
+       counter. A backward step of 500 ns keeps the cycle and sets nothing,
+       and a backward step of ten cycles resynchronizes every port again. ``irq`` is checked on the clock each mask or clear write takes
        effect and on the next. A step with every source masked sets status and
        leaves ``irq`` low on every clock. Clears of one bit leave the others.
        A clear of bit 4 that meets a swap on the same clock leaves the bit set.
@@ -1010,7 +1011,8 @@ The testbench is made of these parts:
        which stays set after ``ERROR_STATUS`` is cleared and is cleared by
        reset.
    * - ``regs_boundary``
-     - Twenty DetNet frames of 1,000 bytes for one cycle of a port running
+     - A best-effort frame of 4,000 bytes leaves unchanged and is counted
+       in frames and bytes. Then twenty DetNet frames of 1,000 bytes for one cycle of a port running
        at 10 Gb/s, which sends 5 to 12 of them in that cycle. With demotion
        at the boundary the rest leave later in order with the demotion TC,
        and with drops they never leave. The DetNet and demoted frame and

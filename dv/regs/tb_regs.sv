@@ -1232,6 +1232,20 @@ module tb_regs;
     write_irq_step(A_IRQ_STATUS, 32'h2, 1, 0, "clear bit 1");
     write_irq_step(A_IRQ_STATUS, 32'h8, 0, 0, "clear masked bit 3");
     expect_reg(A_IRQ_STATUS, '1, 32'h0, "IRQ_STATUS after clearing resynchronizations");
+
+    // A backward step inside one cycle keeps the cycle, and one of ten cycles resynchronizes every port
+    $display("tb_regs: backward PTP steps of 500 ns and of ten cycles, clock %0d", clock);
+    pending_step_ns = -500;
+    wait_clocks(1000);
+    expect_reg(A_IRQ_STATUS, '1, 32'h0, "IRQ_STATUS after a backward step of 500 ns");
+    for (int p = 0; p < 4; p++)
+      expect_counter(A_CNT_RESYNC + 20'(8 * p), 1, $sformatf("resynchronizations of port %0d after 500 ns back", p));
+    pending_step_ns = -20000;
+    wait_clocks(1000);
+    expect_reg(A_IRQ_STATUS, '1, 32'hF, "resynchronization bits after a backward step of ten cycles");
+    for (int p = 0; p < 4; p++)
+      expect_counter(A_CNT_RESYNC + 20'(8 * p), 2, $sformatf("resynchronizations of port %0d after ten cycles back", p));
+    write_ok(A_IRQ_STATUS, 32'hF);
     write_ok(A_IRQ_MASK, 32'h0);
     wait_clocks(200);
 
@@ -2443,6 +2457,22 @@ module tb_regs;
       write_entry(b, 0, 1, 32'h3FFF_0001, 32'h00FF_FFFF);
     end
     drive_enable = 1;
+
+    // One best-effort jumbo frame to port 3 leaves unchanged and is counted
+    begin
+      tb_frame jumbo = make_frame(4000, 3, 1, 2, 0, 32'h00A0_0000);
+      $display("tb_regs: best-effort frame of 4,000 bytes to port 3, clock %0d", clock);
+      clear_traffic_counts();
+      offer(1, jumbo);
+      drain(500);
+      check(egress_frames[3].size() == 1 && egress_aborts[3] == 0,
+            $sformatf("%0d frames and %0d aborts on port 3 after a jumbo frame", egress_frames[3].size(),
+                      egress_aborts[3]));
+      if (egress_frames[3].size() == 1) check(egress_frames[3][0].data == jumbo.data, "jumbo frame changed on its way");
+      expect_counter(A_CNT_SENT + 20'hE0, 1, "best-effort frames sent on port 3");
+      expect_counter(A_CNT_SENT + 20'hE8, 4000, "best-effort bytes sent on port 3");
+    end
+
     for (int round = 0; round < 2; round++) begin
       bit demote = round == 0;
       int in_cycle = 0;
