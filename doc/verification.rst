@@ -943,7 +943,8 @@ The testbench is made of these parts:
    * - ``regs_counters``
      - Frames and bytes sent per port and kind against the frames the
        testbench sent and the MACs saw, with low then high reads while port 0
-       is sending. Runt, bad-class and port-disabled drops. Late, early and
+       is sending, and a best-effort frame of 4,000 bytes among them that
+       leaves unchanged. Runt, bad-class and port-disabled drops. Late, early and
        over-budget counters of an interface and the matching drops. The peak
        of a cycle queue after ten 60-byte DetNet frames passed through it
        (ten cells), then 0 after its clearing read.
@@ -1017,8 +1018,7 @@ The testbench is made of these parts:
        which stays set after ``ERROR_STATUS`` is cleared and is cleared by
        reset.
    * - ``regs_boundary``
-     - A best-effort frame of 4,000 bytes leaves unchanged and is counted
-       in frames and bytes. Then twenty DetNet frames of 1,000 bytes for one cycle of a port running
+     - Twenty DetNet frames of 1,000 bytes for one cycle of a port running
        at 10 Gb/s, which sends 5 to 12 of them in that cycle. With demotion
        at the boundary the rest leave later in order with the demotion TC,
        and with drops they never leave. The DetNet and demoted frame and

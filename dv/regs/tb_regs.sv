@@ -1444,6 +1444,7 @@ module tb_regs;
 
   // Test 4: 64-bit counters
   task automatic test_counters();
+    tb_frame jumbo;
     longint value;
     longint previous = 0;
     bit [31:0] word;
@@ -1459,6 +1460,8 @@ module tb_regs;
     for (int k = 0; k < 300; k++) offer(k % 4, make_frame(60 + $urandom_range(0, 1400), 0, k % 4, k % 8, 0, k));
     for (int i = 0; i < 4; i++)
       for (int k = 0; k < 60; k++) offer(i, make_frame(60 + $urandom_range(0, 1400), 1 + k % 3, i, k % 8, 0, 1000 + k));
+    jumbo = make_frame(4000, 2, 2, 5, 0, 1100);
+    offer(2, jumbo);
     for (int r = 0; r < 12; r++) begin
       bit [31:0] low;
       bit [31:0] high;
@@ -1479,6 +1482,15 @@ module tb_regs;
     end
     check(previous > 0, "the sent counter of port 0 never moved");
     drain(3000);
+    begin
+      int found = 0;
+      for (int k = 0; k < egress_frames[2].size(); k++)
+        if (egress_frames[2][k].data.size() == 4000) begin
+          found++;
+          check(egress_frames[2][k].data == jumbo.data, "best-effort frame of 4,000 bytes changed on its way");
+        end
+      check(found == 1, $sformatf("best-effort frame of 4,000 bytes left port 2 %0d times", found));
+    end
     for (int p = 0; p < 4; p++) begin
       check(egress_count[p] == frames_in_to_port[p], $sformatf("port %0d: %0d frames left, %0d sent in", p,
                                                                egress_count[p], frames_in_to_port[p]));
@@ -2457,22 +2469,6 @@ module tb_regs;
       write_entry(b, 0, 1, 32'h3FFF_0001, 32'h00FF_FFFF);
     end
     drive_enable = 1;
-
-    // One best-effort jumbo frame to port 3 leaves unchanged and is counted
-    begin
-      tb_frame jumbo = make_frame(4000, 3, 1, 2, 0, 32'h00A0_0000);
-      $display("tb_regs: best-effort frame of 4,000 bytes to port 3, clock %0d", clock);
-      clear_traffic_counts();
-      offer(1, jumbo);
-      drain(500);
-      check(egress_frames[3].size() == 1 && egress_aborts[3] == 0,
-            $sformatf("%0d frames and %0d aborts on port 3 after a jumbo frame", egress_frames[3].size(),
-                      egress_aborts[3]));
-      if (egress_frames[3].size() == 1) check(egress_frames[3][0].data == jumbo.data, "jumbo frame changed on its way");
-      expect_counter(A_CNT_SENT + 20'hE0, 1, "best-effort frames sent on port 3");
-      expect_counter(A_CNT_SENT + 20'hE8, 4000, "best-effort bytes sent on port 3");
-    end
-
     for (int round = 0; round < 2; round++) begin
       bit demote = round == 0;
       int in_cycle = 0;
