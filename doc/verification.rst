@@ -967,7 +967,8 @@ The testbench is made of these parts:
        best-effort frame, which leaves intact or aborted), a bank swap of ports
        0 and 1 (bits 4 and 5) and a PTP step of ten cycles with N = 4 (bits 0
        to 3 and the resynchronization counters) each set their bit and
-       counter. ``irq`` is checked on the clock each mask or clear write takes
+       counter. A backward step of 500 ns keeps the cycle and sets nothing,
+       and a backward step of ten cycles resynchronizes every port again. ``irq`` is checked on the clock each mask or clear write takes
        effect and on the next. A step with every source masked sets status and
        leaves ``irq`` low on every clock. Clears of one bit leave the others.
        A clear of bit 4 that meets a swap on the same clock leaves the bit set.
@@ -990,7 +991,8 @@ The testbench is made of these parts:
    * - ``regs_counters``
      - Frames and bytes sent per port and kind against the frames the
        testbench sent and the MACs saw, with low then high reads while port 0
-       is sending. Runt, bad-class and port-disabled drops. Late, early and
+       is sending, and a best-effort frame of 4,000 bytes among them that
+       leaves unchanged. Runt, bad-class and port-disabled drops. Late, early and
        over-budget counters of an interface and the matching drops. The peak
        of a cycle queue after ten 60-byte DetNet frames passed through it
        (ten cells), then 0 after its clearing read.

@@ -1232,6 +1232,20 @@ module tb_regs;
     write_irq_step(A_IRQ_STATUS, 32'h2, 1, 0, "clear bit 1");
     write_irq_step(A_IRQ_STATUS, 32'h8, 0, 0, "clear masked bit 3");
     expect_reg(A_IRQ_STATUS, '1, 32'h0, "IRQ_STATUS after clearing resynchronizations");
+
+    // A backward step inside one cycle keeps the cycle, and one of ten cycles resynchronizes every port
+    $display("tb_regs: backward PTP steps of 500 ns and of ten cycles, clock %0d", clock);
+    pending_step_ns = -500;
+    wait_clocks(1000);
+    expect_reg(A_IRQ_STATUS, '1, 32'h0, "IRQ_STATUS after a backward step of 500 ns");
+    for (int p = 0; p < 4; p++)
+      expect_counter(A_CNT_RESYNC + 20'(8 * p), 1, $sformatf("resynchronizations of port %0d after 500 ns back", p));
+    pending_step_ns = -20000;
+    wait_clocks(1000);
+    expect_reg(A_IRQ_STATUS, '1, 32'hF, "resynchronization bits after a backward step of ten cycles");
+    for (int p = 0; p < 4; p++)
+      expect_counter(A_CNT_RESYNC + 20'(8 * p), 2, $sformatf("resynchronizations of port %0d after ten cycles back", p));
+    write_ok(A_IRQ_STATUS, 32'hF);
     write_ok(A_IRQ_MASK, 32'h0);
     wait_clocks(200);
 
@@ -1430,6 +1444,7 @@ module tb_regs;
 
   // Test 4: 64-bit counters
   task automatic test_counters();
+    tb_frame jumbo;
     longint value;
     longint previous = 0;
     bit [31:0] word;
@@ -1445,6 +1460,8 @@ module tb_regs;
     for (int k = 0; k < 300; k++) offer(k % 4, make_frame(60 + $urandom_range(0, 1400), 0, k % 4, k % 8, 0, k));
     for (int i = 0; i < 4; i++)
       for (int k = 0; k < 60; k++) offer(i, make_frame(60 + $urandom_range(0, 1400), 1 + k % 3, i, k % 8, 0, 1000 + k));
+    jumbo = make_frame(4000, 2, 2, 5, 0, 1100);
+    offer(2, jumbo);
     for (int r = 0; r < 12; r++) begin
       bit [31:0] low;
       bit [31:0] high;
@@ -1465,6 +1482,15 @@ module tb_regs;
     end
     check(previous > 0, "the sent counter of port 0 never moved");
     drain(3000);
+    begin
+      int found = 0;
+      for (int k = 0; k < egress_frames[2].size(); k++)
+        if (egress_frames[2][k].data.size() == 4000) begin
+          found++;
+          check(egress_frames[2][k].data == jumbo.data, "best-effort frame of 4,000 bytes changed on its way");
+        end
+      check(found == 1, $sformatf("best-effort frame of 4,000 bytes left port 2 %0d times", found));
+    end
     for (int p = 0; p < 4; p++) begin
       check(egress_count[p] == frames_in_to_port[p], $sformatf("port %0d: %0d frames left, %0d sent in", p,
                                                                egress_count[p], frames_in_to_port[p]));
