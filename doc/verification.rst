@@ -1083,16 +1083,17 @@ cores.
        exactly once, and never share a place (``k4_order``).
      - 10 s (counts), 45 s (order)
    * - ``gt_admission``
-     - The formal build (``GT_FORMAL_BUILD``): 16 cells and accounts of 7
-       bits. The enqueue ring and the placement record FIFOs are one-word
-       stand-ins.
+     - The formal build (16 cells, accounts of 7 bits) with 2 ports and 2
+       best-effort classes, and an enqueue 5 clocks after the decision. The
+       enqueue ring and the placement record FIFOs are one-word stand-ins.
      - Every account (in flight, reserve, shared pool, class, reclaim)
        equals a ledger of the cells charged at the check, refunded at a
        refusal, corrected at the enqueue, allocated, freed and moved on the
        unit's interfaces. Only a charged request is admitted, and every
-       demotion gets exactly one answer. k-induction of depth 8
-       (``accounts_base``, ``accounts_step``).
-     - Not decided, not in ``make formal``
+       demotion gets exactly one answer. Unbounded for frame traffic
+       (``frames``, k-induction of depth 6), bounded to 12 clocks after
+       reset for account moves (``moves``), each within the inputs below.
+     - 80 s (frames), 75 s (moves)
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1145,10 +1146,43 @@ every simulation that contains admission (``a_inflight_ledger``,
 ``a_reclaim_ledger``, ``a_admit_charged``, ``a_demotion_answered``). The
 accounts are compared modulo 2 to the power of the account width.
 
-The admission proof is not decided yet, so ``make formal`` does not run it
-and the ledger is checked in simulation only. Its base case does not finish
-at step 5, the first clock at which frees and moves reach the class
-accounts. You run it with ``sby -f admission.sby`` in ``formal/admission``.
+The admission proof runs on a copy of the common package with 2 ports, 2
+best-effort classes, ``LAT_DECISION`` of 4, ``PLACE_LIMIT`` of 2 and
+``LAT_ENQUEUE`` of 9. An admitted frame then reaches its enqueue 5 clocks
+after its decision, and the enqueue schedule is short enough for an
+induction of depth 6. Each task also restricts the inputs as follows.
+
+.. list-table:: Admission proof tasks
+   :header-rows: 1
+   :widths: 12 60 28
+
+   * - Task
+     - Inputs
+     - Result
+   * - ``frames``
+     - At most one decision, one enqueue and one free a clock. Frames of at
+       most 192 bytes, so each is charged one cell, with any placed cell
+       count. Every port enabled, every ``alpha_log2`` code 6, no account
+       moves. Any reserve and shared pool size.
+     - Unbounded
+   * - ``moves``
+     - No decisions and no frame ends. Any demotion or reclaim move each
+       clock, at most one free a clock, any configuration.
+     - Bounded to 12 clocks after reset
+
+The restrictions are needed because the solvers cannot decide an account
+that many events change in the same clock. The ledger and the unit add the
+same terms in a different order, and a SAT solver does not prove two such
+sums equal in useful time. Without the restrictions the proof
+does not finish its fifth clock, and at the full ``LAT_ENQUEUE`` an
+induction fails on the enqueue schedule, which only an assertion inside the
+unit could strengthen. Several frees, decisions or enqueues in one clock,
+frames longer than 192 bytes, other alpha codes and disabled ports while frames
+flow, and moves mixed with frame traffic are therefore checked in
+simulation only, by the same checker. The ``moves`` task reaches a
+demotion and its answer (first on clock 4), a reclaim move on the accounts
+(clock 5) and a free of the reclaimed cells (clock 7), and every later move
+up to clock 12.
 
 The free lists and the bank rotation of the buffer manager are not proved.
 Their sizes come from the package (4,096 rows a group), with no parameter

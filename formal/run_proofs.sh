@@ -8,6 +8,7 @@ out=${FORMAL_OUT:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-300}
 jobs=${FORMAL_JOBS:-4}
 proofs=(
+  "admission frames" "admission moves"
   "fifo flop_d3" "fifo flop_d4" "fifo ram_d2" "fifo ram_d4" "fifo ram_d5"
   "rmw_pipe d4_steal0" "rmw_pipe d4_steal2" "rmw_pipe d8_steal3"
   "secded w4" "secded w14" "secded w16" "secded w52" "secded w64"
@@ -37,6 +38,16 @@ sed -e 's/BLOCK_DESCS = 8;/BLOCK_DESCS = 4;/' -e 's/FILL_W = 4;/FILL_W = 3;/' \
   "$root/rtl/queue/gt_qm_pkg.sv" > "$out/src/gt_qm_pkg_k4.sv"
 if [ "$(grep -cE 'BLOCK_DESCS = 4;|FILL_W = 3;|NUM_BLOCKS = 4;|COUNT_W = 6;|BYTES_W = 6;' "$out/src/gt_qm_pkg_k4.sv")" -ne 5 ]; then
   echo "formal: cannot prepare the small queue manager package"
+  exit 1
+fi
+
+# Shrink ports, classes and the enqueue latency for the admission proof, in a copy
+sed -e 's/NUM_PORTS = 4;/NUM_PORTS = 2;/' -e 's/ PORT_W = 2;/ PORT_W = 1;/' \
+  -e 's/NUM_BE_CLASSES = 8;/NUM_BE_CLASSES = 2;/' -e 's/BE_CLASS_W = 3;/BE_CLASS_W = 1;/' \
+  -e 's/LAT_DECISION = 8;/LAT_DECISION = 4;/' -e 's/PLACE_LIMIT = 81;/PLACE_LIMIT = 2;/' \
+  -e 's/LAT_ENQUEUE = 96;/LAT_ENQUEUE = 9;/' "$root/rtl/common/gt_pkg.sv" > "$out/src/gt_pkg_admission.sv"
+if [ "$(grep -cE 'NUM_PORTS = 2;| PORT_W = 1;|NUM_BE_CLASSES = 2;|BE_CLASS_W = 1;|LAT_DECISION = 4;|PLACE_LIMIT = 2;|LAT_ENQUEUE = 9;' "$out/src/gt_pkg_admission.sv")" -ne 7 ]; then
+  echo "formal: cannot prepare the small admission package"
   exit 1
 fi
 

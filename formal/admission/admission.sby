@@ -1,22 +1,24 @@
 [tasks]
-accounts_base
-accounts_step
+frames
+moves
 
 [options]
-accounts_base: mode bmc
-accounts_step: mode prove
-depth 8
+frames: mode prove
+frames: depth 6
+moves: mode bmc
+moves: depth 12
 
 [engines]
-accounts_base: smtbmc bitwuzla
-accounts_step: smtbmc --induction bitwuzla
+frames: smtbmc yices
+moves: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+frames: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=0 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+moves: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
 prep -top gt_admission_formal
 
 [files]
-../../rtl/common/gt_pkg.sv
+../../build/formal/src/gt_pkg_admission.sv
 ../../rtl/common/gt_decision_if.sv
 ../../rtl/common/gt_store_if.sv
 ../../rtl/common/gt_cell_event_if.sv

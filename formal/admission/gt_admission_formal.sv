@@ -1,14 +1,15 @@
 // Admission accounts proof harness
 
-// Every input of admission is a free input of the harness. The harness only holds reset for the
-// first clocks and keeps stream lengths within the frame limit. The bound ledger checker asserts
-// that every account equals the cells charged, refunded, corrected at enqueue, freed and moved on
-// the interfaces. The proof is a k-induction of depth 8: accounts_base checks the first 8 clocks
-// from reset and accounts_step the induction step. The enqueue ring and the placement record FIFOs
-// are replaced by one-word stand-ins, so an enqueue takes any record and the last word written.
+// Every input of admission is a free input of the harness, within the environment of the task.
+// The bound ledger checker asserts that every account equals the cells charged, refunded,
+// corrected at enqueue, allocated, freed and moved on the interfaces. The enqueue ring and the
+// placement record FIFOs are replaced by one-word stand-ins, so an enqueue takes any record and the
+// last word written.
 module gt_admission_formal
   import gt_pkg::*;
-(
+#(
+    parameter int SCOPE = 0
+) (
     input logic                                     clk,
     input logic                                     rst_n,
     input logic        [NUM_PIPES-1:0]              in_dec_valid,
@@ -33,6 +34,10 @@ module gt_admission_formal
 
   localparam int ACCT_W = CELL_CNT_W + 2;
   localparam int RESET_CLOCKS = 3;
+  localparam int SCOPE_FRAMES = 0;
+  localparam int SCOPE_MOVES = 1;
+  localparam int SHORT_BYTES = 192;
+  localparam int ALPHA_ONE = 6;
 
   logic        [NUM_PIPES-1:0]                                 drop_valid;
   logic        [NUM_PIPES-1:0][PORT_W-1:0]                     drop_port;
@@ -134,10 +139,45 @@ module gt_admission_formal
     end
   end
 
-  // Keep every decision within the frame limit
+  // Keep every decision within the frame limit and every best-effort class within the package
   for (genvar k = 0; k < NUM_PIPES; k++) begin : g_length
     always_comb begin
       assume (in_dec[k].length <= LEN_W'(MAX_FRAME_BYTES));
+      if (!in_dec[k].detnet) begin
+        assume (in_dec[k].index < 3'(NUM_BE_CLASSES));
+      end
+    end
+  end
+
+  // Report at most one free a clock, because sums of several frees on one account defeat the solver
+  always_comb begin
+    assume ($countones(in_free_valid) <= 1);
+  end
+
+  // Frames: one decision a clock, short frames, all ports enabled, alpha 1, no moves
+  if (SCOPE == SCOPE_FRAMES) begin : g_frames
+    for (genvar k = 0; k < NUM_PIPES; k++) begin : g_short
+      always_comb begin
+        assume (in_dec[k].length <= LEN_W'(SHORT_BYTES));
+      end
+    end
+
+    always_comb begin
+      assume ($countones(in_dec_valid) <= 1);
+      assume ($countones(enq.valid) <= 1);
+      assume (!in_move_req);
+      assume (in_global_cfg.port_enable == '1);
+      for (int b = 0; b < NUM_BE_CLASSES; b++) begin
+        assume (in_global_cfg.alpha_log2[b] == ALPHA_W'(ALPHA_ONE));
+      end
+    end
+  end
+
+  // Moves: demotions and reclaim moves with frees, no frames
+  if (SCOPE == SCOPE_MOVES) begin : g_moves
+    always_comb begin
+      assume (in_dec_valid == '0);
+      assume (in_frame_valid == '0);
     end
   end
 `endif
