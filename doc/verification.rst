@@ -1096,10 +1096,11 @@ cores.
        blocks, descriptors of 4 bits, 2 enqueue lanes.
      - Unbounded: no lane is ever lost and each list's frame count equals
        the descriptors placed less those popped (``k4_counts``). Bounded to
-       6 clocks after reset: two tagged descriptors, entered on any lanes,
+       the first 8 clocks: two tagged descriptors, entered on any lanes,
        leave the queue or the slot exactly at their place in list order,
-       exactly once, and never share a place (``k4_order``).
-     - 10 s (counts), 45 s (order)
+       exactly once, and never share a place (``k4_order``). Covers of
+       how far that bound reaches (``k4_reach``).
+     - 10 s (counts), 50 s (order), 10 s (reach)
    * - ``gt_admission``
      - The formal build (16 cells, accounts of 7 bits) with 2 ports and 2
        best-effort classes, and an enqueue 5 clocks after the decision. The
@@ -1146,9 +1147,22 @@ manager's rules: an urgent waiting block is always taken, a detach needs an
 empty slot and no read in flight, and the slot merges into the queue's tail
 only while no block waits there, within the room of the active block. The
 script proves copies of the common and queue manager packages in which the
-descriptor, the block size and the counts are small. The order property did
-not finish unbounded in 15 minutes, and six clocks do not reach a block read
-back from the store, so that path rests on the simulation checks.
+descriptor, the block size and the counts are small. Every list of the
+queue manager is a ``gt_qm_list``, so the merge of the slot stands for both
+targets of a detached list (a best-effort queue after a demotion, the drop
+queue on the way to reclaim), and the dequeue stands for both a port's
+dequeue and the reclaim engine.
+
+The order property did not finish unbounded in 15 minutes, so it is bounded
+to the first 8 clocks, reset included. The cover task ``k4_reach`` of the
+same harness shows what that window holds: a detach of a queue that holds
+descriptors on clock 2, a merge that moves a tagged descriptor from the slot
+back into the queue on clock 3, and the first block written to the store on
+clock 7. The first block read back from the store comes on clock 10 for the
+queue and 11 for the slot. The solver needs about 25 s for clock 7 alone and
+about three times more for each further clock, so a bound that reaches a
+read-back would take far beyond the time of the target. Blocks read back
+from the store therefore rest on the simulation checks.
 
 The admission proof drives every input of ``gt_admission`` from a free
 input of its harness, holds reset for the first three clocks and keeps

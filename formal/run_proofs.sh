@@ -16,7 +16,7 @@ proofs=(
   "buffer write_cells" "buffer write_cells_cover" "buffer read_cells" "buffer read_cells_cover"
   "buffer reclaim_cells" "buffer reclaim_cells_cover"
   "scheduler bmc" "scheduler cover"
-  "queue k4_counts" "queue k4_order"
+  "queue k4_counts" "queue k4_order" "queue k4_reach"
 )
 
 mkdir -p "$out/src"

@@ -23,7 +23,8 @@ module gt_qm_list_formal
     input logic [             POP_W-1:0]            merge_pick
 );
 
-  // CHECK picks the properties: 1 counts and losses, 2 order and places, 0 both
+  // CHECK picks the properties: 1 counts and losses, 2 order and places, 0 both, 3 both with the
+  // reach covers
   localparam int MEM_W = $clog2(MEM_BLOCKS);
   localparam int QUEUE = 0;
   localparam int SLOT = 1;
@@ -326,6 +327,17 @@ module gt_qm_list_formal
     if (rst_n && (CHECK != 1) && (TRACKED > 1) && (loc_q[0] == loc_q[TRACKED-1]) &&
         ((loc_q[0] == LOC_QUEUE) || (loc_q[0] == LOC_SLOT))) begin
       assert (pos_q[0] != pos_q[TRACKED-1]);
+    end
+  end
+
+  // Reach a detach, a merge back into the queue, a block write and a read-back of either list
+  always_comb begin
+    if (rst_n && (CHECK == 3)) begin
+      cover (do_detach && (ghost_queue_q != '0));
+      cover ((merge_count != '0) && (loc_q[0] == LOC_SLOT));
+      cover (wr_give[QUEUE]);
+      cover (done_valid && !done_list);
+      cover (done_valid && done_list);
     end
   end
 
