@@ -1112,7 +1112,8 @@ cores.
        demotion gets exactly one answer. Unbounded for frame traffic
        (``frames``, k-induction of depth 6), bounded to 12 clocks after
        reset for account moves (``moves``), each within the inputs below.
-     - 80 s (frames), 75 s (moves)
+       Covers of a frame's round trip (``frames_reach``).
+     - 80 s (frames), 75 s (moves), 10 s (reach)
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1201,6 +1202,11 @@ induction of depth 6. Each task also restricts the inputs as follows.
      - No decisions and no frame ends. Any demotion or reclaim move each
        clock, at most one free a clock, any configuration.
      - Bounded to 12 clocks after reset
+
+The cover task ``frames_reach`` shows that the inputs of ``frames`` still
+carry a frame through admission: an admission and a refusal for a full
+shared pool on clock 7, the enqueue of an admitted frame on clock 10 and a
+free of a shared-pool cell after it on clock 11.
 
 The restrictions are needed because the solvers cannot decide an account
 that many events change in the same clock. The ledger and the unit add the

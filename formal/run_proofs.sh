@@ -8,7 +8,7 @@ out=${FORMAL_OUT:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-300}
 jobs=${FORMAL_JOBS:-$(nproc)}
 proofs=(
-  "admission frames" "admission moves"
+  "admission frames" "admission moves" "admission frames_reach"
   "fifo flop_d3" "fifo flop_d4" "fifo ram_d2" "fifo ram_d4" "fifo ram_d5"
   "rmw_pipe d4_steal0" "rmw_pipe d4_steal2" "rmw_pipe d8_steal3"
   "secded w4" "secded w14" "secded w16" "secded w52" "secded w64"

@@ -8,7 +8,8 @@
 module gt_admission_formal
   import gt_pkg::*;
 #(
-    parameter int SCOPE = 0
+    parameter int SCOPE = 0,
+    parameter bit REACH = 1'b0
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -169,6 +170,31 @@ module gt_admission_formal
       assume (in_global_cfg.port_enable == '1);
       for (int b = 0; b < NUM_BE_CLASSES; b++) begin
         assume (in_global_cfg.alpha_log2[b] == ALPHA_W'(ALPHA_ONE));
+      end
+    end
+  end
+
+  // Reach an admission, a refusal, an enqueue after an admission and a free after an enqueue
+  if ((SCOPE == SCOPE_FRAMES) && REACH) begin : g_reach
+    logic admitted_q;
+    logic enqueued_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        admitted_q <= 1'b0;
+        enqueued_q <= 1'b0;
+      end else begin
+        admitted_q <= admitted_q || (admit_valid != '0);
+        enqueued_q <= enqueued_q || (admitted_q && (enq.valid != '0));
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        cover (admit_valid != '0);
+        cover ((drop_valid != '0) && (drop_reason[0] == DROP_POOL_FULL));
+        cover (admitted_q && (enq.valid != '0));
+        cover (enqueued_q && (in_free_valid[0]) && (in_free_acct[0].kind == ACCT_SHARED));
       end
     end
   end
