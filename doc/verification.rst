@@ -1110,8 +1110,8 @@ cores.
        refusal, corrected at the enqueue, allocated, freed and moved on the
        unit's interfaces. Only a charged request is admitted, and every
        demotion gets exactly one answer. Unbounded for frame traffic
-       (``frames``, k-induction of depth 6), bounded to 12 clocks after
-       reset for account moves (``moves``), each within the inputs below.
+       (``frames``, k-induction of depth 6), bounded to the first 12 clocks
+       for account moves (``moves``), each within the inputs below.
        Covers of a frame's round trip (``frames_reach``).
      - 80 s (frames), 75 s (moves), 10 s (reach)
 
@@ -1201,7 +1201,7 @@ induction of depth 6. Each task also restricts the inputs as follows.
    * - ``moves``
      - No decisions and no frame ends. Any demotion or reclaim move each
        clock, at most one free a clock, any configuration.
-     - Bounded to 12 clocks after reset
+     - Bounded to the first 12 clocks, reset included
 
 The cover task ``frames_reach`` shows that the inputs of ``frames`` still
 carry a frame through admission: an admission and a refusal for a full
@@ -1211,16 +1211,18 @@ free of a shared-pool cell after it on clock 11.
 The restrictions are needed because the solvers cannot decide an account
 that many events change in the same clock. The ledger and the unit add the
 same terms in a different order, and a SAT solver does not prove two such
-sums equal in useful time. Without the restrictions the proof
-does not finish its fifth clock, and at the full ``LAT_ENQUEUE`` an
+sums equal in useful time. Without the restrictions the proof does not
+finish its fifth clock, and at the full ``LAT_ENQUEUE`` an
 induction fails on the enqueue schedule, which only an assertion inside the
 unit could strengthen. Several frees, decisions or enqueues in one clock,
-frames longer than 192 bytes, other alpha codes and disabled ports while frames
-flow, and moves mixed with frame traffic are therefore checked in
-simulation only, by the same checker. The ``moves`` task reaches a
-demotion and its answer (first on clock 4), a reclaim move on the accounts
-(clock 5) and a free of the reclaimed cells (clock 7), and every later move
-up to clock 12.
+frames longer than 192 bytes, other alpha codes and disabled ports while
+frames flow, and moves mixed with frame traffic are therefore checked in
+simulation only, by the same checker. In the ``moves`` task a move can
+first be asked on clock 3, after reset. By the timing of Account moves in
+the admission specification, the window then holds its answer (clock 4),
+its effect on the accounts (clock 5), a free of the reclaimed cells
+reported on clock 5 (seen on clock 7), and moves on every clock up
+to clock 11.
 
 The free lists and the bank rotation of the buffer manager are not proved.
 Their sizes come from the package (4,096 rows a group), with no parameter
