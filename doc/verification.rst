@@ -1146,21 +1146,24 @@ cores.
        blocks, descriptors of 4 bits, 2 enqueue lanes.
      - Unbounded: no lane is ever lost and each list's frame count equals
        the descriptors placed less those popped (``k4_counts``). Bounded to
-       6 clocks after reset: two tagged descriptors, entered on any lanes,
+       the first 8 clocks: two tagged descriptors, entered on any lanes,
        leave the queue or the slot exactly at their place in list order,
-       exactly once, and never share a place (``k4_order``).
-     - 10 s (counts), 45 s (order)
+       exactly once, and never share a place (``k4_order``). Covers of
+       how far that bound reaches (``k4_reach``).
+     - 10 s (counts), 50 s (order), 10 s (reach)
    * - ``gt_admission``
-     - The formal build (``GT_FORMAL_BUILD``): 16 cells and accounts of 7
-       bits. The enqueue ring and the placement record FIFOs are one-word
-       stand-ins.
+     - The formal build (16 cells, accounts of 7 bits) with 2 ports and 2
+       best-effort classes, and an enqueue 5 clocks after the decision. The
+       enqueue ring and the placement record FIFOs are one-word stand-ins.
      - Every account (in flight, reserve, shared pool, class, reclaim)
        equals a ledger of the cells charged at the check, refunded at a
        refusal, corrected at the enqueue, allocated, freed and moved on the
        unit's interfaces. Only a charged request is admitted, and every
-       demotion gets exactly one answer. k-induction of depth 8
-       (``accounts_base``, ``accounts_step``).
-     - Not decided, not in ``make formal``
+       demotion gets exactly one answer. Unbounded for frame traffic
+       (``frames``, k-induction of depth 6), bounded to the first 12 clocks
+       for account moves (``moves``), each within the inputs below.
+       Covers of a frame's round trip (``frames_reach``).
+     - 80 s (frames), 75 s (moves), 10 s (reach)
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1195,9 +1198,22 @@ manager's rules: an urgent waiting block is always taken, a detach needs an
 empty slot and no read in flight, and the slot merges into the queue's tail
 only while no block waits there, within the room of the active block. The
 script proves copies of the common and queue manager packages in which the
-descriptor, the block size and the counts are small. The order property did
-not finish unbounded in 15 minutes, and six clocks do not reach a block read
-back from the store, so that path rests on the simulation checks.
+descriptor, the block size and the counts are small. Every list of the
+queue manager is a ``gt_qm_list``, so the merge of the slot stands for both
+targets of a detached list (a best-effort queue after a demotion, the drop
+queue on the way to reclaim), and the dequeue stands for both a port's
+dequeue and the reclaim engine.
+
+The order property did not finish unbounded in 15 minutes, so it is bounded
+to the first 8 clocks, reset included. The cover task ``k4_reach`` of the
+same harness shows what that window holds: a detach of a queue that holds
+descriptors on clock 2, a merge that moves a tagged descriptor from the slot
+back into the queue on clock 3, and the first block written to the store on
+clock 7. The first block read back from the store comes on clock 10 for the
+queue and 11 for the slot. The solver needs about 25 s for clock 7 alone and
+about three times more for each further clock, so a bound that reaches a
+read-back would take far beyond the time of the target. Blocks read back
+from the store therefore rest on the simulation checks.
 
 The admission proof drives every input of ``gt_admission`` from a free
 input of its harness, holds reset for the first three clocks and keeps
@@ -1213,10 +1229,50 @@ every simulation that contains admission (``a_inflight_ledger``,
 ``a_reclaim_ledger``, ``a_admit_charged``, ``a_demotion_answered``). The
 accounts are compared modulo 2 to the power of the account width.
 
-The admission proof is not decided yet, so ``make formal`` does not run it
-and the ledger is checked in simulation only. Its base case does not finish
-at step 5, the first clock at which frees and moves reach the class
-accounts. You run it with ``sby -f admission.sby`` in ``formal/admission``.
+The admission proof runs on a copy of the common package with 2 ports, 2
+best-effort classes, ``LAT_DECISION`` of 4, ``PLACE_LIMIT`` of 2 and
+``LAT_ENQUEUE`` of 9. An admitted frame then reaches its enqueue 5 clocks
+after its decision, and the enqueue schedule is short enough for an
+induction of depth 6. Each task also restricts the inputs as follows.
+
+.. list-table:: Admission proof tasks
+   :header-rows: 1
+   :widths: 12 60 28
+
+   * - Task
+     - Inputs
+     - Result
+   * - ``frames``
+     - At most one decision, one enqueue and one free a clock. Frames of at
+       most 192 bytes, so each is charged one cell, with any placed cell
+       count. Every port enabled, every ``alpha_log2`` code 6, no account
+       moves. Any reserve and shared pool size.
+     - Unbounded
+   * - ``moves``
+     - No decisions and no frame ends. Any demotion or reclaim move each
+       clock, at most one free a clock, any configuration.
+     - Bounded to the first 12 clocks, reset included
+
+The cover task ``frames_reach`` shows that the inputs of ``frames`` still
+carry a frame through admission: an admission and a refusal for a full
+shared pool on clock 7, the enqueue of an admitted frame on clock 10 and a
+free of a shared-pool cell after it on clock 11.
+
+The restrictions are needed because the solvers cannot decide an account
+that many events change in the same clock. The ledger and the unit add the
+same terms in a different order, and a SAT solver does not prove two such
+sums equal in useful time. Without the restrictions the proof does not
+finish its fifth clock, and at the full ``LAT_ENQUEUE`` an
+induction fails on the enqueue schedule, which only an assertion inside the
+unit could strengthen. Several frees, decisions or enqueues in one clock,
+frames longer than 192 bytes, other alpha codes and disabled ports while
+frames flow, and moves mixed with frame traffic are therefore checked in
+simulation only, by the same checker. In the ``moves`` task a move can
+first be asked on clock 3, after reset. By the timing of Account moves in
+the admission specification, the window then holds its answer (clock 4),
+its effect on the accounts (clock 5), a free of the reclaimed cells
+reported on clock 5 (seen on clock 7), and moves on every clock up
+to clock 11.
 
 The buffer manager proofs read the formal build of the package, 16 cells in
 four groups of four rows. Each takes one part of the unit, drives its
