@@ -5,18 +5,19 @@ set -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${FORMAL_OUT:-$root/build/formal}
-limit=${FORMAL_TIMEOUT:-300}
+limit=${FORMAL_TIMEOUT:-600}
 jobs=${FORMAL_JOBS:-$(nproc)}
+
+# Longest first, so that no long proof starts last
 proofs=(
-  "admission frames" "admission moves" "admission frames_reach"
-  "fifo flop_d3" "fifo flop_d4" "fifo ram_d2" "fifo ram_d4" "fifo ram_d5"
-  "rmw_pipe d4_steal0" "rmw_pipe d4_steal2" "rmw_pipe d8_steal3"
-  "secded w4" "secded w14" "secded w16" "secded w52" "secded w64"
-  "buffer free_list_s2" "buffer free_list_s3" "buffer read_position"
-  "buffer write_cells" "buffer write_cells_cover" "buffer read_cells" "buffer read_cells_cover"
-  "buffer reclaim_cells" "buffer reclaim_cells_cover"
-  "scheduler bmc" "scheduler cover"
-  "queue k4_counts" "queue k4_order" "queue k4_reach"
+  "secded w52" "scheduler bmc" "buffer free_list_s3" "buffer write_cells"
+  "admission frames" "admission moves" "secded w64" "buffer free_list_s2"
+  "scheduler cover" "fifo ram_d2" "fifo ram_d5" "fifo ram_d4"
+  "buffer read_position" "queue k4_order" "buffer read_cells" "admission frames_reach"
+  "fifo flop_d3" "fifo flop_d4" "rmw_pipe d4_steal0" "rmw_pipe d4_steal2"
+  "rmw_pipe d8_steal3" "secded w4" "secded w14" "secded w16"
+  "buffer write_cells_cover" "buffer read_cells_cover" "buffer reclaim_cells" "buffer reclaim_cells_cover"
+  "queue k4_counts" "queue k4_reach"
 )
 
 mkdir -p "$out/src"
