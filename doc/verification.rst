@@ -1097,8 +1097,8 @@ file and a harness module that instantiates the unit unchanged and holds the
 properties as immediate assertions under ``FORMAL``, because the proof front
 end reads only those. The same properties are written as concurrent
 assertions in the unit's bound checker, so every simulation that uses the
-unit runs them too. The script ``formal/run_proofs.sh`` runs the tasks four
-at a time, gives each 300 seconds and fails unless every task ends in a pass,
+unit runs them too. The script ``formal/run_proofs.sh`` runs one task per
+core, the longest first, gives each 600 seconds and fails unless every task ends in a pass,
 so a time-out, a crash or an undecided result fails the target. Results and
 logs go to ``build/formal``.
 
@@ -1107,8 +1107,8 @@ for every clock after reset. Their harnesses start in reset and then let
 reset, every input and the RAM contents take any value, within the interface
 rules of the unit's specification. The SECDED proofs are combinational and
 run on ``smtbmc bitwuzla``, which proves them for every data word and every
-pair of bit positions. The whole target takes about 80 seconds on four
-cores.
+pair of bit positions. The proofs together take about 13 minutes of
+processor time.
 
 .. list-table:: Proofs
    :header-rows: 1
