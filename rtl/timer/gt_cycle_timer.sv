@@ -27,6 +27,7 @@ module gt_cycle_timer
   localparam int REM_W = 40;
   localparam int ACC_W = 50;
   localparam int ACC_HALF_W = ACC_W / 2;
+  localparam int ACC_HIGH_W = ACC_W - ACC_HALF_W;
   localparam int DIV_REM_W = TC_W + 1;
   localparam int DIV_STEPS = TIME_W;
   localparam int STEP_CNT_W = $clog2(DIV_STEPS + 1);
@@ -147,6 +148,10 @@ module gt_cycle_timer
   logic signed [     REM_W-1:0] elapsed;
   logic signed [     REM_W-1:0] remain_new;
   logic signed [     ACC_W-1:0] step_acc;
+  logic        [  ACC_HALF_W:0] acc_low;
+  logic        [ACC_HIGH_W-1:0] acc_high;
+  logic        [ACC_HIGH_W-1:0] acc_high_carry;
+  logic        [     ACC_W-1:0] acc_next;
   logic                         acc_huge;
   logic signed [       REM_W:0] gap;
   logic        [     ACC_W-1:0] gap_wide;
@@ -309,6 +314,13 @@ module gt_cycle_timer
   assign start_swap = running && swap_hit && !swap_ready && !div_busy && !start_pending &&
       !bnd_valid;
 
+  // Add a step to the sum with the upper half taken both with and without the carry of the
+  // lower, because one 50-bit carry chain and the enable do not fit a clock
+  assign acc_low = {1'b0, step_acc[ACC_HALF_W-1:0]} + {1'b0, step_small[ACC_HALF_W-1:0]};
+  assign acc_high = step_acc[ACC_W-1:ACC_HALF_W] + step_small[ACC_W-1:ACC_HALF_W];
+  assign acc_high_carry = step_acc[ACC_W-1:ACC_HALF_W] + step_small[ACC_W-1:ACC_HALF_W] + 1'b1;
+  assign acc_next = {acc_low[ACC_HALF_W] ? acc_high_carry : acc_high, acc_low[ACC_HALF_W-1:0]};
+
   // Offset widened to the low bits of the time
   assign offset_wide = LOW_W'(div_offset);
 
@@ -389,7 +401,7 @@ module gt_cycle_timer
           // Add up the steps of one step derivation. The sum is zero outside one, so the
           // adder needs no operand select behind the divider state.
           if (running) begin
-            step_acc <= step_acc + $signed(step_small);
+            step_acc <= $signed(acc_next);
             acc_huge <= acc_huge || step_huge;
           end
         end else if (start_enable) begin
