@@ -1498,10 +1498,12 @@ longer, and its own coverage run was merged into these figures.
      - 4,294 of 4,386 (97.9 %)
      - 1,225 of 1,282 (95.6 %)
 
-Of the 60 cover points, 58 are hit. The jumbo bin of ``ingress_length_cg``
-(1,519 to 9,211 bytes) and ``c_ptp_step_back`` are never hit, because no
-register test sends a jumbo frame or steps the node time back, so
-``make coverage`` fails on them.
+Of the 60 cover points, 58 were hit. The jumbo bin of ``ingress_length_cg``
+(1,519 to 9,211 bytes) and ``c_ptp_step_back`` were never hit, because no
+register test then sent a jumbo frame or stepped the node time back, so that
+run of ``make coverage`` failed on them. A jumbo frame in ``regs_counters``
+and backward steps in ``regs_irq`` were added after the run and have not
+been measured by coverage yet.
 
 The cover points of the top level are written in ``dv/coverage/gt_tb_cover.sv``,
 a module bound to ``gt_tcqf_top`` that sees only its ports. Every top-level
