@@ -389,10 +389,64 @@ and ``top_mpls_budget_9216`` from ``dv/top/tb_top_mpls.f``. There the model
 drops frames of interfaces that read DSCP as IP not built and PE frames as PE
 not built.
 
+The layout build (``GT_LAYOUT_BUILD``, 1,024 cells and 128 flows a pipe) runs
+``top_layout_transit`` from ``dv/top/tb_top_layout.f``, 40 frames of the
+transit mix over every pipe and port. The testbench scales the reserves and
+the shared pool of its common setup with the buffer, to 125 cells a port and
+375 shared, and gives the model the build's buffer and flow table sizes.
+
 You run one test with ``make test TESTS=top_transit``. The plusargs of its
 line in ``dv/tests.list`` choose the test (``+TEST``), its size
 (``+FRAMES``) and its output folder (``+OUT``). The testbench also builds
 under Verilator (``--binary --timing --assert``).
+
+Netlist simulation
+------------------
+
+``make gatesim`` synthesizes the layout build of ``gt_tcqf_top`` and
+simulates the netlist with the kit's cell models and the macro models, without
+timing, from unknown values in every register and memory. It is not part of
+``make ci``, because the synthesis alone takes about 40 minutes and 8 GB.
+``make gatesim-run`` repeats the two checks on the last netlist.
+
+The reset check ``tb_gate_reset`` (``dv/gate``) first confirms that the
+control outputs are unknown before the first clock. It then holds reset for
+16 clocks with idle inputs and checks after every clock of the next 200 that
+each control output is known: ``tready`` of every pipe, ``tvalid`` and
+``tlast`` of every port, the AXI4-Lite ready and valid outputs and ``irq``.
+The netlist test runs ``tb_top`` from ``dv/gate/tb_gate_top.f`` with the test
+of ``top_layout_transit`` (``+TEST=transit +FRAMES=40``, seed 11), so frames
+go in on every pipe and out of every port and are checked against the model as
+in RTL simulation. The testbench's own check that every pipe and port output
+is 0 from the second clock of reset applies there too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Figure
+     - Result
+     - Target
+   * - Layout build netlist
+     - 2,174,918 cells, 348,099 registers, 827 macros. The layout estimate
+       misses 400 MHz by 121 ps (the 64-bit add of the statistics unit),
+       which the netlist checks do not depend on.
+     - ``make gatesim-synth``
+   * - Synthesis run
+     - 36 min 53 s on 3 threads, 8.0 GB at its peak
+     - ``make gatesim-synth``
+   * - Reset from unknown state
+     - passed, 1,801 checks, 121 s with the build of the netlist
+     - ``make gatesim-run``
+   * - Simulator speed on the netlist
+     - 18 clocks a second on the reset check (2,000 more clocks took 113 s
+       more) and about 34 in the transit test, on a loaded machine
+     - ``make gatesim-run GATE_WATCH=2200``
+   * - Transit test on the netlist
+     - passed, 291 checks. 38 of the 40 frames left and were checked, and 2
+       were dropped as the model predicts. 16,225 clocks in 585 s with the
+       build of the netlist, 6.3 GB at its peak
+     - ``make gatesim-run``
 
 Buffer manager unit testbench
 -----------------------------
@@ -913,7 +967,8 @@ The testbench is made of these parts:
        best-effort frame, which leaves intact or aborted), a bank swap of ports
        0 and 1 (bits 4 and 5) and a PTP step of ten cycles with N = 4 (bits 0
        to 3 and the resynchronization counters) each set their bit and
-       counter. ``irq`` is checked on the clock each mask or clear write takes
+       counter. A backward step of 500 ns keeps the cycle and sets nothing,
+       and a backward step of ten cycles resynchronizes every port again. ``irq`` is checked on the clock each mask or clear write takes
        effect and on the next. A step with every source masked sets status and
        leaves ``irq`` low on every clock. Clears of one bit leave the others.
        A clear of bit 4 that meets a swap on the same clock leaves the bit set.
@@ -936,7 +991,8 @@ The testbench is made of these parts:
    * - ``regs_counters``
      - Frames and bytes sent per port and kind against the frames the
        testbench sent and the MACs saw, with low then high reads while port 0
-       is sending. Runt, bad-class and port-disabled drops. Late, early and
+       is sending, and a best-effort frame of 4,000 bytes among them that
+       leaves unchanged. Runt, bad-class and port-disabled drops. Late, early and
        over-budget counters of an interface and the matching drops. The peak
        of a cycle queue after ten 60-byte DetNet frames passed through it
        (ten cells), then 0 after its clearing read.
@@ -1005,6 +1061,18 @@ The testbench is made of these parts:
        and a word 0 write in 3. Word 0 staging is shared across pipes.
        Bindings past the last flow and the unused parts of each pipe's range
        answer SLVERR with 0. Reset restores every picked flow.
+   * - ``regs_health``
+     - A double-bit error in a descriptor block sets ``HEALTH`` bit 0,
+       which stays set after ``ERROR_STATUS`` is cleared and is cleared by
+       reset.
+   * - ``regs_boundary``
+     - Twenty DetNet frames of 1,000 bytes for one cycle of a port running
+       at 10 Gb/s, which sends 5 to 12 of them in that cycle. With demotion
+       at the boundary the rest leave later in order with the demotion TC,
+       and with drops they never leave. The DetNet and demoted frame and
+       byte counters, the demotion counter and the boundary drop counter of
+       the port match the frames seen at the MAC, and no other port counts
+       a demotion.
 
 You run one test with ``make test TESTS=regs_irq``, and each takes under a
 minute in the simulator. The testbench also builds under Verilator for
@@ -1029,8 +1097,8 @@ file and a harness module that instantiates the unit unchanged and holds the
 properties as immediate assertions under ``FORMAL``, because the proof front
 end reads only those. The same properties are written as concurrent
 assertions in the unit's bound checker, so every simulation that uses the
-unit runs them too. The script ``formal/run_proofs.sh`` runs the tasks four
-at a time, gives each 300 seconds and fails unless every task ends in a pass,
+unit runs them too. The script ``formal/run_proofs.sh`` runs one task per
+core, the longest first, gives each 600 seconds and fails unless every task ends in a pass,
 so a time-out, a crash or an undecided result fails the target. Results and
 logs go to ``build/formal``.
 
@@ -1039,8 +1107,8 @@ for every clock after reset. Their harnesses start in reset and then let
 reset, every input and the RAM contents take any value, within the interface
 rules of the unit's specification. The SECDED proofs are combinational and
 run on ``smtbmc bitwuzla``, which proves them for every data word and every
-pair of bit positions. The whole target takes about 80 seconds on four
-cores.
+pair of bit positions. The proofs together take about 13 minutes of
+processor time.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -1078,21 +1146,24 @@ cores.
        blocks, descriptors of 4 bits, 2 enqueue lanes.
      - Unbounded: no lane is ever lost and each list's frame count equals
        the descriptors placed less those popped (``k4_counts``). Bounded to
-       6 clocks after reset: two tagged descriptors, entered on any lanes,
+       the first 8 clocks: two tagged descriptors, entered on any lanes,
        leave the queue or the slot exactly at their place in list order,
-       exactly once, and never share a place (``k4_order``).
-     - 10 s (counts), 45 s (order)
+       exactly once, and never share a place (``k4_order``). Covers of
+       how far that bound reaches (``k4_reach``).
+     - 10 s (counts), 50 s (order), 10 s (reach)
    * - ``gt_admission``
-     - The formal build (``GT_FORMAL_BUILD``): 16 cells and accounts of 7
-       bits. The enqueue ring and the placement record FIFOs are one-word
-       stand-ins.
+     - The formal build (16 cells, accounts of 7 bits) with 2 ports and 2
+       best-effort classes, and an enqueue 5 clocks after the decision. The
+       enqueue ring and the placement record FIFOs are one-word stand-ins.
      - Every account (in flight, reserve, shared pool, class, reclaim)
        equals a ledger of the cells charged at the check, refunded at a
        refusal, corrected at the enqueue, allocated, freed and moved on the
        unit's interfaces. Only a charged request is admitted, and every
-       demotion gets exactly one answer. k-induction of depth 8
-       (``accounts_base``, ``accounts_step``).
-     - Not decided, not in ``make formal``
+       demotion gets exactly one answer. Unbounded for frame traffic
+       (``frames``, k-induction of depth 6), bounded to the first 12 clocks
+       for account moves (``moves``), each within the inputs below.
+       Covers of a frame's round trip (``frames_reach``).
+     - 80 s (frames), 75 s (moves), 10 s (reach)
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1127,9 +1198,22 @@ manager's rules: an urgent waiting block is always taken, a detach needs an
 empty slot and no read in flight, and the slot merges into the queue's tail
 only while no block waits there, within the room of the active block. The
 script proves copies of the common and queue manager packages in which the
-descriptor, the block size and the counts are small. The order property did
-not finish unbounded in 15 minutes, and six clocks do not reach a block read
-back from the store, so that path rests on the simulation checks.
+descriptor, the block size and the counts are small. Every list of the
+queue manager is a ``gt_qm_list``, so the merge of the slot stands for both
+targets of a detached list (a best-effort queue after a demotion, the drop
+queue on the way to reclaim), and the dequeue stands for both a port's
+dequeue and the reclaim engine.
+
+The order property did not finish unbounded in 15 minutes, so it is bounded
+to the first 8 clocks, reset included. The cover task ``k4_reach`` of the
+same harness shows what that window holds: a detach of a queue that holds
+descriptors on clock 2, a merge that moves a tagged descriptor from the slot
+back into the queue on clock 3, and the first block written to the store on
+clock 7. The first block read back from the store comes on clock 10 for the
+queue and 11 for the slot. The solver needs about 25 s for clock 7 alone and
+about three times more for each further clock, so a bound that reaches a
+read-back would take far beyond the time of the target. Blocks read back
+from the store therefore rest on the simulation checks.
 
 The admission proof drives every input of ``gt_admission`` from a free
 input of its harness, holds reset for the first three clocks and keeps
@@ -1145,42 +1229,281 @@ every simulation that contains admission (``a_inflight_ledger``,
 ``a_reclaim_ledger``, ``a_admit_charged``, ``a_demotion_answered``). The
 accounts are compared modulo 2 to the power of the account width.
 
-The admission proof is not decided yet, so ``make formal`` does not run it
-and the ledger is checked in simulation only. Its base case does not finish
-at step 5, the first clock at which frees and moves reach the class
-accounts. You run it with ``sby -f admission.sby`` in ``formal/admission``.
+The admission proof runs on a copy of the common package with 2 ports, 2
+best-effort classes, ``LAT_DECISION`` of 4, ``PLACE_LIMIT`` of 2 and
+``LAT_ENQUEUE`` of 9. An admitted frame then reaches its enqueue 5 clocks
+after its decision, and the enqueue schedule is short enough for an
+induction of depth 6. Each task also restricts the inputs as follows.
 
-The free lists and the bank rotation of the buffer manager are not proved.
-Their sizes come from the package (4,096 rows a group), with no parameter
-to shrink them, and a bounded run at that size would only reach rows that
-were never handed out.
+.. list-table:: Admission proof tasks
+   :header-rows: 1
+   :widths: 12 60 28
+
+   * - Task
+     - Inputs
+     - Result
+   * - ``frames``
+     - At most one decision, one enqueue and one free a clock. Frames of at
+       most 192 bytes, so each is charged one cell, with any placed cell
+       count. Every port enabled, every ``alpha_log2`` code 6, no account
+       moves. Any reserve and shared pool size.
+     - Unbounded
+   * - ``moves``
+     - No decisions and no frame ends. Any demotion or reclaim move each
+       clock, at most one free a clock, any configuration.
+     - Bounded to the first 12 clocks, reset included
+
+The cover task ``frames_reach`` shows that the inputs of ``frames`` still
+carry a frame through admission: an admission and a refusal for a full
+shared pool on clock 7, the enqueue of an admitted frame on clock 10 and a
+free of a shared-pool cell after it on clock 11.
+
+The restrictions are needed because the solvers cannot decide an account
+that many events change in the same clock. The ledger and the unit add the
+same terms in a different order, and a SAT solver does not prove two such
+sums equal in useful time. Without the restrictions the proof does not
+finish its fifth clock, and at the full ``LAT_ENQUEUE`` an
+induction fails on the enqueue schedule, which only an assertion inside the
+unit could strengthen. Several frees, decisions or enqueues in one clock,
+frames longer than 192 bytes, other alpha codes and disabled ports while
+frames flow, and moves mixed with frame traffic are therefore checked in
+simulation only, by the same checker. In the ``moves`` task a move can
+first be asked on clock 3, after reset. By the timing of Account moves in
+the admission specification, the window then holds its answer (clock 4),
+its effect on the accounts (clock 5), a free of the reclaimed cells
+reported on clock 5 (seen on clock 7), and moves on every clock up
+to clock 11.
+
+The buffer manager proofs read the formal build of the package, 16 cells in
+four groups of four rows. Each takes one part of the unit, drives its
+neighbours' side of the cell hand-over from free inputs, and follows one
+cell chosen at start (any of the 16) with a shadow of its owner. The
+environment hands the part that cell only while no one else holds it. For
+the read lane and the walker, a link table chosen at start (any table whose
+links point into the next group) stands in for the link RAM.
+
+.. list-table:: Buffer manager proofs
+   :header-rows: 1
+   :widths: 18 27 41 14
+
+   * - Task
+     - Part and size
+     - Property
+     - Run time
+   * - ``free_list_s2``, ``free_list_s3``
+     - ``gt_free_list``, two or three free sources, an output buffer of
+       two rows.
+     - Unbounded (``abc pdr``): a row is handed out only while it is free,
+       and the count equals the rows held.
+     - 15 s, 33 s
+   * - ``read_position``
+     - ``gt_read_lane``, two contexts.
+     - Unbounded (``abc pdr``): the lane never reads the position its group
+       is written at.
+     - 6 s
+   * - ``read_cells``
+     - ``gt_read_lane``, two contexts, commits of up to 8 beats laid out as
+       a write lane places them.
+     - Unbounded (k-induction of depth 2): the lane frees the chosen cell
+       only while a commit that holds it in its chain is in the lane, once,
+       never for a discarded frame, and while it holds the cell it is never
+       idle. The cell is in exactly one queued commit, context, staged free
+       or queued free, and every link read returns to the context that
+       asked for it.
+     - 18 s
+   * - ``reclaim_cells``
+     - ``gt_reclaim_walker``, four walks, frames of one to three cells from
+       the reclaim port and the four read lanes, link ports idle on any
+       clock.
+     - Unbounded (k-induction of depth 2): as ``read_cells`` for dropped and
+       discarded frames. The cell is in exactly one walk or queued free,
+       and the walker takes at most one frame a clock.
+     - 4 s
+   * - ``write_cells``
+     - ``gt_write_lane`` (lane 0), pools of two cells, staging of 8 beats and
+       4 frames, a cell list of 8 cells and 4 frames, 2 queues a port,
+       frames of up to 6 beats.
+     - Bounded to 19 clocks after reset: the lane takes the chosen
+       cell only from its pool, a link names it only while the pool holds
+       it, the frame that wrote that link takes it next and no other frame
+       takes it first, a record names it as head only for its own frame, a
+       release returns it only from a refused long frame, and while the
+       lane holds it, its pool, its frame's stage slot or the cell list is
+       in use.
+     - 84 s
+
+Run times are the processor time of each task in ``make formal``, on a
+shared machine. Each proof has a cover task (``read_cells_cover``,
+``reclaim_cells_cover``, ``write_cells_cover``, 2 to 5 seconds each) that
+must reach the chosen cell's round trip through the part: freed by the read lane (clock 6),
+freed by the walker from behind the head of its frame (clock 7), and placed
+in a frame (clock 8) and named by a link (clock 14) in the write lane.
+The write lane's bound falls one clock short of a release of the chosen
+cell, which first comes at clock 19 (a long frame refused after it is
+written), and a bound of 20 did not finish within 150 seconds of processor
+time. Releases rest on ``a_free_owner`` and the drain checks of the unit
+tests.
+
+The helper assertions that close the induction (the cell is held in exactly
+one place, pointers and counts of the FIFOs agree, a context or walk that
+waits for a link is the one the link read serves) hold on every clock as
+well, so they are part of what is proved.
+
+Together with the free lists these parts cover every hand-over of a cell:
+free list to pool, pool to frame, frame to the queues by its record, queues
+to a read lane or the walker by a commit or a drop, and back to the free
+list. The wiring between the parts (a refill goes to the lane that owns the
+group, a free to the list of its cell's group) and the bank rotation of the
+whole unit are checked in simulation only, by ``gt_buffer_manager_checker``.
+A proof of the whole unit with one chosen cell does not fit the time of
+``make formal``: a bounded run reached clock 17 in 300 seconds of solver
+time, each clock slower than the last, and a cover of the first round trip
+was not reached by clock 20.
+
+In simulation the checker keeps the owner of every cell (free list, pool of
+one lane, that lane, the queues, one read lane or the walker) and the link
+written into each cell, and asserts that a refill takes a free cell
+(``a_refill_owner``), a lane takes only from its own pool
+(``a_take_owner``), a record, a commit and a drop name only linked cells of
+the owner that passes them on (``a_place_owner``, ``a_commit_owner``,
+``a_reclaim_owner``), a free comes only from the source that owns the cell
+(``a_free_owner``), and a read lane or the walker that has nothing left to
+do owns no cell (``a_read_idle_empty``, ``a_walker_idle_empty``). The
+shadow owner stops at the first uncorrectable pointer, because the cells
+behind it are lost until reset.
 
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL and the cover
-points below under Verilator. It builds each testbench once per file list,
-with every C model linked, runs every test of ``dv/tests.list`` on that
-build with the test's seed and plusargs, and merges the data of all tests.
-The RTL counted is every file under ``rtl/`` except the bound checkers, in
-the default build and in the MPLS-only build, so the lines that only the
-MPLS-only build compiles are counted too. A line or branch of a file that
-several instances share is hit when any instance hits it.
+``make coverage`` measures line and branch coverage of the RTL, and the cover
+points below, under Verilator. It runs in ``make ci`` after ``make test``.
+It runs the tests of ``dv/coverage/tests.list``, a selection of
+``dv/tests.list``. A plusarg on a line of that list replaces the test's own
+plusarg of that name, so that a long test can run fewer frames, and every
+output folder (``+OUT``) is moved under ``build/coverage``. Each file list and
+top module is built once with coverage, and every test of that build runs the
+same binary with its own seed and plusargs. Builds start in the order of the
+list, ``JOBS`` at a time, and the tests of a build start as soon as it is
+ready. The list begins with the register testbench, the only full top level
+that coverage builds, which compiles on ``JOBS`` jobs while the unit
+testbenches build beside it on one.
 
-The target fails when lines or branches are below 90 % in total, when a
-test does not build, times out, or fails without a line in
-``dv/known_failures.list``, when a cover point is never hit, and when an
-exclusion matches no code or matches code that a test reached. Every
-exclusion in ``dv/coverage/exclusions.txt`` names a file with a line range
-or a function and gives its reason. The report in
-``build/coverage/summary.txt`` gives the figures per unit folder and per
-file, the largest runs of lines never reached and the count of every cover
-point, and ``build/coverage/annotated`` holds the RTL sources with their
+The list holds every register test, which together reach every unit of the
+top level, the egress tests that add lines or cover points of the scheduler
+and rewriter, and the cycle timer tests. The top-level testbench is not
+built, because a second full top level would double the build time of
+coverage, and in a trial four of its tests added about 1 % to the lines and
+branches that the register tests reach.
+
+The full top level gives about 65 MB of C++, so the build is set for compile
+time. Modules are not inlined, wide words are not expanded, the generated
+files are joined into 12 groups because every file pays about a second to
+load the precompiled header, and the model is compiled at ``-O1``. The
+testbench's own file is compiled at ``-O0``, because its test sequence is one
+coroutine that gcc takes several times longer to compile at ``-O1``, and the
+run spends little time in it.
+
+Counted RTL
+~~~~~~~~~~~
+
+The RTL counted is every file under ``rtl/`` except the bound checkers. A line
+or branch of a file that several instances or builds share is hit when any of
+them hits it. The MPLS-only build compiles the same files as the default
+build, less the PE regulator, and differs from it only in branches on
+``PE_EN`` and ``IP_EN``. The default build holds a point for each of those
+branches, unreachable there, so the lines and branches that only the
+MPLS-only build can run are counted in the total. Coverage builds no
+MPLS-only testbench, to stay within the time of CI, so these points (the
+parser's drops for PE and IP not built, and the header rewriter's IP fields
+left alone) are counted as missed.
+
+Thresholds
+~~~~~~~~~~
+
+The target fails when lines or branches are below 90 % of the counted RTL in
+total, when a test does not build, times out, or fails without a line in
+``dv/known_failures.list``, when a cover point of the tables below is not
+measured or never hit, and when an exclusion matches no code or matches code
+that a test reached. The figures per unit and per file are reported and not
+judged. Every exclusion in ``dv/coverage/exclusions.txt`` names a file with a
+line range or a function and gives its reason. Only code that cannot run is
+excluded, such as the constant functions that set localparams.
+
+The report in ``build/coverage/summary.txt`` gives the figures per unit folder
+and per file, the largest runs of lines never reached and the count of every
+cover point, and ``build/coverage/annotated`` holds the RTL sources with their
 counts.
 
-Coverage is not part of ``make ci``. A complete run on two cores is
-estimated at over an hour, beyond the CI budget, and no complete run has
-been made on the current tree, so no coverage figure is claimed.
+Running coverage for a few tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage TESTS="regs_irq regs_counters"`` measures the named tests of
+``dv/tests.list`` alone, with the plusargs of the coverage list where it
+names them. Cover points are then reported but not judged. A build is kept
+when it is newer than its sources and was made with the same options, so a
+second run with other tests of the same testbench starts at once.
+``python3 dv/scripts/coverage.py --report`` reports again on the data that
+the last run left.
+
+Results
+~~~~~~~
+
+The figures below are from ``make coverage`` on the tree of this page, run
+with ``JOBS=2`` and pinned to two cores (``taskset -c 0,1``) on a shared
+machine at a load of about 30. It took 33 minutes of wall time and 28
+CPU-minutes, so on two idle cores it takes about 14 minutes. The figure is
+pessimistic. The three builds took 47 minutes and the 32 tests 10 minutes of
+job time, added over both jobs, and the register testbench alone 28 minutes
+of it to build. The stale-head egress test was changed after the run to hold the read lane
+longer, and its own coverage run was merged into these figures.
+
+.. list-table:: Line and branch coverage of the counted RTL (``make coverage``)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - admission
+     - 325 of 330 (98.5 %)
+     - 91 of 96 (94.8 %)
+   * - buffer
+     - 934 of 947 (98.6 %)
+     - 321 of 330 (97.3 %)
+   * - common
+     - 84 of 92 (91.3 %)
+     - 46 of 56 (82.1 %)
+   * - egress
+     - 762 of 767 (99.3 %)
+     - 210 of 218 (96.3 %)
+   * - ingress
+     - 488 of 517 (94.4 %)
+     - 113 of 124 (91.1 %)
+   * - queue
+     - 603 of 623 (96.8 %)
+     - 171 of 182 (94.0 %)
+   * - regs
+     - 490 of 491 (99.8 %)
+     - 120 of 120 (100 %)
+   * - stats
+     - 255 of 257 (99.2 %)
+     - 69 of 70 (98.6 %)
+   * - timer
+     - 348 of 357 (97.5 %)
+     - 82 of 84 (97.6 %)
+   * - top
+     - 5 of 5 (100 %)
+     - 2 of 2 (100 %)
+   * - Total
+     - 4,294 of 4,386 (97.9 %)
+     - 1,225 of 1,282 (95.6 %)
+
+Of the 60 cover points, 58 were hit. The jumbo bin of ``ingress_length_cg``
+(1,519 to 9,211 bytes) and ``c_ptp_step_back`` were never hit, because no
+register test then sent a jumbo frame or stepped the node time back, so that
+run of ``make coverage`` failed on them. A jumbo frame in ``regs_counters``
+and backward steps in ``regs_irq`` were added after the run and have not
+been measured by coverage yet.
 
 The cover points of the top level are written in ``dv/coverage/gt_tb_cover.sv``,
 a module bound to ``gt_tcqf_top`` that sees only its ports. Every top-level
