@@ -2525,6 +2525,91 @@ module tb_regs;
     check(counted == 0, $sformatf("%0d stale drops on port 1", counted));
   endtask
 
+  // Interface counter words of one (interface, port) in every pipe, written behind the design
+  localparam int HIGH_IFACE = 5;
+  localparam int HIGH_PORT = 2;
+  localparam int HIGH_ENTRY = HIGH_IFACE * 4 + HIGH_PORT;
+
+  task automatic preload_iface_word(int pipe, longint late, longint early, longint over);
+    bit [3*64-1:0] word = {over, early, late};
+    case (pipe)
+      0: begin
+        dut.u_statistics.g_iface[0].u_counters.u_ram.g_array.memory[HIGH_ENTRY] = word;
+        dut.u_statistics.g_iface[0].u_mirror.g_array.memory[HIGH_ENTRY] = word;
+      end
+      1: begin
+        dut.u_statistics.g_iface[1].u_counters.u_ram.g_array.memory[HIGH_ENTRY] = word;
+        dut.u_statistics.g_iface[1].u_mirror.g_array.memory[HIGH_ENTRY] = word;
+      end
+      2: begin
+        dut.u_statistics.g_iface[2].u_counters.u_ram.g_array.memory[HIGH_ENTRY] = word;
+        dut.u_statistics.g_iface[2].u_mirror.g_array.memory[HIGH_ENTRY] = word;
+      end
+      default: begin
+        dut.u_statistics.g_iface[3].u_counters.u_ram.g_array.memory[HIGH_ENTRY] = word;
+        dut.u_statistics.g_iface[3].u_mirror.g_array.memory[HIGH_ENTRY] = word;
+      end
+    endcase
+
+    // Mark the word written, because a word never written after reset reads as zero
+    dut.u_statistics.word_written[pipe][HIGH_ENTRY] = 1'b1;
+  endtask
+
+  // Test 13: interface counters past 32 bits, summed over the pipes
+  task automatic test_counter_high();
+    longint preload[4][3];
+    longint counted[3];
+    longint want;
+    int cycle;
+    wait_init();
+    setup_ports(4, 10000, 0, 3);
+    clear_traffic_counts();
+    for (int b = 0; b < 2; b++) begin
+      write_entry(b, HIGH_IFACE, HIGH_PORT, 32'h3FFF_0001, 32'h00FF_FFFF);
+      write_ok(port_reg(HIGH_PORT, b, 'h00C), 32'h0201_0201);
+    end
+
+    // Preload high counts whose low words carry, in both halves of the sum
+    preload[0] = '{64'h1_FFFF_FFFE, 64'h3_0000_0F00, 64'h0_0000_0011};
+    preload[1] = '{64'h0_8000_0000, 64'h0_0000_0000, 64'h7_FFFF_FFFF};
+    preload[2] = '{64'h2_8000_0100, 64'h5_C000_0000, 64'h0_0000_0000};
+    preload[3] = '{64'h1_0000_0007, 64'h1_4000_0001, 64'h0_0000_0001};
+    $display("tb_regs: preloading interface %0d to port %0d on four pipes, clock %0d", HIGH_IFACE, HIGH_PORT, clock);
+    @(negedge clk);
+    for (int pipe = 0; pipe < 4; pipe++)
+      preload_iface_word(pipe, preload[pipe][0], preload[pipe][1], preload[pipe][2]);
+    counted = '{0, 0, 0};
+    drive_enable = 1;
+
+    // Send late and early frames on pipe 0, then on pipe 2 after a rebinding
+    for (int pipe = 0; pipe < 4; pipe += 2) begin
+      write_ok(A_IFACE_PIPE, 32'h0000_00E4 | (32'(pipe) << (2 * HIGH_IFACE)));
+      mid_cycle(HIGH_PORT, cycle);
+      for (int k = 0; k < 3 + pipe; k++) begin
+        offer(pipe, make_mpls(80, HIGH_PORT, HIGH_IFACE, cycle, 100 * pipe + k));
+        counted[0]++;
+      end
+      for (int k = 0; k < 2 + pipe / 2; k++) begin
+        offer(pipe, make_mpls(80, HIGH_PORT, HIGH_IFACE, (cycle + 3) % 4, 100 * pipe + 50 + k));
+        counted[1]++;
+      end
+      drain(300);
+      $display("tb_regs: pipe %0d sent, %0d late and %0d early in all, clock %0d", pipe, counted[0], counted[1],
+               clock);
+    end
+    write_ok(A_IFACE_PIPE, 32'h0000_00E4);
+
+    // Read the sums, expected from the preloads and the frames sent
+    for (int kind = 0; kind < 3; kind++) begin
+      want = counted[kind];
+      for (int pipe = 0; pipe < 4; pipe++) want += preload[pipe][kind];
+      expect_counter(A_CNT_IFACE + 20'(32'h80 * HIGH_IFACE + 32'h20 * HIGH_PORT + 8 * kind), want,
+                     $sformatf("interface counter %0d of interface %0d to port %0d", kind, HIGH_IFACE, HIGH_PORT));
+    end
+    expect_counter(A_CNT_DROP + 20'(32'h100 * HIGH_PORT + 8 * 10), counted[0], "late drops on the port");
+    expect_counter(A_CNT_DROP + 20'(32'h100 * HIGH_PORT + 8 * 11), counted[1], "early drops on the port");
+  endtask
+
   // Test selection
   initial begin
     rst_n = 0;
@@ -2570,6 +2655,7 @@ module tb_regs;
       "regs_flow_tables": test_flow_tables();
       "regs_health": test_health();
       "regs_boundary": test_boundary();
+      "regs_counter_high": test_counter_high();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
