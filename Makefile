@@ -28,7 +28,7 @@ all: lint elab test
 ci: check-tools
 	@echo "==== lint ====" && $(MAKE) --no-print-directory lint
 	@echo "==== elab ====" && $(MAKE) --no-print-directory elab
-	@echo "==== test ====" && $(MAKE) --no-print-directory test
+	@echo "==== test ====" && $(MAKE) --no-print-directory test EXCEPT=$(COVERAGE_TESTS)
 	@echo "==== coverage ====" && $(MAKE) --no-print-directory coverage
 	@echo "==== model-check ====" && $(MAKE) --no-print-directory model-check
 	@echo "==== formal ====" && $(MAKE) --no-print-directory formal
@@ -56,11 +56,15 @@ $(LINT_TARGETS):
 	verilator --quiet --lint-only -Wall $$vlt $(addprefix -f ,$(LISTS)) && \
 	slang -q $$sl $(addprefix -f ,$(LISTS)) && echo "lint $(LISTS) clean"
 
-# Run the regression, or the tests named in TESTS
+# Run the regression, or the tests named in TESTS. CI leaves out the tests
+# that make coverage runs, so that each test runs once
+COVERAGE_TESTS := dv/coverage/tests.list
+EXCEPT ?=
+
 test:
 	@mkdir -p $(TEST_OUT)
 	@python3 dv/scripts/run_tests.py --hook $(SIM_HOOK) --sim $(SIM) \
-	  --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(TESTS) \
+	  --out $(TEST_OUT) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(EXCEPT),--except $(EXCEPT)) $(TESTS) \
 	  | tee $(TEST_OUT)/summary.txt
 
 # Build the reference model's own cases and run them

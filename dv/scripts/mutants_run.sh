@@ -12,7 +12,7 @@ timeout=${MUTANT_TIMEOUT:-900}
 export root out timeout SIM SIM_HOOK
 
 run_row() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 waiver=${8:-}
   local copy=$out/$id start=$SECONDS result
   rm -rf "$copy" && mkdir -p "$copy"
 
@@ -26,6 +26,9 @@ run_row() {
     result="LINE-GONE"
   elif grep -q "^$test[[:space:]]" "$root/dv/known_failures.list"; then
     result="KNOWN-FAIL"
+  elif [ -n "$waiver" ]; then
+    # A waived row survives by its reason, so only its line is checked
+    result="WAIVED"
   else
     MUTANT_NEW=$new awk -v n="$line" 'NR == n { match($0, /^[[:space:]]*/);
       $0 = substr($0, 1, RLENGTH) ENVIRON["MUTANT_NEW"] } { print }' \
@@ -63,7 +66,7 @@ rm -f "$out"/*.result
 
 # Run the rows in parallel
 printf '%s\n' "$rows" | tr '\t' '\037' | \
-  xargs -d '\n' -P "$jobs" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<< "$1"; run_row "${f[@]:0:6}"' _ {}
+  xargs -d '\n' -P "$jobs" -I{} bash -c 'IFS=$'"'"'\037'"'"' read -r -a f <<< "$1"; run_row "${f[@]:0:8}"' _ {}
 
 # Judge every row
 status=0
@@ -73,6 +76,15 @@ while IFS=$'\t' read -r id file line old new test kind waiver; do
   result=$(cut -f 2 "$out/$id.result" 2>/dev/null || echo NOT-RUN)
   case $result in
     KILLED) killed=$((killed + 1)) ;;
+    WAIVED)
+      if [ -n "$waiver" ]; then
+        waived=$((waived + 1))
+        echo "$id not run, waived: $waiver"
+      else
+        bad=$((bad + 1))
+        echo "ERROR $id was not run"
+        status=1
+      fi ;;
     SURVIVED | TIMEOUT)
       if [ -n "$waiver" ]; then
         waived=$((waived + 1))

@@ -77,6 +77,8 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=float, default=900)
+    parser.add_argument("--except", dest="leave_out", default=None,
+                        help="a list whose first field names tests to leave out")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
     args.hook = os.path.abspath(args.hook)
@@ -94,6 +96,12 @@ def main():
         for name in sorted(set(known) - set(names)):
             errors.append(f"known failure {name} names no test: remove it from {args.known}")
     selected = [t for t in tests if not args.tests or t[0] in args.tests]
+    if args.leave_out:
+        left = {row[0] for row in read_table(args.leave_out, 1)}
+        for name in sorted(left - set(names)):
+            errors.append(f"test {name} of {args.leave_out} is not in {args.list}")
+        selected = [t for t in selected if t[0] not in left]
+        print(f"Leaving out {len(left)} tests of {args.leave_out}, which run there")
     for message in errors:
         print(f"ERROR {message}")
     if not selected:
