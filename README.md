@@ -60,36 +60,50 @@ Each figure below names the make target that measured it. All simulation figures
 | One interface at twice its budget, one flow at three times its contract | others see zero loss and unchanged cycles | zero loss, every other frame in its chosen cycle | `make test`, `top_isolation_iface`, `top_isolation_flow` |
 | DWRR under saturation, frames up to 1,518 bytes | each class within 2 % of its share over 50 cycles | every class within 0.8 % of its share (worst class 3, 111,970 ppm against 111,111) | `make test`, `top_dwrr_share` |
 | The same with DetNet at 50 % on the port | each class within 2 % of its share | every class within 1.3 % of its share | `make test`, `top_dwrr_detnet` |
-| Best effort fills the time DetNet leaves free | at least 95 % | 95.0 % beside DetNet at 50 % (`top_dwrr_detnet`), 97.6 % of the wire busy with best effort alone (`top_dwrr_share`); 92.6 to 92.8 % in the one-bank patterns (missed) | `make test`, `top_dwrr_detnet`, `top_dwrr_share`, `top_bank_pattern_64`, `_128`, `_133` |
+| Best effort fills the time DetNet leaves free | at least 95 % | 95.0 % beside DetNet at 50 % (`top_dwrr_detnet`), 97.6 % of the wire busy with best effort alone (`top_dwrr_share`); 92.6 to 92.8 % in the one-bank patterns (missed, cause measured, see Known issues) | `make test`, `top_dwrr_detnet`, `top_dwrr_share`, `top_bank_pattern_64`, `_128`, `_133` |
 | Short frames of one queue for one bank (design review cases 10 to 13) | each queue read at line rate | 600 64-byte frames of one queue read in 613 clocks against 1,612 of wire time; no admitted DetNet frame lost at the top level | `make test`, `bm_adversarial`, `bm_same_slot`, `top_round_robin_64`, `top_bank_pattern_64` |
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
-| Line and branch coverage of the RTL | 90 % | not measured on this tree (a partial run of 13 tests on an earlier tree gave 95.7 % of lines and 92.2 % of branches, the register block 86.3 % and 80.4 %) | `make coverage` (not in CI) |
-| Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: 35 caught by their tests, 2 waived (one equivalent, one unreachable) | `make mutants` |
-| Formal proofs | proofs pass, bounded ones with their depth | 20 of 20 proofs pass: FIFO, RMW pipeline, buffer free lists, read position and queue counts unbounded, SECDED complete, queue order bounded at depth 6, scheduler bounded at depth 24. The admission accounts proof is undecided and not listed | `make formal` |
-| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | missed by 52 ps by the layout estimate (205 ps before the admission, rewriter and timer fixes), latest paths the 64-bit counter add of the statistics unit (-52 ps) and a cycle timer's time compare (-24 ps). 2,292,225 cells, 2,237,060 um2, 1,637 macros, ideal-clock worst slack -6.0 ns and total -13,022 ns before buffering | `make synth` |
-| The same, MPLS-only build | no negative slack | missed by 127 ps by the layout estimate, on a tree before the last timing fixes: the cycle timer's 50-bit step sum, since split over two clocks and not measured again. 2,021,289 cells, 2,088,760 um2, 1,234 macros, ideal-clock worst slack -6.0 ns and total -23,198 ns before buffering | `make synth BUILD=gt_tcqf_mpls` |
-| CI on two cores | within 60 minutes | not measured on two cores. `.ci/run` took 14 min 38 s on eight cores and used 79 CPU-minutes, so at least 40 minutes on two | `.ci/run` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | @@COV@@ | `make coverage` (in `make ci`) |
+| Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: @@MUT@@ | `make mutants` |
+| Formal proofs | proofs pass, bounded ones with their depth | @@FORMAL@@ | `make formal` |
+| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | missed by 52 ps by the layout estimate after two attempts (130 ps after the first). The four failing paths are all in the cycle timer: the last-advance to remaining-time subtract (-52 and -44 ps) and two step-sum paths (-41 and -39 ps); the next path has +106 ps. 2,266,908 cells, 348,671 registers, 2,234,144 um2, 1,637 macros, ideal-clock worst slack -6.0 ns and total -14,616 ns before buffering | `make synth` |
+| The same, MPLS-only build | no negative slack | missed by 64 ps by the layout estimate, on a tree before the last cycle timer fix: the timer's step sum (-64 ps), then a queue manager merge-lane net fanning out to 23 lists (-47 ps). 2,185,623 cells, 2,153,026 um2, 1,381 macros. Not synthesized again | `make synth BUILD=gt_tcqf_mpls` |
+| CI on two cores | within 60 minutes | @@CI@@ | `.ci/run` |
 
-`make pnr` has not been run on the whole layout build. The cycle timer alone went through it (`make pnr TOP=gt_cycle_timer`): every net routed, no router DRC violation, setup slack +181 ps at the slow corner, hold slack +4.9 ps at the fast corner, and the routed netlist proved equal to the RTL.
+The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to 2,174,918 cells, far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. The SDC gives every port but the clock its own minimum and maximum input or output delay, and the layout report checks this on the final layout. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Three of the eleven units pass every check, on the RTL before the last timing and queue manager changes:
+
+| Unit | Cells | Macros | Routed, DRC | Setup slack, slow corner | Hold slack, fast corner | Routed netlist against RTL | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `gt_cycle_timer` | 9,438 | 0 | yes, 0 | +179.2 ps | +15.8 ps | equivalent | passed |
+| `gt_parser` | 10,647 | 0 | yes, 0 | +195.2 ps | +16.3 ps | equivalent | passed |
+| `gt_pe_regulator` | 14,042 | 8 | yes, 0 | +124.8 ps | +14.2 ps | equivalent | passed |
+| `gt_mapper` | | 22 | 33 router spacing faults | | | | missed after two attempts |
+| `gt_header_rewriter` | 36,978 | 0 | yes, 0 | -8.6 ps | +11.9 ps | not run | missed after two attempts (input port to `room`) |
+| `gt_egress_scheduler` | 37,846 | 0 | yes, 0 | +45.3 ps | +14.8 ps | inconclusive twice | missed |
+| `gt_register_block`, `gt_statistics`, `gt_admission`, `gt_queue_manager`, `gt_buffer_manager` | | | | | | | not run |
+
+The synthesized netlist of the whole layout build, on the RTL before this round's changes, leaves reset with every control output known when started from X (1,801 checks) and passes the top-level transit test against the model (291 checks, 16,225 clocks, frames on every pipe and port), both by `make gatesim`. Synthesis of that netlist took 37 minutes and 8.0 GB, and its simulation about 10 minutes.
 
 ## Verification
 
-Unit testbenches check the buffer manager, queue manager, admission, cycle timer, PE regulator and egress scheduler against independent models written from their specification pages. The top-level testbench drives `gt_tcqf_top` through its ports and checks every frame against the C reference model in `dv/model/` over DPI, compares the occupancy registers with the model at quiet points, and decodes the egress pcap captures with tshark to check TC, DSCP, TTL and IPv4 checksums. Register and interrupt tests, the requirement cases (`dv/top/tb_top_cases.svh`), a three-node chain, and egress and common-block benches complete the list. Every test starts the unit under test from a random state and runs with its bound checkers, including the top-level checker of cell conservation and reserve isolation. The test plan is [doc/verification.rst](doc/verification.rst). The tools that run each step are listed in [tools/README.rst](tools/README.rst).
+Unit testbenches check the buffer manager, queue manager, admission, cycle timer, PE regulator and egress scheduler against independent models written from their specification pages. The top-level testbench drives `gt_tcqf_top` through its ports and checks every frame against the C reference model in `dv/model/` over DPI, compares the occupancy registers with the model at quiet points, and decodes the egress pcap captures with tshark to check TC, DSCP, TTL and IPv4 checksums. Register and interrupt tests, the requirement cases (`dv/top/tb_top_cases.svh`), a three-node chain, a short run of the layout build, and egress and common-block benches complete the list. Every test starts the unit under test from a random state and runs with its bound checkers, including the top-level checker of cell conservation and reserve isolation and the buffer checker that tracks the owner of every cell. `make coverage` builds the register testbench (the whole top level), the egress and the cycle timer benches once each under Verilator and runs the tests of `dv/coverage/tests.list`. The lines that only the MPLS-only build compiles are counted as missed, because no MPLS-only top level is built for coverage. The test plan is [doc/verification.rst](doc/verification.rst). The tools that run each step are listed in [tools/README.rst](tools/README.rst).
 
-This is not release 1.0. The layout of the whole design, a full coverage run, the admission accounts proof and the known issues below stand in the way.
+This is not release 1.0. These stand in the way: 400 MHz is missed by 52 ps in the cycle timer, eight of the eleven units of the layout build are not laid out clean, best effort falls short of 95 % in the one-bank patterns, the netlist test predates the last RTL changes, and several proofs hold only at small sizes, for restricted inputs or to a bounded depth (see Known issues).
 
 ## Known issues
 
 Each line names a failing test, a missed target, a limit or a part not built, with its reason.
 
-- `top_bank_pattern_64`, `_128` and `_133` fail one target. Each pipe sends one port a DetNet frame and three best-effort frames per period at fixed phases. No DetNet frame is lost and DetNet holds 50 % of the port, but best effort fills 92.6 to 92.8 % of the time DetNet leaves free, against 95 %, with the port busy 96.4 % of the time. The buffer unit test reads streams of the same shape above line rate (`bm_adversarial`), so the read lane is not thought to be the cause, but the cause has not been found.
-- `make synth` misses 400 MHz on the full default build by 52 ps in the layout estimate, after two rounds of fixes (205 ps before the second). The latest path is the 64-bit counter add of the statistics unit, then a cycle timer's time compare (-24 ps). The MPLS-only build missed by 127 ps on the cycle timer's step sum before that sum was split over two clocks, and has not been synthesized again.
-- `make pnr` was not run on the whole layout build, because its synthesis ran out of memory on the shared machine. Routing, hold at the fast corner, the equivalence proof of the routed netlist, the netlist test and the gate-level run from X are therefore not done for the whole design. The netlist test also needs the top-level testbench and the reference model sized for the 1,024-cell layout build, which they are not yet.
-- `make coverage` is not in CI. A Verilator coverage build of the top-level testbench took about 25 minutes on the shared machine, and its tests run about ten times slower than in the simulator, so coverage alone was estimated at about 70 minutes on two cores. No complete run was made on this tree. The register block was below 90 % on the last partial run, which predates the flow-table and register tests added since.
-- The admission accounts proof (`formal/admission`) is undecided: its bounded run stalls at step 5, where frees reach the 32 class accounts. It is not in `make formal`. The same ledger is asserted every clock in simulation by the admission accounts checker.
-- The queue manager's order proof is bounded at depth 6, which does not reach a block read back from the block memory. That path is covered by simulation only. The scheduler proofs are bounded at depth 24.
-- No cell lost or duplicated across the write lanes, read lanes and reclaim is proved formally. The bound checkers assert it in simulation.
+- `top_bank_pattern_64`, `_128` and `_133` fail one target, after two attempts. Each pipe sends one port a DetNet frame and three best-effort frames per period at fixed phases. No DetNet frame is lost and DetNet holds 50 % of the port, but best effort fills 92.6 to 92.8 % of the time DetNet leaves free, against 95 %. An idle monitor (`dv/top/tb_top_idle.f`) splits the idle 7.3 % into the guard (2.0), the 15-clock margin (0.75), the allowance that the transmit model's busy time keeps through the whole busy stretch (2.3 to 2.9), the restart after the boundary (1.4 to 1.6) and gaps in the first DetNet frames (up to 0.7). A transmit model that drops a frame's allowance once the frame reaches the MAC reached 95.1 to 95.7 % and passed its review, but it dropped one DetNet frame more than the model in `top_long_random`, so it was not taken.
+- `make synth` misses 400 MHz on the full default build by 52 ps in the layout estimate, after two attempts. All four failing paths are in the cycle timer (the subtract of the last advance from the remaining time, and the step sum). The MPLS-only build missed by 64 ps on a tree before the last timer fix and was not synthesized again; its second path (-47 ps) is a queue manager merge-lane net with a fan-out of 23 lists.
+- Of the eleven units of the layout build, three pass `make pnr-units` (cycle timer, parser, PE regulator). The mapper stops with 33 router spacing faults at RAM macro pins, the header rewriter misses setup by 8.6 ps on an input port path, and the egress scheduler's routed netlist could not be proved equal to its RTL (inconclusive twice). The register block, statistics, admission, queue manager and buffer manager were not laid out: the queue manager's synthesis alone ran over 47 minutes without finishing. The unit layouts were run on the RTL before the last timing and queue manager changes.
+- The netlist test and the reset check from X (`make gatesim`) ran on the synthesized layout build of the RTL before the queue manager split and the statistics and timer timing changes, and were not repeated on this tree. Only the transit test is sized for the layout build.
+- The admission accounts proof decides only for restricted inputs: two ports, two best-effort classes, at most one decision, one enqueue and one free a clock, frames of one cell and every alpha code 6 (unbounded by k-induction at depth 6), and account moves alone bounded at 12 clocks. Several events in one clock, longer frames and moves mixed with traffic are checked by the same ledger checker in simulation only. The full-size proof did not finish.
+- The queue manager's order proof is bounded at 8 clocks, which reaches a detach, a merge and the first block write but not a block read back from the block memory (clock 10). The reclaim engine is not in its harness. The scheduler proofs are bounded at 24 clocks.
+- Cell ownership across the buffer manager is proved part by part at small size: the read lane and the reclaim walker unbounded, the write lane bounded at 19 clocks, one clock short of the first release of the tracked cell. The whole unit is not proved, and no bank accessed twice in a clock is proved for one read lane only. The buffer checker asserts ownership of every cell in simulation.
+- The egress bench found by probe, with seed 13 of `tb_egress_stale_heads`, 3,947 sent events against 3,948 frames sent. Seeds 11, 12 and 14 to 16 pass. Whether the testbench or the rewriter loses the event is not known, and seed 13 is not in the test list.
+- The departure check assumes a MAC that takes every beat of a frame without a pause once it has its first beat, and whose wire starts with that first beat. A MAC that pauses within a frame can send a DetNet frame after its boundary. A MAC that holds `tready` low before a first beat while its wire runs idle can leave a DetNet frame committed on a busy time that the departure check then refuses, so that frame is lost, not late. A store-and-forward MAC or a fixed latency before the medium must be added to the guard.
 - A queue holding frames reads as non-empty only while each block prefetch is granted within 10 clocks, which holds while at most ten visible queues wait for a read at once. No test goes beyond that.
 - The write lanes stop taking beats when a group's free list falls below 152 rows, so the buffer headroom must be at least 4 x 152 cells plus the cells in flight, or a lane can stop while the accounts show room.
 - The queue manager's worst write-back sequence reaches 40 blocks in `qm_wb_worst`, against the derived bound of 76 and the 84-entry buffer. The lanes do not allow the full sequence to be driven.
@@ -105,7 +119,7 @@ The flow runs from the repository root with GNU make. It needs the simulator and
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | Runs `lint`, `elab`, `test`, `model-check`, `formal` and `mutants` in that order and ends with the regression summary. |
+| `make ci` | Runs `lint`, `elab`, `test`, `coverage`, `model-check`, `formal` and `mutants` in that order and ends with the regression summary. Its `test` step leaves out the 32 tests of `dv/coverage/tests.list`, because its `coverage` step runs them under Verilator with assertions on and fails on any of them that fails, so that each test runs once. |
 | `make lint` | Lints both builds (`rtl/gt_tcqf.f` and `rtl/gt_tcqf_mpls.f`), and the default build with its bound checkers, with Verilator `-Wall` and slang. Any warning fails unless `rtl/lint/` waives it with a reason. |
 | `make elab` | Elaborates both builds for synthesis and refuses latches, combinational loops, multiply driven nets, asynchronous resets and three-state drivers, and undriven nets once the top level is listed. |
 | `make test` | Runs every test of `dv/tests.list` in the simulator, with assertions on and a random start state in the unit under test. |
@@ -113,10 +127,12 @@ The flow runs from the repository root with GNU make. It needs the simulator and
 | `make test SIM=verilator` | Runs the same tests built by Verilator (`--binary --timing --assert`). Logs go to `build/test/verilator/`. |
 | `make model-check` | Builds the reference model's own cases and runs them. |
 | `make formal` | Runs the SymbiYosys proofs listed in `formal/run_proofs.sh` and fails on any proof that is not passed, an undecided one included. |
-| `make coverage` | Builds each testbench once under Verilator with line, branch and user coverage, runs the tests, and fails below 90 % of lines or branches, on an exclusion without a reason or on a cover point never hit. It is not part of `make ci`. |
-| `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the repository in `build/mutants/` and runs the test that should catch it. Add `MUTANTS="m01 m02"` to run some rows only. |
+| `make coverage` | Builds each testbench of `dv/coverage/tests.list` once under Verilator with line, branch and user coverage, runs those tests, and fails below 90 % of lines or branches of the RTL, on an exclusion without a reason, on a cover point never hit or on a failing test. Add `TESTS="a b"` to run some tests only. |
+| `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the repository in `build/mutants/` and runs the test that should catch it. A waived row is checked for its line but not run. Add `MUTANTS="m01 m02"` to run some rows only. |
 | `make synth` | Synthesizes the full-size default build for ASAP7 at 400 MHz, slow corner, with `syn/gt_tcqf.sdc`. Reports and netlist go to `build/synth/`, and the target fails if a path misses the clock. Add `TOP=<module>` to synthesize one unit, or `BUILD=gt_tcqf_mpls` for the MPLS-only build. |
-| `make pnr` | Synthesizes the reduced layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) and places and routes it with the stock OpenROAD-flow-scripts and `syn/config.mk`. It fails on an open net, a router DRC violation or a negative setup or hold slack at either corner, and then proves the routed netlist equal to the RTL. Add `TOP=<module>` to lay out one unit. Results go to `build/pnr/`. |
+| `make pnr` | Synthesizes the layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) and places and routes it with the stock OpenROAD-flow-scripts and `syn/config.mk`. It fails on an open net, a router DRC violation, a port without its own minimum and maximum delay, or a negative setup or hold slack at either corner, and then proves the routed netlist equal to the RTL. Add `TOP=<module>` to lay out one unit. Results go to `build/pnr/`. |
+| `make pnr-units` | Runs `make pnr` for each unit of `syn/units.list` (or those named by `PNR_UNITS`) in `build/pnr-units/` and prints one table of every unit. It fails when any unit misses a check. |
+| `make gatesim` | Synthesizes the layout build and runs its netlist in the simulator from unknown state: the reset check of `dv/gate/tb_gate_reset.sv` and one top-level test against the model. `make gatesim-run` repeats the simulations on the last netlist. |
 | `make clean` | Removes `build/`. |
 
 Tests run in parallel, one per core unless you set `JOBS`. Each test writes `build/test/<name>.log` and is stopped after `TEST_TIMEOUT` seconds of wall-clock time (900 by default). The runner prints PASS, FAIL or KNOWN-FAIL as each test ends and closes with one line, `N passed, M failed`.
