@@ -1378,7 +1378,9 @@ Coverage
 ``make coverage`` measures line and branch coverage of the RTL, and the cover
 points below, under Verilator. It runs in ``make ci`` after ``make test``.
 It runs the tests of ``dv/coverage/tests.list``, a selection of
-``dv/tests.list``. A plusarg on a line of that list replaces the test's own
+``dv/tests.list``. In ``make ci`` the test step leaves these tests out, so
+that each test runs once, and a failing test fails the coverage step. A
+plusarg on a line of that list replaces the test's own
 plusarg of that name, so that a long test can run fewer frames, and every
 output folder (``+OUT``) is moved under ``build/coverage``. Each file list and
 top module is built once with coverage, and every test of that build runs the
