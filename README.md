@@ -64,12 +64,12 @@ Each figure below names the make target that measured it. All simulation figures
 | Short frames of one queue for one bank (design review cases 10 to 13) | each queue read at line rate | 600 64-byte frames of one queue read in 613 clocks against 1,612 of wire time; no admitted DetNet frame lost at the top level | `make test`, `bm_adversarial`, `bm_same_slot`, `top_round_robin_64`, `top_bank_pattern_64` |
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | @@COV@@ | `make coverage` (in `make ci`) |
-| Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: @@MUT@@ | `make mutants` |
-| Formal proofs | proofs pass, bounded ones with their depth | @@FORMAL@@ | `make formal` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 97.9 % of lines (4,294 of 4,386) and 95.6 % of branches (1,225 of 1,282) over 32 tests, with the lines that only the MPLS-only build compiles counted as missed; register block 99.8 % and 100 %, statistics 99.2 % and 98.6 %, with no exclusion but ten constant functions; all 60 cover points hit | `make coverage` (in `make ci`) |
+| Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: 35 caught by their tests, 2 waived (one equivalent, one unreachable), which are checked for their line but not run | `make mutants` |
+| Formal proofs | proofs pass, bounded ones with their depth | 30 of 30 proofs pass, in 339 s on two cores. Unbounded: FIFO, RMW pipeline, buffer free lists, read position, cell ownership of the read lane and of the reclaim walker, queue counts, and admission accounts for restricted inputs (k-induction at depth 6). SECDED complete. Bounded: admission account moves at 12 clocks, write-lane cell ownership at 19, queue order at 8, scheduler at 24 | `make formal` |
 | Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | missed by 52 ps by the layout estimate after two attempts (130 ps after the first). The four failing paths are all in the cycle timer: the last-advance to remaining-time subtract (-52 and -44 ps) and two step-sum paths (-41 and -39 ps); the next path has +106 ps. 2,266,908 cells, 348,671 registers, 2,234,144 um2, 1,637 macros, ideal-clock worst slack -6.0 ns and total -14,616 ns before buffering | `make synth` |
 | The same, MPLS-only build | no negative slack | missed by 64 ps by the layout estimate, on a tree before the last cycle timer fix: the timer's step sum (-64 ps), then a queue manager merge-lane net fanning out to 23 lists (-47 ps). 2,185,623 cells, 2,153,026 um2, 1,381 macros. Not synthesized again | `make synth BUILD=gt_tcqf_mpls` |
-| CI on two cores | within 60 minutes | @@CI@@ | `.ci/run` |
+| CI on two cores | within 60 minutes | `.ci/run` passed from a clean clone with an empty HOME, pinned to two cores, in 59 min 24 s (107 CPU-minutes), while other jobs loaded the machine for its first half. That run also repeated in the simulator the 32 tests of the coverage list, which CI now runs once, under coverage | `.ci/run` |
 
 The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to 2,174,918 cells, far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. The SDC gives every port but the clock its own minimum and maximum input or output delay, and the layout report checks this on the final layout. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Three of the eleven units pass every check, on the RTL before the last timing and queue manager changes:
 
