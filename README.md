@@ -67,7 +67,7 @@ Each figure below names the make target that measured it. All simulation figures
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 97.9 % of lines (4,294 of 4,386) and 95.6 % of branches (1,225 of 1,282) over 32 tests, with the lines that only the MPLS-only build compiles counted as missed; register block 99.8 % and 100 %, statistics 99.2 % and 98.6 %, with no exclusion but ten constant functions; all 60 cover points hit | `make coverage` (in `make ci`) |
 | Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: 35 caught by their tests, 2 waived (one equivalent, one unreachable), which are checked for their line but not run | `make mutants` |
 | Formal proofs | proofs pass, bounded ones with their depth | 30 of 30 proofs pass, in 339 s on two cores. Unbounded: FIFO, RMW pipeline, buffer free lists, read position, cell ownership of the read lane and of the reclaim walker, queue counts, and admission accounts for restricted inputs (k-induction at depth 6). SECDED complete. Bounded: admission account moves at 12 clocks, write-lane cell ownership at 19, queue order at 8, scheduler at 24 | `make formal` |
-| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | missed by 52 ps by the layout estimate after two attempts (130 ps after the first). The four failing paths are all in the cycle timer: the last-advance to remaining-time subtract (-52 and -44 ps) and two step-sum paths (-41 and -39 ps); the next path has +106 ps. 2,266,908 cells, 348,671 registers, 2,234,144 um2, 1,637 macros, ideal-clock worst slack -6.0 ns and total -14,616 ns before buffering | `make synth` |
+| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | missed by 52 ps by the layout estimate after two attempts (130 ps after the first). The four failing paths are all in the cycle timer: the remaining-time subtract of two ports (-52 and -44 ps), the gap from the remaining time (-41 ps) and the step sum (-39 ps); the next path has +106 ps. 2,266,908 cells, 348,671 registers, 2,234,144 um2, 1,637 macros, ideal-clock worst slack -6.0 ns and total -14,616 ns before buffering | `make synth` |
 | The same, MPLS-only build | no negative slack | missed by 64 ps by the layout estimate, on a tree before the last cycle timer fix: the timer's step sum (-64 ps), then a queue manager merge-lane net fanning out to 23 lists (-47 ps). 2,185,623 cells, 2,153,026 um2, 1,381 macros. Not synthesized again | `make synth BUILD=gt_tcqf_mpls` |
 | CI on two cores | within 60 minutes | `.ci/run` passed from a clean clone with an empty HOME, pinned to two cores, in 59 min 24 s (107 CPU-minutes), while other jobs loaded the machine for its first half. That run also repeated in the simulator the 32 tests of the coverage list, which CI now runs once, under coverage | `.ci/run` |
 
@@ -96,7 +96,7 @@ This is not release 1.0. These stand in the way: 400 MHz is missed by 52 ps in t
 Each line names a failing test, a missed target, a limit or a part not built, with its reason.
 
 - `top_bank_pattern_64`, `_128` and `_133` fail one target, after two attempts. Each pipe sends one port a DetNet frame and three best-effort frames per period at fixed phases. No DetNet frame is lost and DetNet holds 50 % of the port, but best effort fills 92.6 to 92.8 % of the time DetNet leaves free, against 95 %. An idle monitor (`dv/top/tb_top_idle.f`) splits the idle 7.3 % into the guard (2.0), the 15-clock margin (0.75), the allowance that the transmit model's busy time keeps through the whole busy stretch (2.3 to 2.9), the restart after the boundary (1.4 to 1.6) and gaps in the first DetNet frames (up to 0.7). A transmit model that drops a frame's allowance once the frame reaches the MAC reached 95.1 to 95.7 % and passed its review, but it dropped one DetNet frame more than the model in `top_long_random`, so it was not taken.
-- `make synth` misses 400 MHz on the full default build by 52 ps in the layout estimate, after two attempts. All four failing paths are in the cycle timer (the subtract of the last advance from the remaining time, and the step sum). The MPLS-only build missed by 64 ps on a tree before the last timer fix and was not synthesized again; its second path (-47 ps) is a queue manager merge-lane net with a fan-out of 23 lists.
+- `make synth` misses 400 MHz on the full default build by 52 ps in the layout estimate, after two attempts. All four failing paths are in the cycle timer (the remaining-time subtract, the gap derived from it and the step sum). The MPLS-only build missed by 64 ps on a tree before the last timer fix and was not synthesized again; its second path (-47 ps) is a queue manager merge-lane net with a fan-out of 23 lists.
 - Of the eleven units of the layout build, three pass `make pnr-units` (cycle timer, parser, PE regulator). The mapper stops with 33 router spacing faults at RAM macro pins, the header rewriter misses setup by 8.6 ps on an input port path, and the egress scheduler's routed netlist could not be proved equal to its RTL (inconclusive twice). The register block, statistics, admission, queue manager and buffer manager were not laid out: the queue manager's synthesis alone ran over 47 minutes without finishing. The unit layouts were run on the RTL before the last timing and queue manager changes.
 - The netlist test and the reset check from X (`make gatesim`) ran on the synthesized layout build of the RTL before the queue manager split and the statistics and timer timing changes, and were not repeated on this tree. Only the transit test is sized for the layout build.
 - The admission accounts proof decides only for restricted inputs: two ports, two best-effort classes, at most one decision, one enqueue and one free a clock, frames of one cell and every alpha code 6 (unbounded by k-induction at depth 6), and account moves alone bounded at 12 clocks. Several events in one clock, longer frames and moves mixed with traffic are checked by the same ledger checker in simulation only. The full-size proof did not finish.
