@@ -69,7 +69,7 @@ Each figure below names the make target that measured it. All simulation figures
 | Formal proofs | proofs pass, bounded ones with their depth | 30 of 30 proofs pass, in 339 s on two cores. Unbounded: FIFO, RMW pipeline, buffer free lists, read position, cell ownership of the read lane and of the reclaim walker, queue counts, and admission accounts for restricted inputs (k-induction at depth 6). SECDED complete. Bounded: admission account moves at 12 clocks, write-lane cell ownership at 19, queue order at 8, scheduler at 24 | `make formal` |
 | Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | missed by 52 ps by the layout estimate after two attempts (130 ps after the first). The four failing paths are all in the cycle timer: the remaining-time subtract of two ports (-52 and -44 ps), the gap from the remaining time (-41 ps) and the step sum (-39 ps); the next path has +106 ps. 2,266,908 cells, 348,671 registers, 2,234,144 um2, 1,637 macros, ideal-clock worst slack -6.0 ns and total -14,616 ns before buffering | `make synth` |
 | The same, MPLS-only build | no negative slack | missed by 64 ps by the layout estimate, on a tree before the last cycle timer fix: the timer's step sum (-64 ps), then a queue manager merge-lane net fanning out to 23 lists (-47 ps). 2,185,623 cells, 2,153,026 um2, 1,381 macros. Not synthesized again | `make synth BUILD=gt_tcqf_mpls` |
-| CI on two cores | within 60 minutes | `.ci/run` passed from a clean clone with an empty HOME, pinned to two cores, in 59 min 24 s (107 CPU-minutes), while other jobs loaded the machine for its first half. That run also repeated in the simulator the 32 tests of the coverage list, which CI now runs once, under coverage | `.ci/run` |
+| CI on two cores | within 60 minutes | at the limit, not shown with margin. `.ci/run` of this tree passed from a clean clone with an empty HOME, pinned to two cores, in 60 min 11 s (105 CPU-minutes), while a second CI run shared the machine for its first 22 minutes: 98 passed and 3 known failures in the simulator, 32 tests under coverage, 30 proofs in 319 s, 35 mutants caught and 2 waived. An earlier run that also repeated the 32 coverage tests in the simulator took 59 min 24 s under heavier load. No run on an unshared two-core machine was made | `.ci/run` |
 
 The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to 2,174,918 cells, far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. The SDC gives every port but the clock its own minimum and maximum input or output delay, and the layout report checks this on the final layout. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Three of the eleven units pass every check, on the RTL before the last timing and queue manager changes:
 
