@@ -24,10 +24,13 @@ fi
 
 case $sim in
   poppy)
-    # Random start state in the unit under test, assertions on
+    # Random start state in the unit under test, assertions on. A mutant run
+    # only needs to know that the test fails, so it ends at the first error
+    stop=()
+    [ "${SIM_STOP_AT_ERROR:-0}" = 1 ] && stop=(--stop-after-errors 1)
     poppy sim -f "$filelist" --top "$top" --seed "$seed" \
       --two-state=random:"$seed" --two-state-module "$dut" \
-      --threads 1 --build-threads 1 \
+      --threads 1 --build-threads 1 "${stop[@]}" \
       +seed="$seed" "$@" >>"$log" 2>&1
     status=$?
     [ "$status" -ne 0 ] && status=1
