@@ -9,6 +9,8 @@ out=$root/build/mutants
 jobs=${JOBS:-$(nproc)}
 timeout=${MUTANT_TIMEOUT:-900}
 : "${SIM:?set SIM}" "${SIM_HOOK:?set SIM_HOOK}"
+# A mutant's test may stop at its first error, since only failing counts
+export SIM_STOP_AT_ERROR=1
 export root out timeout SIM SIM_HOOK
 
 run_row() {
