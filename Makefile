@@ -24,15 +24,13 @@ TEST_OUT ?= build/test$(if $(filter-out $(DEFAULT_SIM),$(SIM)),/$(SIM))
 
 all: lint elab test
 
-# Run every CI step in order and close on the regression summary
+# Run lint and elaboration, then the regression with the model's cases, the
+# coverage run, and the proofs with the mutants side by side, and close on
+# the regression summary
 ci: check-tools
 	@echo "==== lint ====" && $(MAKE) --no-print-directory lint
 	@echo "==== elab ====" && $(MAKE) --no-print-directory elab
-	@echo "==== test ====" && $(MAKE) --no-print-directory test EXCEPT=$(COVERAGE_TESTS)
-	@echo "==== coverage ====" && $(MAKE) --no-print-directory coverage
-	@echo "==== model-check ====" && $(MAKE) --no-print-directory model-check
-	@echo "==== formal ====" && $(MAKE) --no-print-directory formal
-	@echo "==== mutants ====" && $(MAKE) --no-print-directory mutants; status=$$?; \
+	@bash dv/scripts/ci_streams.sh $(JOBS); status=$$?; \
 	  echo "==== summary ===="; tail -n 1 $(TEST_OUT)/summary.txt; exit $$status
 
 # Lint each build, and the default build with its checkers, strictly
