@@ -260,6 +260,8 @@ and data is transferred.
      - 5 clocks
    * - Counter read, per interface
      - 7 clocks
+   * - Counter read, per flow
+     - 6 clocks
 
 ``s_axil_wstrb`` applies to every plain register. Table entries and swap
 targets are written whole, and a write to them with any strobe clear is
@@ -304,7 +306,8 @@ egress port, ``b`` a table bank, ``f`` an interface and ``r`` a drop reason.
    * - ``0x20000`` to ``0x21FFF``
      - Interface table, ``0x1000`` per bank
    * - ``0x40000`` to ``0x7FFFF``
-     - Flow tables of the PE regulators, ``0x10000`` per pipe
+     - Flow tables and over-contract counters of the PE regulators,
+       ``0x10000`` per pipe
    * - ``0x80000`` to ``0x806FF``
      - Counters per port, global counters and queue peaks
    * - ``0x90000`` to ``0x91FFF``
@@ -867,6 +870,10 @@ range, answers SLVERR.
      -
      - [1:0]
      - egress port of the flow
+   * - ``0x48000 + 0x10000q + 8f``
+     -
+     - [63:0]
+     - over-contract counter of the flow (see `Counters`_)
 
 A contract is written like an interface entry. A write to word 0 is held in a
 staging register of its own, shared by every flow of every pipe, and a write
@@ -930,6 +937,9 @@ never wrap in practice.
      - Early frames of interface ``f`` to port ``p``
    * - ``0x90010 + 0x80f + 0x20p``
      - Over-budget frames of interface ``f`` to port ``p``
+   * - ``0x48000 + 0x10000q + 8f``
+     - Frames of flow ``f`` of pipe ``q`` that the PE regulator dropped as
+       over contract (reason 8). Default build only.
 
 .. list-table:: Drop reasons
    :header-rows: 1
@@ -1004,13 +1014,19 @@ never wrap in practice.
      - its port is disabled or its timer is not running
 
 Interface counters are kept per pipe and summed when read, so they stay exact
-when an interface is bound to another pipe. Over-contract drops of DetNet-PE
-flows are counted per port and reason only, with no counter per flow. Drops
+when an interface is bound to another pipe. Over-contract drops of a DetNet-PE
+flow are counted both per port and reason and in the flow's own counter, which
+lies in the flow-table range of its pipe. ``f`` runs up to the number of flows
+per pipe less one (``BUILD`` [31:16]), and a higher flow answers SLVERR, as does
+the whole range in the MPLS-only build. Flow port drops (reason 9) are not
+counted per flow. A binding write does not clear the flow's counter. Drops
 per port and reason count admission's final verdicts, the frames of lists
 dropped at a boundary, and the scheduler's and rewriter's drops and aborts.
 Sent frames and bytes are counted when the last beat of a frame that is not
 aborted is taken by the MAC. A counter includes an event at most four clocks
-after it.
+after it. A flow counter includes a drop once 11 clocks have passed since the
+frame's last beat was accepted: a read whose address is transferred on that
+clock or later counts it.
 
 Reset and initialization
 ------------------------
@@ -1020,9 +1036,10 @@ interface enable bits and tag modes of both banks, and abandons frames and
 accesses in flight. RAM contents are not cleared. Budget counter words and
 interface counter words read as zero until written after reset, so no sweep
 is needed. After reset the buffer fills its free lists, and in the default
-build every PE regulator writes the reset value of each flow (1,024 clocks,
-128 in the layout build). ``INIT_STATUS`` bit 0 and interrupt bit 11 show when
-both are done. Until then the ingress pipes are held off, and interface table
+build every PE regulator writes the reset value of each flow and the
+statistics unit writes 0 to every flow counter (1,024 clocks, 128 in the
+layout build). A flow counter read before its sweep ends returns 0.
+``INIT_STATUS`` bit 0 and interrupt bit 11 show when all of these are done. Until then the ingress pipes are held off, and interface table
 writes and flow table accesses wait, while every other access completes at
 once. The ingress pipes open on the clock after ``INIT_STATUS`` bit 0 is
 first set, which is the clock on which interrupt bit 11 is set. Every port starts disabled, and you program a port's settings and

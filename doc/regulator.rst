@@ -335,6 +335,67 @@ Where requests meet
    * - A boundary during a frame's regulation
      - The frame uses the cycle of its decision point.
 
+Over-contract counters
+----------------------
+
+Every frame that the regulator drops as over contract is also counted for its
+flow, in a 64-bit counter that you read at ``0x48000 + 0x10000q + 8f`` (see
+the interface guide, section "Counters"). The counters sit in the statistics
+unit (``gt_flow_counters``, one per pipe), which takes the pipe's decisions
+from the mapper and counts those with reason 8. The flow index is that of the
+decision, so in the layout build it is the low 7 bits of ``flow``, as for the
+tables. The counters are part of the default build only.
+
+Each pipe keeps its counters in a RAM of one 64-bit word per flow, with an
+increment pipeline that takes one drop every clock. A mirror RAM takes the
+same writes and serves register reads, so a read never delays a drop.
+
+.. list-table:: Increment pipeline
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Clock
+     - Step
+   * - D
+     - Decision with reason 8 (L + 8).
+   * - D + 1
+     - The counter word of the flow is read.
+   * - D + 2
+     - The newest count is chosen: that of a drop of the same flow one, two
+       or three clocks ahead, else the RAM word.
+   * - D + 3
+     - The low 32 bits are incremented, and their carry is kept beside the
+       count.
+   * - D + 4
+     - The carry is added to the high 32 bits, and the count is written to
+       both RAMs.
+
+A drop of the same flow on the next clock takes the count from the clock
+D + 3 step, and one two clocks later takes the count with its carry still
+apart. The carry is added only at D + 4 because a 64-bit carry chain does not
+fit the clock. Two carries of one flow are never in flight together, since
+the second needs 2\ :sup:`32` more drops.
+
+.. list-table:: Memories per pipe
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Memory
+     - Size (default build)
+     - Access
+   * - Counters
+     - 1,024 x 64 bits
+     - ``gt_ram_1r1w``, read at D + 1, written at D + 4
+   * - Mirror
+     - 1,024 x 64 bits
+     - ``gt_ram_1r1w``, read by the register block, written at D + 4
+
+After reset each unit writes 0 to every word of both RAMs, one flow a clock,
+alongside the regulator's own sweep, and the top level holds the pipes until
+this sweep is done too. A read issued during the sweep returns 0. A read of a
+flow counter is answered 6 clocks after its address, and it counts a drop
+whose last beat was accepted 11 or more clocks before that address.
+
 Configuration rule
 ------------------
 
@@ -361,6 +422,15 @@ charged slot never exceeds the contracts read in the same slot, that ``hold``
 is at least 1,024 clocks from the previous one and is honored, that service
 slots are at most 1,024 clocks apart once initialized, and that every table
 access is acknowledged within 2,050 clocks.
+
+The bound checker ``gt_flow_counters_checker`` keeps its own count of every
+flow and asserts that each over-contract drop is written four clocks after
+it with the count of all drops of its flow so far, also for drops of one flow
+on consecutive clocks, that the sweep writes only zeros for exactly one clock
+per flow, that no drop arrives before the sweep ends, and that a read returns
+the count last written. The register test ``regs_flow_counters`` checks the
+counters at the top level against the drops that the testbench caused (see
+the verification plan).
 
 The unit testbench ``dv/regulator/tb_pe_regulator.sv`` checks every decision
 and every table read against a model that keeps each flow's counters by full

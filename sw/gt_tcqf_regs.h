@@ -121,6 +121,9 @@
 #define GT_CNT_EARLY(f, p)       (0x90008u + 0x80u * (uint32_t)(f) + 0x20u * (uint32_t)(p))
 #define GT_CNT_OVER_BUDGET(f, p) (0x90010u + 0x80u * (uint32_t)(f) + 0x20u * (uint32_t)(p))
 
+/* Over-contract drops per PE flow (default build), read like the counters above */
+#define GT_CNT_OVER_CONTRACT(q, f) (0x48000u + 0x10000u * (uint32_t)(q) + 8u * (uint32_t)(f))
+
 /* Kinds of sent frames */
 #define GT_KIND_DETNET           0u
 #define GT_KIND_DEMOTED          1u
