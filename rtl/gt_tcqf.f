@@ -37,6 +37,7 @@ rtl/ingress/gt_pe_service.sv
 rtl/ingress/gt_pe_regulator.sv
 
 // Statistics
+rtl/stats/gt_flow_counters.sv
 rtl/stats/gt_statistics.sv
 
 // Register block

@@ -80,6 +80,8 @@ module gt_register_block
   logic                                                   write_flow_access;
   logic                                                   write_flow_stage;
   logic                                                   read_flow_access;
+  logic                                                   write_flow_counter;
+  logic                                                   read_flow_counter;
   plain_read_t                                            write_old;
   plain_read_t                                            read_plain;
   status_t                                                status;
@@ -176,6 +178,12 @@ module gt_register_block
                            && ((write_contract && aw_addr[2]) || write_binding);
   assign write_flow_stage = (write_region == REGION_FLOW) && write_contract && !aw_addr[2];
   assign read_flow_access = (read_region == REGION_FLOW) && (read_contract || read_binding);
+  assign write_flow_counter = (write_region == REGION_FLOW) && flow_counter_of(
+      aw_addr[15:13], aw_addr[12:3]
+  );
+  assign read_flow_counter = (read_region == REGION_FLOW) && flow_counter_of(
+      ar_addr[15:13], ar_addr[12:3]
+  );
   assign write_ready = aw_held && w_held && !s_axil_bvalid
                      && (!(write_table_word || write_flow_access) || cfg.init_done);
   assign read_ready = ar_held && !s_axil_rvalid && (!read_flow_access || cfg.init_done);
@@ -255,7 +263,7 @@ module gt_register_block
               state <= ST_TABLE;
             end else if (write_flow_access) begin
               state <= ST_FLOW;
-            end else if (write_region == REGION_COUNTER) begin
+            end else if ((write_region == REGION_COUNTER) || write_flow_counter) begin
               state <= ST_COUNTER;
             end else begin
               state <= ST_APPLY;
@@ -266,7 +274,7 @@ module gt_register_block
               state <= ST_SHADOW;
             end else if (read_flow_access) begin
               state <= ST_FLOW;
-            end else if (read_region == REGION_COUNTER) begin
+            end else if ((read_region == REGION_COUNTER) || read_flow_counter) begin
               state <= ST_COUNTER;
             end else begin
               rvalid_q <= 1'b1;
@@ -319,7 +327,8 @@ module gt_register_block
         REGION_PLAIN: s_axil_bresp <= write_old.hit ? RESP_OKAY : RESP_SLVERR;
         REGION_IFACE: s_axil_bresp <= RESP_OKAY;
         REGION_FLOW:
-        s_axil_bresp <= (write_flow_access || write_flow_stage) ? RESP_OKAY : RESP_SLVERR;
+        s_axil_bresp <= (write_flow_access || write_flow_stage || write_flow_counter) ? RESP_OKAY
+                                                                                      : RESP_SLVERR;
         default: s_axil_bresp <= RESP_SLVERR;
       endcase
     end else if ((state == ST_COUNTER) && counters.ack && serving_write) begin
@@ -356,9 +365,9 @@ module gt_register_block
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       counters.req <= 1'b0;
-    end else if (start_write && (write_region == REGION_COUNTER)) begin
+    end else if (start_write && ((write_region == REGION_COUNTER) || write_flow_counter)) begin
       counters.req <= 1'b1;
-    end else if (start_read && (read_region == REGION_COUNTER)) begin
+    end else if (start_read && ((read_region == REGION_COUNTER) || read_flow_counter)) begin
       counters.req <= 1'b1;
     end else if (counters.ack) begin
       counters.req <= 1'b0;

@@ -66,7 +66,7 @@ package gt_regs_pkg;
   localparam int IRQ_W = 12;
 
   // Flow tables of pipe q at 0x40000 + 0x10000q: contracts at 0x2000 per bank and
-  // 8 per flow, bindings at 0x4000 + 4 per flow
+  // 8 per flow, bindings at 0x4000 + 4 per flow, over-contract counters at 0x8000 + 8 per flow
   localparam int FLOW_FIELD_W = 10;
   localparam logic [FLOW_FIELD_W:0] FLOW_LIMIT = (FLOW_FIELD_W + 1)'(FLOWS_PER_PIPE);
   localparam int CONTRACT_CELLS_LSB = 0;
@@ -157,6 +157,11 @@ package gt_regs_pkg;
   function automatic logic flow_binding_of(input logic [3:0] page,
                                            input logic [FLOW_FIELD_W-1:0] flow);
     return (page == 4'b0100) && ((FLOW_FIELD_W + 1)'(flow) < FLOW_LIMIT);
+  endfunction
+
+  function automatic logic flow_counter_of(input logic [2:0] page,
+                                           input logic [FLOW_FIELD_W-1:0] flow);
+    return (page == 3'b100) && ((FLOW_FIELD_W + 1)'(flow) < FLOW_LIMIT);
   endfunction
 
   // Read one word of a port's banked settings

@@ -43,7 +43,10 @@ module gt_statistics
     input logic queue_lost,
     input logic queue_overrun,
     input logic queue_fatal,
-    input logic pairing_error
+    input logic pairing_error,
+
+    // Sweep of the per-flow counters done
+    output logic init_done
 );
 
   // Drop sources: admission verdicts, dropped lists, then per port the scheduler,
@@ -66,6 +69,9 @@ module gt_statistics
   localparam int NUM_ENTRIES = NUM_IFS * NUM_PORTS;
   localparam int IFACE_WORD_W = NUM_IFACE_KINDS * COUNTER_W;
   localparam int HALF_SUM_W = COUNTER_W / 2;
+
+  // Over-contract counters of PE flows, 0x48000 + 0x10000 pipe + 8 flow
+  localparam logic [2:0] FLOW_COUNTER_PAGE = 3'b100;
 
   // Counter addresses
   localparam logic [AXIL_ADDR_W-1:0] ADDR_DROP = 20'h80000;
@@ -94,7 +100,9 @@ module gt_statistics
     READ_FLOP,
     READ_IFACE_DATA,
     READ_IFACE_PAIR,
-    READ_IFACE_SUM
+    READ_IFACE_SUM,
+    READ_FLOW_DATA,
+    READ_FLOW_DONE
   } read_state_e;
 
   // Drop events
@@ -158,6 +166,15 @@ module gt_statistics
   logic         [ENTRY_ADDR_W-1:0]                                       iface_addr;
   logic         [      KIND_W-1:0]                                       iface_kind;
   logic                                                                  iface_hit;
+
+  // Per-flow counters
+  logic         [   NUM_PIPES-1:0][       COUNTER_W-1:0]                 flow_data;
+  logic         [   NUM_PIPES-1:0]                                       flow_init_done;
+  logic                                                                  flow_hit;
+  logic                                                                  flow_read;
+  logic         [      PIPE_W-1:0]                                       flow_pipe;
+  logic         [      PIPE_W-1:0]                                       flow_read_pipe;
+  logic         [   COUNTER_W-1:0]                                       flow_value;
 
   // Map a drop reason of the interface counters to its kind
   function automatic logic [KIND_W-1:0] iface_kind_of(input drop_reason_e reason);
@@ -459,6 +476,50 @@ module gt_statistics
     assign mirror_data[pipe] = word_written[pipe][iface_addr] ? mirror_raw : '0;
   end
 
+  // Count over-contract drops per PE flow in the default build
+`ifndef GT_MPLS_ONLY
+  for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_flow
+    logic over_contract;
+
+    assign over_contract = decisions[pipe].valid
+                         && (decisions[pipe].decision.drop == DROP_OVER_CONTRACT);
+
+    gt_flow_counters u_flow_counters (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .drop_valid(over_contract),
+        .drop_flow (decisions[pipe].decision.flow[FLOW_IDX_W-1:0]),
+        .read_valid(flow_read && (flow_pipe == PIPE_W'(pipe))),
+        .read_flow (counters.addr[3+:FLOW_IDX_W]),
+        .read_data (flow_data[pipe]),
+        .init_done (flow_init_done[pipe])
+    );
+  end
+`else
+  assign flow_data      = '0;
+  assign flow_init_done = '1;
+`endif
+
+  assign init_done = &flow_init_done;
+
+  // Decode the counter of a built flow, which the MPLS-only build lacks
+  assign flow_pipe = counters.addr[17:16];
+  assign flow_hit = PE_EN && (counters.addr[19:18] == 2'b01)
+                  && (counters.addr[15:13] == FLOW_COUNTER_PAGE)
+                  && ((FLOW_W + 1)'(counters.addr[12:3]) < (FLOW_W + 1)'(FLOWS_PER_PIPE));
+  assign flow_read = (read_state == READ_IDLE) && counters.req && !counters.ack && flow_hit;
+
+  // Take the counter of the pipe read
+  always_ff @(posedge clk) begin
+    if (flow_read) begin
+      flow_read_pipe <= flow_pipe;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flow_value <= flow_data[flow_read_pipe];
+  end
+
   // Pick a counter of each group on the clock the read arrives, then the group on the next,
   // so the address fans out to shallow multiplexers only
   always_comb begin
@@ -575,7 +636,13 @@ module gt_statistics
       case (read_state)
         READ_IDLE: begin
           if (counters.req && !counters.ack) begin
-            read_state <= iface_hit ? READ_IFACE_DATA : READ_FLOP;
+            if (iface_hit) begin
+              read_state <= READ_IFACE_DATA;
+            end else if (flow_hit) begin
+              read_state <= READ_FLOW_DATA;
+            end else begin
+              read_state <= READ_FLOP;
+            end
           end
         end
         READ_FLOP: begin
@@ -585,6 +652,11 @@ module gt_statistics
         READ_IFACE_DATA: read_state <= READ_IFACE_PAIR;
         READ_IFACE_PAIR: read_state <= READ_IFACE_SUM;
         READ_IFACE_SUM: begin
+          read_state   <= READ_IDLE;
+          counters.ack <= 1'b1;
+        end
+        READ_FLOW_DATA: read_state <= READ_FLOW_DONE;
+        READ_FLOW_DONE: begin
           read_state   <= READ_IDLE;
           counters.ack <= 1'b1;
         end
@@ -618,7 +690,7 @@ module gt_statistics
 
   always_ff @(posedge clk) begin
     if (read_state == READ_IDLE) begin
-      counters.hit <= iface_hit;
+      counters.hit <= iface_hit || flow_hit;
     end else if (read_state == READ_FLOP) begin
       counters.hit  <= picked_hit;
       counters.data <= flop_value;
@@ -627,6 +699,8 @@ module gt_statistics
         sum_high_pair[0] + sum_high_pair[1] + HALF_SUM_W'(sum_low[HALF_SUM_W+1:HALF_SUM_W]),
         sum_low[HALF_SUM_W-1:0]
       };
+    end else if (read_state == READ_FLOW_DONE) begin
+      counters.data <= flow_value;
     end
   end
 

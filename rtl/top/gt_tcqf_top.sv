@@ -131,6 +131,7 @@ module gt_tcqf_top
   );
   logic [NUM_PIPES-1:0] pe_hold;
   logic [NUM_PIPES-1:0] pe_init_done;
+  logic                 statistics_init_done;
   logic [NUM_PIPES-1:0] ingress_open;
   logic                 init_seen;
   gt_egress_if egress[NUM_PORTS] (
@@ -304,8 +305,8 @@ module gt_tcqf_top
   assign m3_tuser          = mac[3].tuser;
   assign mac[3].tready     = m3_tready;
 
-  // Initialization ends when the free lists are full and the flow tables are swept
-  assign cfg.init_done     = buffer_init_done && (&pe_init_done);
+  // Initialization ends when the free lists are full and the flow tables and counters are swept
+  assign cfg.init_done     = buffer_init_done && (&pe_init_done) && statistics_init_done;
 
   // Ingress path, one parser and mapper per pipe
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
@@ -513,7 +514,8 @@ module gt_tcqf_top
       .queue_lost          (queue_lost),
       .queue_overrun       (queue_overrun),
       .queue_fatal         (occupancy.queue_fatal),
-      .pairing_error       (pairing_error)
+      .pairing_error       (pairing_error),
+      .init_done           (statistics_init_done)
   );
 
   // Registers and tables
