@@ -12,6 +12,9 @@ rtl/checkers/gt_mapper_checker.sv
 // PE regulator
 rtl/checkers/gt_pe_regulator_checker.sv
 
+// Statistics
+rtl/checkers/gt_flow_counters_checker.sv
+
 // Register block
 rtl/checkers/gt_register_block_checker.sv
 
