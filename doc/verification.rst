@@ -1073,6 +1073,20 @@ The testbench is made of these parts:
        byte counters, the demotion counter and the boundary drop counter of
        the port match the frames seen at the MAC, and no other port counts
        a demotion.
+   * - ``regs_flow_counters``
+     - Over-contract counters per PE flow. Flows 0, 1 and the last of every
+       pipe read 0 after initialization, in 6 clocks, and the flow past the
+       last answers SLVERR to reads and writes. Over-contract drops of 60-byte
+       PE frames on all four pipes, with pipe 1 taking one frame a clock for
+       over 600 clocks, first of one flow and then of two, three and four
+       flows in turn and at random, so that drops of one flow meet one to
+       four clocks apart. Two counters preloaded near 2\ :sup:`32` carry
+       into the high word. Every counter then reads the drops that the
+       testbench sent for it, flow port drops of the same flow are not
+       counted, and the drop counter of port 0 for reason 8 holds the sum.
+       Reads, ignored writes and binding writes leave the counts. A drop
+       shows in a read whose address is taken 11 clocks after its last
+       beat, and reset clears every counter, the preloaded ones included.
 
 You run one test with ``make test TESTS=regs_irq``, and each takes under a
 minute in the simulator. The testbench also builds under Verilator for
@@ -1082,10 +1096,11 @@ The interface page leaves some points open, and the testbench does not check
 them: the write
 latency of a counter (the writes take the counter's read latency), the value
 a peak reads after a clearing read while its queue is still occupied, and
-the drop reason under which an aborted frame is counted. Every counter stays
-far below 2^32 in a test, so the high-word latch always holds 0, and the
-testbench checks only that the high word reads 0 and that low words move
-forward.
+the drop reason under which an aborted frame is counted. Apart from the
+counters that ``regs_counter_high`` and ``regs_flow_counters`` preload, every
+counter stays far below 2^32 in a test, so the high-word latch holds 0 there,
+and the testbench checks only that the high word reads 0 and that low words
+move forward.
 
 Formal proofs
 -------------

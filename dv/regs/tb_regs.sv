@@ -33,6 +33,7 @@ module tb_regs;
   localparam bit [19:0] A_CNT_ECC_FATAL = 20'h80550;
   localparam bit [19:0] A_CNT_PEAK = 20'h80600;
   localparam bit [19:0] A_CNT_IFACE = 20'h90000;
+  localparam bit [19:0] A_CNT_FLOW = 20'h48000;
 
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] SLVERR = 2'b10;
@@ -51,6 +52,10 @@ module tb_regs;
   localparam int LAT_TABLE_WRITE = 4;
   localparam int LAT_COUNTER = 5;
   localparam int LAT_IFACE_COUNTER = 7;
+  localparam int LAT_FLOW_COUNTER = 6;
+
+  // A read whose address is taken this many clocks after a drop's last beat sees the drop
+  localparam int FLOW_COUNT_CLOCKS = 11;
 
   // Kinds of address in the map
   typedef enum int {
@@ -616,6 +621,10 @@ module tb_regs;
     add(addr + 4, K_COUNTER, 0, '1, 0, latency, {name, " high"});
   endfunction
 
+  function automatic bit [19:0] flow_counter(int pipe, int flow);
+    return A_CNT_FLOW + 20'(32'h10000 * pipe + 8 * flow);
+  endfunction
+
   // Every listed address with its reset value, and a sample of unlisted ones
   function automatic void build_map();
     regs.delete();
@@ -718,6 +727,16 @@ module tb_regs;
 `ifdef GT_MPLS_ONLY
     add(20'h40000, K_RESERVED, 0, '1, 0, 0, "flow table range without the regulator");
     add(20'h7FFFC, K_RESERVED, 0, '1, 0, 0, "flow table range without the regulator");
+    add(flow_counter(0, 0), K_RESERVED, 0, '1, 0, 0, "flow counter without the regulator");
+    add(flow_counter(3, 5) + 4, K_RESERVED, 0, '1, 0, 0, "flow counter without the regulator");
+`else
+    for (int q = 0; q < 4; q++) begin
+      add_counter(flow_counter(q, 0), LAT_FLOW_COUNTER, $sformatf("pipe %0d flow 0 over contract", q));
+      add_counter(flow_counter(q, FLOWS_PER_PIPE - 1), LAT_FLOW_COUNTER,
+                  $sformatf("pipe %0d last flow over contract", q));
+      add(flow_counter(q, FLOWS_PER_PIPE), K_RESERVED, 0, '1, 0, 0, "flow counter past the last flow");
+      add(flow_counter(q, FLOWS_PER_PIPE) + 4, K_RESERVED, 0, '1, 0, 0, "flow counter past the last flow");
+    end
 `endif
   endfunction
 
@@ -2610,6 +2629,204 @@ module tb_regs;
     expect_counter(A_CNT_DROP + 20'(32'h100 * HIGH_PORT + 8 * 11), counted[1], "early drops on the port");
   endtask
 
+  // Flow counter, its mirror and the checker's count, written behind the design
+  task automatic preload_flow(int pipe, int flow, longint value);
+`ifndef GT_MPLS_ONLY
+    case (pipe)
+      0: begin
+        dut.u_statistics.g_flow[0].u_flow_counters.u_counters.g_array.memory[flow] = value;
+        dut.u_statistics.g_flow[0].u_flow_counters.u_mirror.g_array.memory[flow] = value;
+        dut.u_statistics.g_flow[0].u_flow_counters.u_flow_counters_checker.counted[flow] = value;
+        dut.u_statistics.g_flow[0].u_flow_counters.u_flow_counters_checker.written[flow] = value;
+      end
+      1: begin
+        dut.u_statistics.g_flow[1].u_flow_counters.u_counters.g_array.memory[flow] = value;
+        dut.u_statistics.g_flow[1].u_flow_counters.u_mirror.g_array.memory[flow] = value;
+        dut.u_statistics.g_flow[1].u_flow_counters.u_flow_counters_checker.counted[flow] = value;
+        dut.u_statistics.g_flow[1].u_flow_counters.u_flow_counters_checker.written[flow] = value;
+      end
+      2: begin
+        dut.u_statistics.g_flow[2].u_flow_counters.u_counters.g_array.memory[flow] = value;
+        dut.u_statistics.g_flow[2].u_flow_counters.u_mirror.g_array.memory[flow] = value;
+        dut.u_statistics.g_flow[2].u_flow_counters.u_flow_counters_checker.counted[flow] = value;
+        dut.u_statistics.g_flow[2].u_flow_counters.u_flow_counters_checker.written[flow] = value;
+      end
+      default: begin
+        dut.u_statistics.g_flow[3].u_flow_counters.u_counters.g_array.memory[flow] = value;
+        dut.u_statistics.g_flow[3].u_flow_counters.u_mirror.g_array.memory[flow] = value;
+        dut.u_statistics.g_flow[3].u_flow_counters.u_flow_counters_checker.counted[flow] = value;
+        dut.u_statistics.g_flow[3].u_flow_counters.u_flow_counters_checker.written[flow] = value;
+      end
+    endcase
+`endif
+  endtask
+
+  // Longest run of clocks with a last beat taken on each pipe, and the clock of the last one
+  bit watch_runs;
+  int last_run[4];
+  int longest_run[4];
+  longint last_beat_clock[4];
+
+  always @(posedge clk) begin
+    for (int i = 0; i < 4; i++) begin
+      if (s_tvalid[i] && s_tready[i] && s_tlast[i]) begin
+        last_beat_clock[i] = clock;
+        last_run[i]++;
+        if (watch_runs && last_run[i] > longest_run[i]) longest_run[i] = last_run[i];
+      end else begin
+        last_run[i] = 0;
+      end
+    end
+  end
+
+  // Over-contract drops expected per pipe and flow, from the frames sent
+  longint expected_flow[4][int];
+  int latency_unused;
+
+  task automatic offer_over_contract(int pipe, int flow, int mark);
+    offer(pipe, make_pe(60, 0, pipe, flow, mark));
+    if (!expected_flow[pipe].exists(flow)) expected_flow[pipe][flow] = 0;
+    expected_flow[pipe][flow]++;
+  endtask
+
+  task automatic expect_flow_counters(string when);
+    foreach (expected_flow[q, f])
+      expect_counter(flow_counter(q, f), expected_flow[q][f],
+                     $sformatf("pipe %0d flow %0d over-contract counter %s", q, f, when));
+  endtask
+
+  // Test 14: over-contract counters per PE flow
+  task automatic test_flow_counters();
+    bit [31:0] value;
+    bit [1:0] resp;
+    longint total;
+    longint count_before;
+    longint count_after;
+    int mark = 0;
+    int last = FLOWS_PER_PIPE - 1;
+    int flows[4] = '{3, FLOWS_PER_PIPE - 1, 17, 40};
+    int earliest = -1;
+    wait_init();
+    setup_ports(4, 10000, 0, 3);
+    clear_traffic_counts();
+    foreach (expected_drops[p, r]) expected_drops[p][r] = 0;
+    foreach (expected_flow[q]) expected_flow[q].delete();
+
+    // Counters read 0 after initialization, with their latency, and past the last flow answer SLVERR
+    $display("tb_regs: flow counters after initialization, clock %0d", clock);
+    for (int q = 0; q < 4; q++) begin
+      int picks[3] = '{0, 1, last};
+      foreach (picks[i])
+        for (int w = 0; w < 2; w++) begin
+          expect_access(0, flow_counter(q, picks[i]) + 20'(4 * w), 0, OKAY, LAT_FLOW_COUNTER, LAT_FLOW_COUNTER,
+                        value);
+          check(value == 0, $sformatf("pipe %0d flow %0d counter word %0d reads 0x%08h after reset", q, picks[i],
+                                      w, value));
+        end
+      for (int w = 0; w < 2; w++) begin
+        expect_access(0, flow_counter(q, FLOWS_PER_PIPE) + 20'(4 * w), 0, SLVERR, 0, 0, value);
+        check(value == 0, $sformatf("pipe %0d counter past the last flow reads 0x%08h", q, value));
+        expect_access(1, flow_counter(q, FLOWS_PER_PIPE) + 20'(4 * w), 32'hFFFF_FFFF, SLVERR, 0, 0, value);
+      end
+    end
+
+    // Counts past 32 bits, one whose low word carries on the first drop and one on the 16th
+    @(negedge clk);
+    preload_flow(2, 5, 64'h0_FFFF_FFF0);
+    preload_flow(3, 9, 64'h2_FFFF_FFFF);
+    expected_flow[2][5] = 64'h0_FFFF_FFF0;
+    expected_flow[3][9] = 64'h2_FFFF_FFFF;
+
+    // One drop a clock on pipe 1: one flow alone, then two, three and four flows in turn,
+    // so that each drop finds the one before it one, two, three and four clocks ahead
+    $display("tb_regs: over-contract drops on four pipes, clock %0d", clock);
+    for (int k = 0; k < 160; k++) offer_over_contract(1, flows[0], mark++);
+    for (int n = 2; n <= 4; n++)
+      for (int k = 0; k < 30 * n; k++) offer_over_contract(1, flows[k%n], mark++);
+    for (int k = 0; k < 200; k++) offer_over_contract(1, flows[$urandom_range(0, 3)], mark++);
+
+    // Flow port drops of the same flow, which are not counted per flow
+    for (int k = 0; k < 4; k++) begin
+      offer(1, make_pe(60, 1, 1, flows[0], mark++));
+      expected_drops[1][9]++;
+    end
+
+    // The carries on pipes 2 and 3, and the same flow index on pipe 0
+    for (int k = 0; k < 40; k++) offer_over_contract(2, k % 5 == 4 ? 6 : 5, mark++);
+    for (int k = 0; k < 3; k++) offer_over_contract(3, 9, mark++);
+    for (int k = 0; k < 5; k++) offer_over_contract(3, last, mark++);
+    for (int k = 0; k < 7; k++) offer_over_contract(0, flows[0], mark++);
+    foreach (longest_run[i]) longest_run[i] = 0;
+    watch_runs = 1;
+    drive_enable = 1;
+    drain(500);
+    watch_runs = 0;
+    $display("tb_regs: longest runs of frames on consecutive clocks %0d %0d %0d %0d", longest_run[0],
+             longest_run[1], longest_run[2], longest_run[3]);
+    check(longest_run[1] >= 160, $sformatf("pipe 1 took at most %0d frames on consecutive clocks", longest_run[1]));
+    check(longest_run[2] >= 30, $sformatf("pipe 2 took at most %0d frames on consecutive clocks", longest_run[2]));
+
+    // Every counter of the bench, the per-port counters, and no count on flows not sent
+    total = 0;
+    foreach (expected_flow[q, f]) total += expected_flow[q][f];
+    total -= 64'h0_FFFF_FFF0 + 64'h2_FFFF_FFFF;
+    expect_flow_counters("after traffic");
+    expect_counter(A_CNT_DROP + 20'(8 * 8), total, "over-contract drops on port 0");
+    expect_counter(A_CNT_DROP + 20'(32'h100 + 8 * 9), expected_drops[1][9], "flow port drops on port 1");
+    for (int q = 0; q < 4; q++) begin
+      expect_counter(flow_counter(q, 2), 0, $sformatf("pipe %0d flow 2, never sent", q));
+      if (q != 1) expect_counter(flow_counter(q, flows[2]), 0, $sformatf("pipe %0d flow %0d", q, flows[2]));
+    end
+
+    // Neither a read, a write nor a binding write clears a counter
+    $display("tb_regs: reads, writes and binding writes leave the counters, clock %0d", clock);
+    expect_access(1, flow_counter(1, flows[0]), 32'h0, OKAY, 0, 100, value);
+    expect_access(1, flow_counter(1, flows[0]) + 4, 32'h0, OKAY, 0, 100, value);
+    expect_access(1, flow_counter(3, 9), 32'hFFFF_FFFF, OKAY, 0, 100, value);
+    write_ok(flow_binding(1, flows[0]), 0);
+    write_ok(flow_binding(2, 5), 0);
+    expect_flow_counters("after reads, writes and binding writes");
+
+    // The high word read is the latch of the last low word read, of any counter
+    read_ok(flow_counter(3, 9), value);
+    read_ok(flow_counter(1, flows[0]) + 4, value);
+    check(value == 32'(expected_flow[3][9] >> 32), $sformatf("high word after another counter's low word 0x%08h",
+                                                             value));
+
+    // A drop shows in a read taken FLOW_COUNT_CLOCKS after its last beat
+    $display("tb_regs: clocks from a drop to its count, clock %0d", clock);
+    for (int offset = FLOW_COUNT_CLOCKS - 3; offset <= FLOW_COUNT_CLOCKS + 1; offset++) begin
+      int taken = frames_in[1];
+      longint start;
+      read64(flow_counter(1, flows[1]), count_before);
+      offer_over_contract(1, flows[1], mark++);
+      start = clock;
+      while (frames_in[1] == taken && clock - start < 1000) @(negedge clk);
+      check(frames_in[1] == taken + 1, "frame for the count latency not taken");
+      while (clock < last_beat_clock[1] + offset) @(negedge clk);
+      axil_read_full(flow_counter(1, flows[1]), 1, value, resp, latency_unused);
+      check(resp == OKAY && last_ar_clock == last_beat_clock[1] + offset,
+            $sformatf("read address taken %0d clocks after the last beat, wanted %0d",
+                      last_ar_clock - last_beat_clock[1], offset));
+      count_after = {count_before[63:32], value};
+      if (count_after == count_before + 1 && earliest < 0) earliest = offset;
+      if (offset >= FLOW_COUNT_CLOCKS)
+        check(count_after == count_before + 1,
+              $sformatf("read %0d clocks after the last beat gives %0d, %0d before the drop", offset, count_after,
+                        count_before));
+      drain(100);
+    end
+    $display("tb_regs: the earliest read with the drop was taken %0d clocks after the last beat", earliest);
+    expect_flow_counters("after the latency drops");
+
+    // Reset clears every counter, the preloaded ones included
+    $display("tb_regs: flow counters after a reset, clock %0d", clock);
+    reset_dut(8);
+    wait_init();
+    foreach (expected_flow[q, f]) expected_flow[q][f] = 0;
+    expect_flow_counters("after reset");
+  endtask
+
   // Test selection
   initial begin
     rst_n = 0;
@@ -2656,6 +2873,7 @@ module tb_regs;
       "regs_health": test_health();
       "regs_boundary": test_boundary();
       "regs_counter_high": test_counter_high();
+      "regs_flow_counters": test_flow_counters();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
