@@ -100,7 +100,9 @@ module gt_flow_counters_checker
   else $error("over-contract drop during the counter sweep");
 
   a_sweep_length :
-  assert property (@(posedge clk) $rose(rst_n) |-> !init_done [* FLOWS] ##1 init_done)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rst_n
+  ) |-> !init_done [* FLOWS] ##1 init_done)
   else $error("counter sweep did not take %0d clocks", FLOWS);
 
   // Every drop is written once, at its own latency, with the count of all drops of its flow
@@ -116,8 +118,12 @@ module gt_flow_counters_checker
   else
     $error(
         "counter of flow %0d written for a drop of flow %0d",
-        write_flow,
-        expected[WRITE_CLOCKS-1].flow
+        $sampled(
+            write_flow
+        ),
+        $sampled(
+            expected[WRITE_CLOCKS-1].flow
+        )
     );
 
   a_write_count :
@@ -126,15 +132,21 @@ module gt_flow_counters_checker
   else
     $error(
         "flow %0d counter written %0d, %0d drops taken",
-        write_flow,
-        write_data,
-        expected[WRITE_CLOCKS-1].count
+        $sampled(
+            write_flow
+        ),
+        $sampled(
+            write_data
+        ),
+        $sampled(
+            expected[WRITE_CLOCKS-1].count
+        )
     );
 
   // The sweep writes zeros only
   a_sweep_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> write_valid && (write_data == '0))
-  else $error("counter sweep wrote %h", write_data);
+  else $error("counter sweep wrote %h", $sampled(write_data));
 
   // A low half that wraps finds no carry left in flight
   a_one_carry :
@@ -144,7 +156,8 @@ module gt_flow_counters_checker
   // A read returns the count last written
   a_read_latest :
   assert property (@(posedge clk) disable iff (!rst_n) read_known |-> read_data == read_expected)
-  else $error("flow counter read %h, last written %h", read_data, read_expected);
+  else
+    $error("flow counter read %h, last written %h", $sampled(read_data), $sampled(read_expected));
 
   // Forwarding from each older stage
   c_after_low :
