@@ -2730,11 +2730,11 @@ module tb_regs;
       end
     end
 
-    // Counts past 32 bits, one whose low word carries on the first drop and one on the 16th
+    // Counts past 32 bits, one whose low word carries on the first drop and one on the tenth
     @(negedge clk);
-    preload_flow(2, 5, 64'h0_FFFF_FFF0);
+    preload_flow(2, 5, 64'h0_FFFF_FFF6);
     preload_flow(3, 9, 64'h2_FFFF_FFFF);
-    expected_flow[2][5] = 64'h0_FFFF_FFF0;
+    expected_flow[2][5] = 64'h0_FFFF_FFF6;
     expected_flow[3][9] = 64'h2_FFFF_FFFF;
 
     // One drop a clock on pipe 1: one flow alone, then two, three and four flows in turn,
@@ -2751,8 +2751,12 @@ module tb_regs;
       expected_drops[1][9]++;
     end
 
-    // The carries on pipes 2 and 3, and the same flow index on pipe 0
-    for (int k = 0; k < 40; k++) offer_over_contract(2, k % 5 == 4 ? 6 : 5, mark++);
+    // The carries on pipes 2 and 3, and the same flow index on pipe 0. Flow 5 of pipe 2 meets
+    // itself three, then two clocks apart before its carry, two apart across it, then one and three
+    for (int k = 0; k < 12; k++) offer_over_contract(2, 5 + k % 3, mark++);
+    for (int k = 0; k < 16; k++) offer_over_contract(2, 5 + k % 2, mark++);
+    for (int k = 0; k < 10; k++) offer_over_contract(2, 5, mark++);
+    for (int k = 0; k < 9; k++) offer_over_contract(2, 5 + k % 3, mark++);
     for (int k = 0; k < 3; k++) offer_over_contract(3, 9, mark++);
     for (int k = 0; k < 5; k++) offer_over_contract(3, last, mark++);
     for (int k = 0; k < 7; k++) offer_over_contract(0, flows[0], mark++);
@@ -2769,7 +2773,7 @@ module tb_regs;
     // Every counter of the bench, the per-port counters, and no count on flows not sent
     total = 0;
     foreach (expected_flow[q, f]) total += expected_flow[q][f];
-    total -= 64'h0_FFFF_FFF0 + 64'h2_FFFF_FFFF;
+    total -= 64'h0_FFFF_FFF6 + 64'h2_FFFF_FFFF;
     expect_flow_counters("after traffic");
     expect_counter(A_CNT_DROP + 20'(8 * 8), total, "over-contract drops on port 0");
     expect_counter(A_CNT_DROP + 20'(32'h100 + 8 * 9), expected_drops[1][9], "flow port drops on port 1");
