@@ -1018,15 +1018,17 @@ when an interface is bound to another pipe. Over-contract drops of a DetNet-PE
 flow are counted both per port and reason and in the flow's own counter, which
 lies in the flow-table range of its pipe. ``f`` runs up to the number of flows
 per pipe less one (``BUILD`` [31:16]), and a higher flow answers SLVERR, as does
-the whole range in the MPLS-only build. Flow port drops (reason 9) are not
-counted per flow. A binding write does not clear the flow's counter. Drops
+the whole range in the MPLS-only build. The flow is the one whose contracts
+the regulator used, so in the layout build a frame is counted under the low 7
+bits of its ``flow`` field. Flow port drops (reason 9) are not counted per
+flow, and a binding write does not clear the flow's counter. Drops
 per port and reason count admission's final verdicts, the frames of lists
 dropped at a boundary, and the scheduler's and rewriter's drops and aborts.
 Sent frames and bytes are counted when the last beat of a frame that is not
 aborted is taken by the MAC. A counter includes an event at most four clocks
-after it. A flow counter includes a drop once 11 clocks have passed since the
-frame's last beat was accepted: a read whose address is transferred on that
-clock or later counts it.
+after it. A flow counter read includes a drop when its address is transferred
+11 or more clocks after the clock on which the frame's last beat was
+accepted.
 
 Reset and initialization
 ------------------------
@@ -1039,7 +1041,8 @@ is needed. After reset the buffer fills its free lists, and in the default
 build every PE regulator writes the reset value of each flow and the
 statistics unit writes 0 to every flow counter (1,024 clocks, 128 in the
 layout build). A flow counter read before its sweep ends returns 0.
-``INIT_STATUS`` bit 0 and interrupt bit 11 show when all of these are done. Until then the ingress pipes are held off, and interface table
+``INIT_STATUS`` bit 0 and interrupt bit 11 show when all of these are done.
+Until then the ingress pipes are held off, and interface table
 writes and flow table accesses wait, while every other access completes at
 once. The ingress pipes open on the clock after ``INIT_STATUS`` bit 0 is
 first set, which is the clock on which interrupt bit 11 is set. Every port starts disabled, and you program a port's settings and
