@@ -66,6 +66,7 @@ typedef struct {
   int in_be;
   int step_hit;
   long long alt_target;
+  int flow_open; /* one side of its open verdict is over contract */
 } frame_t;
 
 typedef struct {
@@ -174,6 +175,7 @@ static struct {
   long long drops_open[GTM_PORTS][GTM_NUM_DROPS];
   long long if_count[GTM_IFS][GTM_PORTS][3]; /* late, early, over budget */
   long long *flow_over;                       /* [pipe][flow] */
+  long long *flow_over_open;                  /* [pipe][flow] */
   long long sent_frames[GTM_PORTS][3], sent_bytes[GTM_PORTS][3];
   long long be_bytes[GTM_PORTS][GTM_CLASSES];
 
@@ -315,9 +317,11 @@ void gtm_reset(void) {
     for (int c = 0; c <= GTM_CLASSES; c++) free(m.out_list[p][c]);
   free(m.contract);
   free(m.flow_over);
+  free(m.flow_over_open);
   memset(&m, 0, sizeof(m));
   m.contract = (slot_t *)calloc((size_t)GTM_PIPES * GTM_FLOWS * SLOTS, sizeof(slot_t));
   m.flow_over = (long long *)calloc((size_t)GTM_PIPES * GTM_FLOWS, sizeof(long long));
+  m.flow_over_open = (long long *)calloc((size_t)GTM_PIPES * GTM_FLOWS, sizeof(long long));
   for (int i = 0; i < GTM_PIPES * GTM_FLOWS * SLOTS; i++) m.contract[i].b = -1;
   for (int i = 0; i < GTM_IFS; i++)
     for (int p = 0; p < GTM_PORTS; p++)
@@ -1106,6 +1110,12 @@ static void decide(int id) {
       f->v[GTM_V_ALT_TAG] = mod(alt_target, GTM_TAG_MOD);
       f->alt_target = alt_target;
     }
+
+    /* Keep the flow's counter open while either side may be over contract */
+    if (open && (alt_drop == GTM_DROP_OVER_CONTRACT) != (drop == GTM_DROP_OVER_CONTRACT)) {
+      f->flow_open = 1;
+      m.flow_over_open[f->pipe * GTM_FLOWS + f->flow]++;
+    }
   }
 
   f->v[GTM_V_DROP] = drop;
@@ -1410,6 +1420,7 @@ static int resolve(frame_t *f, int id) {
   }
   m.drops[f->port][f->v[GTM_V_DROP]]--;
   m.drops_open[f->port][f->v[GTM_V_DROP]]--;
+  if (f->v[GTM_V_DROP] == GTM_DROP_OVER_CONTRACT) m.flow_over[f->pipe * GTM_FLOWS + f->flow]--;
   if (f->v[GTM_V_DROP] == GTM_DROP_LATE) m.if_count[f->iface][f->port][0]--;
   if (f->v[GTM_V_DROP] == GTM_DROP_EARLY) m.if_count[f->iface][f->port][1]--;
   if (f->v[GTM_V_DROP] == GTM_DROP_OVER_BUDGET) m.if_count[f->iface][f->port][2]--;
@@ -1463,6 +1474,12 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     return 1;
   }
   f->depart_seen = 1;
+
+  /* Settle the flow's counter: a frame that left was not over contract */
+  if (f->flow_open) {
+    f->flow_open = 0;
+    m.flow_over_open[f->pipe * GTM_FLOWS + f->flow]--;
+  }
   if (!f->v[GTM_V_STATE]) {
     fail("frame %d left before its decision", id);
     return 1;
@@ -1582,7 +1599,15 @@ long long gtm_if_count(int iface, int port, int reason) {
   return 0;
 }
 
-long long gtm_flow_over_contract(int pipe, int flow) { return m.flow_over[pipe * GTM_FLOWS + flow]; }
+long long gtm_flow_over_contract(int pipe, int flow) {
+  if (pipe < 0 || pipe >= GTM_PIPES || flow < 0 || flow >= GTM_FLOWS) return -1;
+  return m.flow_over[pipe * GTM_FLOWS + flow];
+}
+
+long long gtm_flow_over_open(int pipe, int flow) {
+  if (pipe < 0 || pipe >= GTM_PIPES || flow < 0 || flow >= GTM_FLOWS) return -1;
+  return m.flow_over_open[pipe * GTM_FLOWS + flow];
+}
 long long gtm_sent_frames(int port, int kind) { return m.sent_frames[port][kind]; }
 long long gtm_sent_bytes(int port, int kind) { return m.sent_bytes[port][kind]; }
 long long gtm_resyncs(int port) { return m.port[port].resyncs; }

@@ -183,7 +183,10 @@ int gtm_quiet(int port, long long clock, int margin);
 long long gtm_drops(int port, int reason);
 long long gtm_drops_open(int port, int reason);
 long long gtm_if_count(int iface, int port, int reason);
+/* Over-contract drops of a flow, and its frames still open between over
+   contract and another verdict; -1 for a pipe or flow out of range */
 long long gtm_flow_over_contract(int pipe, int flow);
+long long gtm_flow_over_open(int pipe, int flow);
 /* Kind 0 DetNet, 1 demoted, 2 best effort */
 long long gtm_sent_frames(int port, int kind);
 long long gtm_sent_bytes(int port, int kind);

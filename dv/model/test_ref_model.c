@@ -528,6 +528,113 @@ static void case_contract_phase(void) {
   printf("  done\n");
 }
 
+/* Over-contract counters per (pipe, flow): only reason 8 counts, by pipe and
+   flow, through a binding write, and open at a boundary the block may see late */
+static void case_flow_counters(void) {
+  printf("case: over-contract counters per flow\n");
+  base_config(4, 10000);
+  gtm_set(GTM_PORT_PE_DMIN, 1, 0, 1);
+  gtm_set(GTM_PORT_PE_LOOKAHEAD, 1, 0, 2);
+  gtm_set(GTM_FLOW_PORT, 2, 1023, 1);
+  gtm_set(GTM_FLOW_BYTES, 2, 1023, 1000);
+  gtm_set(GTM_FLOW_CELLS, 2, 1023, 100);
+  gtm_set(GTM_FLOW_PORT, 2, 4, 1);
+  gtm_set(GTM_FLOW_BYTES, 2, 4, 1000);
+  gtm_set(GTM_FLOW_CELLS, 2, 4, 100);
+  enable(0);
+  enable(1);
+  enable(2);
+  run_to_ns(1002000);
+
+  /* Nine 500-byte frames fill counts 2 and 3 with two each, five are over */
+  int id[9];
+  for (int i = 0; i < 9; i++) {
+    id[i] = send(2, 500, 0, tuser(1, 2, 1023, 9));
+    run(1);
+  }
+  int within = send(2, 500, 0, tuser(1, 2, 4, 9));
+  run(20);
+  for (int i = 0; i < 4; i++)
+    CHECK(v(id[i], GTM_V_DROP) == 0 && v(id[i], GTM_V_TARGET_B) == 2 + i / 2, "frame %d in count %d, got %lld", i,
+          2 + i / 2, v(id[i], GTM_V_TARGET_B));
+  for (int i = 4; i < 9; i++)
+    CHECK(v(id[i], GTM_V_DROP) == GTM_DROP_OVER_CONTRACT, "frame %d over contract, got %lld", i,
+          v(id[i], GTM_V_DROP));
+  CHECK(v(within, GTM_V_DROP) == 0, "the other flow of the pipe is placed");
+  CHECK(gtm_flow_over_contract(2, 1023) == 5, "flow 1023 of pipe 2 counts 5, got %lld", gtm_flow_over_contract(2, 1023));
+  CHECK(gtm_flow_over_contract(2, 4) == 0, "flow 4 of pipe 2 counts 0");
+  CHECK(gtm_flow_over_contract(0, 1023) == 0 && gtm_flow_over_contract(3, 1023) == 0,
+        "the same flow index on other pipes counts 0");
+
+  /* Flow port drops are counted by port only */
+  for (int i = 0; i < 3; i++) {
+    send(2, 500, 0, tuser(2, 2, 1023, 9));
+    run(1);
+  }
+  run(20);
+  CHECK(gtm_drops(2, GTM_DROP_FLOW_PORT) == 3, "three flow port drops on port 2");
+  CHECK(gtm_flow_over_contract(2, 1023) == 5, "flow port drops leave the flow's counter at 5");
+
+  /* An unprogrammed flow is bound to port 0 with contracts of 0 */
+  int unset = send(0, 60, 0, tuser(0, 0, 1023, 9));
+  run(20);
+  CHECK(v(unset, GTM_V_DROP) == GTM_DROP_OVER_CONTRACT, "a frame of an unprogrammed flow is over contract");
+  CHECK(gtm_flow_over_contract(0, 1023) == 1 && gtm_flow_over_contract(2, 1023) == 5,
+        "counted for flow 1023 of pipe 0 alone");
+
+  /* A binding write keeps the counter */
+  gtm_set(GTM_FLOW_PORT, 2, 1023, 1);
+  CHECK(gtm_flow_over_contract(2, 1023) == 5, "a binding write keeps the counter");
+  CHECK(gtm_drops(1, GTM_DROP_OVER_CONTRACT) == 5 && gtm_drops(0, GTM_DROP_OVER_CONTRACT) == 1,
+        "the port counters of reason 8 sum the flows of each port");
+  CHECK(gtm_flow_over_open(2, 1023) == 0, "nothing open away from a boundary");
+  CHECK(gtm_flow_over_contract(4, 0) == -1 && gtm_flow_over_contract(0, GTM_FLOWS) == -1, "out of range reads -1");
+
+  /* In the layout build the flow index keeps its low 7 bits */
+  gtm_reset();
+  CHECK(gtm_flow_over_contract(2, 1023) == 0, "a reset clears the counters");
+  base_config(4, 10000);
+  gtm_set(GTM_BUILD_FLOWS, 0, 0, 128);
+  enable(0);
+  run_to_ns(1002000);
+  send(3, 60, 0, tuser(0, 3, 1023, 9));
+  run(20);
+  CHECK(gtm_flow_over_contract(3, 127) == 1 && gtm_flow_over_contract(3, 1023) == 0,
+        "flow 1023 of a 128-flow build counts as flow 127");
+
+  /* A frame decided while the block may still see the old cycle: the old
+     count is full, the new one has room, so the counter is open by one */
+  gtm_reset();
+  base_config(4, 10000);
+  gtm_set(GTM_PUBLISH_MIN, 0, 0, 8);
+  gtm_set(GTM_PUBLISH_MAX, 0, 0, 20);
+  gtm_set(GTM_PORT_PE_DMIN, 1, 0, 0);
+  gtm_set(GTM_PORT_PE_LOOKAHEAD, 1, 0, 0);
+  gtm_set(GTM_FLOW_PORT, 1, 9, 1);
+  gtm_set(GTM_FLOW_BYTES, 1, 9, 1000);
+  gtm_set(GTM_FLOW_CELLS, 1, 9, 100);
+  enable(1);
+  run_to_ns(1012000);
+  int fills = send(1, 1000, 0, tuser(1, 1, 9, 9));
+  run(20);
+  long long b = gtm_bcount(1);
+  while (gtm_bcount(1) == b) run(1);
+  run(8);
+  int late = send(1, 1000, 0, tuser(1, 1, 9, 9));
+  run(20);
+  CHECK(v(fills, GTM_V_DROP) == 0 && v(fills, GTM_V_TARGET_B) == b, "the first frame fills count %lld", b);
+  CHECK(v(late, GTM_V_AMBIGUOUS) == 1 && v(late, GTM_V_DROP) == 0 &&
+            v(late, GTM_V_ALT_DROP) == GTM_DROP_OVER_CONTRACT,
+        "the second is placed in the new count or over contract in the old, got drop %lld alt %lld",
+        v(late, GTM_V_DROP), v(late, GTM_V_ALT_DROP));
+  CHECK(gtm_flow_over_contract(1, 9) == 0 && gtm_flow_over_open(1, 9) == 1, "counter 0, open by 1, got %lld and %lld",
+        gtm_flow_over_contract(1, 9), gtm_flow_over_open(1, 9));
+  gtm_depart(late, 1, clock_now, time_ns, time_ns + 100, 0);
+  CHECK(gtm_flow_over_open(1, 9) == 0 && gtm_flow_over_contract(1, 9) == 0, "its departure settles the counter at 0");
+  gtm_reset();
+  printf("  done\n");
+}
+
 /* Charge at the check, enqueue LAT_ENQUEUE = 96 clocks after the last beat */
 static void case_enqueue_lag(void) {
   printf("case: admission 8 clocks and enqueue 96 clocks after the last beat\n");
@@ -778,6 +885,7 @@ int main(void) {
   case_swap();
   case_length_charge();
   case_contract_phase();
+  case_flow_counters();
   case_enqueue_lag();
   case_occupancy();
   case_dwrr();
