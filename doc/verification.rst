@@ -69,6 +69,16 @@ flight or waiting for reclaim, and every reserve and class account must lie
 between the model's charge and the charge less the cells that the model
 cannot know (a long frame's cells depend on its head position).
 
+The over-contract counter of each DetNet-PE flow is compared in the tests
+that name it below. The testbench reads the counter of every flow that
+carried PE frames and of up to eleven flows on every pipe (the first, the
+middle, the last and eight spread over the table), each twice, because a
+read must not clear it. Every counter must equal the model's count within
+the flow's open frames, and together they must equal the port counters of
+reason 8. The flow just past the last one (``BUILD`` [31:16]) answers SLVERR
+with 0 on every pipe. In the MPLS-only build the counters of flows 0, 1, 511
+and 1,023 of every pipe answer SLVERR with 0 instead.
+
 A test passes when it ends with ``TEST PASSED checks=<n>``. Every mismatch is
 reported with ``$error``.
 
@@ -135,7 +145,9 @@ then gives the frame both possible verdicts and accepts either, and the
 counters are compared within the number of such frames. This happens for:
 
 - a decision between ``+PUBLISH_MIN`` and ``+PUBLISH_MAX`` clocks after a
-  boundary, or within 160 clocks after a PTP step;
+  boundary, or within 160 clocks after a PTP step, including a PE frame
+  that is over contract on one side only, which keeps its flow's counter open
+  until the frame leaves;
 - an admission check near an account limit, because frees are seen by the
   model only when the frame has left the MAC (up to 32 cells a port are
   taken as possibly freed earlier), and the group floor is estimated from
@@ -190,11 +202,13 @@ in the receiver's cycle 3 with N = 3, window drops, a 9,216-byte frame at
 ``d = dmax`` one byte over its budget, regulator placement, same-clock
 admission with refunds, the guard, the parser, the class threshold, PTP steps,
 a change of N at a swap, length-only charges, a flow at exactly its contract
-in 256-byte frames, the enqueue latency, occupancy through admission and
-release, the DWRR replay of sequences that keep and break the rules, the
-credit of a class passed over at the end of a cycle, and open admissions on
-both sides of an account. Run
-it with ``make model-check``.
+in 256-byte frames, the over-contract counters of flows (flow port drops not
+counted, a binding write keeping the count, the layout build's 7-bit flow
+index, and a counter left open at a boundary), the enqueue latency,
+occupancy through admission and release, the DWRR replay of sequences that
+keep and break the rules, the credit of a class passed over at the end of a
+cycle, and open admissions on both sides of an account. Run it with
+``make model-check``.
 
 Frames
 ------
@@ -335,7 +349,8 @@ must show every cell of the buffer free and every account at 0.
      - Every PE frame placed or over contract. Every target count filled to
        exactly the contract or budget but the last, and the bytes that leave
        per count equal to those placed. ``tready`` low on at most one clock
-       in 1,024.
+       in 1,024. The flow's over-contract counter above 0 and equal to the
+       model's.
    * - ``top_wrong_pipe``
      - Interface 5, bound to pipe 1, sends transit, PE and best effort on
        pipe 1 and on pipe 3, next to interface 7, which is bound to pipe 3.
@@ -343,7 +358,8 @@ must show every cell of the buffer free and every account at 0.
      - Every frame of interface 5 on pipe 3 dropped as wrong pipe, also one
        that would be late. Every other frame leaves. The wrong-pipe counters
        equal the frames sent on pipe 3, and the interface's late, early and
-       over-budget counters stay 0.
+       over-budget counters stay 0, as does the over-contract counter of the
+       PE flow on pipe 3.
    * - ``top_swap_occupied``
      - N from 4 to 5 at a swap on every port, at a cycle where both ID
        sequences restart at 0. The cycle before the swap is overfilled, and
@@ -380,8 +396,21 @@ must show every cell of the buffer free and every account at 0.
        byte contract in one cycle. The second part alone stores more cells
        than the buffer holds.
 
+In ``top_isolation_flow``, interface 0 sends port 0 twice its budget and
+flow 5 of pipe 1 sends port 1 three times its contract of 4,000 bytes,
+beside three flows and the other interfaces at 60 %, with N = 4 and
+Tc = 10 µs. Every other frame must be admitted in the cycle its sender
+chose, and each cycle of the two offenders filled up to the budget or
+contract. After the drain the over-contract counter of flow 5 must be above 0
+and equal to the model's count, and every other flow's must read 0. Flow 5
+is then bound again to port 1 and sends four frames to port 2, which are flow
+port drops, and the unprogrammed last flow of pipe 3 sends four frames to
+port 0. Flow 5 must keep its count, and the unprogrammed flow must count its
+four frames, because its contracts are 0.
+
 ``top_mpls_wrong_pipe`` and ``top_mpls_swap_occupied`` run the same cases in
-the MPLS-only build, where every PE frame is dropped as PE not built.
+the MPLS-only build, where every PE frame is dropped as PE not built and, in
+``top_mpls_wrong_pipe``, the flow counters answer SLVERR.
 
 The MPLS-only build runs ``top_mpls_transit``, ``top_mpls_parse_errors``,
 ``top_mpls_reference_n3``, ``top_mpls_line_rate_64``, ``top_mpls_reset_mid``

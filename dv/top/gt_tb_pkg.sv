@@ -25,6 +25,8 @@ package gt_tb_pkg;
   import "DPI-C" function longint gtm_drops(input int port, input int reason);
   import "DPI-C" function longint gtm_drops_open(input int port, input int reason);
   import "DPI-C" function longint gtm_if_count(input int iface, input int port, input int reason);
+  import "DPI-C" function longint gtm_flow_over_contract(input int pipe, input int flow);
+  import "DPI-C" function longint gtm_flow_over_open(input int pipe, input int flow);
   import "DPI-C" function longint gtm_sent_frames(input int port, input int kind);
   import "DPI-C" function longint gtm_sent_bytes(input int port, input int kind);
   import "DPI-C" function longint gtm_resyncs(input int port);

@@ -1603,7 +1603,10 @@ module tb_top;
       check(pe_sent_bytes.num() > 4, "offender flow admitted in too few cycles to judge");
     end
     track_margin = 0;
-    finish_test(100);
+    if (!with_flow) finish_test(100);
+    drain(100);
+    isolation_flow_counters(pe_pipe[0], pe_flow[0], pe_port[0], n);
+    conclude();
   endtask
 
   // Buffer count mod 16 of a first beat whose head cell would start at

@@ -64,6 +64,122 @@
     axil.read64(REG_DROPS + 20'('h100 * port + 8 * reason), value);
   endtask
 
+  // Over-contract counter of a flow: low word at 0x48000 + 0x10000 q + 8 f
+  localparam bit [19:0] REG_FLOW_OVER = 20'h48000;
+  localparam int FLOW_SAMPLES = 8;
+
+  function automatic bit [19:0] flow_over_address(int pipe, int flow);
+    return REG_FLOW_OVER + 20'(pipe * 'h10000 + 8 * flow);
+  endfunction
+
+  // Read a flow's counter low word first, each word answering OKAY
+  task automatic read_flow_over(int pipe, int flow, output longint value);
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [1:0] low_resp;
+    bit [1:0] high_resp;
+    axil.read(flow_over_address(pipe, flow), low, low_resp);
+    axil.read(flow_over_address(pipe, flow) + 4, high, high_resp);
+    check(low_resp == 2'b00 && high_resp == 2'b00,
+          $sformatf("counter of flow %0d of pipe %0d answered %0d and %0d", flow, pipe, low_resp, high_resp));
+    value = {high, low};
+  endtask
+
+  // Read an address that must answer SLVERR with 0
+  task automatic expect_slverr(bit [19:0] address, string what);
+    bit [31:0] value;
+    bit [1:0] resp;
+    axil.read(address, value, resp);
+    check(resp == 2'b10 && value == 0, $sformatf("%s at 0x%05h answered %0d with 0x%08h, SLVERR with 0 expected",
+                                                 what, address, resp, value));
+  endtask
+
+  // Over-contract counters against the model, at a quiet point because a
+  // counter includes a drop only a few clocks after it. Every flow that
+  // carried PE frames is read, and a spread of flows on every pipe. Each
+  // counter is read twice, since a read must not clear it, and the counters
+  // read must add up to the port counters of reason 8. Without the regulator
+  // the whole range answers SLVERR. The values read are returned by
+  // pipe * 1024 + flow.
+  task automatic compare_flow_counters(string where, output longint counters[longint]);
+    bit [31:0] build;
+    int flows;
+    bit picked[longint];
+    longint flow_sum = 0;
+    longint port_sum = 0;
+    int nonzero = 0;
+    int absent[4] = '{0, 1, 511, 1023};
+    axil.read_ok(REG_BUILD, build);
+    flows = int'(build[31:16]);
+
+    // Without the regulator every flow counter answers SLVERR
+    if (!build[0]) begin
+      for (int pipe = 0; pipe < 4; pipe++)
+        foreach (absent[k]) begin
+          int flow = absent[k];
+          expect_slverr(flow_over_address(pipe, flow), $sformatf("%s: flow %0d of pipe %0d, low word", where, flow,
+                                                                 pipe));
+          expect_slverr(flow_over_address(pipe, flow) + 4, $sformatf("%s: flow %0d of pipe %0d, high word", where,
+                                                                     flow, pipe));
+        end
+      $display("tb_top: %s: flow counters answer SLVERR without the regulator", where);
+      return;
+    end
+    check(flows > 0 && (flows & (flows - 1)) == 0, $sformatf("%s: BUILD shows %0d flows a pipe", where, flows));
+    if (flows <= 0 || (flows & (flows - 1)) != 0) return;
+
+    // Flows with traffic, then the first, middle, last and a spread on every pipe
+    foreach (sent[tag])
+      if (sent[tag].cls == 9) picked[sent[tag].pipe * 1024 + (sent[tag].flow & (flows - 1))] = 1;
+    for (int pipe = 0; pipe < 4; pipe++) begin
+      picked[pipe * 1024] = 1;
+      picked[pipe * 1024 + flows / 2] = 1;
+      picked[pipe * 1024 + flows - 1] = 1;
+      for (int k = 0; k < FLOW_SAMPLES; k++) picked[pipe * 1024 + (k * 331 + pipe * 97 + 1) % flows] = 1;
+    end
+
+    // Each picked counter twice, within the model's open frames
+    foreach (picked[key]) begin
+      int pipe = int'(key / 1024);
+      int flow = int'(key % 1024);
+      longint expected = gtm_flow_over_contract(pipe, flow);
+      longint open = gtm_flow_over_open(pipe, flow);
+      longint value;
+      longint again;
+      read_flow_over(pipe, flow, value);
+      read_flow_over(pipe, flow, again);
+      check(value >= expected - open && value <= expected + open,
+            $sformatf("%s: flow %0d of pipe %0d: %0d over contract counted, model %0d (open %0d)", where, flow, pipe,
+                      value, expected, open));
+      check(again == value, $sformatf("%s: flow %0d of pipe %0d read %0d, then %0d", where, flow, pipe, value, again));
+      counters[key] = value;
+      flow_sum += value;
+      if (value != 0 || expected != 0) begin
+        nonzero++;
+        $display("tb_top: %s: flow %0d of pipe %0d counted %0d over contract, model %0d (open %0d)", where, flow,
+                 pipe, value, expected, open);
+      end
+    end
+
+    // Flows past the last answer SLVERR on every pipe
+    for (int pipe = 0; pipe < 4; pipe++) begin
+      expect_slverr(flow_over_address(pipe, flows), $sformatf("%s: flow %0d of pipe %0d", where, flows, pipe));
+      expect_slverr(flow_over_address(pipe, flows) + 4, $sformatf("%s: flow %0d of pipe %0d, high word", where,
+                                                                  flows, pipe));
+    end
+
+    // The flows read hold every over-contract drop of the ports
+    for (int p = 0; p < 4; p++) begin
+      longint value;
+      read_drops(p, R_OVER_CONTRACT, value);
+      port_sum += value;
+    end
+    check(flow_sum == port_sum, $sformatf("%s: flow counters read add up to %0d, port counters of reason 8 to %0d",
+                                          where, flow_sum, port_sum));
+    $display("tb_top: %s: %0d flow counters read on 4 pipes of %0d flows, %0d not zero, %0d over contract in all",
+             where, picked.num(), flows, nonzero, flow_sum);
+  endtask
+
   // Read the accounts in turn, as often as the control port allows. Apart
   // from the cells of frames refused on the clock of the read, a reserve
   // never exceeds its size and the shared pool never exceeds its own.
@@ -124,6 +240,65 @@
     check(ready_low[pipe] <= clocks / 1024 + 1,
           $sformatf("pipe %0d: tready low on %0d clocks of %0d", pipe, ready_low[pipe], clocks));
   endfunction
+
+  // Over-contract counters after the isolation traffic: the offending flow
+  // counts exactly the model's drops and every other flow reads 0. Then flow
+  // port drops of that flow, a binding write and frames of an unprogrammed
+  // flow, which has contracts of 0, must leave its counter as it was.
+  task automatic isolation_flow_counters(int pipe, int flow, int port, int n);
+    longint counters[longint];
+    longint after[longint];
+    longint offender;
+    bit [31:0] build;
+    int key = pipe * 1024 + flow;
+    int wrong_port = (port + 1) % 4;
+    int unset_pipe = (pipe + 2) % 4;
+    int unset_flow;
+    int unset_key;
+    int frames = 4;
+    axil.read_ok(REG_BUILD, build);
+    unset_flow = int'(build[31:16]) - 1;
+    unset_key = unset_pipe * 1024 + unset_flow;
+
+    // Offender above 0 and equal to the model, every other flow at 0
+    compare_flow_counters("after the traffic", counters);
+    offender = counters.exists(key) ? counters[key] : -1;
+    check(offender > 0 && offender == gtm_flow_over_contract(pipe, flow) && gtm_flow_over_open(pipe, flow) == 0,
+          $sformatf("offender flow %0d of pipe %0d counted %0d over contract, model %0d (open %0d)", flow, pipe,
+                    offender, gtm_flow_over_contract(pipe, flow), gtm_flow_over_open(pipe, flow)));
+    foreach (counters[k])
+      if (k != key)
+        check(counters[k] == 0, $sformatf("flow %0d of pipe %0d counted %0d over contract, it kept its contract",
+                                          k % 1024, k / 1024, counters[k]));
+    $display("tb_top: offender flow %0d of pipe %0d counted %0d over contract", flow, pipe, offender);
+
+    // Rebind the offender to its port, send it to another port, and send an unprogrammed flow
+    cfg.flow_port(pipe, flow, port);
+    for (int k = 0; k < frames; k++) begin
+      tb_frame stray = transit(pipe, wrong_port, pipe, 500, 1, n);
+      tb_frame unset = transit(unset_pipe, 0, unset_pipe, 300, 1, n);
+      stray.tag_mode = mode_of(pipe);
+      stray.cls = 9;
+      stray.flow = flow;
+      unset.tag_mode = mode_of(unset_pipe);
+      unset.cls = 9;
+      unset.flow = unset_flow;
+      offer(stray);
+      offer(unset);
+    end
+    $display("tb_top: %0d frames of flow %0d of pipe %0d to port %0d, %0d of unprogrammed flow %0d of pipe %0d", frames,
+             flow, pipe, wrong_port, frames, unset_flow, unset_pipe);
+    wait_idle(200000);
+    wait_clocks(400);
+    compare_counters();
+    compare_flow_counters("after flow port drops", after);
+    check(after.exists(key) && after[key] == offender,
+          $sformatf("offender counted %0d after flow port drops and a binding write, %0d before", after[key],
+                    offender));
+    check(after.exists(unset_key) && after[unset_key] == frames && gtm_flow_over_contract(unset_pipe, unset_flow) ==
+          frames, $sformatf("unprogrammed flow %0d of pipe %0d counted %0d, model %0d, %0d sent", unset_flow,
+                            unset_pipe, after[unset_key], gtm_flow_over_contract(unset_pipe, unset_flow), frames));
+  endtask
 
   // One DetNet-PE flow and one transit interface, each with a 64-byte frame
   // on every clock of its pipe for several cycles. The flow's contract and
@@ -204,6 +379,14 @@
     begin
       int admitted;
       check(lost_detnet(admitted) == 0 && admitted > 0, "admitted DetNet frames all left");
+    end
+
+    // The flow's over-contract counter holds its drops
+    begin
+      longint counters[longint];
+      compare_flow_counters("after the drain", counters);
+      check(counters.exists(pe_pipe * 1024 + pe_flow) && counters[pe_pipe*1024+pe_flow] > 0,
+            $sformatf("flow %0d of pipe %0d counted no over-contract drop", pe_flow, pe_pipe));
     end
     conclude();
   endtask
@@ -321,6 +504,16 @@
     for (int k = 0; k < 3; k++) begin
       axil.read64(REG_IF_COUNTERS + 20'('h80 * iface + 'h20 * port + 8 * k), value);
       check(value == 0, $sformatf("interface %0d port %0d counter %0d reads %0d", iface, port, k, value));
+    end
+
+    // Wrong-pipe PE frames are not over contract, and without the regulator the counters are absent
+    begin
+      longint counters[longint];
+      compare_flow_counters("after the drain", counters);
+      if (build[0]) begin
+        check(counters.exists(other * 1024 + flow) && counters[other*1024+flow] == 0,
+              $sformatf("flow %0d of pipe %0d counted wrong-pipe frames as over contract", flow, other));
+      end
     end
     conclude();
   endtask
