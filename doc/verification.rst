@@ -401,8 +401,11 @@ flow 5 of pipe 1 sends port 1 three times its contract of 4,000 bytes,
 beside three flows and the other interfaces at 60 %, with N = 4 and
 Tc = 10 µs. Every other frame must be admitted in the cycle its sender
 chose, and each cycle of the two offenders filled up to the budget or
-contract. After the drain the over-contract counter of flow 5 must be above 0
-and equal to the model's count, and every other flow's must read 0. Flow 5
+contract. While the traffic runs, the counter of flow 5 is read over and
+over. It must never fall, and each value must lie between the model's count
+16 clocks before the read and its count when the read returns. After the
+drain it must be above 0 and equal to the model's count, and every other
+flow's counter must read 0. Flow 5
 is then bound again to port 1 and sends four frames to port 2, which are flow
 port drops, and the unprogrammed last flow of pipe 3 sends four frames to
 port 0. Flow 5 must keep its count, and the unprogrammed flow must count its

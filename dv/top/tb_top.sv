@@ -1511,10 +1511,12 @@ module tb_top;
         @(posedge clk);
       end
     join_none
+    if (with_flow) start_flow_watch(pe_pipe[0], pe_flow[0]);
     wait_clocks(longint'(cycles) * tc * 2 / 5);
     feeding = 0;
     wait_idle(2000000);
     wait_clocks(4 * tc * 2 / 5);
+    if (with_flow) stop_flow_watch();
 
     // Victims: every frame admitted, sent, and in the cycle its sender chose
     foreach (sent[tag]) begin

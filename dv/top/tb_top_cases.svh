@@ -85,6 +85,53 @@
     value = {high, low};
   endtask
 
+  // Read one flow's counter while its traffic runs, until watch_flow is
+  // cleared. The model's count is taken 16 clocks before each read, since a
+  // counter includes a drop only a few clocks after it, and again once the
+  // read returns. Every value must lie between the two, within the open
+  // frames, and never fall.
+  bit watch_flow;
+  bit watch_flow_done;
+
+  task automatic watch_flow_counter(int pipe, int flow);
+    longint last = 0;
+    int reads = 0;
+    int rising = 0;
+    while (watch_flow) begin
+      longint lowest = gtm_flow_over_contract(pipe, flow) - gtm_flow_over_open(pipe, flow);
+      longint highest;
+      longint value;
+      wait_clocks(16);
+      read_flow_over(pipe, flow, value);
+      highest = gtm_flow_over_contract(pipe, flow) + gtm_flow_over_open(pipe, flow);
+      check(value >= lowest && value <= highest,
+            $sformatf("flow %0d of pipe %0d read %0d over contract at clock %0d, model %0d to %0d", flow, pipe, value,
+                      clock, lowest, highest));
+      check(value >= last, $sformatf("flow %0d of pipe %0d fell from %0d to %0d at clock %0d", flow, pipe, last, value,
+                                     clock));
+      if (value > last) rising++;
+      last = value;
+      reads++;
+    end
+    $display("tb_top: flow %0d of pipe %0d read %0d times during its traffic, %0d of them higher than the last", flow,
+             pipe, reads, rising);
+    check(rising > 1, $sformatf("flow %0d of pipe %0d rose only %0d times while it was read", flow, pipe, rising));
+    watch_flow_done = 1;
+  endtask
+
+  task automatic start_flow_watch(int pipe, int flow);
+    watch_flow = 1;
+    watch_flow_done = 0;
+    fork
+      watch_flow_counter(pipe, flow);
+    join_none
+  endtask
+
+  task automatic stop_flow_watch();
+    watch_flow = 0;
+    wait (watch_flow_done);
+  endtask
+
   // Read an address that must answer SLVERR with 0
   task automatic expect_slverr(bit [19:0] address, string what);
     bit [31:0] value;
