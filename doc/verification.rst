@@ -411,6 +411,18 @@ port drops, and the unprogrammed last flow of pipe 3 sends four frames to
 port 0. Flow 5 must keep its count, and the unprogrammed flow must count its
 four frames, because its contracts are 0.
 
+``top_flow_counters`` takes the counters through every pipe. On pipe q the
+last flow less q is bound to port q with a contract of three 300-byte frames
+a cycle, PE dmin 1 and look-ahead 2, and sends seven frames a round to port
+q and one to the next port, over six rounds a cycle apart. Flow 1 of every
+pipe sends one frame a round within a large contract. Then flow 2 of pipe 0
+sends 400 64-byte frames on consecutive clocks against a contract of 600
+bytes, so most of them are dropped one a clock. Each of the offending flows
+must count exactly the model's drops, above 0, and flow 1 of every pipe must
+read 0. ``top_layout_flow_counters`` runs the same on the layout build over
+four rounds, where one frame a round carries the flow index plus 128 and
+must be counted with its flow.
+
 ``top_mpls_wrong_pipe`` and ``top_mpls_swap_occupied`` run the same cases in
 the MPLS-only build, where every PE frame is dropped as PE not built and, in
 ``top_mpls_wrong_pipe``, the flow counters answer SLVERR.

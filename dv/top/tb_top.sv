@@ -1929,6 +1929,7 @@ module tb_top;
       "reset_detnet": test_reset_detnet(frames);
       "pool_exhaust": test_pool_exhaust(frames);
       "long_random": test_long_random(frames);
+      "flow_counters": test_flow_counters(frames);
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);

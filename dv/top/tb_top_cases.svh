@@ -347,6 +347,92 @@
                             unset_pipe, after[unset_key], gtm_flow_over_contract(unset_pipe, unset_flow), frames));
   endtask
 
+  // Over-contract counters of flows on every pipe, in the default and the
+  // layout build. Each pipe's last flow but the pipe index is bound to the
+  // port of the pipe's number with a contract of three 300-byte frames a
+  // cycle and sends more, also to the next port, where they are flow port
+  // drops. Flow 1 of every pipe stays within a large contract. On pipe 0
+  // flow 2 then sends 64-byte frames on every clock, one drop a clock, and
+  // where the build has fewer than 1,024 flows, frames with the flow index
+  // plus the flow count land on the same counter.
+  task automatic test_flow_counters(int rounds);
+    int n = 4;
+    int tc = 4000;
+    int length = 300;
+    int flows;
+    int last_flow[4];
+    int dense_flow = 2;
+    int dense_frames = 400;
+    bit [31:0] build;
+    longint counters[longint];
+    base_setup(n, tc, 1, 2, 8);
+    axil.read_ok(REG_BUILD, build);
+    check(build[0] == 1'b1, "the flow counters need the PE regulator");
+    flows = int'(build[31:16]);
+    $display("tb_top: %0d flows a pipe", flows);
+    for (int q = 0; q < 4; q++) begin
+      last_flow[q] = flows - 1 - q;
+      for (int bank = 0; bank < 2; bank++) begin
+        cfg.port_window(q, bank, 1, 2, 1, 2);
+        cfg.flow_contract(q, last_flow[q], bank, 3 * length, 100);
+        cfg.flow_contract(q, 1, bank, 100000, 4000);
+      end
+      cfg.flow_port(q, last_flow[q], q);
+      cfg.flow_port(q, 1, q);
+      npu[q].avoid_boundaries = 1;
+    end
+    for (int bank = 0; bank < 2; bank++) cfg.flow_contract(0, dense_flow, bank, 600, 10);
+    cfg.flow_port(0, dense_flow, 0);
+
+    // Rounds of frames on every pipe, some to the wrong port
+    for (int round = 0; round < rounds; round++) begin
+      for (int q = 0; q < 4; q++) begin
+        for (int k = 0; k < 8; k++) begin
+          tb_frame f = transit(q, k == 7 ? (q + 1) % 4 : q, q, length, 1, n);
+          f.cls = 9;
+          f.flow = last_flow[q];
+          if (k == 6 && flows < 1024) f.flow = last_flow[q] + flows;
+          f.gap_before = 4;
+          offer(f);
+        end
+        begin
+          tb_frame f = transit(q, q, q, length, 1, n);
+          f.cls = 9;
+          f.flow = 1;
+          offer(f);
+        end
+      end
+      wait_idle(100000);
+      wait_clocks(tc * 2 / 5);
+    end
+
+    // One frame a clock on pipe 0, mostly over contract
+    for (int k = 0; k < dense_frames; k++) begin
+      tb_frame f = transit(0, 0, 0, 60, 1, n);
+      f.cls = 9;
+      f.flow = dense_flow;
+      offer(f);
+    end
+    wait_idle(100000);
+    drain(2 * tc * 2 / 5);
+    compare_flow_counters("after the drain", counters);
+
+    // Every flow that broke its contract counted, the others not
+    for (int q = 0; q < 4; q++) begin
+      longint value = counters.exists(q * 1024 + last_flow[q]) ? counters[q*1024+last_flow[q]] : -1;
+      check(value > 0 && value == gtm_flow_over_contract(q, last_flow[q]),
+            $sformatf("flow %0d of pipe %0d counted %0d, model %0d", last_flow[q], q, value,
+                      gtm_flow_over_contract(q, last_flow[q])));
+      check(counters.exists(q * 1024 + 1) && counters[q*1024+1] == 0,
+            $sformatf("flow 1 of pipe %0d kept its contract but counted over contract", q));
+    end
+    check(counters.exists(dense_flow) && counters[dense_flow] == gtm_flow_over_contract(0, dense_flow) &&
+          counters[dense_flow] > dense_frames / 2,
+          $sformatf("flow %0d of pipe 0 counted %0d of %0d frames, model %0d", dense_flow, counters[dense_flow],
+                    dense_frames, gtm_flow_over_contract(0, dense_flow)));
+    conclude();
+  endtask
+
   // One DetNet-PE flow and one transit interface, each with a 64-byte frame
   // on every clock of its pipe for several cycles. The flow's contract and
   // look-ahead fill three cycles ahead, and the rest is over contract.
