@@ -403,7 +403,9 @@ Tc = 10 µs. Every other frame must be admitted in the cycle its sender
 chose, and each cycle of the two offenders filled up to the budget or
 contract. While the traffic runs, the counter of flow 5 is read over and
 over. It must never fall, and each value must lie between the model's count
-16 clocks before the read and its count when the read returns. After the
+3 clocks before the read's address goes out and its count when the read
+returns. The model counts a drop 8 clocks after the frame's last beat, and
+the counter must include it after 11. After the
 drain it must be above 0 and equal to the model's count, and every other
 flow's counter must read 0. Flow 5
 is then bound again to port 1 and sends four frames to port 2, which are flow

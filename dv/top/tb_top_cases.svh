@@ -86,10 +86,11 @@
   endtask
 
   // Read one flow's counter while its traffic runs, until watch_flow is
-  // cleared. The model's count is taken 16 clocks before each read, since a
-  // counter includes a drop only a few clocks after it, and again once the
-  // read returns. Every value must lie between the two, within the open
-  // frames, and never fall.
+  // cleared. The model counts a drop 8 clocks after the frame's last beat and
+  // the counter must include it from 11 clocks, so the model's count is taken
+  // 3 clocks before each read's address goes out, and again once the read
+  // returns. Every value must lie between the two, within the open frames,
+  // and never fall.
   bit watch_flow;
   bit watch_flow_done;
 
@@ -101,7 +102,7 @@
       longint lowest = gtm_flow_over_contract(pipe, flow) - gtm_flow_over_open(pipe, flow);
       longint highest;
       longint value;
-      wait_clocks(16);
+      wait_clocks(3);
       read_flow_over(pipe, flow, value);
       highest = gtm_flow_over_contract(pipe, flow) + gtm_flow_over_open(pipe, flow);
       check(value >= lowest && value <= highest,
