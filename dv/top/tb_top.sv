@@ -1511,10 +1511,12 @@ module tb_top;
         @(posedge clk);
       end
     join_none
+    if (with_flow) start_flow_watch(pe_pipe[0], pe_flow[0]);
     wait_clocks(longint'(cycles) * tc * 2 / 5);
     feeding = 0;
     wait_idle(2000000);
     wait_clocks(4 * tc * 2 / 5);
+    if (with_flow) stop_flow_watch();
 
     // Victims: every frame admitted, sent, and in the cycle its sender chose
     foreach (sent[tag]) begin
@@ -1603,7 +1605,10 @@ module tb_top;
       check(pe_sent_bytes.num() > 4, "offender flow admitted in too few cycles to judge");
     end
     track_margin = 0;
-    finish_test(100);
+    if (!with_flow) finish_test(100);
+    drain(100);
+    isolation_flow_counters(pe_pipe[0], pe_flow[0], pe_port[0], n);
+    conclude();
   endtask
 
   // Buffer count mod 16 of a first beat whose head cell would start at
@@ -1924,6 +1929,7 @@ module tb_top;
       "reset_detnet": test_reset_detnet(frames);
       "pool_exhaust": test_pool_exhaust(frames);
       "long_random": test_long_random(frames);
+      "flow_counters": test_flow_counters(frames);
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
