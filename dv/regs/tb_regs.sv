@@ -2680,19 +2680,22 @@ module tb_regs;
   end
 
   // Over-contract drops expected per pipe and flow, from the frames sent
-  longint expected_flow[4][int];
+  longint expected_flow[4][FLOWS_PER_PIPE];
+  bit flow_sent[4][FLOWS_PER_PIPE];
   int latency_unused;
 
   task automatic offer_over_contract(int pipe, int flow, int mark);
     offer(pipe, make_pe(60, 0, pipe, flow, mark));
-    if (!expected_flow[pipe].exists(flow)) expected_flow[pipe][flow] = 0;
+    flow_sent[pipe][flow] = 1;
     expected_flow[pipe][flow]++;
   endtask
 
   task automatic expect_flow_counters(string when);
-    foreach (expected_flow[q, f])
-      expect_counter(flow_counter(q, f), expected_flow[q][f],
-                     $sformatf("pipe %0d flow %0d over-contract counter %s", q, f, when));
+    for (int q = 0; q < 4; q++)
+      for (int f = 0; f < FLOWS_PER_PIPE; f++)
+        if (flow_sent[q][f])
+          expect_counter(flow_counter(q, f), expected_flow[q][f],
+                         $sformatf("pipe %0d flow %0d over-contract counter %s", q, f, when));
   endtask
 
   // Test 14: over-contract counters per PE flow
@@ -2710,7 +2713,11 @@ module tb_regs;
     setup_ports(4, 10000, 0, 3);
     clear_traffic_counts();
     foreach (expected_drops[p, r]) expected_drops[p][r] = 0;
-    foreach (expected_flow[q]) expected_flow[q].delete();
+    for (int q = 0; q < 4; q++)
+      for (int f = 0; f < FLOWS_PER_PIPE; f++) begin
+        expected_flow[q][f] = 0;
+        flow_sent[q][f] = 0;
+      end
 
     // Counters read 0 after initialization, with their latency, and past the last flow answer SLVERR
     $display("tb_regs: flow counters after initialization, clock %0d", clock);
@@ -2736,6 +2743,8 @@ module tb_regs;
     preload_flow(3, 9, 64'h2_FFFF_FFFF);
     expected_flow[2][5] = 64'h0_FFFF_FFF6;
     expected_flow[3][9] = 64'h2_FFFF_FFFF;
+    flow_sent[2][5] = 1;
+    flow_sent[3][9] = 1;
 
     // One drop a clock on pipe 1: one flow alone, then two, three and four flows in turn,
     // so that each drop finds the one before it one, two, three and four clocks ahead
@@ -2772,7 +2781,8 @@ module tb_regs;
 
     // Every counter of the bench, the per-port counters, and no count on flows not sent
     total = 0;
-    foreach (expected_flow[q, f]) total += expected_flow[q][f];
+    for (int q = 0; q < 4; q++)
+      for (int f = 0; f < FLOWS_PER_PIPE; f++) total += expected_flow[q][f];
     total -= 64'h0_FFFF_FFF6 + 64'h2_FFFF_FFFF;
     expect_flow_counters("after traffic");
     expect_counter(A_CNT_DROP + 20'(8 * 8), total, "over-contract drops on port 0");
@@ -2827,7 +2837,8 @@ module tb_regs;
     $display("tb_regs: flow counters after a reset, clock %0d", clock);
     reset_dut(8);
     wait_init();
-    foreach (expected_flow[q, f]) expected_flow[q][f] = 0;
+    for (int q = 0; q < 4; q++)
+      for (int f = 0; f < FLOWS_PER_PIPE; f++) expected_flow[q][f] = 0;
     expect_flow_counters("after reset");
   endtask
 
