@@ -156,6 +156,7 @@ module gt_statistics
   logic         [   COUNTER_W-1:0]                                       pick_misc;
   group_e                                                                picked_group;
   logic                                                                  picked_hit;
+  logic                                                                  picked_flow;
   logic         [   NUM_PORTS-1:0][       COUNTER_W-1:0]                 picked_drop;
   logic         [   NUM_PORTS-1:0][       COUNTER_W-1:0]                 picked_sent;
   logic         [   COUNTER_W-1:0]                                       picked_misc;
@@ -580,6 +581,7 @@ module gt_statistics
     if (read_state == READ_IDLE) begin
       picked_group <= pick_group;
       picked_hit <= pick_hit;
+      picked_flow <= flow_hit;
       picked_drop <= pick_drop;
       picked_sent <= pick_sent;
       picked_misc <= pick_misc;
@@ -589,11 +591,15 @@ module gt_statistics
   end
 
   always_comb begin
-    case (picked_group)
-      GROUP_DROP: flop_value = picked_drop[picked_drop_port];
-      GROUP_SENT: flop_value = picked_sent[picked_sent_port];
-      default: flop_value = picked_misc;
-    endcase
+    if (picked_flow) begin
+      flop_value = flow_value;
+    end else begin
+      case (picked_group)
+        GROUP_DROP: flop_value = picked_drop[picked_drop_port];
+        GROUP_SENT: flop_value = picked_sent[picked_sent_port];
+        default: flop_value = picked_misc;
+      endcase
+    end
   end
 
   // Keep the largest report; a read of the low word clears it, and a report on the same clock stays
@@ -691,16 +697,14 @@ module gt_statistics
   always_ff @(posedge clk) begin
     if (read_state == READ_IDLE) begin
       counters.hit <= iface_hit || flow_hit;
-    end else if (read_state == READ_FLOP) begin
-      counters.hit  <= picked_hit;
+    end else if ((read_state == READ_FLOP) || (read_state == READ_FLOW_DONE)) begin
+      counters.hit  <= picked_hit || picked_flow;
       counters.data <= flop_value;
     end else if (read_state == READ_IFACE_SUM) begin
       counters.data <= {
         sum_high_pair[0] + sum_high_pair[1] + HALF_SUM_W'(sum_low[HALF_SUM_W+1:HALF_SUM_W]),
         sum_low[HALF_SUM_W-1:0]
       };
-    end else if (read_state == READ_FLOW_DONE) begin
-      counters.data <= flow_value;
     end
   end
 
