@@ -4,16 +4,22 @@ Queue manager
 The queue manager ``gt_queue_manager`` keeps the frame descriptors of every
 egress queue. Each port owns eight cycle queues (index 0 to 7 is the cycle
 ID) and eight best-effort queues (index 8 to 15 is 8 plus the class). Each
-port also has two internal queues that its scheduler never sees: a drop queue,
-which the reclaim engine empties into the buffer manager, and a stale queue,
-which collects heads removed with the demote operation. That makes 72 queues.
+port also has two internal lists that its scheduler never sees: a drop list,
+which the reclaim engine empties into the buffer manager, and a stale list,
+which collects heads removed with the demote operation. Each port has one
+detach slot that holds a list taken out of a queue at a boundary.
 
-A queue is a linked list of descriptor blocks of K = 8 descriptors. The head
-block, a prefetched next block and two tail blocks of every queue are held in
-flops. Only full blocks are written to the block RAM, and a block is read
-back only to prefetch the next block of a queue. You see the head descriptor
-of every queue at its port, and the queue manager accepts four enqueues and
-one dequeue per port on every clock without stalling.
+Every list is a chain of blocks of K = 8 descriptors in the block RAM. In
+flops a list keeps only its pointers and counts and the one block it is
+filling, its tail block. A visible queue also keeps its next two descriptors
+in flops, the ones its scheduler sees, and caches up to four blocks of its
+chain in its port's head RAM. No operation copies block contents from one
+list to another: a detach hands over pointers, and a demotion re-appends the
+descriptors of the detached list one by one through the target's tail block.
+
+The queue manager accepts four enqueues on every clock into any mix of
+queues, and one dequeue every second clock on each port, without a stall. A
+queue that holds frames never reads as empty (see `Block reads and urgency`_).
 
 Ports
 -----
@@ -44,7 +50,7 @@ Output                   Width              Meaning
 ``peak_cells[4]``        15                 Largest ``queue_cells`` since its last detach
 ``stale_drop_valid[4]``  1                  Event, a clock late: a head left by ``DEQ_DROP``
 ``stale_drop_bytes[4]``  14                 Length of that frame
-``list_drop_valid``      1                  Event: a detached list went to the drop queue
+``list_drop_valid``      1                  Event: a detached list went to the drop list
 ``list_drop_port``       2                  Its port
 ``list_drop_reason``     ``drop_reason_e``  ``DROP_BOUNDARY`` or ``DROP_STALE``
 ``list_drop_frames``     15                 Frames of the list
@@ -56,56 +62,103 @@ Output                   Width              Meaning
 ``reclaim_valid``        1                  Event: a frame was accepted by ``reclaim``
 ``reclaim_port``         2                  Its port
 ``reclaim_bytes``        14                 Its length
-``blocks_used``          13                 Blocks not in the free supply
-``tail_overflow``        1                  Event, a clock late: a descriptor was lost
+``blocks_used``          13                 Blocks outside the free supply
+``tail_overflow``        1                  Event, a clock late: a block fill found no room
+``block_overrun``        1                  Event: a freed block found the free FIFO full
 ``ecc_single``           1                  Event: corrected error in a block or free entry
 ``ecc_double``           1                  Event: uncorrectable error in a block or entry
-``fatal``                1                  Sticky after ``ecc_double`` until reset
+``fatal``                1                  Sticky after ``ecc_double`` or an overrun
 =======================  =================  ===============================================
+
+Storage
+-------
+
+The lists are numbered per port: visible queues 0 to 15, the drop list 16
+and the stale list 17, then one slot per port. Each list has the state below
+in flops. A block is named by its number in the block RAM, and a position by
+a block and an index from 0 to 7.
+
+==========================  ==============================  ====================================
+State                       Lists                           Meaning
+==========================  ==============================  ====================================
+frames, cells, bytes        all                             Counts of the descriptors held
+read block, read index      all                             Position of the oldest descriptor
+tail block, tail count      queues, drop and stale lists    Block being filled and its fill
+tail descriptors (8)        queues, drop and stale lists    Contents of the tail block
+last block, last count      slots                           Last block of the chain and its fill
+head descriptors (2)        visible queues                  The next two descriptors, and how many
+slot ring (4)               visible queues                  Cached blocks: number, bank, valid
+fetch block, uncached       visible queues                  First block not cached, chain blocks
+                                                            after the cache
+read in flight, generation  visible queues                  Block read outstanding, detach count
+==========================  ==============================  ====================================
+
+The tail block's number is taken from the free supply when the tail block
+starts, so the link of the block before it is known before it is written. A
+list's chain runs from its read block through its links to its tail block
+(to its last block for a slot). Every block of a visible queue's chain is
+full except that its read block may be partly consumed, because a visible
+queue is only ever appended to through its tail block. The chain of a slot
+also has a partly filled last block, the tail block written at the detach.
+
+Memories
+~~~~~~~~
+
+=================  ======================================  ===========================================
+Memory             Organization                            Use
+=================  ======================================  ===========================================
+Block RAM          ``BUF_CELLS / 8 + 288`` words of eight  Every block of every chain. One read and one
+                   descriptors, a link and SECDED, 1R1W    write a clock.
+Head RAM           Per port five banks of 64 words, 1R1W   Cached blocks of the 16 visible queues, 4
+                                                           per queue. A word holds eight descriptors
+                                                           and the block's link.
+Write-back data    Nine RAMs of 64 words, 1R1W             Filled blocks on their way to the block
+                                                           RAM, one RAM per append source.
+Free FIFO          ``BUF_CELLS / 8 + 288`` block numbers   Blocks returned to the free supply
+                   with SECDED, 1R1W
+=================  ======================================  ===========================================
+
+Word q × 4 + s of a head RAM bank belongs to slot s of queue q. A cached
+block is written to the bank of its source, and the slot ring records the
+bank. Banks 0 to 3 take the blocks that enqueue lanes 0 to 3 fill for a
+short queue, and bank 4 takes block reads and merges. So every block written
+into a port's head RAM on one clock goes to its own bank.
+
+Every filled block is written to the block RAM, a short queue's block
+included, so the block RAM always holds every written block of every chain
+and the head RAM is only a cache. A block returns to the free supply when
+its last descriptor leaves the list (by a dequeue, a merge or reclaim), not
+when it is read.
 
 Enqueue
 -------
 
-An enqueue lane presented on clock t is registered and written into its queue
+An enqueue lane presented on clock t is registered and placed into its queue
 on clock t + 1. Enqueues of one clock into one queue are placed in lane order
-(pipe 0 first), and every queue holds its descriptors in the order they were
-placed. When the descriptor lands in the head block, which happens when the
-queue was empty or its head block was the only block in use and had room, the
-queue's ``head`` and ``nonempty`` change on clock t + 2. There is no ready,
-and every lane is accepted on every clock.
+(pipe 0 first), and every list holds its descriptors in the order they were
+placed. If the queue held no descriptor, ``head`` and ``nonempty`` show the
+new one on clock t + 2. There is no ready, and every lane is accepted on
+every clock.
 
-A queue places a descriptor in its head block while nothing follows the head
-block. Otherwise it goes into the active tail block. When the active block
-fills it becomes the waiting block, and the other tail block becomes active
-in the same clock, so four enqueues into one queue on every clock are
-absorbed. A waiting block is written to the block RAM at the address that the
-queue allocated when it wrote its previous block, and the written block
-carries the address of a newly allocated block as its link. The link of a
-block is therefore known before the block is written, and no block is read
-and written again to join a list.
+A list takes up to nine descriptors a clock, in this order: up to four from
+the merge lane, the four enqueue lanes, and one redirected head for a drop or
+stale list. They are written to the tail block from the tail count on. When
+the tail block fills, on the same clock:
 
-Waiting blocks leave their queues for the write-back buffer, which writes
-one block a clock to the block RAM. On every clock the take arbiter looks at
-the registered state of the queues and takes up to five waiting blocks, in
-this order:
+* the filled block goes into the write-back buffer, linked to a fresh block
+  from the free supply,
+* the descriptors past its end start the fresh block as the new tail block,
+* for a short visible queue, the filled block is also written into a free
+  slot of the queue's head RAM, in the bank of the lane that completed it.
 
-* every visible queue whose waiting block is urgent, which means that its
-  active block holds five or more descriptors (never more than four queues),
-* one drop or stale queue, in round-robin order over the eight of them,
-* one other visible queue, in round-robin order.
-
-A taken block leaves its queue on the clock it is taken, so lanes placed on
-that clock may already fill the other tail block. It carries as its link a
-block from the free buffer, which the queue keeps as its next write address.
-A waiting block is parked instead of taken when the queue's next block is
-empty and no block of the queue is in the RAM, the write-back buffer or a
-read. It moves into the next block on the clock it starts to wait, or on the
-clock the next block moves into the head, and it never reaches the RAM. So a
-block is taken only when another block stands between it and the head. A
-taken block reaches the RAM three clocks later at the earliest and stays
-visible in the write-back buffer until it is written. The section
-`Write-back buffer`_ shows that no descriptor is lost. If one were, it would
-raise ``tail_overflow``, and the checker flags it.
+A visible queue is short while it has no uncached chain block and a slot
+that neither a cached block nor a read in flight takes, so that the filled
+block is the next block after its cache. A list
+fills at most one block a clock, because it holds at most seven descriptors
+before the clock and takes at most eight (four merged and four enqueued) on
+it. The clock's fills are numbered by their source (enqueue lanes 0 to 3,
+the slot operation, the redirect of ports 0 to 3), which picks their
+write-back data RAM.
 
 Dequeue and heads
 -----------------
@@ -113,85 +166,205 @@ Dequeue and heads
 ``head[i]`` is the oldest descriptor of queue i and ``nonempty[i]`` says it
 is valid. The scheduler drives the dequeue from its own register. A dequeue
 presented on clock t removes the head on that clock, and ``head`` and
-``nonempty`` show the next descriptor from clock t + 1. You must not dequeue one queue on two consecutive clocks, and
-you must not dequeue an empty queue. Different queues of one port can be
-dequeued on consecutive clocks.
+``nonempty`` show the next descriptor from clock t + 1. A port dequeues at
+most once every two clocks, and you must not dequeue an empty queue. The
+checker asserts both.
 
 ==============  ===================================================
 Operation       Result
 ==============  ===================================================
 ``DEQ_SEND``    The head leaves the queue manager with the commit.
-``DEQ_DROP``    The head moves to the port's drop queue and raises
+``DEQ_DROP``    The head moves to the port's drop list and raises
                 ``stale_drop_valid``. Its cells move to the reclaim
                 account (see Account moves).
-``DEQ_DEMOTE``  The head moves to the port's stale queue, which is
+``DEQ_DEMOTE``  The head moves to the port's stale list, which is
                 later demoted as a list.
 ==============  ===================================================
 
 ``DEQ_DROP`` and ``DEQ_DEMOTE`` apply to cycle queues only. Best-effort
 queues are dequeued with ``DEQ_SEND``.
 
+Each visible queue holds its next two descriptors in flops. A dequeue moves
+the second one up, and the descriptor after it is loaded from the first of
+these sources that holds it:
+
+* a block written into the queue's cache on this clock (a block read that
+  lands, or a short queue's filled block), which is written through,
+* the queue's tail block, with this clock's placements, while the read
+  position is in it,
+* the head RAM, read on the clock of the dequeue in the slot that holds it,
+  with the word in the flops one clock later.
+
+Each port's head RAM has one read a clock, which the port's dequeue uses. The
+head RAM read and every block read carry the queue's generation, and a
+result whose generation no longer matches is dropped. When the last
+descriptor of the read block leaves, the read position moves to the next
+cached block, or into the tail block, and the finished block returns to the
+free supply.
+
 ``nonempty[i]`` is high on every clock on which queue i holds a frame, and
 low on every other clock. The frames a queue holds are counted from its
 requests: an enqueue counts from its clock t + 2, a dequeue removes its frame
 from clock t + 1, a detach empties the queue on the clock it moves, and a
-merged descriptor counts from the clock after it is placed. This holds through
-block read-back, detach and merge, within the read limit given under Limits,
-and the checker asserts it against a frame count of its own.
+merged descriptor counts from the clock after it is placed. The checker
+asserts it against a frame count of its own.
 
-When the head block empties, the prefetched next block takes its place in
-the same clock. A queue requests a block RAM read for its next block as soon
-as that block is empty and the queue has blocks in RAM. Because a waiting
-block is parked rather than taken while nothing else stands behind the head,
-a queue with blocks in the RAM always has its next block loaded or on its
-way, and the head refilled from it holds eight descriptors. A granted read
-addresses the RAM on the next clock, the word is registered as it leaves the
-RAM and decoded on the clock after, and the block joins its list four clocks
-after the grant, on the clock the head may take it. The read must therefore
-be granted within 10 clocks of the request, before eight dequeues at least
-two clocks apart have emptied the head. A block that is still in the
-write-back buffer is read from there, with the same timing. Reads are
-granted one a clock in three tiers, each in round-robin order: visible
-queues whose head holds four descriptors or fewer, then other visible
-queues, then the drop, stale and slot lists.
+Block reads and urgency
+-----------------------
+
+A visible queue asks for a block read while it has a chain block after its
+cache and a slot that no cached or incoming block takes. It reads its fetch
+block, the first block after its cache, and the block lands in its next
+free slot. One read is granted a clock, and the clocks belong to the ports
+in turn: on clock c the read goes to port c mod 4 when one of its queues
+asks, and otherwise to the merge or reclaim reader.
+
+Among the queues of a port, the grant goes to the one with the fewest
+promised descriptors, where the promised count L is the number of cached
+descriptors from the read position plus eight while a read is in flight.
+Ties go to the lowest queue. The grant is taken on clock c from the
+registered state of that clock, so it sees every dequeue up to clock
+c − 1.
+
+=============================================  =========================================
+Step of a read granted on clock c              Clock
+=============================================  =========================================
+Read block registered, write-back match        c + 1
+Block RAM or write-back data out               c + 2
+Word decoded and registered                    c + 3
+Block written into the head RAM (bank 4), the  c + 4
+queue's slot ring, fetch block and the head
+descriptors updated
+=============================================  =========================================
+
+A queue may be granted again on the port's next turn, c + 4, if it still
+asks once its read in flight is counted as landed (a slot left and an
+uncached block after it), and its fetch block is taken on clock c + 5 from
+the link that landed on c + 4.
+
+**No queue that holds frames reads as empty.** Take one port and cut time
+into steps of four clocks, each ending with the port's read turn. In a step
+the port dequeues at most twice, and the turn grants one read if a queue
+asks. For each of the 16 queues define the deficit d = 32 − L. A queue with
+an uncached block and a free slot has d ≥ 8 and asks. A queue that does not
+ask has d ≤ 7: either its four slots are taken, so only its read block is
+partly consumed, or it has no uncached block. In the second case let d be
+its read index instead, which is what its deficit will be on the clock a
+fill puts a block in its chain, because a short fill goes to the cache
+while a slot is free. With this definition a dequeue raises one d by at
+most one, a short fill or a finished block only lowers d, and a grant
+lowers the largest d by eight whenever the largest is 8 or more. The
+deficits therefore play the cup game in which a filler pours at most
+p = 2 a step and the emptier takes 8 from the fullest cup.
+
+Let x1 ≥ x2 ≥ … ≥ x16 be the deficits after a turn, and Sk the sum of the k
+largest. Then after every turn, for k = 1 to 16,
+
+   Sk ≤ Bk = 8k + 2k(H16 − Hk), with Hk = 1 + 1/2 + … + 1/k.
+
+It holds at reset, where every d is 0. Suppose it holds after a turn, and
+let y be the deficits before the next grant, so that the sum of any k of
+them has grown by at most 2. If every y is below 8, every Sk is below 8k.
+Otherwise the grant lowers y1, the largest. If the new value of y1 is among
+the k largest afterwards, Sk ≤ (Bk + 2) − 8 ≤ Bk. If not, the k largest are
+y2 to y(k+1), whose sum is at most the sum of the k + 1 largest y less y1,
+and y1 is at least their average, so
+
+   Sk ≤ (B(k+1) + 2) × k / (k + 1) = 8k + 2k(H16 − H(k+1) + 1/(k + 1)) = Bk.
+
+So after every turn no deficit is above B1 = 8 + 2(H16 − 1) = 12.76, and
+between turns none is above 14. Every queue of a port therefore has L ≥ 18
+on every clock. A read in flight lands within four clocks, so at least ten
+descriptors are cached and the head descriptors never run dry: a dequeue on
+clock t is followed by the head RAM read of that clock, and the next
+dequeue of the queue comes on t + 2 at the earliest. The argument holds for
+any mix of queues and operations, stale removals and merges included,
+because each of them is a dequeue or a fill, and for every port at once,
+because ports do not share turns. The bound needs four slots. With two
+slots d ≤ 14 would allow L = 2 before a read lands, which the grant latency
+does not cover.
+
+Merge and reclaim reads use the turns that no visible queue takes. Each of
+them has at most one read in flight.
+
+Write-back buffer
+-----------------
+
+The write-back buffer has 64 entries. An entry holds in flops its block
+number, its source and whether it is live, and its block data lies in row e
+of its source's RAM, so that the nine fills of one clock never write one
+RAM. Free entries are handed out from a ring of entry numbers. Each clock the
+buffer sends one live entry towards the block RAM: the entry that a block
+read hits on that clock, or otherwise the lowest-numbered live entry. Only
+one write-back RAM is read a clock. The entry is encoded on the next clock
+and written on the clock after, and it returns to the ring when it is
+written, so a read that hits it until then is served from it. A block read
+compares its block number with every entry and takes a live or sent entry's
+data instead of the block RAM's.
+
+A freed block may be reused before its entry is written. The block number of
+each block that enters the free FIFO is therefore compared with the entries,
+and a matching entry is marked dead: it is retired without a write and never
+matches a read.
+
+Slot operations (detach writes and merges) wait while more than one entry is
+unsent, so they only use writes that fills leave free.
+
+**Depth.** Let U be the entries not yet sent. Take a clock t0 on which a
+slot operation may push, so U ≤ 1 before it, and the clocks t0 + 1 to
+t0 + n during which U stays above 1. In those clocks one entry is sent a
+clock, and only fills push. Enqueue fills need the seven descriptors that
+each of the 64 visible tail blocks may hold at t0 plus four enqueues a
+clock, and a lane completes at most one block a clock, so at most
+min(4n, 56 + n/2) of them. Redirect fills come from at most one dequeue a
+port every two clocks into the 8 internal lists, which hold at most seven
+descriptors each at t0, so at most min(4n, 8 + n/4). Their sum less n is
+largest at n = 16, where it is 64 + 12 − 16 = 60. So U never passes
+1 + 1 + 60 = 62, and with the two sent entries not yet written, at most 64
+entries are held. The free supply keeps one block for every fill (see
+`Blocks`_), so no fill ever finds the buffer or the free supply empty. If one
+did, the block and its descriptors would be lost, ``tail_overflow`` would
+rise a clock later, and the checker flags it.
 
 Flush, detach and demotion
 --------------------------
 
 The scheduler asserts ``flush_valid`` for one clock with ``flush_mask`` (the
-cycle queues to detach), ``flush_demote`` and ``flush_class``. Each port has
-one detach slot, a list holder of the same shape as a queue. A queue in the
+cycle queues to detach), ``flush_demote`` and ``flush_class``. A queue in the
 mask is detached in two steps. On one clock the queue manager picks it, once
-the slot is idle and the queue has no prefetch read in flight, and on the next
-clock it moves the queue's whole registered state into the slot. The queue
-starts that clock empty, so lanes placed in it on that clock already belong
-to the emptied queue, and it takes the slot's spare block as its next write
-address, so no block is allocated. ``flush_done`` is high for one clock after
-the last queue in the mask has moved.
+the port's slot is idle, and on the next clock it moves it, when the slot
+operation of that clock is its own. The move writes the queue's tail block
+as the last block of the list (with its fill), hands the read position,
+last block, counts and that fill to the slot, and starts the queue again
+empty with a fresh tail block. The queue's cache and head descriptors are
+dropped and its generation advances, so a block read or head RAM read still
+in flight for it is discarded when it lands. Lanes placed in the queue on
+the clock of the move already belong to the emptied queue. A queue that
+holds no frame is not moved. ``flush_done`` is high for one clock after the
+last queue in the mask has moved.
 
 ===============================  =======================================
 Event                            Clocks after ``flush_valid`` on clock t
 ===============================  =======================================
 First queue picked               t + 1 at the earliest
 First queue moved                t + 2 at the earliest
-``flush_done``, slot idle        t + 3
-``flush_done``, slot busy        t + 3 plus the time to empty the slot
-Each further queue in the mask   the time to empty the slot again
-Queue with a prefetch in flight  up to 4 clocks later
+``flush_done``, slot idle        t + 3 plus the wait for a slot operation
+``flush_done``, slot busy        the same plus the time to empty the slot
 ===============================  =======================================
 
-The slot is emptied by merging its descriptors, in order, into the tail of
-its target queue. This is the same path that an enqueue takes, so a demoted
-list fills the class queue's blocks completely and no part-filled block ever
-reaches the block RAM. The merge moves up to four descriptors a clock, and
-never more than the room left in the target's active block, so a block that
-it fills leaves the next one short. It pauses while its target queue has a
-waiting block, and while more than one block waited on the clock before,
-counting the waiting blocks of the queues and the blocks of the write-back
-buffer not yet sent to the RAM. It therefore uses only block RAM writes that
-enqueues leave free. Slots share one merge lane in round-robin order over
-ports. The slot that merges is chosen on the clock before, and it merges
-only if these conditions still hold on its own clock.
+One slot operation runs a clock, over all ports: a detach first, then a
+merge, in round-robin order over ports. It waits while more than one
+write-back entry is unsent, which lasts at most 62 clocks.
+
+The merge reader empties a slot. It reads the slot's chain block by block
+into a two-block staging buffer, frees each block as it is read, and merges
+the descriptors in order into the tail block of the target, up to four a
+clock and never past the end of the target's tail block, so a block it
+fills leaves the next merge short. It skips the descriptors of the first
+block before the slot's read index, and those of the last block from its
+fill on. A merge also waits on a clock on which a block read lands in the
+target's port, because both would write bank 4 of that head RAM. Its reads
+use turns that no visible queue takes.
 
 A slot's target depends on its list.
 
@@ -199,18 +372,24 @@ A slot's target depends on its list.
 List                  Account move           Target
 ====================  =====================  ==========================================
 Flush with demote     ask to move to shared  granted: best-effort queue ``flush_class``
-                                             denied: drop queue, then move to reclaim
-Flush without demote  move to reclaim        drop queue
-Stale queue           ask to move to shared  granted: best-effort queue of the port's
+                                             denied: drop list, then move to reclaim
+Flush without demote  move to reclaim        drop list
+Stale list            ask to move to shared  granted: best-effort queue of the port's
                                              ``demote_class``, in the bank shown by
-                                             ``cycle.bank``; denied: drop queue
+                                             ``cycle.bank``; denied: drop list
 ====================  =====================  ==========================================
 
-A demoted list raises ``demote_valid``. A list sent to the drop queue raises
+A demoted list raises ``demote_valid``. A list sent to the drop list raises
 ``list_drop_valid`` with ``DROP_BOUNDARY`` for a flush and ``DROP_STALE``
-for the stale queue. The stale queue is detached whenever its port's slot is
-idle, no flush of that port is waiting, and the stale queue holds frames.
-A flush has priority over the stale queue.
+for the stale list. The stale list is detached whenever its port's slot is
+idle, no flush of that port is waiting, and the stale list holds frames. A
+flush has priority over the stale list.
+
+Because merges go through the target's tail block, a visible queue's chain
+holds only full blocks, and a partly filled block exists only as the first
+and last block of a slot's list. The repeated demotion of one frame a cycle
+into an idle class (design review, queue manager storage, case 18) uses one
+block per eight demoted frames.
 
 Account moves
 -------------
@@ -229,17 +408,23 @@ Reclaim dropped heads  1               none
 Cells of heads removed with ``DEQ_DROP`` are summed per port, and the sum is
 sent as one reclaim move when the request port is free. Slot requests come
 first, in round-robin order over ports. A slot does not merge into a class
-queue before its grant, and it does not merge into the drop queue before its
+queue before its grant, and it does not merge into the drop list before its
 reclaim move has been sent.
 
 Reclaim
 -------
 
-The reclaim engine takes the head of each port's drop queue in round-robin
-order and offers it on ``reclaim`` with ``valid`` held until ``ready``. It
-passes at most one frame a clock, and each frame raises ``reclaim_valid``
-with its port and length on the clock it is accepted. The buffer manager
-frees the frame's cells and reports them to admission as reclaim frees.
+The reclaim engine takes the oldest descriptor of each port's drop list in
+round-robin order over ports and offers it on ``reclaim`` through a
+two-entry buffer, with ``valid`` held until ``ready``. It passes at most one
+frame a clock, and each frame raises ``reclaim_valid`` with its port and
+length on the clock it is accepted. The buffer manager frees the frame's
+cells and reports them to admission as reclaim frees.
+
+A drop list's descriptors are taken from a one-block staging buffer per
+port, refilled by a block read of the list's read block, or straight from
+the tail block while the read position is in it. A staged block returns to
+the free supply when it is read.
 
 Requests that meet
 ------------------
@@ -255,106 +440,55 @@ Enqueue into a masked queue after ``flush_valid``  Order is free, either list, u
 Enqueue on or after the clock of ``flush_done``    Goes into the emptied queue
 Dequeue up to the clock of ``flush_valid``         Applied before the detach
 Dequeue of a masked queue during a flush           Not allowed (asserted)
+Detach while the queue's block read is in flight   The read lands with an old generation and is
+                                                   dropped; the block stays in the slot's chain
+Block read of a block still in the write-back      Served from the write-back entry
+buffer
 Flush while the port's slot is busy                Waits for the slot, ``flush_done`` comes later
 Second ``flush_valid`` before ``flush_done``       Not allowed (asserted)
-Demotion denied by a full shared pool              List goes to the drop queue, cells move from
+Demotion denied by a full shared pool              List goes to the drop list, cells move from
                                                    the reserve to reclaim
-Head empties as its waiting block would be taken   The block is parked in the next block and
-                                                   not taken, ``nonempty`` stays high
 =================================================  ==============================================
 
 Blocks
 ------
 
-The block RAM holds ``BUF_CELLS / 8 + 128 + 84`` blocks (2,260, or 340 in
-the layout build). A block word holds eight descriptors and the link, with
-SECDED on each 64-bit part of it. Every queue and every slot owns one allocated
-block that has not been written yet (76 blocks). Takes draw their links from
-a free buffer of 84 entries in front of the block free list. It is filled four
-blocks a clock from a counter of never-used blocks after reset, and then one
-block a clock from a free FIFO with SECDED on each entry. Each prefetch read
-returns its block to the FIFO. So the queue manager needs no initialization.
+The block RAM holds ``BUF_CELLS / 8 + 288`` blocks (2,336, or 416 in the
+layout build). A block word holds eight descriptors and the link, with
+SECDED on each 64-bit part of it.
 
-Every block in the RAM is full, because only full tail blocks are written and
-detached lists are merged descriptor by descriptor. A frame holds at least
-one cell, so at most ``BUF_CELLS`` descriptors exist and at most
-``BUF_CELLS / 8`` blocks are in the RAM. With the 76 owned blocks that is at
-most 2,124 of 2,176 blocks (204 of 256 in the layout build), and block
-allocation never fails. ``blocks_used`` counts every block outside the free
-FIFO and the free buffer. The checker asserts that no block is taken without
-room in the write-back buffer and the free buffer, and that ``blocks_used``
-never passes this bound. The 84 extra blocks keep the free FIFO from running
-dry while the free buffer is refilled.
+Every queue, drop list and stale list owns its tail block (72 blocks). A
+frame holds at least one cell, so at most ``BUF_CELLS`` descriptors exist,
+and all blocks but a list's read block and tail block are full, except the
+first and last block of a slot's list. The blocks outside the free supply
+are therefore at most ``BUF_CELLS / 8`` full blocks, 72 tail blocks, 72 read
+blocks, 8 slot blocks and the 48 freed blocks that may wait to enter the
+free FIFO, 2,248 in all (328 in the layout build). ``blocks_used`` counts
+them, reads 72 when the queue manager is empty and its return queue has
+drained, and the checker asserts that it never passes the bound. With the 74
+blocks of the free buffer that makes at most 2,322 of 2,336 blocks (402 of
+416), so the free FIFO never overflows and never runs dry while a block is
+free.
 
-This settles the repeated-demotion case of the design review. If a detached
-list were appended whole, each boundary would close the class queue's
-part-filled tail block and add the list's own part-filled head and tail
-blocks. With one best-effort frame a cycle and one demoted frame at each
-boundary, two blocks holding one descriptor each would be used per cycle, and
-the 2,100 spare blocks would be gone after about 1,050 cycles while about
-6,000 shared cells were still free. The case is therefore correct for whole
-appends. Merging gives one block per eight descriptors whatever the pattern,
-so no admission check on blocks is needed.
+Free supply
+~~~~~~~~~~~
 
-Write-back buffer
------------------
+Fills and detaches take their fresh blocks from a free buffer of 74 block
+numbers in flops, up to ten a clock. The buffer is filled four a clock from a
+counter of never-used blocks after reset, then one a clock from the free
+FIFO, so the queue manager needs no initialization. Each take pushes one
+write-back entry, and each write returns an entry while the buffer gains a
+block, so once filled the free buffer and the held write-back entries
+together stay at 74 or more, and at least ten blocks are free for every
+clock.
 
-The write-back buffer holds 84 blocks with their addresses. It sends the
-oldest block towards the RAM on every clock where it holds one that has not
-been sent, encodes it on the next clock and writes it on the clock after
-that. The entry is freed when the RAM is written.
-
-**No tail overflows.** A visible queue receives at most four enqueues a
-clock, and merges pause while its block waits. It can therefore lose a
-descriptor only on a clock where its block waits, its active block holds five
-or more descriptors and the block is not taken. A block that fills passes at
-most four descriptors on to the other tail block, because a merge stops at
-the end of the block and at most four enqueues follow it. A queue becomes
-urgent only through an enqueue placed while its block waits, so the four
-enqueue lanes make at most four queues urgent on one clock, and the take
-arbiter takes all of them on the next clock. A drop or stale queue receives
-at most one descriptor a clock while its block waits (one redirected head,
-merges pause), and it starts waiting with at most one descriptor in its
-active block. The round robin over the eight takes it within eight clocks,
-before a ninth descriptor can reach it. Both rules hold while the buffers
-have room for five takes, which the next argument shows.
-
-**Worst backlog.** Let W be the blocks in the write-back buffer, V the
-waiting blocks of the 72 queue lists and A the descriptors in their active
-blocks, and let P = 8 (W + V) + A. Every descriptor placed in a tail block
-adds one to P. A block that fills or is taken leaves P unchanged, and a RAM
-write or a waiting block that is parked or moves into its head removes
-eight. A detach only removes from P.
-
-Take the last clock t0 on which the buffer held no block that had not been
-sent. No block was taken on the clock before, so every waiting block on t0
-filled on that clock, and V is at most 9 (four enqueue lanes, four
-redirected heads and one merge). W is at most 2, the blocks on their way to
-the RAM, and A is at most 72 × 7 = 504. So P(t0) is at most 592. On every
-later clock the buffer sends a block, so RAM writes fall behind the clocks
-by at most two, and at most eight descriptors a clock are placed outside
-merges (four enqueues and four redirected heads). Without merges P stays at
-most 592 + 16 = 608. A merge runs only after a clock with at most one
-waiting or unsent block, when P is at most 8 × 4 + 504 = 536, and it adds at
-most 12 on its own clock. P therefore never passes 608, and W never passes
-76.
-
-The bound is not reached, because W grows only through takes and the take
-arbiter takes at most two blocks a clock that are not urgent. A block
-becomes urgent only after five more descriptors reach its queue, so the four
-enqueue lanes make less than one urgent block a clock. The test
-``qm_wb_worst`` drives the sequence behind the bound as far as the lanes
-allow. It brings every visible queue to a full head, a loaded next block and
-seven descriptors in its active block, and every drop queue to the same
-shape with reclaim held. Then on every clock each enqueue lane closes an
-active block or makes a waiting block urgent, and every port drops a head
-into its drop queue. The write-back buffer peaks at 40 blocks (``make test
-TESTS=qm_wb_worst``), and the checker asserts on every clock that it never
-holds more than 76. The free buffer has as many entries as the write-back
-buffer. A take moves one block from it to the write-back buffer, and every
-RAM write is matched by a refill on the same clock, so once it has filled
-after reset the free buffer holds at least as many blocks as the write-back
-buffer has room for.
+Freed blocks enter a return queue of 48 block numbers in flops, which
+writes one a clock into the free FIFO. A port frees a block only when one of
+its dequeues finishes a read block, so at most once every two clocks, and
+its 16 queues start with at most 16 nearly finished read blocks, so the
+ports free at most min(2n + 4, 64 + n/4) blocks in n clocks. A merge or reclaim read, which frees its block, is
+issued only while the return queue holds eight or fewer, so the queue never
+holds more than 8 + 1 + 38 = 47.
 
 Errors
 ------
@@ -366,41 +500,25 @@ after its cause until reset. Nothing but reset clears the damage.
 ===================  ==========================  =============================================
 Output               Cause                       State unreliable until reset
 ===================  ==========================  =============================================
-``ecc_single``       A prefetched block word or  None, the data is corrected. Raised on the
-                     a free FIFO entry has a     clock the block is loaded, or the clock the
-                     one-bit error               entry moves into the free buffer.
-``ecc_double``       The same with an            For a block, the queue that read it drops
-                     uncorrectable error         that block and every block behind it in the
-                                                 RAM. Its ``queue_frames``, ``queue_cells``
-                                                 and ``queue_bytes`` still count the lost
-                                                 frames, ``nonempty`` can be low while they
-                                                 are not zero, and the lost blocks never
-                                                 return, so ``blocks_used`` stays high. The
-                                                 frames' cells are never reclaimed. For a free
-                                                 entry, a wrong block number is handed out
-                                                 and any list can be corrupted. Sets
-                                                 ``fatal``.
-free block overrun   A block returned by a       The block never returns to the free supply,
-(no output)          prefetch read finds the     so ``blocks_used`` is one too high. Sets
-                     free FIFO full, which the   ``fatal``. It can only follow corrupted
-                     bound on ``blocks_used``    block numbers.
-                     rules out
-``tail_overflow``    A descriptor placed in a    The frame is neither sent nor reclaimed, so
-                     list found both tail        its cells stay allocated in the buffer and in
-                     blocks full, which the      admission's accounts. The queue's counts and
-                     write-back argument rules   ``nonempty`` leave it out and stay correct.
-                     out. Raised on the clock    Does not set ``fatal``.
-                     after the loss, once for
-                     any number of lost
-                     descriptors on one clock
-``fatal``            ``ecc_double`` or a free    Every queue, ``blocks_used`` and the
-                     block overrun               buffer's free cells.
+``ecc_single``       A block word read from the  None, the data is corrected. Raised on the
+                     block RAM or a free FIFO    clock the block lands, or the clock the
+                     entry has a one-bit error   entry moves into the free buffer.
+``ecc_double``       The same with an            For a block, the list that read it stops its
+                     uncorrectable error         chain at that block: its descriptors and all
+                                                 after it in the RAM are lost, and its counts
+                                                 still count them. For a free entry, a wrong
+                                                 block number is handed out and any list can
+                                                 be corrupted. Sets ``fatal``.
+``block_overrun``    A freed block finds the     The block never returns, so ``blocks_used``
+                     free FIFO full, which the   is one too high. Sets ``fatal``. It can only
+                     block bound rules out       follow corrupted block numbers.
+``tail_overflow``    A fill found no write-back  The filled block's descriptors are lost and
+                     entry or free block, which  the list's chain is broken. Does not set
+                     the depth argument rules    ``fatal``.
+                     out. Raised a clock later
+``fatal``            ``ecc_double`` or an        Every list, ``blocks_used`` and the
+                     overrun                     buffer's free cells.
 ===================  ==========================  =============================================
-
-``blocks_used`` is the number of blocks outside the free FIFO and the free
-buffer: the 76 blocks owned by lists, blocks in the RAM and blocks in the
-write-back buffer. It is registered, so it follows a change by one clock, and
-reads 76 from the first clock after reset when the queue manager is empty.
 
 When ``cfg.inject_valid`` is high with ``inject_mem`` equal to ``MEM_BLOCK``,
 one bit (two with ``inject_double``) of the next block write is flipped.
@@ -408,22 +526,18 @@ one bit (two with ``inject_double``) of the next block write is flipped.
 Reset
 -----
 
-Reset empties every queue and slot, clears every count and event, and
-returns block ownership to its reset state. No lane is lost in the first
-clock after reset, because the queue manager accepts enqueues from then on.
+Reset empties every list and slot, clears every count and event, and returns
+block ownership to its reset state: list i owns block i as its tail block.
+RAM contents are never read before they are written. The queue manager
+accepts enqueues from the first clock after reset.
 
 Limits
 ------
 
-* At most five waiting blocks are taken a clock, and the block RAM writes
-  one a clock.
+* A port dequeues at most once every two clocks, which the scheduler's
+  decision rate guarantees.
+* The block RAM takes one read and one write a clock. Visible queues use a
+  read every eight dequeues, so merges and reclaim keep at least three
+  turns in four under full dequeue load.
 * A list merges at up to four descriptors a clock, so a long list held in a
   slot delays the next flush of its port.
-* One queue can be dequeued at most every second clock.
-* ``nonempty`` relies on each prefetch read of a visible queue being granted
-  within 10 clocks of its request. Round-robin order grants a request within
-  as many clocks as there are requests waiting in its tier and the tiers
-  above it, so the rule is met while at most ten visible queues wait for a
-  read at once. A scheduler that drains more queues than that at the same
-  time, each as fast as allowed, can make a head run empty for a few clocks,
-  and the checker flags every such clock.
