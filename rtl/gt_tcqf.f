@@ -48,7 +48,9 @@ rtl/regs/gt_register_block.sv
 // Queue manager
 rtl/queue/gt_qm_pkg.sv
 rtl/queue/gt_qm_rr_arbiter.sv
-rtl/queue/gt_qm_write_arbiter.sv
+rtl/queue/gt_qm_queue.sv
+rtl/queue/gt_qm_reclaim.sv
+rtl/queue/gt_qm_head_ram.sv
 rtl/queue/gt_qm_read_arbiter.sv
 rtl/queue/gt_qm_list.sv
 rtl/queue/gt_qm_block_store.sv

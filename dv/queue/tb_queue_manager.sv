@@ -4,9 +4,12 @@ module tb_queue_manager;
   import gt_pkg::*;
   import gt_qm_pkg::*;
 
-  localparam int OWNED_BLOCKS = 76;
-  localparam int MAX_BLOCKS_USED = BUF_CELLS / 8 + OWNED_BLOCKS;
-  localparam int BLOCK_SLACK = 8;
+  // Block counts of the specification: tail blocks owned when empty, and the blocks beyond one per
+  // eight descriptors (a partly read block per list, two per slot, the return queue)
+  localparam int OWNED_BLOCKS = 72;
+  localparam int BLOCK_SLACK = 72 + 8 + 48;
+  localparam int MAX_BLOCKS_USED = BUF_CELLS / 8 + OWNED_BLOCKS + BLOCK_SLACK;
+  localparam int UNSENT_BOUND = 62;
   localparam int HIDDEN_LIMIT = 64;
   localparam int MAX_CLOCKS = 400_000;
   localparam int STALL_CLOCKS = 20_000;
@@ -213,6 +216,7 @@ module tb_queue_manager;
   int                     flush_worst;
   bit     [          7:0] flush_mask_busy   [ NUM_PORTS];
   int                     last_deq_clock    [NUM_QUEUES];
+  int                     last_port_deq     [ NUM_PORTS];
   bit                     answer_pending;
   bit                     answer_grant;
   int                     grant_pct;
@@ -600,12 +604,18 @@ module tb_queue_manager;
     end
   end
 
+  // A port dequeues at most once every two clocks
+  function automatic bit port_ready(int port);
+    return last_port_deq[port] < clock - 1;
+  endfunction
+
   // Pick a queue of the port to dequeue, or -1
   function automatic int pick_dequeue(int port);
     int start;
     int index;
     int q;
     start = $urandom_range(QUEUES_PER_PORT - 1);
+    if (!port_ready(port)) return -1;
     for (int step = 0; step < QUEUES_PER_PORT; step++) begin
       index = (start + step) % QUEUES_PER_PORT;
       q = qnum(port, index);
@@ -697,6 +707,7 @@ module tb_queue_manager;
       else if (index < MAX_N && roll < drop_pct + demote_pct) op = DEQ_DEMOTE;
       cur_deq[port] = '{1'b1, index, op, id_of_cell[int'(dut_head[port][index].head_cell)]};
       last_deq_clock[qnum(port, index)] = clock;
+      last_port_deq[port] = clock;
     end
   endfunction
 
@@ -1164,6 +1175,7 @@ module tb_queue_manager;
     int index;
     int q;
     start = $urandom_range(MAX_N - 1);
+    if (!port_ready(port)) return 1'b0;
     for (int step = 0; step < MAX_N; step++) begin
       index = (start + step) % MAX_N;
       q = qnum(port, index);
@@ -1172,6 +1184,7 @@ module tb_queue_manager;
       if (!id_of_cell.exists(int'(dut_head[port][index].head_cell))) continue;
       cur_deq[port] = '{1'b1, index, DEQ_DEMOTE, id_of_cell[int'(dut_head[port][index].head_cell)]};
       last_deq_clock[q] = clock;
+      last_port_deq[port] = clock;
       return 1'b1;
     end
     return 1'b0;
@@ -1358,7 +1371,7 @@ module tb_queue_manager;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (u_dut.detach[port*LISTS_PER_PORT+STALE_INDEX] &&
-            u_dut.waiting[port*LISTS_PER_PORT+STALE_INDEX])
+            u_dut.fill_valid[port*LISTS_PER_PORT+STALE_INDEX])
           stale_detach_waiting <= stale_detach_waiting + 1;
       end
     end
@@ -1482,126 +1495,117 @@ module tb_queue_manager;
   function automatic void drop_heads_round(int step);
     int index;
     for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!port_ready(port)) continue;
       for (int k = 0; k < MAX_N; k++) begin
         index = (step + k) % MAX_N;
         if (dut_nonempty[port][index] && last_deq_clock[qnum(port, index)] < clock - 1 &&
             id_of_cell.exists(int'(dut_head[port][index].head_cell))) begin
           cur_deq[port] = '{1'b1, index, DEQ_DROP, id_of_cell[int'(dut_head[port][index].head_cell)]};
           last_deq_clock[qnum(port, index)] = clock;
+          last_port_deq[port] = clock;
           break;
         end
       end
     end
   endfunction
 
-  // The write-back backlog of the specification: every list holds a full head, a loaded next
-  // block and seven descriptors in its active block, so each closed block must be taken. Then every
-  // enqueue lane closes a block or makes a waiting block urgent, and every port drops a head into
-  // its drop queue, on every clock, while reclaim is held
+  // The write-back backlog of the specification: every visible tail block and every drop list's
+  // tail block holds seven descriptors, then every enqueue lane completes a block on every clock
+  // and every port drops a head into its drop list every second clock, while reclaim is held
   task automatic test_wb_worst();
-    int sent_last[NUM_QUEUES];
-    int sent_now[NUM_QUEUES];
-    int active[NUM_QUEUES];
-    int lane;
-    int best;
-    int cost;
+    int placed[NUM_QUEUES];
+    int dropped[NUM_PORTS];
+    int order[$];
     int peak;
     int count;
-    list_state_t list;
+    int next;
     allow_deq = 1'b0;
     ready_pct = 0;
     peak = 0;
+    foreach (placed[q]) placed[q] = 0;
+    foreach (dropped[p]) dropped[p] = 0;
 
-    // Give every drop queue a full head, a next block and seven more descriptors
-    $display("progress: filling the drop queues");
-    for (int round = 0; round < 4; round++) begin
-      for (int q = 0; q < NUM_QUEUES; q += NUM_PIPES) begin
-        run_clock();
-        for (lane = 0; lane < NUM_PIPES; lane++) begin
-          if ((q + lane) % QUEUES_PER_PORT < MAX_N) enqueue_queue(lane, q + lane);
-        end
-        finish_clock();
-      end
-    end
-    for (int step = 0; step < 32; step++) begin
-      run_clock();
-      if (step < 25) drop_heads_round(step);
-      finish_clock();
-    end
-
-    // Bring every visible queue to 23 descriptors
+    // Bring every visible queue to 15 descriptors, seven of them in its tail block
     $display("progress: filling the visible queues");
-    for (int round = 0; round < 23; round++) begin
+    for (int round = 0; round < 15; round++) begin
       for (int q = 0; q < NUM_QUEUES; q += NUM_PIPES) begin
         run_clock();
-        for (lane = 0; lane < NUM_PIPES; lane++) begin
-          if (direct[q+lane].size() < 23) enqueue_queue(lane, q + lane);
+        for (int lane = 0; lane < NUM_PIPES; lane++) begin
+          enqueue_queue(lane, q + lane);
+          placed[q+lane]++;
         end
         finish_clock();
       end
     end
-    repeat (8) begin
+
+    // Drop seven heads of each port into its drop list, one every second clock
+    $display("progress: filling the drop lists");
+    for (int step = 0; step < 40; step++) begin
+      run_clock();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (dropped[port] < 7 && port_ready(port)) begin
+          drop_one(port, step);
+          dropped[port]++;
+        end
+      end
+      finish_clock();
+    end
+    repeat (70) begin
       run_clock();
       finish_clock();
     end
 
-    // Close blocks and make waiting blocks urgent with every lane, aimed by the lists' registered
-    // state and the lanes still on their way
-    $display("progress: closing blocks, write-back buffer %0d", u_dut.u_store.wb_count_q);
-    foreach (sent_last[q]) sent_last[q] = 0;
-    for (int step = 0; step < 600; step++) begin
+    // Complete four blocks a clock with the lanes, and a drop list's block every second clock
+    $display("progress: completing blocks, %0d unsent", u_dut.u_store.unsent_q);
+    for (int q = 0; q < NUM_QUEUES; q++) order.push_back(q);
+    order.shuffle();
+    next = 0;
+    for (int step = 0; step < 40; step++) begin
       run_clock();
-      foreach (sent_now[q]) sent_now[q] = 0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        list = u_dut.state[list_of_queue(q)];
-        active[q] = int'(list.active_cnt) + sent_last[q];
+      for (int lane = 0; lane < NUM_PIPES && next < order.size(); lane++) begin
+        enqueue_queue(lane, order[next]);
+        placed[order[next]]++;
+        next++;
       end
-      lane = 0;
-      while (lane < NUM_PIPES) begin
-        // Make the waiting block that needs the fewest lanes urgent, if the lanes left suffice
-        best = -1;
-        for (int q = 0; q < NUM_QUEUES; q++) begin
-          list = u_dut.state[list_of_queue(q)];
-          cost = FAST_URGENT_FILL - active[q];
-          if (list.waiting && cost > 0 && cost <= NUM_PIPES - lane &&
-              (best < 0 || cost < FAST_URGENT_FILL - active[best]))
-            best = q;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_ready(port)) begin
+          drop_one(port, step);
+          dropped[port]++;
         end
-        if (best >= 0) cost = FAST_URGENT_FILL - active[best];
-
-        // Otherwise close the fullest active block of a queue without a waiting block
-        if (best < 0) begin
-          for (int q = 0; q < NUM_QUEUES; q++) begin
-            list = u_dut.state[list_of_queue(q)];
-            if (!list.waiting && active[q] < BLOCK_DESCS && (best < 0 || active[q] > active[best]))
-              best = q;
-          end
-          cost = (best >= 0) ? BLOCK_DESCS - active[best] : 0;
-          if (cost > NUM_PIPES - lane) cost = NUM_PIPES - lane;
-        end
-        if (best < 0) break;
-        for (int k = 0; k < cost; k++) begin
-          enqueue_queue(lane, best);
-          lane++;
-        end
-        sent_now[best] += cost;
-        active[best] += cost;
       end
-      drop_heads_round(step);
       finish_clock();
-      sent_last = sent_now;
-      count = int'(u_dut.u_store.wb_count_q);
+      count = int'(u_dut.u_store.unsent_q);
       if (count > peak) peak = count;
-      if (step % 100 == 0)
-        $display("progress: clock %0d, write-back buffer %0d, peak %0d, held %0d", clock, count,
-                 peak, outstanding);
     end
-    $display("progress: write-back peak %0d blocks of %0d", peak, WB_DEPTH);
-    check(peak <= WB_DEPTH, $sformatf("write-back buffer peak %0d over its %0d entries", peak,
-                                      WB_DEPTH));
+    repeat (80) begin
+      run_clock();
+      finish_clock();
+      count = int'(u_dut.u_store.unsent_q);
+      if (count > peak) peak = count;
+    end
+    $display("progress: write-back peak %0d unsent blocks, bound %0d, %0d entries", peak,
+             UNSENT_BOUND, WB_DEPTH);
+    check(peak <= UNSENT_BOUND, $sformatf("write-back buffer peak %0d over its bound %0d", peak,
+                                          UNSENT_BOUND));
+    check(peak >= 48, $sformatf("write-back buffer peak %0d: the sequence did not build up", peak));
     ready_pct = 100;
     drain();
   endtask
+
+  // Drop the head of a cycle queue of the port
+  function automatic void drop_one(int port, int step);
+    int index;
+    for (int k = 0; k < MAX_N; k++) begin
+      index = (step + k) % MAX_N;
+      if (dut_nonempty[port][index] && last_deq_clock[qnum(port, index)] < clock - 1 &&
+          id_of_cell.exists(int'(dut_head[port][index].head_cell))) begin
+        cur_deq[port] = '{1'b1, index, DEQ_DROP, id_of_cell[int'(dut_head[port][index].head_cell)]};
+        last_deq_clock[qnum(port, index)] = clock;
+        last_port_deq[port] = clock;
+        return;
+      end
+    end
+  endfunction
 
   function automatic void model_reset();
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -1612,6 +1616,7 @@ module tb_queue_manager;
       last_deq_clock[q] = -10;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
+      last_port_deq[port] = -10;
       drop_heads[port].delete();
       drop_lists[port].delete();
       stale[port].delete();

@@ -24,62 +24,86 @@ module gt_queue_manager_checker
     input desc_t                               reclaim_desc,
     input logic    [   PORT_W-1:0]             reclaim_port,
 
-    input logic        [      NUM_PIPES-1:0]                 enq_valid_q,
-    input logic        [      NUM_PORTS-1:0]                 deq_valid_q,
-    input logic        [      NUM_PORTS-1:0]                 deq_fire,
-    input deq_op_e     [      NUM_PORTS-1:0]                 deq_op_q,
-    input logic        [      NUM_PORTS-1:0]                 reclaim_grant,
-    input list_state_t [      NUM_LISTS-1:0]                 state,
-    input logic        [      NUM_LISTS-1:0]                 wr_give,
-    input logic        [NUM_QUEUE_LISTS-1:0]                 urgent,
-    input logic        [      NUM_LISTS-1:0][LANE_CNT_W-1:0] lost,
-    input logic        [      NUM_TAKES-1:0]                 take_valid,
-    input logic        [         TAKE_W-1:0]                 take_room,
-    input logic        [      NUM_LISTS-1:0]                 detach,
-    input logic        [      NUM_LISTS-1:0][     POP_W-1:0] pop_count,
-    input logic        [      NUM_PORTS-1:0]                 merge_grant,
-    input logic        [          BLOCK_W:0]                 blocks_used,
-    input logic                                              free_overrun,
+    input logic [NUM_PIPES-1:0] enq_valid_q,
+    input logic [NUM_PORTS-1:0] deq_valid_q,
+    input logic [NUM_PORTS-1:0] deq_fire,
+    input deq_op_e [NUM_PORTS-1:0] deq_op_q,
+    input qid_t [NUM_PIPES-1:0] enq_qid_q,
+    input logic [NUM_PORTS-1:0][QIDX_W-1:0] deq_queue_q,
+    input logic [NUM_PORTS-1:0][QUEUES_PER_PORT-1:0] nonempty,
+    input logic fatal,
 
-    // Heads, merges and reads of the lists
-    input logic [  NUM_PORTS-1:0][QUEUES_PER_PORT-1:0] nonempty,
-    input qid_t [  NUM_PIPES-1:0]                      enq_qid_q,
-    input logic [  NUM_PORTS-1:0][         QIDX_W-1:0] deq_queue_q,
-    input logic [MERGE_LANES-1:0]                      merge_valid,
-    input logic [     LIST_W-1:0]                      merge_target,
-    input logic [  NUM_LISTS-1:0]                      rd_busy,
+    // Lists: lanes in, descriptors out, counts and detaches
+    input logic  [NUM_QUEUE_LISTS-1:0][NUM_LANES-1:0] lane_valid,
+    input desc_t [NUM_QUEUE_LISTS-1:0][NUM_LANES-1:0] lane_desc,
+    input logic  [NUM_QUEUE_LISTS-1:0][  COUNT_W-1:0] list_frames,
+    input logic  [NUM_QUEUE_LISTS-1:0]                detach,
+    input logic  [     NUM_QUEUES-1:0]                pop,
+    input desc_t [     NUM_QUEUES-1:0]                head,
+    input logic  [      NUM_PORTS-1:0]                drop_pop,
+    input desc_t [      NUM_PORTS-1:0]                drop_pop_desc,
+    input logic  [      NUM_PORTS-1:0][  COUNT_W-1:0] slot_frames,
+    input logic  [      NUM_PORTS-1:0]                merge_grant,
+    input logic  [         LIST_W-1:0]                merge_target,
+    input logic  [    MERGE_LANES-1:0]                merge_valid,
+    input desc_t [    MERGE_LANES-1:0]                merge_desc,
 
-    // Write-back buffer and free buffer
-    input logic [WB_COUNT_W-1:0] wb_count,
-    input logic [WB_COUNT_W-1:0] free_count,
-    input logic [  WB_PTR_W-1:0] wb_push_ptr,
-    input logic [  WB_PTR_W-1:0] wb_pop_ptr,
-    input logic [  WB_PTR_W-1:0] free_head,
-    input logic [  WB_PTR_W-1:0] free_tail,
-    input logic                  fatal,
-
-    // Lanes into every list
-    input logic  [NUM_LISTS-1:0][NUM_LANES-1:0] lane_valid,
-    input desc_t [NUM_LISTS-1:0][NUM_LANES-1:0] lane_desc,
-    input desc_t [NUM_LISTS-1:0][  MAX_POP-1:0] head_desc
+    // Blocks
+    input logic [         BLOCK_W:0] blocks_used,
+    input logic                      tail_overflow,
+    input logic                      free_overrun,
+    input logic [    WB_COUNT_W-1:0] unsent,
+    input logic [    WB_COUNT_W-1:0] wb_free,
+    input logic [RETURN_COUNT_W-1:0] return_count
 );
 
-  localparam int MAX_BLOCKS_USED = OWNED_BLOCKS + BUF_CELLS / BLOCK_DESCS;
-  localparam int WB_BOUND = OWNED_BLOCKS;
+  localparam int MAX_BLOCKS_USED = BUF_CELLS / BLOCK_DESCS + 2 * NUM_QUEUE_LISTS +
+      2 * NUM_PORTS + RETURN_DEPTH;
+  localparam int UNSENT_BOUND = WB_DEPTH - 2;
+  localparam int RETURN_BOUND = RETURN_DEPTH - 1;
   localparam int SUM_W = COUNT_W + 8;
+  localparam int MAX_POP = MERGE_LANES;
+  localparam int POP_W = $clog2(MAX_POP + 1);
 
   logic [SUM_W-1:0] frames_total;
   logic [SUM_W-1:0] frames_in;
   logic [SUM_W-1:0] frames_out;
 
+  // Descriptors out of each list this clock, in order
+  logic  [NUM_LISTS-1:0][  POP_W-1:0] pop_count;
+  desc_t [NUM_LISTS-1:0][MAX_POP-1:0] pop_desc;
+  logic  [NUM_LISTS-1:0][COUNT_W-1:0] frames;
+  logic  [NUM_LISTS-1:0]              moved;
+
+  always_comb begin
+    pop_count = '0;
+    pop_desc = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < QUEUES_PER_PORT; i++) begin
+        pop_count[p*LISTS_PER_PORT+i] = POP_W'(pop[p*QUEUES_PER_PORT+i]);
+        pop_desc[p*LISTS_PER_PORT+i][0] = head[p*QUEUES_PER_PORT+i];
+      end
+      pop_count[p*LISTS_PER_PORT+DROP_INDEX] = POP_W'(drop_pop[p]);
+      pop_desc[p*LISTS_PER_PORT+DROP_INDEX][0] = drop_pop_desc[p];
+      for (int j = 0; j < MERGE_LANES; j++) begin
+        pop_desc[NUM_QUEUE_LISTS+p][j] = merge_desc[j];
+        if (merge_grant[p] && merge_valid[j]) begin
+          pop_count[NUM_QUEUE_LISTS+p] = pop_count[NUM_QUEUE_LISTS+p] + 1'b1;
+        end
+      end
+    end
+    frames = {slot_frames, list_frames};
+    moved = {{NUM_PORTS{1'b0}}, detach};
+  end
+
   // Count descriptors held and moved this clock
   always_comb begin
     frames_total = '0;
     for (int l = 0; l < NUM_LISTS; l++) begin
-      frames_total = frames_total + SUM_W'(state[l].frames);
+      frames_total = frames_total + SUM_W'(frames[l]);
     end
     frames_in  = SUM_W'($countones(enq_valid_q));
-    frames_out = SUM_W'($countones(reclaim_grant));
+    frames_out = SUM_W'($countones(drop_pop));
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (deq_fire[p] && (deq_op_q[p] == DEQ_SEND)) begin
         frames_out = frames_out + 1'b1;
@@ -89,8 +113,8 @@ module gt_queue_manager_checker
 
   // Descriptors are neither lost nor duplicated
   a_no_tail_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) lost == '0)
-  else $error("descriptor lost in a full tail");
+  assert property (@(posedge clk) disable iff (!rst_n) !tail_overflow)
+  else $error("a filled block found no write-back entry or free block");
 
   a_frames_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) frames_total == $past(
@@ -98,59 +122,34 @@ module gt_queue_manager_checker
   ))
   else $error("descriptor count broken");
 
-  // Blocks
-  a_take_gives :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      wr_give
-  ) == $countones(
-      take_valid
-  ))
-  else $error("a taken list had no waiting block");
-
-  a_take_room :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(take_valid) <= int'(take_room))
-  else $error("more blocks taken than the write-back buffer or free blocks hold");
-
-  a_take_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) ((take_valid + 1'b1) & take_valid) == '0)
-  else $error("takes not packed from take 0");
-
+  // Blocks and buffers stay within their derived bounds
   a_block_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(blocks_used) <= MAX_BLOCKS_USED)
-  else $error("more blocks in use than descriptors can fill");
+  else $error("%0d blocks in use, over the bound of %0d", blocks_used, MAX_BLOCKS_USED);
 
   a_free_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) !free_overrun)
-  else $error("free block FIFO overrun");
+  else $error("free block return overrun");
 
-  // List shape
-  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
-    a_head_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (state[l].head_rd <= state[l].head_cnt) && (state[l].head_cnt <= FILL_W'(BLOCK_DESCS)))
-    else $error("head block pointers out of order in list %0d", l);
+  a_unsent_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(unsent) <= UNSENT_BOUND)
+  else $error("write-back buffer holds %0d unsent blocks, over %0d", unsent, UNSENT_BOUND);
 
-    if (l < NUM_QUEUE_LISTS) begin : g_urgent
-      a_urgent_taken :
-      assert property (@(posedge clk) disable iff (!rst_n) (urgent[l] && !detach[l]) |-> wr_give[l])
-      else $error("urgent waiting block of list %0d left in place", l);
+  a_return_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(return_count) <= RETURN_BOUND)
+  else $error("return queue holds %0d blocks, over %0d", return_count, RETURN_BOUND);
+
+  logic [WB_COUNT_W-1:0] wb_peak_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_peak_q <= '0;
+    end else if (WB_COUNT_W'(WB_DEPTH) - wb_free > wb_peak_q) begin
+      wb_peak_q <= WB_COUNT_W'(WB_DEPTH) - wb_free;
     end
-
-    a_full_active_waits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (state[l].active_cnt == FILL_W'(BLOCK_DESCS)) |-> state[l].waiting)
-    else $error("full active block not waiting in list %0d", l);
-
-    a_no_pop_at_detach :
-    assert property (@(posedge clk) disable iff (!rst_n) detach[l] |-> (pop_count[l] == '0))
-    else $error("list %0d popped while it is detached", l);
-
-    a_empty_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (state[l].frames == '0) |-> ((state[l].head_cnt == state[l].head_rd) && !state[l].waiting &&
-                                   (state[l].chain_len == '0) && (state[l].active_cnt == '0)))
-    else $error("list %0d holds descriptors with a zero count", l);
   end
+
+  final $display("queue manager: write-back buffer peak %0d of %0d blocks", wb_peak_q, WB_DEPTH);
 
   // Scheduler side of each port
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -174,13 +173,9 @@ module gt_queue_manager_checker
     assert property (@(posedge clk) disable iff (!rst_n) deq_valid_q[p] |-> deq_fire[p])
     else $error("port %0d dequeued an empty queue", p);
 
-    a_deq_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) (deq_valid[p] && $past(
-        deq_valid[p]
-    )) |-> (deq_queue[p] != $past(
-        deq_queue[p]
-    )))
-    else $error("port %0d dequeued one queue on consecutive clocks", p);
+    a_deq_rate :
+    assert property (@(posedge clk) disable iff (!rst_n) deq_valid[p] |=> !deq_valid[p])
+    else $error("port %0d dequeued on consecutive clocks", p);
 
     a_drop_on_cycle_queue :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -202,6 +197,10 @@ module gt_queue_manager_checker
     assert property (@(posedge clk) disable iff (!rst_n) flush_done[p] |-> flushing_q)
     else $error("port %0d flush_done without a flush", p);
 
+    a_no_pop_at_move :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(|(detach[p*LISTS_PER_PORT+:QUEUES_PER_PORT] & pop[p*QUEUES_PER_PORT+:QUEUES_PER_PORT])))
+    else $error("port %0d dequeued a queue on the clock it moved", p);
   end
 
   // Reference frame count of every visible queue, from its requests alone
@@ -238,6 +237,7 @@ module gt_queue_manager_checker
         end
       end
 
+      // No queue that holds frames reads as empty
       a_never_hidden :
       assert property (@(posedge clk) disable iff (!rst_n || fatal)
           nonempty[p][i] == (ref_frames_q != '0))
@@ -245,42 +245,10 @@ module gt_queue_manager_checker
         $error("queue %0d holds %0d frames but nonempty is %0b", Q, ref_frames_q, nonempty[p][i]);
 
       a_frames_match :
-      assert property (@(posedge clk) disable iff (!rst_n) state[L].frames == ref_frames_q)
-      else $error("queue %0d counts %0d frames, %0d placed", Q, state[L].frames, ref_frames_q);
+      assert property (@(posedge clk) disable iff (!rst_n) list_frames[L] == ref_frames_q)
+      else $error("queue %0d counts %0d frames, %0d placed", Q, list_frames[L], ref_frames_q);
     end
   end
-
-  // A waiting block always has a next block or a block in the RAM in front of it
-  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_park
-    a_waiting_backed :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        state[l].waiting |-> (state[l].next_valid || (state[l].chain_len != '0) || rd_busy[l]))
-    else $error("list %0d holds a waiting block with nothing between it and the head", l);
-  end
-
-  // Write-back buffer and free buffer stay within their derived bounds
-  logic [WB_COUNT_W-1:0] wb_peak_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wb_peak_q <= '0;
-    end else if (wb_count > wb_peak_q) begin
-      wb_peak_q <= wb_count;
-    end
-  end
-
-  final $display("queue manager: write-back buffer peak %0d of %0d blocks", wb_peak_q, WB_DEPTH);
-
-  a_wb_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(wb_count) <= WB_BOUND)
-  else $error("write-back buffer holds %0d blocks, over %0d", wb_count, WB_BOUND);
-
-  a_ring_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (int'(wb_push_ptr) < WB_DEPTH) && (int'(wb_pop_ptr) < WB_DEPTH) &&
-      (int'(free_head) < WB_DEPTH) && (int'(free_tail) < WB_DEPTH) &&
-      (int'(free_count) <= WB_DEPTH))
-  else $error("write-back or free buffer index out of range");
 
   // Follow one descriptor at a time through enqueue, dequeue, detach, merge and reclaim: it must
   // leave every list at its place in order, and appear on no lane and no pop anywhere else
@@ -325,29 +293,31 @@ module gt_queue_manager_checker
         if (tracked_in && (POP_W'(i) < pop_count[l])) begin
           if ((LIST_IDX_W'(l) == tracked_list_q) && (COUNT_W'(i) == tracked_pos_q)) begin
             popped = 1'b1;
-            if (head_desc[l][i] != tracked_q) pop_wrong = 1'b1;
-          end else if (head_desc[l][i] == tracked_q) begin
+            if (pop_desc[l][i] != tracked_q) pop_wrong = 1'b1;
+          end else if (pop_desc[l][i] == tracked_q) begin
             pop_wrong = 1'b1;
           end
         end
       end
 
       // Find the lanes that carry the tracked descriptor, and the first admitted one to pick
-      ahead = detach[l] ? '0 : state[l].frames - COUNT_W'(pop_count[l]);
-      for (int k = 0; k < NUM_LANES; k++) begin
-        if (lane_valid[l][k]) begin
-          if (tracked_in && (lane_desc[l][k] == tracked_q)) begin
-            lane_hits++;
-            lane_list = LIST_IDX_W'(l);
-            lane_pos  = ahead;
+      if (l < NUM_QUEUE_LISTS) begin
+        ahead = moved[l] ? '0 : frames[l] - COUNT_W'(pop_count[l]);
+        for (int k = 0; k < NUM_LANES; k++) begin
+          if (lane_valid[l][k]) begin
+            if (tracked_in && (lane_desc[l][k] == tracked_q)) begin
+              lane_hits++;
+              lane_list = LIST_IDX_W'(l);
+              lane_pos  = ahead;
+            end
+            if (!pick && (k >= ENQ_LANE0) && (k < REDIRECT_LANE)) begin
+              pick = 1'b1;
+              pick_desc = lane_desc[l][k];
+              pick_list = LIST_IDX_W'(l);
+              pick_pos = ahead;
+            end
+            ahead = ahead + 1'b1;
           end
-          if (!pick && (k >= ENQ_LANE0) && (k < REDIRECT_LANE)) begin
-            pick = 1'b1;
-            pick_desc = lane_desc[l][k];
-            pick_list = LIST_IDX_W'(l);
-            pick_pos = ahead;
-          end
-          ahead = ahead + 1'b1;
         end
       end
     end
@@ -373,7 +343,7 @@ module gt_queue_manager_checker
           tracked_pos_q  <= lane_pos;
         end else if (popped) begin
           tracked_list_q <= NOWHERE;
-        end else if (detach[tracked_list_q]) begin
+        end else if (moved[tracked_list_q]) begin
           tracked_list_q <= LIST_IDX_W'(SLOT_LIST0 + int'(tracked_list_q) / LISTS_PER_PORT);
         end else begin
           tracked_pos_q <= tracked_pos_q - COUNT_W'(pop_count[tracked_list_q]);
@@ -396,11 +366,11 @@ module gt_queue_manager_checker
 
   a_order_left :
   assert property (@(posedge clk) disable iff (!rst_n || fatal) !left_wrong_q)
-  else $error("a followed descriptor left a slot or stale queue for nowhere");
+  else $error("a followed descriptor left a slot or stale list for nowhere");
 
   a_order_held :
   assert property (@(posedge clk) disable iff (!rst_n || fatal)
-      tracked_in |-> (tracked_pos_q < state[tracked_list_q].frames))
+      tracked_in |-> (tracked_pos_q < frames[tracked_list_q]))
   else $error("descriptor %0h lost from list %0d", tracked_q, tracked_list_q);
 
   a_merge_one :
@@ -466,32 +436,27 @@ bind gt_queue_manager gt_queue_manager_checker u_queue_manager_checker (
     .deq_valid_q(deq_valid_q),
     .deq_fire(deq_fire),
     .deq_op_q(deq_op_q),
-    .reclaim_grant(reclaim_grant),
-    .state(state),
-    .wr_give(wr_give),
-    .urgent(urgent[NUM_QUEUE_LISTS-1:0]),
-    .lost(lost),
-    .take_valid(take_valid),
-    .take_room(take_room),
-    .detach(detach),
-    .pop_count(pop_count),
-    .merge_grant(merge_grant),
-    .blocks_used(blocks_used),
-    .free_overrun(free_overrun),
-    .nonempty({port_if[3].nonempty, port_if[2].nonempty, port_if[1].nonempty, port_if[0].nonempty}),
     .enq_qid_q(enq_qid_q),
     .deq_queue_q(deq_queue_q),
-    .merge_valid(merge_valid),
-    .merge_target(merge_target),
-    .rd_busy(rd_busy),
-    .wb_count(u_store.wb_count_q),
-    .free_count(u_store.free_count_q),
-    .wb_push_ptr(u_store.wb_push_ptr_q),
-    .wb_pop_ptr(u_store.wb_pop_ptr_q),
-    .free_head(u_store.free_head_q),
-    .free_tail(u_store.free_tail_q),
+    .nonempty({port_if[3].nonempty, port_if[2].nonempty, port_if[1].nonempty, port_if[0].nonempty}),
     .fatal(fatal),
     .lane_valid(lane_valid),
     .lane_desc(lane_desc),
-    .head_desc(head_desc)
+    .list_frames(list_frames),
+    .detach(detach),
+    .pop(pop),
+    .head(head),
+    .drop_pop(drop_pop),
+    .drop_pop_desc(drop_pop_desc),
+    .slot_frames(slot_frames),
+    .merge_grant(merge_grant),
+    .merge_target(merge_target),
+    .merge_valid(merge_valid),
+    .merge_desc(merge_desc),
+    .blocks_used(blocks_used),
+    .tail_overflow(tail_overflow),
+    .free_overrun(free_overrun),
+    .unsent(unsent),
+    .wb_free(u_store.ring_count_q),
+    .return_count(return_count)
 );

@@ -7,30 +7,37 @@ module gt_qm_block_store
     input logic clk,
     input logic rst_n,
 
-    // Taken blocks, packed from take 0, each linked to the free block of its take
-    input  logic   [ NUM_TAKES-1:0]              take_valid,
-    input  logic   [ NUM_TAKES-1:0][BLOCK_W-1:0] take_addr,
-    input  block_t [ NUM_TAKES-1:0]              take_block,
-    output logic   [ NUM_TAKES-1:0][BLOCK_W-1:0] fresh_block,
-    output logic   [    TAKE_W-1:0]              take_room,
-    output logic   [WB_COUNT_W-1:0]              wb_count,
+    // Filled blocks of this clock, one per append source, each linked to its source's fresh block
+    input logic   [NUM_SOURCES-1:0]              push_valid,
+    input logic   [NUM_SOURCES-1:0][BLOCK_W-1:0] push_block,
+    input block_t [NUM_SOURCES-1:0]              push_data,
 
-    // Block read, granted on this clock
+    // Fresh blocks: one per source for a fill, the last for a detach
+    input  logic [NUM_TAKES-1:0]              take_valid,
+    output logic [NUM_TAKES-1:0][BLOCK_W-1:0] fresh_block,
+    output logic [ WB_COUNT_W-1:0]            unsent,
+
+    // Finished blocks returned to the free supply
+    input  logic [   NUM_RETURNS-1:0]              return_valid,
+    input  logic [   NUM_RETURNS-1:0][BLOCK_W-1:0] return_block,
+    output logic [RETURN_COUNT_W-1:0]              return_count,
+
+    // Block read, its block number given the clock after the grant
     input logic               rd_valid,
-    input logic [ LIST_W-1:0] rd_list,
-    input logic [BLOCK_W-1:0] rd_addr,
+    input logic [BLOCK_W-1:0] rd_block,
 
-    // Read result, four clocks after the grant
+    // Read result, three clocks after the block number
     output logic                 done_valid,
-    output logic   [ LIST_W-1:0] done_list,
-    output block_t               done_block,
-    output logic   [BLOCK_W-1:0] done_next,
+    output logic   [BLOCK_W-1:0] done_block,
+    output block_t               done_data,
+    output logic   [BLOCK_W-1:0] done_link,
     output logic                 done_bad,
 
     // Error injection and status
     input  logic             inject_valid,
     input  logic             inject_double,
     output logic [BLOCK_W:0] blocks_used,
+    output logic             overflow,
     output logic             ecc_single,
     output logic             ecc_double,
     output logic             free_overrun
@@ -40,210 +47,318 @@ module gt_qm_block_store
   localparam logic [BLOCK_W:0] FIRST_FRESH = (BLOCK_W + 1)'(OWNED_BLOCKS);
   localparam int FIFO_COUNT_W = $clog2(NUM_BLOCKS + 1);
   localparam int COUNTER_FILLS = 4;
+  localparam int FILL_CNT_W = $clog2(COUNTER_FILLS + 1);
 
-  // Write-back buffer
-  logic [     WB_DEPTH-1:0]                   wb_valid_q;
-  logic [     WB_DEPTH-1:0][     BLOCK_W-1:0] wb_addr_q;
-  logic [     WB_DEPTH-1:0][BLOCK_DATA_W-1:0] wb_data_q;
-  logic [     WB_PTR_W-1:0]                   wb_push_ptr_q;
-  logic [     WB_PTR_W-1:0]                   wb_pop_ptr_q;
-  logic [   WB_COUNT_W-1:0]                   wb_count_q;
-  logic [   WB_COUNT_W-1:0]                   wb_pending_q;
-  logic [    NUM_TAKES-1:0][    WB_PTR_W-1:0] push_index;
-  logic [       TAKE_W-1:0]                   push_count;
-  logic                                       pop_fire;
-  logic [     WB_DEPTH-1:0]                   retire;
-  logic [      BLOCK_W-1:0]                   pop_addr;
-  logic [ BLOCK_DATA_W-1:0]                   pop_data;
+  // Write-back entries
+  logic        [    WB_DEPTH-1:0]                   live_q;
+  logic        [    WB_DEPTH-1:0]                   sent_q;
+  logic        [    WB_DEPTH-1:0][     BLOCK_W-1:0] entry_block_q;
+  logic        [    WB_DEPTH-1:0][    SOURCE_W-1:0] entry_source_q;
+  logic        [    WB_DEPTH-1:0][  WB_INDEX_W-1:0] ring_q;
+  logic        [  WB_INDEX_W-1:0]                   ring_head_q;
+  logic        [  WB_INDEX_W-1:0]                   ring_tail_q;
+  logic        [  WB_COUNT_W-1:0]                   ring_count_q;
+  logic        [  WB_COUNT_W-1:0]                   unsent_q;
+  logic        [ NUM_SOURCES-1:0][  WB_INDEX_W-1:0] push_entry;
+  logic        [  WB_COUNT_W-1:0]                   push_count;
+  logic        [    WB_DEPTH-1:0]                   push_mark;
+  logic        [    WB_DEPTH-1:0][     BLOCK_W-1:0] push_mark_block;
+  logic        [    WB_DEPTH-1:0][    SOURCE_W-1:0] push_mark_source;
 
-  // Write stages
-  logic                                       write1_valid_q;
-  logic [      BLOCK_W-1:0]                   write1_addr_q;
-  logic [ BLOCK_DATA_W-1:0]                   write1_data_q;
-  logic [     WB_PTR_W-1:0]                   write1_index_q;
-  logic [ BLOCK_CODE_W-1:0]                   write_code;
-  logic                                       write2_valid_q;
-  logic [      BLOCK_W-1:0]                   write2_addr_q;
-  logic [ BLOCK_CODE_W-1:0]                   write2_code_q;
-  logic [     WB_PTR_W-1:0]                   write2_index_q;
-  logic [ BLOCK_CODE_W-1:0]                   write_flip;
-  logic                                       inject_armed_q;
-  logic                                       inject_double_q;
+  // Retire, write and read stages
+  logic                                             hit_any;
+  logic        [  WB_INDEX_W-1:0]                   hit_entry;
+  logic                                             retire_any;
+  logic        [  WB_INDEX_W-1:0]                   retire_entry;
+  logic        [    SOURCE_W-1:0]                   retire_source_q;
+  logic                                             write1_valid_q;
+  logic        [  WB_INDEX_W-1:0]                   write1_entry_q;
+  logic        [     BLOCK_W-1:0]                   write1_block_q;
+  logic        [ NUM_SOURCES-1:0][BLOCK_DATA_W-1:0] wb_rd_data;
+  logic        [BLOCK_DATA_W-1:0]                   write1_data;
+  logic        [BLOCK_CODE_W-1:0]                   write_code;
+  logic                                             write2_valid_q;
+  logic        [  WB_INDEX_W-1:0]                   write2_entry_q;
+  logic        [     BLOCK_W-1:0]                   write2_block_q;
+  logic        [BLOCK_CODE_W-1:0]                   write2_code_q;
+  logic        [BLOCK_CODE_W-1:0]                   write_flip;
+  logic                                             inject_armed_q;
+  logic                                             inject_double_q;
+  logic                                             kill;
+  logic        [  WB_INDEX_W-1:0]                   kill_entry;
+  logic                                             kill_write1;
+  logic                                             kill_write2;
+  logic                                             write2_cancel_q;
+  logic                                             write2_live;
 
-  // Read stages
-  logic                                       read1_valid_q;
-  logic [       LIST_W-1:0]                   read1_list_q;
-  logic [      BLOCK_W-1:0]                   read1_addr_q;
-  logic                                       read2_valid_q;
-  logic [       LIST_W-1:0]                   read2_list_q;
-  logic [      BLOCK_W-1:0]                   read2_addr_q;
-  logic                                       bypass_hit;
-  logic [ BLOCK_DATA_W-1:0]                   bypass_data;
-  logic                                       bypass_hit_q;
-  logic [ BLOCK_DATA_W-1:0]                   bypass_data_q;
-  logic [ BLOCK_CODE_W-1:0]                   read_code;
-  logic [ BLOCK_DATA_W-1:0]                   read_data;
-  logic                                       read_single;
-  logic                                       read_double;
-  logic [ BLOCK_CHUNKS-1:0]                   chunk_single;
-  logic [ BLOCK_CHUNKS-1:0]                   chunk_double;
-  logic                                       read3_valid_q;
-  logic [       LIST_W-1:0]                   read3_list_q;
-  logic [      BLOCK_W-1:0]                   read3_addr_q;
-  logic [ BLOCK_CODE_W-1:0]                   read3_code_q;
-  logic                                       read3_hit_q;
-  logic [ BLOCK_DATA_W-1:0]                   read3_bypass_q;
-  logic                                       read4_valid_q;
-  logic [       LIST_W-1:0]                   read4_list_q;
-  logic [      BLOCK_W-1:0]                   read4_addr_q;
-  logic [ BLOCK_DATA_W-1:0]                   read4_data_q;
-  logic                                       read4_single_q;
-  logic                                       read4_double_q;
+  logic                                             read2_valid_q;
+  logic        [     BLOCK_W-1:0]                   read2_block_q;
+  logic                                             read2_wb_q;
+  logic                                             read2_raw_q;
+  logic                                             read2_code_q;
+  logic        [BLOCK_DATA_W-1:0]                   read2_raw_data_q;
+  logic        [BLOCK_CODE_W-1:0]                   read2_code_data_q;
+  logic        [BLOCK_CODE_W-1:0]                   ram_code;
+  logic                                             read3_valid_q;
+  logic        [     BLOCK_W-1:0]                   read3_block_q;
+  logic                                             read3_raw_q;
+  logic        [BLOCK_DATA_W-1:0]                   read3_raw_data_q;
+  logic        [BLOCK_CODE_W-1:0]                   read3_code_q;
+  logic        [BLOCK_DATA_W-1:0]                   read_data;
+  logic        [BLOCK_CHUNKS-1:0]                   chunk_single;
+  logic        [BLOCK_CHUNKS-1:0]                   chunk_double;
+  logic                                             read4_valid_q;
+  logic        [     BLOCK_W-1:0]                   read4_block_q;
+  logic        [BLOCK_DATA_W-1:0]                   read4_data_q;
+  logic                                             read4_single_q;
+  logic                                             read4_double_q;
 
   // Free supply
-  logic [     WB_DEPTH-1:0][     BLOCK_W-1:0] free_buf_q;
-  logic [     WB_PTR_W-1:0]                   free_head_q;
-  logic [     WB_PTR_W-1:0]                   free_tail_q;
-  logic [   WB_COUNT_W-1:0]                   free_count_q;
-  logic [   WB_COUNT_W-1:0]                   free_space;
-  logic [       TAKE_W-1:0]                   fill_count;
-  logic [COUNTER_FILLS-1:0][     BLOCK_W-1:0] fill_block;
-  logic [        BLOCK_W:0]                   fresh_next_q;
-  logic                                       from_counter;
-  logic [  FREE_CODE_W-1:0]                   free_push_code;
-  logic                                       free_pop_valid;
-  logic                                       free_pop_ready;
-  logic [  FREE_CODE_W-1:0]                   free_pop_code;
-  logic [      BLOCK_W-1:0]                   free_pop_block;
-  logic                                       free_single;
-  logic                                       free_double;
-  logic [ FIFO_COUNT_W-1:0]                   free_count;
-  logic                                       free_push_ready;
+  logic        [  FREE_DEPTH-1:0][     BLOCK_W-1:0] free_buf_q;
+  logic        [  FREE_PTR_W-1:0]                   free_head_q;
+  logic        [  FREE_PTR_W-1:0]                   free_tail_q;
+  logic        [FREE_COUNT_W-1:0]                   free_count_q;
+  logic        [FREE_COUNT_W-1:0]                   take_count;
+  logic        [  FILL_CNT_W-1:0]                   fill_count;
+  logic        [       BLOCK_W:0]                   fresh_next_q;
+  logic                                             from_counter;
+  logic        [FREE_COUNT_W-1:0]                   free_space;
+  logic        [ FREE_CODE_W-1:0]                   free_push_code;
+  logic                                             free_pop_valid;
+  logic                                             free_pop_ready;
+  logic        [ FREE_CODE_W-1:0]                   free_pop_code;
+  logic        [     BLOCK_W-1:0]                   free_pop_block;
+  logic                                             free_single;
+  logic                                             free_double;
+  logic        [FIFO_COUNT_W-1:0]                   fifo_count;
+  logic                                             fifo_push_ready;
+  logic        [RETURN_DEPTH-1:0][     BLOCK_W-1:0] return_q;
+  logic        [RETURN_PTR_W-1:0]                   return_head_q;
+  logic        [RETURN_PTR_W-1:0]                   return_tail_q;
+  logic        [RETURN_COUNT_W-1:0]                 return_count_q;
+  logic        [RETURN_COUNT_W-1:0]                 return_adds;
+  logic                                             return_out;
+  logic        [     BLOCK_W-1:0]                   return_head_block;
+  logic                                             lost_q;
 
-  // Step a ring pointer of the write-back buffer or the free buffer
-  function automatic logic [WB_PTR_W-1:0] ring_add(input logic [WB_PTR_W-1:0] ptr, input int step);
-    int sum;
-    sum = int'(ptr) + step;
-    if (sum >= WB_DEPTH) begin
-      sum = sum - WB_DEPTH;
-    end
-    return WB_PTR_W'(sum);
+  // Step a ring pointer by less than the ring's size
+  function automatic logic [WB_INDEX_W-1:0] wb_add(input logic [WB_INDEX_W-1:0] ptr,
+                                                   input logic [WB_INDEX_W-1:0] step);
+    return ptr + step;
   endfunction
 
-  // Grant takes up to the room in both buffers
-  always_comb begin
-    logic [WB_COUNT_W-1:0] limit;
-    limit = WB_COUNT_W'(WB_DEPTH) - wb_count_q;
-    if (free_count_q < limit) begin
-      limit = free_count_q;
+  function automatic logic [FREE_PTR_W-1:0] free_add(input logic [FREE_PTR_W-1:0] ptr,
+                                                     input logic [FREE_PTR_W-1:0] step);
+    logic [FREE_PTR_W:0] sum;
+    sum = (FREE_PTR_W + 1)'(ptr) + (FREE_PTR_W + 1)'(step);
+    if (sum >= (FREE_PTR_W + 1)'(FREE_DEPTH)) begin
+      sum = sum - (FREE_PTR_W + 1)'(FREE_DEPTH);
     end
-    take_room = (limit > WB_COUNT_W'(NUM_TAKES)) ? TAKE_W'(NUM_TAKES) : TAKE_W'(limit);
-  end
-  assign wb_count = wb_pending_q;
+    return FREE_PTR_W'(sum);
+  endfunction
 
-  // Place taken blocks at the push pointer, in take order
+  function automatic logic [RETURN_PTR_W-1:0] return_add(input logic [RETURN_PTR_W-1:0] ptr,
+                                                         input logic [RETURN_PTR_W-1:0] step);
+    logic [RETURN_PTR_W:0] sum;
+    sum = (RETURN_PTR_W + 1)'(ptr) + (RETURN_PTR_W + 1)'(step);
+    if (sum >= (RETURN_PTR_W + 1)'(RETURN_DEPTH)) begin
+      sum = sum - (RETURN_PTR_W + 1)'(RETURN_DEPTH);
+    end
+    return RETURN_PTR_W'(sum);
+  endfunction
+
+  // Hand out entries and fresh blocks in source order
   always_comb begin
-    push_count = '0;
+    logic [WB_COUNT_W-1:0] count;
+    logic [FREE_COUNT_W-1:0] taken;
+    count = '0;
+    taken = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      push_entry[s] = ring_q[wb_add(ring_head_q, WB_INDEX_W'(count))];
+      if (push_valid[s]) begin
+        count = count + 1'b1;
+      end
+    end
+    push_count = count;
     for (int k = 0; k < NUM_TAKES; k++) begin
-      push_index[k]  = ring_add(wb_push_ptr_q, k);
-      fresh_block[k] = '0;
-      for (int e = 0; e < WB_DEPTH; e++) begin
-        if (ring_add(free_head_q, k) == WB_PTR_W'(e)) begin
-          fresh_block[k] = free_buf_q[e];
-        end
-      end
+      fresh_block[k] = free_buf_q[free_add(free_head_q, FREE_PTR_W'(taken))];
       if (take_valid[k]) begin
-        push_count = push_count + 1'b1;
+        taken = taken + 1'b1;
+      end
+    end
+    take_count = taken;
+  end
+
+  always_comb begin
+    push_mark = '0;
+    push_mark_block = '0;
+    push_mark_source = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (push_valid[s]) begin
+        push_mark[push_entry[s]] = 1'b1;
+        push_mark_block[push_entry[s]] = push_block[s];
+        push_mark_source[push_entry[s]] = SOURCE_W'(s);
       end
     end
   end
 
-  for (genvar e = 0; e < WB_DEPTH; e++) begin : g_wb_entry
-    logic                    push;
-    logic [     BLOCK_W-1:0] addr;
-    logic [BLOCK_DATA_W-1:0] data;
+  // Report a fill that found no entry or no fresh block, the clock after it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_q <= 1'b0;
+    end else begin
+      lost_q <= (push_count > ring_count_q) || (take_count > free_count_q);
+    end
+  end
+  assign overflow = lost_q;
 
-    always_comb begin
-      push = 1'b0;
-      addr = take_addr[0];
-      data = {fresh_block[0], take_block[0]};
-      for (int k = 0; k < NUM_TAKES; k++) begin
-        if (take_valid[k] && (push_index[k] == WB_PTR_W'(e))) begin
-          push = 1'b1;
-          addr = take_addr[k];
-          data = {fresh_block[k], take_block[k]};
+  // Write each filled block into its source's RAM, at the row of its entry
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_wb_ram
+    gt_ram_1r1w #(
+        .DEPTH(WB_DEPTH),
+        .WIDTH(BLOCK_DATA_W)
+    ) u_wb_ram (
+        .clk(clk),
+        .wr_en(push_valid[s] && rst_n),
+        .wr_addr(push_entry[s]),
+        .wr_data({fresh_block[s], push_data[s]}),
+        .rd_en(retire_any && rst_n),
+        .rd_addr(retire_entry),
+        .rd_data(wb_rd_data[s])
+    );
+  end
+
+  // Serve a read from a live entry, or from the write stages
+  always_comb begin
+    hit_any   = 1'b0;
+    hit_entry = '0;
+    for (int e = WB_DEPTH - 1; e >= 0; e--) begin
+      if (live_q[e] && !sent_q[e] && (entry_block_q[e] == rd_block)) begin
+        hit_any   = rd_valid;
+        hit_entry = WB_INDEX_W'(e);
+      end
+    end
+  end
+
+  // Send the hit entry, or else the lowest unsent one
+  always_comb begin
+    retire_any   = hit_any;
+    retire_entry = hit_entry;
+    if (!hit_any) begin
+      for (int e = WB_DEPTH - 1; e >= 0; e--) begin
+        if (live_q[e] && !sent_q[e]) begin
+          retire_any   = 1'b1;
+          retire_entry = WB_INDEX_W'(e);
         end
       end
     end
+  end
 
-    assign retire[e] = write2_valid_q && (write2_index_q == WB_PTR_W'(e));
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        wb_valid_q[e] <= 1'b0;
-      end else if (push) begin
-        wb_valid_q[e] <= 1'b1;
-      end else if (retire[e]) begin
-        wb_valid_q[e] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (push) begin
-        wb_addr_q[e] <= addr;
-        wb_data_q[e] <= data;
+  // Retire an entry whose block was freed and may be reused, cancelling a write in flight
+  assign return_head_block = return_q[return_head_q];
+  always_comb begin
+    kill = 1'b0;
+    kill_entry = '0;
+    for (int e = WB_DEPTH - 1; e >= 0; e--) begin
+      if (return_out && live_q[e] && !sent_q[e] && (entry_block_q[e] == return_head_block) &&
+          !(retire_any && (retire_entry == WB_INDEX_W'(e)))) begin
+        kill = 1'b1;
+        kill_entry = WB_INDEX_W'(e);
       end
     end
   end
-
-  // Send the oldest block towards the RAM, it stays visible to reads until written
-  assign pop_fire = (wb_pending_q != '0);
+  assign kill_write1 = return_out && write1_valid_q && (write1_block_q == return_head_block);
+  assign kill_write2 = return_out && write2_valid_q && (write2_block_q == return_head_block);
+  assign write2_live = write2_valid_q && !write2_cancel_q && !kill_write2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wb_push_ptr_q <= '0;
-      wb_pop_ptr_q  <= '0;
-      wb_count_q    <= '0;
-      wb_pending_q  <= '0;
+      write2_cancel_q <= 1'b0;
     end else begin
-      wb_push_ptr_q <= ring_add(wb_push_ptr_q, int'(push_count));
-      if (pop_fire) begin
-        wb_pop_ptr_q <= ring_add(wb_pop_ptr_q, 1);
-      end
-      wb_count_q   <= wb_count_q + WB_COUNT_W'(push_count) - WB_COUNT_W'(write2_valid_q);
-      wb_pending_q <= wb_pending_q + WB_COUNT_W'(push_count) - WB_COUNT_W'(pop_fire);
+      write2_cancel_q <= kill_write1;
     end
   end
 
+  for (genvar e = 0; e < WB_DEPTH; e++) begin : g_entry
+    logic send;
+    logic done;
+    assign send = retire_any && (retire_entry == WB_INDEX_W'(e));
+    assign done = (write2_valid_q && (write2_entry_q == WB_INDEX_W'(e))) ||
+        (kill && (kill_entry == WB_INDEX_W'(e)));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        live_q[e] <= 1'b0;
+        sent_q[e] <= 1'b0;
+      end else if (push_mark[e]) begin
+        live_q[e] <= 1'b1;
+        sent_q[e] <= 1'b0;
+      end else if (done) begin
+        live_q[e] <= 1'b0;
+      end else if (send) begin
+        sent_q[e] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push_mark[e]) begin
+        entry_block_q[e]  <= push_mark_block[e];
+        entry_source_q[e] <= push_mark_source[e];
+      end
+    end
+  end
+
+  // Keep the free entry numbers in a ring, returned when written or retired unwritten
+  always_ff @(posedge clk) begin
+    logic [WB_INDEX_W-1:0] tail;
+    logic [1:0] back;
+    if (!rst_n) begin
+      for (int e = 0; e < WB_DEPTH; e++) begin
+        ring_q[e] <= WB_INDEX_W'(e);
+      end
+      ring_head_q  <= '0;
+      ring_tail_q  <= '0;
+      ring_count_q <= WB_COUNT_W'(WB_DEPTH);
+      unsent_q     <= '0;
+    end else begin
+      tail = ring_tail_q;
+      back = '0;
+      if (write2_valid_q) begin
+        ring_q[tail] <= write2_entry_q;
+        tail = wb_add(tail, WB_INDEX_W'(1));
+        back = back + 1'b1;
+      end
+      if (kill) begin
+        ring_q[tail] <= kill_entry;
+        tail = wb_add(tail, WB_INDEX_W'(1));
+        back = back + 1'b1;
+      end
+      ring_tail_q  <= tail;
+      ring_head_q  <= wb_add(ring_head_q, WB_INDEX_W'(push_count));
+      ring_count_q <= ring_count_q + WB_COUNT_W'(back) - push_count;
+      unsent_q     <= unsent_q + push_count - WB_COUNT_W'(retire_any) - WB_COUNT_W'(kill);
+    end
+  end
+  assign unsent = unsent_q;
+
+  // Write the sent block: its RAM word comes out a clock later, then it is encoded
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write1_valid_q <= 1'b0;
       write2_valid_q <= 1'b0;
     end else begin
-      write1_valid_q <= pop_fire;
+      write1_valid_q <= retire_any;
       write2_valid_q <= write1_valid_q;
     end
   end
 
-  // Select the oldest entry by comparison, so no index passes the end of the buffer
-  always_comb begin
-    pop_addr = '0;
-    pop_data = '0;
-    for (int e = 0; e < WB_DEPTH; e++) begin
-      if (wb_pop_ptr_q == WB_PTR_W'(e)) begin
-        pop_addr = wb_addr_q[e];
-        pop_data = wb_data_q[e];
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
-    write1_addr_q  <= pop_addr;
-    write1_data_q  <= pop_data;
-    write1_index_q <= wb_pop_ptr_q;
+    retire_source_q <= entry_source_q[retire_entry];
+    write1_entry_q  <= retire_entry;
+    write1_block_q  <= entry_block_q[retire_entry];
   end
+  assign write1_data = wb_rd_data[retire_source_q];
 
-  // Encode each word of the block
   for (genvar c = 0; c < BLOCK_CHUNKS; c++) begin : g_enc
     localparam int DATA_LO = c * ECC_DATA_W;
     localparam int CODE_LO = c * CHUNK_CODE_W;
@@ -252,16 +367,15 @@ module gt_qm_block_store
     gt_secded_enc #(
         .DATA_W(WIDTH)
     ) u_enc (
-        .data(write1_data_q[DATA_LO+:WIDTH]),
+        .data(write1_data[DATA_LO+:WIDTH]),
         .code(write_code[CODE_LO+:CODE_WIDTH])
     );
   end
 
-  // Register the coded block once more, it fans out to every row of macros
   always_ff @(posedge clk) begin
-    write2_addr_q  <= write1_addr_q;
+    write2_entry_q <= write1_entry_q;
+    write2_block_q <= write1_block_q;
     write2_code_q  <= write_code;
-    write2_index_q <= write1_index_q;
   end
 
   // Flip one or two bits of the next write when armed
@@ -285,68 +399,51 @@ module gt_qm_block_store
     end
   end
 
+  // A freed block may be written by a stale entry only before its number is handed out again, so
+  // a cancelled write is simply not done
   gt_ram_1r1w #(
       .DEPTH(NUM_BLOCKS),
       .WIDTH(BLOCK_CODE_W)
   ) u_block_ram (
       .clk(clk),
-      .wr_en(write2_valid_q && rst_n),
-      .wr_addr(write2_addr_q),
+      .wr_en(write2_live && rst_n),
+      .wr_addr(write2_block_q),
       .wr_data(write2_code_q ^ write_flip),
-      .rd_en(read1_valid_q && rst_n),
-      .rd_addr(read1_addr_q),
-      .rd_data(read_code)
+      .rd_en(rd_valid && rst_n),
+      .rd_addr(rd_block),
+      .rd_data(ram_code)
   );
 
-  // Track reads through the RAM
+  // Track the read: RAM, a hit entry, or a block in one of the two write stages
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read1_valid_q <= 1'b0;
       read2_valid_q <= 1'b0;
       read3_valid_q <= 1'b0;
       read4_valid_q <= 1'b0;
     end else begin
-      read1_valid_q <= rd_valid;
-      read2_valid_q <= read1_valid_q;
+      read2_valid_q <= rd_valid;
       read3_valid_q <= read2_valid_q;
       read4_valid_q <= read3_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    read1_list_q <= rd_list;
-    read1_addr_q <= rd_addr;
-    read2_list_q <= read1_list_q;
-    read2_addr_q <= read1_addr_q;
-  end
-
-  // Take a block that is not written yet from the write-back buffer, on the clock the RAM is read
-  always_comb begin
-    bypass_hit  = 1'b0;
-    bypass_data = '0;
-    for (int e = 0; e < WB_DEPTH; e++) begin
-      if (wb_valid_q[e] && (wb_addr_q[e] == read1_addr_q)) begin
-        bypass_hit  = 1'b1;
-        bypass_data = bypass_data | wb_data_q[e];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    bypass_hit_q  <= bypass_hit;
-    bypass_data_q <= bypass_data;
+    read2_block_q <= rd_block;
+    read2_wb_q <= hit_any;
+    read2_raw_q <= write1_valid_q && !kill_write1 && (write1_block_q == rd_block);
+    read2_code_q <= write2_live && (write2_block_q == rd_block);
+    read2_raw_data_q <= write1_data;
+    read2_code_data_q <= write2_code_q;
   end
 
   // Register the RAM word before decoding it, the macro rows' output mux takes the rest of the clock
   always_ff @(posedge clk) begin
-    read3_list_q   <= read2_list_q;
-    read3_addr_q   <= read2_addr_q;
-    read3_code_q   <= read_code;
-    read3_hit_q    <= bypass_hit_q;
-    read3_bypass_q <= bypass_data_q;
+    read3_block_q <= read2_block_q;
+    read3_raw_q <= read2_wb_q || read2_raw_q;
+    read3_raw_data_q <= read2_wb_q ? write1_data : read2_raw_data_q;
+    read3_code_q <= read2_code_q ? read2_code_data_q : ram_code;
   end
 
-  // Decode each word of the block
   for (genvar c = 0; c < BLOCK_CHUNKS; c++) begin : g_dec
     localparam int DATA_LO = c * ECC_DATA_W;
     localparam int CODE_LO = c * CHUNK_CODE_W;
@@ -361,73 +458,56 @@ module gt_qm_block_store
         .error_double(chunk_double[c])
     );
   end
-  assign read_single = |chunk_single;
-  assign read_double = |chunk_double;
 
   always_ff @(posedge clk) begin
-    read4_list_q   <= read3_list_q;
-    read4_addr_q   <= read3_addr_q;
-    read4_data_q   <= read3_hit_q ? read3_bypass_q : read_data;
-    read4_single_q <= !read3_hit_q && read_single;
-    read4_double_q <= !read3_hit_q && read_double;
+    read4_block_q  <= read3_block_q;
+    read4_data_q   <= read3_raw_q ? read3_raw_data_q : read_data;
+    read4_single_q <= !read3_raw_q && (|chunk_single);
+    read4_double_q <= !read3_raw_q && (|chunk_double);
   end
 
   assign done_valid = read4_valid_q;
-  assign done_list = read4_list_q;
-  assign done_block = read4_data_q[BLOCK_DESCS*DESC_W-1:0];
-  assign done_next = read4_data_q[BLOCK_DATA_W-1-:BLOCK_W];
-  assign done_bad = read4_double_q;
+  assign done_block = read4_block_q;
+  assign done_data  = read4_data_q[BLOCK_DESC_W-1:0];
+  assign done_link  = read4_data_q[BLOCK_DATA_W-1-:BLOCK_W];
+  assign done_bad   = read4_double_q;
 
-  // Fill the free buffer from never-used blocks first, then from the free FIFO
-  assign from_counter = (fresh_next_q < LAST_FRESH);
-  assign free_space = WB_COUNT_W'(WB_DEPTH) - free_count_q;
-
+  // Take freed blocks into the return queue, and pass one a clock on to the free FIFO
   always_comb begin
-    fill_count = '0;
-    for (int k = 0; k < COUNTER_FILLS; k++) begin
-      fill_block[k] = BLOCK_W'(fresh_next_q + (BLOCK_W + 1)'(k));
-      if (from_counter && (fresh_next_q + (BLOCK_W + 1)'(k) < LAST_FRESH) &&
-          (WB_COUNT_W'(k) < free_space)) begin
-        fill_count = fill_count + 1'b1;
+    return_adds = '0;
+    for (int r = 0; r < NUM_RETURNS; r++) begin
+      if (return_valid[r]) begin
+        return_adds = return_adds + 1'b1;
       end
     end
-    if (!from_counter && free_pop_valid && (free_space != '0)) begin
-      fill_count = TAKE_W'(1);
-    end
   end
-  assign free_pop_ready = !from_counter && (free_space != '0);
+  assign return_out = (return_count_q != '0) && fifo_push_ready;
 
   always_ff @(posedge clk) begin
+    logic [RETURN_PTR_W-1:0] tail;
     if (!rst_n) begin
-      fresh_next_q <= FIRST_FRESH;
-      free_head_q  <= '0;
-      free_tail_q  <= '0;
-      free_count_q <= '0;
+      return_head_q  <= '0;
+      return_tail_q  <= '0;
+      return_count_q <= '0;
     end else begin
-      if (from_counter) begin
-        fresh_next_q <= fresh_next_q + (BLOCK_W + 1)'(fill_count);
-      end
-      free_head_q  <= ring_add(free_head_q, int'(push_count));
-      free_tail_q  <= ring_add(free_tail_q, int'(fill_count));
-      free_count_q <= free_count_q + WB_COUNT_W'(fill_count) - WB_COUNT_W'(push_count);
-    end
-  end
-
-  for (genvar e = 0; e < WB_DEPTH; e++) begin : g_free_entry
-    always_ff @(posedge clk) begin
-      for (int k = 0; k < COUNTER_FILLS; k++) begin
-        if ((TAKE_W'(k) < fill_count) && (ring_add(free_tail_q, k) == WB_PTR_W'(e))) begin
-          free_buf_q[e] <= from_counter ? fill_block[k] : free_pop_block;
+      tail = return_tail_q;
+      for (int r = 0; r < NUM_RETURNS; r++) begin
+        if (return_valid[r]) begin
+          return_q[tail] <= return_block[r];
+          tail = return_add(tail, RETURN_PTR_W'(1));
         end
       end
+      return_tail_q  <= tail;
+      return_head_q  <= return_out ? return_add(return_head_q, RETURN_PTR_W'(1)) : return_head_q;
+      return_count_q <= return_count_q + return_adds - RETURN_COUNT_W'(return_out);
     end
   end
+  assign return_count = return_count_q;
 
-  // Return every prefetched block to the free FIFO, nothing moves in reset from a random start
   gt_secded_enc #(
       .DATA_W(BLOCK_W)
   ) u_free_enc (
-      .data(read4_addr_q),
+      .data(return_head_block),
       .code(free_push_code)
   );
 
@@ -437,13 +517,13 @@ module gt_qm_block_store
   ) u_free_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(read4_valid_q && rst_n),
-      .push_ready(free_push_ready),
+      .push_valid(return_count_q != '0),
+      .push_ready(fifo_push_ready),
       .push_data(free_push_code),
       .pop_valid(free_pop_valid),
       .pop_ready(free_pop_ready),
       .pop_data(free_pop_code),
-      .count(free_count)
+      .count(fifo_count)
   );
 
   gt_secded_dec #(
@@ -455,18 +535,63 @@ module gt_qm_block_store
       .error_double(free_double)
   );
 
+  // Fill the free buffer from never-used blocks first, then from the free FIFO
+  assign from_counter = (fresh_next_q < LAST_FRESH);
+  assign free_space = FREE_COUNT_W'(FREE_DEPTH) - free_count_q + take_count;
+
+  always_comb begin
+    fill_count = '0;
+    for (int k = 0; k < COUNTER_FILLS; k++) begin
+      if (from_counter && (fresh_next_q + (BLOCK_W + 1)'(k) < LAST_FRESH) &&
+          (FREE_COUNT_W'(k) < free_space)) begin
+        fill_count = fill_count + 1'b1;
+      end
+    end
+    if (!from_counter && free_pop_valid && (free_space != '0)) begin
+      fill_count = FILL_CNT_W'(1);
+    end
+  end
+  assign free_pop_ready = !from_counter && (free_space != '0);
+
+  always_ff @(posedge clk) begin
+    logic [FREE_PTR_W-1:0] tail;
+    if (!rst_n) begin
+      fresh_next_q <= FIRST_FRESH;
+      free_head_q  <= '0;
+      free_tail_q  <= '0;
+      free_count_q <= '0;
+    end else begin
+      tail = free_tail_q;
+      for (int k = 0; k < COUNTER_FILLS; k++) begin
+        if (FILL_CNT_W'(k) < fill_count) begin
+          free_buf_q[tail] <= from_counter ? BLOCK_W'(fresh_next_q + (BLOCK_W + 1)'(k)) :
+              free_pop_block;
+          tail = free_add(tail, FREE_PTR_W'(1));
+        end
+      end
+      if (from_counter) begin
+        fresh_next_q <= fresh_next_q + (BLOCK_W + 1)'(fill_count);
+      end
+      free_tail_q  <= tail;
+      free_head_q  <= free_add(free_head_q, FREE_PTR_W'(take_count));
+      free_count_q <= free_count_q + FREE_COUNT_W'(fill_count) - take_count;
+    end
+  end
+
   // Report errors and use
   assign ecc_single = (read4_valid_q && read4_single_q) ||
       (free_pop_valid && free_pop_ready && free_single);
   assign ecc_double = (read4_valid_q && read4_double_q) ||
       (free_pop_valid && free_pop_ready && free_double);
-  assign free_overrun = read4_valid_q && !free_push_ready;
+  assign free_overrun = ((RETURN_COUNT_W + 1)'(return_count_q) + (RETURN_COUNT_W + 1)'(return_adds)) >
+      (RETURN_COUNT_W + 1)'(RETURN_DEPTH);
+
   // Register the use count, its three-way difference would otherwise reach the port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       blocks_used <= FIRST_FRESH;
     end else begin
-      blocks_used <= fresh_next_q - (BLOCK_W + 1)'(free_count) - (BLOCK_W + 1)'(free_count_q);
+      blocks_used <= fresh_next_q - (BLOCK_W + 1)'(fifo_count) - (BLOCK_W + 1)'(free_count_q);
     end
   end
 

@@ -14,34 +14,35 @@ module gt_qm_detach
     input  logic [NUM_PORTS-1:0][BE_CLASS_W-1:0] flush_class,
     output logic [NUM_PORTS-1:0]                 flush_done,
 
-    // Demote class of a stale queue in each port's active bank
+    // Demote class of a stale list in each port's active bank
     input logic [NUM_PORTS-1:0][BE_CLASS_W-1:0] stale_class,
 
-    // State of the lists. Only cycle and stale queues are detached, and slots merge only into
-    // drop and class queues, so parts of these go unread.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input list_state_t [ NUM_LISTS-1:0]             state,
-    input logic        [ NUM_LISTS-1:0]             rd_busy,
-    input logic        [ NUM_LISTS-1:0][FILL_W-1:0] active_cnt,
-    input logic        [ NUM_LISTS-1:0]             waiting,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [WB_COUNT_W-1:0]             wb_count,
+    // Lists that can be detached or merged into
+    input detached_t [NUM_QUEUE_LISTS-1:0] list_state,
+    input logic      [     WB_COUNT_W-1:0] unsent,
+    input logic      [      NUM_PORTS-1:0] land_port,
 
-    // Detach a list into its port's slot
-    output logic        [NUM_LISTS-1:0]              rd_hold,
-    output logic        [NUM_LISTS-1:0]              detach,
-    output logic        [NUM_LISTS-1:0][BLOCK_W-1:0] spare_block,
-    output logic        [NUM_LISTS-1:0]              load,
-    output list_state_t [NUM_LISTS-1:0]              load_state,
+    // Detach a list into its port's slot, writing its tail block
+    output logic [NUM_QUEUE_LISTS-1:0] detach,
+    output logic                       detach_push,
 
-    // Heads of the slots, merged into their target
-    input  logic  [  NUM_PORTS-1:0][ FILL_W-1:0] slot_avail,
-    input  desc_t [  NUM_PORTS-1:0][MAX_POP-1:0] slot_head,
-    output logic  [  NUM_PORTS-1:0]              merge_grant,
-    output logic  [      POP_W-1:0]              merge_count,
-    output logic  [     LIST_W-1:0]              merge_target,
-    output logic  [MERGE_LANES-1:0]              merge_valid,
-    output desc_t [MERGE_LANES-1:0]              merge_desc,
+    // Block reads of the slots' chains
+    output logic [NUM_PORTS-1:0]                 read_req,
+    output logic [NUM_PORTS-1:0][BLOCK_W-1:0]    read_block,
+    input  logic [NUM_PORTS-1:0]                 read_grant,
+    input  logic [NUM_PORTS-1:0]                 land_valid,
+    input  block_t                               land_data,
+    input  logic [  BLOCK_W-1:0]                 land_block,
+    input  logic [  BLOCK_W-1:0]                 land_link,
+    output logic                                 land_free,
+
+    // Merge lane
+    output logic  [  NUM_PORTS-1:0] merge_grant,
+    output logic  [     LIST_W-1:0] merge_target,
+    output logic  [MERGE_LANES-1:0] merge_valid,
+    output desc_t [MERGE_LANES-1:0] merge_desc,
+    output logic  [  NUM_PORTS-1:0] slot_busy,
+    output logic  [  NUM_PORTS-1:0][COUNT_W-1:0] slot_frames,
 
     // Cells of heads dropped by each port this clock
     input logic [NUM_PORTS-1:0][COUNT_W-1:0] drop_new,
@@ -65,16 +66,14 @@ module gt_qm_detach
     output logic         [BYTES_W-1:0] demote_bytes
 );
 
-  localparam int SLOT_LIST0 = NUM_QUEUE_LISTS;
-  localparam int WAIT_CNT_W = $clog2(NUM_QUEUE_LISTS + 1);
-
   typedef enum logic [2:0] {
     SLOT_IDLE  = 3'd0,
-    SLOT_ASK   = 3'd1,
-    SLOT_WAIT  = 3'd2,
-    SLOT_MOVE  = 3'd3,
-    SLOT_MERGE = 3'd4,
-    SLOT_LOAD  = 3'd5
+    SLOT_PICK  = 3'd1,
+    SLOT_LOAD  = 3'd2,
+    SLOT_ASK   = 3'd3,
+    SLOT_WAIT  = 3'd4,
+    SLOT_MOVE  = 3'd5,
+    SLOT_MERGE = 3'd6
   } slot_state_e;
 
   // Flush and slots
@@ -88,15 +87,32 @@ module gt_qm_detach
   logic        [ NUM_PORTS-1:0]                              slot_demote_q;
   logic        [ NUM_PORTS-1:0][BE_CLASS_W-1:0]              slot_class_q;
   logic        [ NUM_PORTS-1:0][    LIST_W-1:0]              slot_target_q;
-  logic        [ NUM_PORTS-1:0]                              detach_flush;
-  logic        [ NUM_PORTS-1:0][   CYCLE_W-1:0]              detach_index;
-  logic        [ NUM_PORTS-1:0][   COUNT_W-1:0]              detached_frames;
+  logic        [ NUM_PORTS-1:0][    QIDX_W:0]                slot_local_q;
+  detached_t   [ NUM_PORTS-1:0]                              slot_q;
   logic        [ NUM_PORTS-1:0]                              decide_flush;
   logic        [ NUM_PORTS-1:0]                              decide_stale;
-  logic        [ NUM_PORTS-1:0]                              detach_q;
-  logic        [ NUM_PORTS-1:0]                              detach_stale_q;
-  logic        [ NUM_PORTS-1:0][      QIDX_W:0]              detach_local_q;
+  logic        [ NUM_PORTS-1:0]                              skip_flush;
+  logic        [ NUM_PORTS-1:0][   CYCLE_W-1:0]              detach_index;
+  logic        [ NUM_PORTS-1:0]                              move_req;
+  logic                                                      move_any;
+  logic        [ NUM_PORTS-1:0]                              move_grant;
+  // The one-hot grant selects the slot, so the index is left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [    PORT_W-1:0]                              move_port;
+  /* verilator lint_on UNUSEDSIGNAL */
+  detached_t   [ NUM_PORTS-1:0]                              moving;
   logic        [ NUM_PORTS-1:0][     MAX_N-1:0][COUNT_W-1:0] peak_q;
+  logic                                                      slot_op_ok;
+
+  // Merge reader, one staged block a slot
+  logic        [ NUM_PORTS-1:0][   BLOCK_W-1:0]              next_block_q;
+  logic        [ NUM_PORTS-1:0][   INDEX_W-1:0]              next_index_q;
+  logic        [ NUM_PORTS-1:0]                              more_q;
+  logic        [ NUM_PORTS-1:0]                              inflight_q;
+  logic        [ NUM_PORTS-1:0]                              stage_valid_q;
+  block_t      [ NUM_PORTS-1:0]                              stage_q;
+  logic        [ NUM_PORTS-1:0][    FILL_W-1:0]              stage_rd_q;
+  logic        [ NUM_PORTS-1:0][    FILL_W-1:0]              stage_end_q;
 
   // Account requests
   logic        [ NUM_PORTS-1:0]                              slot_ask;
@@ -120,29 +136,20 @@ module gt_qm_detach
   logic        [ NUM_PORTS-1:0]                              merge_req;
   logic                                                      merge_any;
   logic        [    PORT_W-1:0]                              merge_port;
-  logic                                                      merge_pick;
-  // The registered port selects the slot, so the one-hot pick is left unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [ NUM_PORTS-1:0]                              merge_pick_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [    PORT_W-1:0]                              merge_pick_port;
-  logic                                                      merge_turn_q;
   logic        [ NUM_PORTS-1:0][    FILL_W-1:0]              merge_room;
-  logic        [WAIT_CNT_W-1:0]                              waiting_count_q;
-  logic                                                      merge_room_ok;
+  logic        [    FILL_W-1:0]                              merge_count;
+  logic        [   COUNT_W-1:0]                              merge_cells;
+  logic        [   BYTES_W-1:0]                              merge_bytes;
 
-  // Pick the queue each port detaches next, and move it on the following clock
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_detach
+  // Slot operations only use write-back writes that fills leave free
+  assign slot_op_ok = (unsent <= WB_COUNT_W'(UNSENT_LIMIT));
+
+  // Pick the list each port detaches next
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pick
     localparam int LIST0 = p * LISTS_PER_PORT;
-    localparam int SLOT = SLOT_LIST0 + p;
     logic               flush_pick;
     logic [CYCLE_W-1:0] flush_index;
-    logic               stale_pick;
     logic               stale_ready;
-    logic [   QIDX_W:0] candidate;
-    logic               candidate_valid;
-    logic [COUNT_W-1:0] peak_found;
-    logic               candidate_busy;
 
     always_comb begin
       flush_index = '0;
@@ -154,69 +161,39 @@ module gt_qm_detach
     end
 
     assign flush_pick = (slot_state_q[p] == SLOT_IDLE) && (flush_left_q[p] != '0);
-    assign stale_ready = (slot_state_q[p] == SLOT_IDLE) && !flush_active_q[p] &&
-        (state[LIST0+STALE_INDEX].frames != '0);
-    assign stale_pick = stale_ready && !flush_valid[p];
-    assign candidate = flush_pick ? (QIDX_W + 1)'(flush_index) : (QIDX_W + 1)'(STALE_INDEX);
+    assign stale_ready = (slot_state_q[p] == SLOT_IDLE) && !flush_active_q[p] && !flush_valid[p] &&
+        (list_state[LIST0+STALE_INDEX].frames != '0);
 
-    // Hold off reads of the candidate from registered state only, so a flush request reaches no
-    // read grant; a stale queue held for one clock longer than needed loses nothing
-    assign candidate_valid = flush_pick || stale_ready;
-    assign candidate_busy = flush_pick ? rd_busy[LIST0+int'(flush_index)] :
-        rd_busy[LIST0+STALE_INDEX];
-
-    // Decide once the candidate has no read in flight, holding off new reads until the move
-    assign decide_flush[p] = flush_pick && !candidate_busy;
-    assign decide_stale[p] = stale_pick && !candidate_busy;
+    // A queue without frames needs no move and is left in place
+    assign decide_flush[p] = flush_pick && (list_state[LIST0+int'(flush_index)].frames != '0);
+    assign skip_flush[p] = flush_pick && (list_state[LIST0+int'(flush_index)].frames == '0);
+    assign decide_stale[p] = stale_ready;
     assign detach_index[p] = flush_index;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        detach_q[p] <= 1'b0;
-        detach_stale_q[p] <= 1'b0;
-        detach_local_q[p] <= '0;
-      end else begin
-        detach_q[p] <= decide_flush[p] || decide_stale[p];
-        detach_stale_q[p] <= decide_stale[p];
-        detach_local_q[p] <= candidate;
-      end
-    end
+    // Move the picked list when the slot operation of a clock is its own
+    assign move_req[p] = (slot_state_q[p] == SLOT_PICK) && slot_op_ok;
 
-    assign detach_flush[p] = detach_q[p] && !detach_stale_q[p];
-
-    for (genvar i = 0; i < LISTS_PER_PORT; i++) begin : g_hold
-      assign rd_hold[LIST0+i] = (candidate_valid && (candidate == (QIDX_W + 1)'(i))) ||
-          (detach_q[p] && (detach_local_q[p] == (QIDX_W + 1)'(i)));
-      assign detach[LIST0+i] = detach_q[p] && (detach_local_q[p] == (QIDX_W + 1)'(i));
-      assign spare_block[LIST0+i] = state[SLOT].chain_tail;
-      assign load[LIST0+i] = 1'b0;
-      assign load_state[LIST0+i] = '0;
-    end
-
-    // Move the registered list into the slot
     always_comb begin
-      load_state[SLOT] = state[LIST0+STALE_INDEX];
+      moving[p] = list_state[LIST0+STALE_INDEX];
       for (int i = 0; i < MAX_N; i++) begin
-        if (detach_local_q[p] == (QIDX_W + 1)'(i)) begin
-          load_state[SLOT] = state[LIST0+i];
+        if (slot_local_q[p] == (QIDX_W + 1)'(i)) begin
+          moving[p] = list_state[LIST0+i];
         end
       end
     end
 
-    assign rd_hold[SLOT] = 1'b0;
-    assign detach[SLOT] = 1'b0;
-    assign spare_block[SLOT] = '0;
-    assign load[SLOT] = detach_q[p];
-    assign detached_frames[p] = load_state[SLOT].frames;
+    for (genvar i = 0; i < LISTS_PER_PORT; i++) begin : g_detach
+      assign detach[LIST0+i] = move_grant[p] && (slot_local_q[p] == (QIDX_W + 1)'(i));
+    end
 
     // Report the peak cells of a detached cycle queue
     for (genvar i = 0; i < MAX_N; i++) begin : g_peak
       logic [COUNT_W-1:0] current;
-      assign current = state[LIST0+i].cells;
+      assign current = list_state[LIST0+i].cells;
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           peak_q[p][i] <= '0;
-        end else if (detach_flush[p] && (detach_local_q[p] == (QIDX_W + 1)'(i))) begin
+        end else if (move_grant[p] && !slot_stale_q[p] && (slot_local_q[p] == (QIDX_W + 1)'(i))) begin
           peak_q[p][i] <= '0;
         end else if (current > peak_q[p][i]) begin
           peak_q[p][i] <= current;
@@ -224,45 +201,55 @@ module gt_qm_detach
       end
     end
 
-    // Register the report, its compare would otherwise reach the port
-    always_comb begin
-      peak_found = peak_q[p][detach_local_q[p][CYCLE_W-1:0]];
-      if (load_state[SLOT].cells > peak_found) begin
-        peak_found = load_state[SLOT].cells;
-      end
-    end
-
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         peak_valid[p] <= 1'b0;
       end else begin
-        peak_valid[p] <= detach_flush[p];
+        peak_valid[p] <= move_grant[p] && !slot_stale_q[p];
       end
     end
 
+    // Register the report, its compare would otherwise reach the port
     always_ff @(posedge clk) begin
-      peak_cycle[p] <= detach_local_q[p][CYCLE_W-1:0];
-      peak_cells[p] <= peak_found;
+      logic [COUNT_W-1:0] found;
+      found = peak_q[p][slot_local_q[p][CYCLE_W-1:0]];
+      if (moving[p].cells > found) begin
+        found = moving[p].cells;
+      end
+      peak_cycle[p] <= slot_local_q[p][CYCLE_W-1:0];
+      peak_cells[p] <= found;
     end
   end
 
+  // One move a clock over the ports
+  gt_qm_rr_arbiter #(
+      .NUM(NUM_PORTS)
+  ) u_move_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(move_req),
+      .advance(1'b1),
+      .grant_valid(move_any),
+      .grant(move_grant),
+      .grant_index(move_port)
+  );
+  assign detach_push = move_any;
+
   // Track flushes and slots
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_slot
-    localparam int SLOT = SLOT_LIST0 + p;
     localparam int LIST0 = p * LISTS_PER_PORT;
     logic [MAX_N-1:0] left_next;
     logic             flush_done_next;
-    logic             detached_empty;
+    logic             merged;
 
-    assign detached_empty = (detached_frames[p] == '0);
-
-    // Signal done once the last decided detach has moved
-    assign flush_done_next = flush_active_q[p] && (left_next == '0) && !decide_flush[p] &&
-        !flush_valid[p];
+    // Signal done once every queue of the mask has moved or was empty
+    assign flush_done_next = flush_active_q[p] && (left_next == '0) && !flush_valid[p] &&
+        (slot_state_q[p] != SLOT_PICK) &&
+        !((slot_state_q[p] == SLOT_IDLE) && (decide_flush[p] || skip_flush[p]));
 
     always_comb begin
       left_next = flush_left_q[p];
-      if (decide_flush[p]) begin
+      if (decide_flush[p] || skip_flush[p]) begin
         left_next[detach_index[p]] = 1'b0;
       end
       if (flush_valid[p]) begin
@@ -290,7 +277,10 @@ module gt_qm_detach
       end
     end
 
-    // Step the slot through its account move and merge
+    // The slot is empty once every block of its chain has been read and every descriptor merged
+    assign merged = (slot_q[p].frames == '0) && !more_q[p] && !inflight_q[p] && !stage_valid_q[p];
+
+    // Step the slot through its move, account request and merge
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         slot_state_q[p]  <= SLOT_IDLE;
@@ -298,20 +288,26 @@ module gt_qm_detach
         slot_demote_q[p] <= 1'b0;
         slot_class_q[p]  <= '0;
         slot_target_q[p] <= '0;
+        slot_local_q[p]  <= '0;
       end else begin
         case (slot_state_q[p])
           SLOT_IDLE: begin
             if (decide_flush[p] || decide_stale[p]) begin
-              slot_state_q[p]  <= SLOT_LOAD;
+              slot_state_q[p]  <= SLOT_PICK;
               slot_stale_q[p]  <= decide_stale[p];
               slot_class_q[p]  <= decide_stale[p] ? stale_class[p] : flush_class_q[p];
               slot_demote_q[p] <= decide_stale[p] || flush_demote_q[p];
+              slot_local_q[p]  <= decide_stale[p] ? (QIDX_W + 1)'(STALE_INDEX) :
+                  (QIDX_W + 1)'(detach_index[p]);
+            end
+          end
+          SLOT_PICK: begin
+            if (move_grant[p]) begin
+              slot_state_q[p] <= SLOT_LOAD;
             end
           end
           SLOT_LOAD: begin
-            if (detached_empty) begin
-              slot_state_q[p] <= SLOT_IDLE;
-            end else if (slot_demote_q[p]) begin
+            if (slot_demote_q[p]) begin
               slot_state_q[p] <= SLOT_ASK;
             end else begin
               slot_state_q[p] <= SLOT_MOVE;
@@ -339,7 +335,7 @@ module gt_qm_detach
             end
           end
           SLOT_MERGE: begin
-            if (state[SLOT].frames == '0) begin
+            if (merged) begin
               slot_state_q[p] <= SLOT_IDLE;
             end
           end
@@ -350,7 +346,58 @@ module gt_qm_detach
 
     assign slot_ask[p]   = (slot_state_q[p] == SLOT_ASK) || (slot_state_q[p] == SLOT_MOVE);
     assign slot_asked[p] = (slot_state_q[p] == SLOT_ASK);
+    assign slot_busy[p]  = (slot_state_q[p] != SLOT_IDLE);
+    assign slot_frames[p] = slot_q[p].frames;
+
+    // Hold the detached list and read its chain block by block
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_q[p].frames <= '0;
+        slot_q[p].cells <= '0;
+        slot_q[p].bytes <= '0;
+        more_q[p] <= 1'b0;
+        inflight_q[p] <= 1'b0;
+        stage_valid_q[p] <= 1'b0;
+      end else if (move_grant[p]) begin
+        slot_q[p] <= moving[p];
+        next_block_q[p] <= moving[p].read_block;
+        next_index_q[p] <= moving[p].read_index;
+        more_q[p] <= 1'b1;
+        inflight_q[p] <= 1'b0;
+        stage_valid_q[p] <= 1'b0;
+      end else begin
+        if (read_grant[p]) begin
+          inflight_q[p] <= 1'b1;
+        end
+        if (land_valid[p]) begin
+          inflight_q[p] <= 1'b0;
+          stage_q[p] <= land_data;
+          stage_rd_q[p] <= FILL_W'(next_index_q[p]);
+          stage_end_q[p] <= (land_block == slot_q[p].last_block) ? slot_q[p].last_fill :
+              FILL_W'(BLOCK_DESCS);
+          stage_valid_q[p] <= 1'b1;
+          more_q[p] <= (land_block != slot_q[p].last_block);
+          next_block_q[p] <= land_link;
+          next_index_q[p] <= '0;
+        end else if (stage_valid_q[p] && (stage_rd_q[p] >= stage_end_q[p])) begin
+          stage_valid_q[p] <= 1'b0;
+        end
+        if (merge_grant[p]) begin
+          stage_rd_q[p] <= stage_rd_q[p] + merge_count;
+          slot_q[p].frames <= slot_q[p].frames - COUNT_W'(merge_count);
+          slot_q[p].cells <= slot_q[p].cells - merge_cells;
+          slot_q[p].bytes <= slot_q[p].bytes - merge_bytes;
+        end
+      end
+    end
+
+    assign read_req[p] = (slot_state_q[p] == SLOT_MERGE) && more_q[p] && !inflight_q[p] &&
+        !stage_valid_q[p];
+    assign read_block[p] = next_block_q[p];
   end
+
+  // The stage gives its block back once the block has landed
+  assign land_free = |land_valid;
 
   // Choose one account request a clock, slots first
   gt_qm_rr_arbiter #(
@@ -407,7 +454,7 @@ module gt_qm_detach
         move_to_reclaim_q <= !slot_asked[slot_req_port];
         move_port_q <= slot_req_port;
         move_cls_q <= slot_class_q[slot_req_port];
-        move_cells_q <= state[SLOT_LIST0+int'(slot_req_port)].cells;
+        move_cells_q <= slot_q[slot_req_port].cells;
       end else if (acc_req_valid) begin
         move_to_reclaim_q <= 1'b1;
         move_port_q <= acc_req_port;
@@ -429,8 +476,8 @@ module gt_qm_detach
     list_drop_valid  = 1'b0;
     list_drop_port   = slot_req_port;
     list_drop_reason = slot_stale_q[slot_req_port] ? DROP_STALE : DROP_BOUNDARY;
-    list_drop_frames = state[SLOT_LIST0+int'(slot_req_port)].frames;
-    list_drop_bytes  = state[SLOT_LIST0+int'(slot_req_port)].bytes;
+    list_drop_frames = slot_q[slot_req_port].frames;
+    list_drop_bytes  = slot_q[slot_req_port].bytes;
     if (slot_req_valid && !slot_asked[slot_req_port]) begin
       list_drop_valid = 1'b1;
     end
@@ -438,56 +485,31 @@ module gt_qm_detach
 
   assign demote_valid  = acct_move.grant && (slot_state_q[answer_port_q] == SLOT_WAIT);
   assign demote_port   = answer_port_q;
-  assign demote_frames = state[SLOT_LIST0+int'(answer_port_q)].frames;
-  assign demote_bytes  = state[SLOT_LIST0+int'(answer_port_q)].bytes;
+  assign demote_frames = slot_q[answer_port_q].frames;
+  assign demote_bytes  = slot_q[answer_port_q].bytes;
 
-  // Count waiting blocks for the merge throttle
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      waiting_count_q <= '0;
-    end else begin
-      waiting_count_q <= WAIT_CNT_W'($countones(waiting[NUM_QUEUE_LISTS-1:0]));
-    end
-  end
-
-  // Merge only while at most one full block is held back, so merges never grow the backlog
-  assign merge_room_ok = ((WB_COUNT_W + 1)'(waiting_count_q) + (WB_COUNT_W + 1)'(wb_count)) <=
-      (WB_COUNT_W + 1)'(1);
-
-  // Merge one slot a clock into its target, using only write bandwidth that enqueues leave
+  // Merge one slot a clock into its target, within the room of the target's tail block
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_merge_req
-    localparam int LIST0 = p * LISTS_PER_PORT;
-    logic              target_waiting;
     logic [FILL_W-1:0] target_fill;
+    logic [FILL_W-1:0] left;
 
-    // Look at the drop queue or the class queue the slot merges into
-    always_comb begin
-      if (slot_target_q[p] == LIST_W'(LIST0 + DROP_INDEX)) begin
-        target_waiting = waiting[LIST0+DROP_INDEX];
-        target_fill = active_cnt[LIST0+DROP_INDEX];
-      end else begin
-        target_waiting = waiting[LIST0+NUM_BE_CLASSES+int'(slot_class_q[p])];
-        target_fill = active_cnt[LIST0+NUM_BE_CLASSES+int'(slot_class_q[p])];
-      end
-    end
+    assign target_fill = list_state[slot_target_q[p]].last_fill;
+    assign left = stage_end_q[p] - stage_rd_q[p];
 
-    assign merge_req[p] = (slot_state_q[p] == SLOT_MERGE) && (slot_avail[p] != '0) &&
-        !target_waiting && merge_room_ok;
+    assign merge_req[p] = (slot_state_q[p] == SLOT_MERGE) && stage_valid_q[p] &&
+        (stage_rd_q[p] < stage_end_q[p]) && slot_op_ok && !move_any && !land_port[p];
 
-    // Fill the target's active block at most to its end, so a block it fills leaves a short one
     always_comb begin
       merge_room[p] = FILL_W'(BLOCK_DESCS) - target_fill;
       if (merge_room[p] > FILL_W'(MERGE_LANES)) begin
         merge_room[p] = FILL_W'(MERGE_LANES);
       end
-      if (merge_room[p] > slot_avail[p]) begin
-        merge_room[p] = slot_avail[p];
+      if (merge_room[p] > left) begin
+        merge_room[p] = left;
       end
     end
   end
 
-  // Choose the slot that merges on the next clock, so no arbitration reaches a list; the chosen
-  // slot checks its request again when it merges
   gt_qm_rr_arbiter #(
       .NUM(NUM_PORTS)
   ) u_merge_arbiter (
@@ -495,36 +517,23 @@ module gt_qm_detach
       .rst_n(rst_n),
       .req(merge_req),
       .advance(1'b1),
-      .grant_valid(merge_pick),
-      .grant(merge_pick_onehot),
-      .grant_index(merge_pick_port)
+      .grant_valid(merge_any),
+      .grant(merge_grant),
+      .grant_index(merge_port)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      merge_turn_q <= 1'b0;
-      merge_port   <= '0;
-    end else begin
-      merge_turn_q <= merge_pick;
-      merge_port   <= merge_pick_port;
-    end
-  end
-
-  assign merge_any = merge_turn_q && merge_req[merge_port];
-  always_comb begin
-    merge_grant = '0;
-    merge_grant[merge_port] = merge_any;
-  end
 
   always_comb begin
     merge_target = slot_target_q[merge_port];
-    merge_count  = POP_W'(merge_room[merge_port]);
-    if (!merge_any) begin
-      merge_count = '0;
-    end
+    merge_count  = merge_any ? merge_room[merge_port] : '0;
+    merge_cells  = '0;
+    merge_bytes  = '0;
     for (int j = 0; j < MERGE_LANES; j++) begin
-      merge_valid[j] = (POP_W'(j) < merge_count);
-      merge_desc[j]  = slot_head[merge_port][j];
+      merge_valid[j] = (FILL_W'(j) < merge_count);
+      merge_desc[j]  = stage_q[merge_port][INDEX_W'(stage_rd_q[merge_port])+INDEX_W'(j)];
+      if (merge_valid[j]) begin
+        merge_cells = merge_cells + COUNT_W'(merge_desc[j].cells);
+        merge_bytes = merge_bytes + BYTES_W'(merge_desc[j].length);
+      end
     end
   end
 

@@ -5,16 +5,13 @@ package gt_qm_pkg;
 
   // Descriptor blocks, SECDED on each 64-bit word of a block
   localparam int BLOCK_DESCS = 8;
-  localparam int FILL_W = 4;
-
-  // Write-back buffer and the free blocks in front of it, sized in the specification
-  localparam int WB_DEPTH = 84;
-  localparam int WB_PTR_W = $clog2(WB_DEPTH);
-  localparam int WB_COUNT_W = $clog2(WB_DEPTH + 1);
-  localparam int NUM_BLOCKS = BUF_CELLS / BLOCK_DESCS + 128 + WB_DEPTH;
+  localparam int INDEX_W = $clog2(BLOCK_DESCS);
+  localparam int FILL_W = INDEX_W + 1;
+  localparam int NUM_BLOCKS = BUF_CELLS / BLOCK_DESCS + 288;
   localparam int BLOCK_W = $clog2(NUM_BLOCKS);
   localparam int CHAIN_W = BLOCK_W + 1;
-  localparam int BLOCK_DATA_W = BLOCK_DESCS * DESC_W + BLOCK_W;
+  localparam int BLOCK_DESC_W = BLOCK_DESCS * DESC_W;
+  localparam int BLOCK_DATA_W = BLOCK_DESC_W + BLOCK_W;
   localparam int BLOCK_CHUNKS = (BLOCK_DATA_W + ECC_DATA_W - 1) / ECC_DATA_W;
   localparam int LAST_CHUNK_W = BLOCK_DATA_W - (BLOCK_CHUNKS - 1) * ECC_DATA_W;
   localparam int CHUNK_CODE_W = secded_code_w(ECC_DATA_W);
@@ -22,7 +19,7 @@ package gt_qm_pkg;
   localparam int BLOCK_CODE_W = (BLOCK_CHUNKS - 1) * CHUNK_CODE_W + LAST_CODE_W;
   localparam int FREE_CODE_W = secded_code_w(BLOCK_W);
 
-  // Lists: per port the 16 visible queues, a drop queue and a stale queue, then one slot per port
+  // Lists: per port the 16 visible queues, a drop list and a stale list, then one slot per port
   localparam int DROP_INDEX = QUEUES_PER_PORT;
   localparam int STALE_INDEX = QUEUES_PER_PORT + 1;
   localparam int LISTS_PER_PORT = QUEUES_PER_PORT + 2;
@@ -30,18 +27,8 @@ package gt_qm_pkg;
   localparam int NUM_LISTS = NUM_QUEUE_LISTS + NUM_PORTS;
   localparam int LIST_W = $clog2(NUM_LISTS);
 
-  // Blocks owned by lists after reset: list i owns block i
-  localparam int OWNED_BLOCKS = NUM_LISTS;
-
-  // Block takes a clock: four for the visible queues, one for the drop and stale queues
-  localparam int FAST_TAKES = 4;
-  localparam int NUM_TAKES = FAST_TAKES + 1;
-  localparam int TAKE_W = $clog2(NUM_TAKES + 1);
-  localparam int NUM_SLOW_LISTS = NUM_PORTS * (LISTS_PER_PORT - QUEUES_PER_PORT);
-
-  // Fill of the active block from which a waiting block must leave on this clock
-  localparam int FAST_URGENT_FILL = BLOCK_DESCS - NUM_PIPES + 1;
-  localparam int SLOW_URGENT_FILL = BLOCK_DESCS;
+  // Blocks owned by lists after reset: list i fills block i
+  localparam int OWNED_BLOCKS = NUM_QUEUE_LISTS;
 
   // Lanes into a list, in placement order: merge, admission, redirect
   localparam int MERGE_LANES = 4;
@@ -50,11 +37,48 @@ package gt_qm_pkg;
   localparam int REDIRECT_LANE = MERGE_LANES + NUM_PIPES;
   localparam int NUM_LANES = REDIRECT_LANE + 1;
   localparam int LANE_CNT_W = $clog2(NUM_LANES + 1);
-  localparam int MAX_POP = MERGE_LANES;
-  localparam int POP_W = $clog2(MAX_POP + 1);
+  localparam int POS_SUM_W = $clog2(2 * BLOCK_DESCS + NUM_LANES);
 
-  // Head fill at or below which a prefetch read of a visible queue goes first
-  localparam int SHORT_HEAD = BLOCK_DESCS / 2;
+  // Append sources, one write-back RAM each: enqueue lanes, slot operation, redirects
+  localparam int SRC_SLOT = NUM_PIPES;
+  localparam int SRC_REDIRECT0 = NUM_PIPES + 1;
+  localparam int NUM_SOURCES = SRC_REDIRECT0 + NUM_PORTS;
+  localparam int SOURCE_W = $clog2(NUM_SOURCES);
+  localparam int NUM_TAKES = NUM_SOURCES + 1;
+
+  // Write-back buffer, sized in the specification
+  localparam int WB_DEPTH = 64;
+  localparam int WB_INDEX_W = $clog2(WB_DEPTH);
+  localparam int WB_COUNT_W = $clog2(WB_DEPTH + 1);
+  localparam int UNSENT_LIMIT = 1;
+
+  // Free supply
+  localparam int FREE_DEPTH = 74;
+  localparam int FREE_PTR_W = $clog2(FREE_DEPTH);
+  localparam int FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
+  localparam int RETURN_DEPTH = 48;
+  localparam int RETURN_PTR_W = $clog2(RETURN_DEPTH);
+  localparam int RETURN_COUNT_W = $clog2(RETURN_DEPTH + 1);
+  localparam int RETURN_LOW = 8;
+  localparam int NUM_RETURNS = NUM_PORTS + 1;
+
+  // Head RAM: per port, banks for enqueue lanes 0 to 3 and one for reads and merges
+  localparam int HEAD_SLOTS = 4;
+  localparam int SLOT_W = $clog2(HEAD_SLOTS);
+  localparam int OCC_W = $clog2(HEAD_SLOTS + 1);
+  localparam int HEAD_BANKS = NUM_PIPES + 1;
+  localparam int READ_BANK = NUM_PIPES;
+  localparam int BANK_W = $clog2(HEAD_BANKS);
+  localparam int HEAD_WORDS = QUEUES_PER_PORT * HEAD_SLOTS;
+  localparam int HEAD_ADDR_W = $clog2(HEAD_WORDS);
+  localparam int NUM_HEAD = 2;
+  localparam int HEAD_N_W = $clog2(NUM_HEAD + 1);
+  localparam int GEN_W = 2;
+  localparam int INFLIGHT_W = 2;
+  localparam int PROMISE_W = $clog2(BLOCK_DESCS * (HEAD_SLOTS + 1) + 1);
+
+  // Readers of the block RAM beside the visible queues
+  localparam int NUM_READERS = 2 * NUM_PORTS;
 
   // Counts
   localparam int COUNT_W = CELL_CNT_W;
@@ -62,24 +86,23 @@ package gt_qm_pkg;
 
   typedef desc_t [BLOCK_DESCS-1:0] block_t;
 
-  // Whole state of a list, moved in one clock at a detach
+  // A list handed to its port's slot at a detach
   typedef struct packed {
-    block_t             head;
-    logic [FILL_W-1:0]  head_rd;
-    logic [FILL_W-1:0]  head_cnt;
-    block_t             next;
-    logic               next_valid;
-    logic [BLOCK_W-1:0] chain_head;
-    logic [BLOCK_W-1:0] chain_tail;
-    logic [CHAIN_W-1:0] chain_len;
-    block_t [1:0]       tail;
-    logic               active;
-    logic [FILL_W-1:0]  active_cnt;
-    logic               waiting;
+    logic [BLOCK_W-1:0] read_block;
+    logic [INDEX_W-1:0] read_index;
+    logic [BLOCK_W-1:0] last_block;
+    logic [FILL_W-1:0]  last_fill;
     logic [COUNT_W-1:0] frames;
     logic [COUNT_W-1:0] cells;
     logic [BYTES_W-1:0] bytes;
-  } list_state_t;
+  } detached_t;
+
+  // Where a block read goes
+  typedef enum logic [1:0] {
+    READ_QUEUE   = 2'd0,
+    READ_RECLAIM = 2'd1,
+    READ_MERGE   = 2'd2
+  } read_kind_e;
 
   // Return the list number of a queue of a port
   function automatic logic [LIST_W-1:0] list_of(input int port, input int index);

@@ -1,69 +1,91 @@
 // Block read arbiter
 
 module gt_qm_read_arbiter
+  import gt_pkg::*;
   import gt_qm_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic [NUM_LISTS-1:0] req,
-    input  logic [NUM_LISTS-1:0] visible,
-    input  logic [NUM_LISTS-1:0] short_head,
-    output logic                 grant_valid,
-    output logic [NUM_LISTS-1:0] grant,
-    output logic [   LIST_W-1:0] grant_index
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic [NUM_QUEUES-1:0]                  want,
+    input  logic [NUM_QUEUES-1:0][PROMISE_W-1:0]   promise,
+    input  logic [NUM_READERS-1:0]                 reader_req,
+    output logic [NUM_QUEUES-1:0]                  queue_grant,
+    output logic [NUM_READERS-1:0]                 reader_grant,
+    output logic                                   grant_valid,
+    output logic                                   grant_queue,
+    output logic [$clog2(NUM_QUEUES)-1:0]          grant_index
 );
 
-  localparam int NUM_TIERS = 3;
-  localparam int SHORT_TIER = 0;
-  localparam int VISIBLE_TIER = 1;
-  localparam int OTHER_TIER = 2;
+  localparam int QUEUE_INDEX_W = $clog2(NUM_QUEUES);
+  localparam int LOCAL_W = $clog2(QUEUES_PER_PORT);
 
-  logic [NUM_TIERS-1:0][NUM_LISTS-1:0] tier_req;
-  logic [NUM_TIERS-1:0]                tier_valid;
-  logic [NUM_TIERS-1:0][NUM_LISTS-1:0] tier_grant;
-  logic [NUM_TIERS-1:0][   LIST_W-1:0] tier_index;
-  logic [NUM_TIERS-1:0]                tier_used;
+  logic [        PORT_W-1:0] turn_q;
+  logic [QUEUES_PER_PORT-1:0] port_want;
+  logic                       port_any;
+  logic [       LOCAL_W-1:0] port_pick;
+  logic                       reader_any;
+  logic [NUM_READERS-1:0]     reader_onehot;
+  logic [$clog2(NUM_READERS)-1:0] reader_pick;
 
-  // Sort requests: visible queues with a short head block, other visible queues, internal lists
-  assign tier_req[SHORT_TIER]   = req & visible & short_head;
-  assign tier_req[VISIBLE_TIER] = req & visible;
-  assign tier_req[OTHER_TIER]   = req & ~visible;
-
-  // Serve each tier in turn
-  for (genvar t = 0; t < NUM_TIERS; t++) begin : g_tier
-    gt_qm_rr_arbiter #(
-        .NUM(NUM_LISTS)
-    ) u_tier (
-        .clk(clk),
-        .rst_n(rst_n),
-        .req(tier_req[t]),
-        .advance(tier_used[t]),
-        .grant_valid(tier_valid[t]),
-        .grant(tier_grant[t]),
-        .grant_index(tier_index[t])
-    );
-  end
-
-  // Take the first tier with a request
-  always_comb begin
-    tier_used = '0;
-    if (tier_valid[SHORT_TIER]) begin
-      tier_used[SHORT_TIER] = 1'b1;
-    end else if (tier_valid[VISIBLE_TIER]) begin
-      tier_used[VISIBLE_TIER] = 1'b1;
-    end else if (tier_valid[OTHER_TIER]) begin
-      tier_used[OTHER_TIER] = 1'b1;
+  // Give each port every fourth clock
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn_q <= '0;
+    end else begin
+      turn_q <= turn_q + 1'b1;
     end
   end
 
+  // Take the asking queue of the port with the fewest promised descriptors, lowest queue on a tie,
+  // by a tree of pairwise compares
   always_comb begin
-    grant = '0;
-    grant_index = '0;
-    for (int t = 0; t < NUM_TIERS; t++) begin
-      grant = grant | (tier_used[t] ? tier_grant[t] : '0);
-      grant_index = grant_index | (tier_used[t] ? tier_index[t] : '0);
+    logic [QUEUES_PER_PORT-1:0]                valid;
+    logic [QUEUES_PER_PORT-1:0][PROMISE_W-1:0] value;
+    logic [QUEUES_PER_PORT-1:0][LOCAL_W-1:0]   index;
+    for (int i = 0; i < QUEUES_PER_PORT; i++) begin
+      port_want[i] = want[int'(turn_q)*QUEUES_PER_PORT+i];
+      valid[i] = port_want[i];
+      value[i] = promise[int'(turn_q)*QUEUES_PER_PORT+i];
+      index[i] = LOCAL_W'(i);
+    end
+    for (int step = 1; step < QUEUES_PER_PORT; step = step * 2) begin
+      for (int i = 0; i + step < QUEUES_PER_PORT; i = i + 2 * step) begin
+        if (valid[i+step] && (!valid[i] || (value[i+step] < value[i]))) begin
+          valid[i] = 1'b1;
+          value[i] = value[i+step];
+          index[i] = index[i+step];
+        end
+      end
+    end
+    port_any = valid[0];
+    port_pick = index[0];
+  end
+
+  // Leave a turn that no queue takes to the merge and reclaim readers
+  gt_qm_rr_arbiter #(
+      .NUM(NUM_READERS)
+  ) u_reader_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(reader_req),
+      .advance(!port_any),
+      .grant_valid(reader_any),
+      .grant(reader_onehot),
+      .grant_index(reader_pick)
+  );
+
+  always_comb begin
+    queue_grant = '0;
+    reader_grant = '0;
+    if (port_any) begin
+      queue_grant[{turn_q, port_pick}] = 1'b1;
+    end else begin
+      reader_grant = reader_onehot;
     end
   end
-  assign grant_valid = |tier_valid;
+
+  assign grant_valid = port_any || reader_any;
+  assign grant_queue = port_any;
+  assign grant_index = port_any ? QUEUE_INDEX_W'({turn_q, port_pick}) : QUEUE_INDEX_W'(reader_pick);
 
 endmodule

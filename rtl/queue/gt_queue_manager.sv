@@ -49,115 +49,161 @@ module gt_queue_manager
     output logic             fatal
 );
 
-  localparam int SLOT_LIST0 = NUM_QUEUE_LISTS;
-  localparam int RECLAIM_W = PORT_W + DESC_W;
+  localparam int QUEUE_INDEX_W = $clog2(NUM_QUEUES);
+  localparam int READER_W = $clog2(NUM_READERS);
+  localparam int DETACH_TAKE = NUM_TAKES - 1;
 
-  // List wiring
-  logic        [      NUM_LISTS-1:0][      NUM_LANES-1:0] lane_valid;
-  desc_t       [      NUM_LISTS-1:0][      NUM_LANES-1:0] lane_desc;
-  logic        [      NUM_LISTS-1:0][          POP_W-1:0] pop_count;
-  desc_t       [      NUM_LISTS-1:0][        MAX_POP-1:0] head_desc;
-  logic        [      NUM_LISTS-1:0][         FILL_W-1:0] head_avail;
-  logic        [      NUM_LISTS-1:0]                      wr_take;
-  // Gives are watched by the checker, the arbiter's takes drive the store
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [      NUM_LISTS-1:0]                      wr_give;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [      NUM_LISTS-1:0][        BLOCK_W-1:0] wr_addr;
-  block_t      [      NUM_LISTS-1:0]                      wr_block;
-  logic        [      NUM_LISTS-1:0]                      waiting;
-  // Slots are never taken, so their flags are left unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [      NUM_LISTS-1:0]                      urgent;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [      NUM_LISTS-1:0][        BLOCK_W-1:0] fresh_for;
-  logic        [      NUM_LISTS-1:0][         FILL_W-1:0] active_cnt;
-  logic        [      NUM_LISTS-1:0]                      rd_hold;
-  logic        [      NUM_LISTS-1:0]                      rd_req;
-  logic        [      NUM_LISTS-1:0][        BLOCK_W-1:0] rd_addr;
-  logic        [      NUM_LISTS-1:0]                      rd_grant;
-  logic        [      NUM_LISTS-1:0]                      rd_done;
-  logic        [      NUM_LISTS-1:0]                      rd_busy;
-  logic        [      NUM_LISTS-1:0]                      detach;
-  logic        [      NUM_LISTS-1:0][        BLOCK_W-1:0] spare_block;
-  logic        [      NUM_LISTS-1:0]                      load;
-  list_state_t [      NUM_LISTS-1:0]                      load_state;
-  list_state_t [      NUM_LISTS-1:0]                      state;
-  logic        [      NUM_LISTS-1:0][     LANE_CNT_W-1:0] lost;
+  // Lanes into the lists
+  logic      [NUM_QUEUE_LISTS-1:0][NUM_LANES-1:0] lane_valid;
+  desc_t     [NUM_QUEUE_LISTS-1:0][NUM_LANES-1:0] lane_desc;
+
+  // Fills and detaches of the lists
+  logic      [NUM_QUEUE_LISTS-1:0]                fill_valid;
+  logic      [NUM_QUEUE_LISTS-1:0][ SOURCE_W-1:0] fill_source;
+  logic      [NUM_QUEUE_LISTS-1:0][  BLOCK_W-1:0] fill_block;
+  block_t    [NUM_QUEUE_LISTS-1:0]                fill_data;
+  logic      [NUM_QUEUE_LISTS-1:0]                fill_short;
+  logic      [NUM_QUEUE_LISTS-1:0][   SLOT_W-1:0] fill_slot;
+  logic      [NUM_QUEUE_LISTS-1:0][  BLOCK_W-1:0] fresh_for;
+  logic      [NUM_QUEUE_LISTS-1:0]                detach;
+  detached_t [NUM_QUEUE_LISTS-1:0]                list_state;
+  block_t    [NUM_QUEUE_LISTS-1:0]                tail_data;
+
+  // Visible queues
+  desc_t     [     NUM_QUEUES-1:0]                head;
+  logic      [     NUM_QUEUES-1:0]                head_valid;
+  logic      [     NUM_QUEUES-1:0]                pop;
+  logic      [     NUM_QUEUES-1:0]                hr_req;
+  logic      [     NUM_QUEUES-1:0][   SLOT_W-1:0] hr_slot;
+  logic      [     NUM_QUEUES-1:0][  INDEX_W-1:0] hr_index;
+  logic      [     NUM_QUEUES-1:0][   BANK_W-1:0] hr_bank;
+  logic      [     NUM_QUEUES-1:0]                hr_valid;
+  logic      [     NUM_QUEUES-1:0][    GEN_W-1:0] gen;
+  logic      [     NUM_QUEUES-1:0]                rd_want;
+  logic      [     NUM_QUEUES-1:0][PROMISE_W-1:0] rd_promise;
+  logic      [     NUM_QUEUES-1:0]                rd_grant;
+  logic      [     NUM_QUEUES-1:0][  BLOCK_W-1:0] fetch_block;
+  logic      [     NUM_QUEUES-1:0]                land_valid;
+  logic      [     NUM_QUEUES-1:0][   SLOT_W-1:0] land_slot;
+  logic      [     NUM_QUEUES-1:0]                free_valid;
+  logic      [     NUM_QUEUES-1:0][  BLOCK_W-1:0] free_block;
+  logic      [NUM_QUEUE_LISTS-1:0][  COUNT_W-1:0] list_frames;
+  logic      [NUM_QUEUE_LISTS-1:0][  COUNT_W-1:0] list_cells;
+  logic      [NUM_QUEUE_LISTS-1:0][  BYTES_W-1:0] list_bytes;
+
+  // Drop lists and reclaim
+  desc_t     [      NUM_PORTS-1:0]                drop_head;
+  logic      [      NUM_PORTS-1:0]                drop_head_valid;
+  logic      [      NUM_PORTS-1:0]                drop_chain;
+  logic      [      NUM_PORTS-1:0][  BLOCK_W-1:0] drop_block;
+  logic      [      NUM_PORTS-1:0][  INDEX_W-1:0] drop_index;
+  logic      [      NUM_PORTS-1:0]                drop_take;
+  logic      [      NUM_PORTS-1:0]                drop_pop;
+  logic      [      NUM_PORTS-1:0]                drop_pop_tail;
+  desc_t     [      NUM_PORTS-1:0]                drop_pop_desc;
+  logic      [      NUM_PORTS-1:0]                reclaim_read_req;
+  logic      [      NUM_PORTS-1:0][  BLOCK_W-1:0] reclaim_read_block;
 
   // Registered requests
-  logic        [      NUM_PIPES-1:0]                      enq_valid_q;
-  qid_t        [      NUM_PIPES-1:0]                      enq_qid_q;
-  desc_t       [      NUM_PIPES-1:0]                      enq_desc_q;
-  logic        [      NUM_PORTS-1:0]                      deq_valid_q;
-  logic        [      NUM_PORTS-1:0][         QIDX_W-1:0] deq_queue_q;
-  deq_op_e     [      NUM_PORTS-1:0]                      deq_op_q;
-  logic        [      NUM_PORTS-1:0][QUEUES_PER_PORT-1:0] deq_hit_q;
+  logic      [      NUM_PIPES-1:0]                enq_valid_q;
+  qid_t      [      NUM_PIPES-1:0]                enq_qid_q;
+  desc_t     [      NUM_PIPES-1:0]                enq_desc_q;
+  logic      [      NUM_PORTS-1:0]                deq_valid_q;
+  logic      [      NUM_PORTS-1:0][   QIDX_W-1:0] deq_queue_q;
+  deq_op_e   [      NUM_PORTS-1:0]                deq_op_q;
 
   // Dequeue results
-  logic        [      NUM_PORTS-1:0]                      deq_fire;
-  desc_t       [      NUM_PORTS-1:0]                      deq_desc;
-  logic        [      NUM_PORTS-1:0]                      redirect_valid;
-  logic        [      NUM_PORTS-1:0]                      redirect_stale;
-  logic        [      NUM_PORTS-1:0][        COUNT_W-1:0] drop_new;
+  logic      [      NUM_PORTS-1:0]                deq_fire;
+  desc_t     [      NUM_PORTS-1:0]                deq_desc;
+  logic      [      NUM_PORTS-1:0]                redirect_valid;
+  logic      [      NUM_PORTS-1:0]                redirect_stale;
+  logic      [      NUM_PORTS-1:0][  COUNT_W-1:0] drop_new;
 
-  // Detach slots
-  logic        [      NUM_PORTS-1:0]                      flush_valid;
-  logic        [      NUM_PORTS-1:0][          MAX_N-1:0] flush_mask;
-  logic        [      NUM_PORTS-1:0]                      flush_demote;
-  logic        [      NUM_PORTS-1:0][     BE_CLASS_W-1:0] flush_class;
-  logic        [      NUM_PORTS-1:0]                      flush_done;
-  logic        [      NUM_PORTS-1:0][     BE_CLASS_W-1:0] stale_class;
-  logic        [      NUM_PORTS-1:0][         FILL_W-1:0] slot_avail;
-  desc_t       [      NUM_PORTS-1:0][        MAX_POP-1:0] slot_head;
-
-  // Merge lane
-  logic        [      NUM_PORTS-1:0]                      merge_grant;
-  logic        [         LIST_W-1:0]                      merge_target;
-  logic        [          POP_W-1:0]                      merge_count;
-  logic        [    MERGE_LANES-1:0]                      merge_valid;
-  desc_t       [    MERGE_LANES-1:0]                      merge_desc;
-
-  // Reclaim engine
-  logic        [      NUM_PORTS-1:0]                      reclaim_req;
-  logic        [      NUM_PORTS-1:0]                      reclaim_grant;
-  logic                                                   reclaim_any;
-  logic        [         PORT_W-1:0]                      reclaim_pick;
-  logic                                                   reclaim_room;
-  logic        [      RECLAIM_W-1:0]                      reclaim_in;
-  logic        [      RECLAIM_W-1:0]                      reclaim_out;
-  // The buffer's ready gives its room, so its count is left unread
+  // Slots and merges
+  logic      [      NUM_PORTS-1:0]                flush_valid;
+  logic      [      NUM_PORTS-1:0][    MAX_N-1:0] flush_mask;
+  logic      [      NUM_PORTS-1:0]                flush_demote;
+  logic      [      NUM_PORTS-1:0][BE_CLASS_W-1:0] flush_class;
+  logic      [      NUM_PORTS-1:0]                flush_done;
+  logic      [      NUM_PORTS-1:0][BE_CLASS_W-1:0] stale_class;
+  logic                                           detach_push;
+  logic      [      NUM_PORTS-1:0]                merge_read_req;
+  logic      [      NUM_PORTS-1:0][  BLOCK_W-1:0] merge_read_block;
+  logic                                           merge_free;
+  // The merge grant is watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [                1:0]                      reclaim_count;
+  logic      [      NUM_PORTS-1:0]                merge_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  desc_t                                                  reclaim_desc;
+  logic      [         LIST_W-1:0]                merge_target;
+  logic      [    MERGE_LANES-1:0]                merge_valid;
+  desc_t     [    MERGE_LANES-1:0]                merge_desc;
+  // Slot state is watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [      NUM_PORTS-1:0]                slot_busy;
+  logic      [      NUM_PORTS-1:0][  COUNT_W-1:0] slot_frames;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Block store
-  logic        [      NUM_TAKES-1:0]                      take_valid;
-  logic        [      NUM_TAKES-1:0][NUM_QUEUE_LISTS-1:0] take_list;
-  logic        [      NUM_TAKES-1:0][        BLOCK_W-1:0] take_addr;
-  block_t      [      NUM_TAKES-1:0]                      take_block;
-  logic        [      NUM_TAKES-1:0][        BLOCK_W-1:0] fresh_block;
-  logic        [         TAKE_W-1:0]                      take_room;
-  logic        [     WB_COUNT_W-1:0]                      wb_count;
-  logic        [NUM_QUEUE_LISTS-1:0]                      write_take;
-  logic        [      NUM_LISTS-1:0]                      read_grant;
-  logic        [      NUM_LISTS-1:0]                      rd_visible;
-  logic        [      NUM_LISTS-1:0]                      rd_short;
-  logic                                                   read_valid;
-  logic        [         LIST_W-1:0]                      read_list;
-  logic        [        BLOCK_W-1:0]                      read_addr;
-  logic                                                   done_valid;
-  logic        [         LIST_W-1:0]                      done_list;
-  block_t                                                 done_block;
-  logic        [        BLOCK_W-1:0]                      done_next;
-  logic                                                   done_bad;
-  logic                                                   store_single;
-  logic                                                   store_double;
-  logic                                                   free_overrun;
-  logic                                                   fatal_q;
+  logic      [    NUM_SOURCES-1:0]                push_valid;
+  logic      [    NUM_SOURCES-1:0][  BLOCK_W-1:0] push_block;
+  block_t    [    NUM_SOURCES-1:0]                push_data;
+  logic      [      NUM_TAKES-1:0]                take_valid;
+  logic      [      NUM_TAKES-1:0][  BLOCK_W-1:0] fresh_block;
+  logic      [     WB_COUNT_W-1:0]                unsent;
+  logic      [    NUM_RETURNS-1:0]                return_valid;
+  logic      [    NUM_RETURNS-1:0][  BLOCK_W-1:0] return_block;
+  logic      [ RETURN_COUNT_W-1:0]                return_count;
+  logic                                           store_overflow;
+  logic                                           store_single;
+  logic                                           store_double;
+  logic                                           free_overrun;
+  logic                                           fatal_q;
 
-  // Register enqueue and dequeue requests
+  // Block reads
+  logic      [    NUM_READERS-1:0]                reader_req;
+  logic      [    NUM_READERS-1:0]                reader_grant;
+  logic                                           grant_valid;
+  logic                                           grant_queue;
+  logic      [  QUEUE_INDEX_W-1:0]                grant_index;
+  logic                                           issue_valid_q;
+  logic                                           issue_queue_q;
+  logic      [  QUEUE_INDEX_W-1:0]                issue_index_q;
+  logic      [          GEN_W-1:0]                issue_gen_q;
+  logic      [        BLOCK_W-1:0]                issue_block;
+  logic      [                2:0]                tag_valid_q;
+  logic      [                2:0]                tag_queue_q;
+  logic      [                2:0][QUEUE_INDEX_W-1:0] tag_index_q;
+  logic      [                2:0][    GEN_W-1:0] tag_gen_q;
+  // Reads are followed by their own tags, the store's valid is watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           done_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [        BLOCK_W-1:0]                done_block;
+  block_t                                         done_data;
+  logic      [        BLOCK_W-1:0]                done_link;
+  // An uncorrectable word is reported through ecc_double and fatal
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           done_bad;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           land_queue;
+  logic      [      NUM_PORTS-1:0]                land_port;
+  logic      [    NUM_READERS-1:0]                land_reader;
+
+  // Head RAMs
+  logic      [      NUM_PORTS-1:0][HEAD_BANKS-1:0] head_wr_valid;
+  logic      [      NUM_PORTS-1:0][HEAD_BANKS-1:0][HEAD_ADDR_W-1:0] head_wr_addr;
+  block_t    [      NUM_PORTS-1:0][HEAD_BANKS-1:0] head_wr_data;
+  logic      [      NUM_PORTS-1:0]                head_rd_valid;
+  logic      [      NUM_PORTS-1:0][HEAD_ADDR_W-1:0] head_rd_addr;
+  logic      [      NUM_PORTS-1:0][   BANK_W-1:0] head_rd_bank;
+  block_t    [      NUM_PORTS-1:0]                head_rd_data;
+  logic      [      NUM_PORTS-1:0]                head_tag_valid_q;
+  logic      [      NUM_PORTS-1:0][   QIDX_W-1:0] head_tag_queue_q;
+  logic      [      NUM_PORTS-1:0][   SLOT_W-1:0] head_tag_slot_q;
+  logic      [      NUM_PORTS-1:0][  INDEX_W-1:0] head_tag_index_q;
+  logic      [      NUM_PORTS-1:0][    GEN_W-1:0] head_tag_gen_q;
+
+  // Register enqueue requests
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enq_valid_q <= '0;
@@ -172,26 +218,21 @@ module gt_queue_manager
   end
 
   // Take the dequeues straight from the schedulers, which register them
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_in
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_deq
+    localparam int Q0 = p * QUEUES_PER_PORT;
     assign deq_valid_q[p] = port_if[p].deq_valid;
     assign deq_queue_q[p] = port_if[p].deq_queue;
-    assign deq_op_q[p]    = port_if[p].deq_op;
-
-    // Decode the dequeued queue once, so no queue select reaches a list
-    for (genvar i = 0; i < QUEUES_PER_PORT; i++) begin : g_hit
-      assign deq_hit_q[p][i] = deq_valid_q[p] && (deq_queue_q[p] == QIDX_W'(i));
-    end
-  end
-
-  // Apply dequeues and send dropped or demoted heads to the internal queues
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_deq
-    localparam int LIST0 = p * LISTS_PER_PORT;
-    assign deq_fire[p] = deq_valid_q[p] && (head_avail[LIST0+int'(deq_queue_q[p])] != '0);
-    assign deq_desc[p] = head_desc[LIST0+int'(deq_queue_q[p])][0];
+    assign deq_op_q[p] = port_if[p].deq_op;
+    assign deq_fire[p] = deq_valid_q[p] && head_valid[Q0+int'(deq_queue_q[p])];
+    assign deq_desc[p] = head[Q0+int'(deq_queue_q[p])];
     assign redirect_valid[p] = deq_fire[p] && (deq_op_q[p] != DEQ_SEND);
     assign redirect_stale[p] = (deq_op_q[p] == DEQ_DEMOTE);
     assign drop_new[p] = (deq_fire[p] && (deq_op_q[p] == DEQ_DROP)) ?
         COUNT_W'(deq_desc[p].cells) : '0;
+
+    for (genvar i = 0; i < QUEUES_PER_PORT; i++) begin : g_pop
+      assign pop[Q0+i] = deq_valid_q[p] && (deq_queue_q[p] == QIDX_W'(i)) && head_valid[Q0+i];
+    end
 
     // Report a dropped head a clock late, its queue select would otherwise reach the port
     always_ff @(posedge clk) begin
@@ -207,9 +248,9 @@ module gt_queue_manager
     end
   end
 
-  // Route lanes and pops to every list
+  // Route lanes to every list
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_route_port
-    for (genvar i = 0; i < LISTS_PER_PORT; i++) begin : g_route_queue
+    for (genvar i = 0; i < LISTS_PER_PORT; i++) begin : g_route_list
       localparam int L = p * LISTS_PER_PORT + i;
       localparam logic [QID_W-1:0] QID = QID_W'(p * QUEUES_PER_PORT + i);
 
@@ -217,7 +258,7 @@ module gt_queue_manager
         lane_valid[L] = '0;
         lane_desc[L]  = '0;
 
-        // Merge lanes reach best-effort queues and the drop queue
+        // Merge lanes reach best-effort queues and the drop list
         if ((i >= NUM_BE_CLASSES) && (i <= DROP_INDEX)) begin
           for (int j = 0; j < MERGE_LANES; j++) begin
             lane_valid[L][MERGE_LANE0+j] = merge_valid[j] && (merge_target == LIST_W'(L));
@@ -233,7 +274,7 @@ module gt_queue_manager
           end
         end
 
-        // Redirected heads reach the drop and stale queues
+        // Redirected heads reach the drop and stale lists
         if (i == DROP_INDEX) begin
           lane_valid[L][REDIRECT_LANE] = redirect_valid[p] && !redirect_stale[p];
           lane_desc[L][REDIRECT_LANE]  = deq_desc[p];
@@ -244,90 +285,337 @@ module gt_queue_manager
         end
       end
 
-      // Pop the scheduler's dequeues and the reclaim engine's takes
-      if (i < QUEUES_PER_PORT) begin : g_pop_visible
-        assign pop_count[L] = POP_W'(deq_hit_q[p][i] && (head_avail[L] != '0));
-      end else if (i == DROP_INDEX) begin : g_pop_drop
-        assign pop_count[L] = POP_W'(reclaim_grant[p]);
-      end else begin : g_pop_stale
-        assign pop_count[L] = '0;
-      end
-
-      assign wr_take[L] = write_take[L];
+      // Hand each list the fresh block of its fill, or of its detach
+      assign fresh_for[L] = detach[L] ? fresh_block[DETACH_TAKE] : fresh_block[fill_source[L]];
     end
   end
 
-  // Slots take no lanes and are popped by the merge
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_route_slot
-    assign lane_valid[SLOT_LIST0+p] = '0;
-    assign lane_desc[SLOT_LIST0+p] = '0;
-    assign pop_count[SLOT_LIST0+p] = merge_grant[p] ? merge_count : '0;
-    assign wr_take[SLOT_LIST0+p] = 1'b0;
-  end
-
-  // Lists
-  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
-    gt_qm_list #(
-        .RESET_BLOCK(BLOCK_W'(l)),
-        .URGENT_FILL(((l < NUM_QUEUE_LISTS) && (l % LISTS_PER_PORT >= QUEUES_PER_PORT)) ?
-                     SLOW_URGENT_FILL : FAST_URGENT_FILL)
-    ) u_list (
-        .clk(clk),
-        .rst_n(rst_n),
-        .lane_valid(lane_valid[l]),
-        .lane_desc(lane_desc[l]),
-        .pop_count(pop_count[l]),
-        .head_desc(head_desc[l]),
-        .head_avail(head_avail[l]),
-        .wr_take(wr_take[l]),
-        .fresh_block(fresh_for[l]),
-        .wr_give(wr_give[l]),
-        .wr_addr(wr_addr[l]),
-        .wr_block(wr_block[l]),
-        .waiting(waiting[l]),
-        .urgent(urgent[l]),
-        .active_cnt(active_cnt[l]),
-        .rd_hold(rd_hold[l]),
-        .rd_req(rd_req[l]),
-        .rd_addr(rd_addr[l]),
-        .rd_grant(rd_grant[l]),
-        .rd_done(rd_done[l]),
-        .rd_bad(done_bad),
-        .rd_block(done_block),
-        .rd_next(done_next),
-        .rd_busy(rd_busy[l]),
-        .detach(detach[l]),
-        .spare_block(spare_block[l]),
-        .load(load[l]),
-        .load_state(load_state[l]),
-        .state(state[l]),
-        .lost(lost[l])
-    );
-  end
-
-  // Show heads to the schedulers
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_heads
-    for (genvar i = 0; i < QUEUES_PER_PORT; i++) begin : g_head
+  // Visible queues
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    for (genvar i = 0; i < QUEUES_PER_PORT; i++) begin : g_queue
       localparam int L = p * LISTS_PER_PORT + i;
-      assign port_if[p].head[i] = head_desc[L][0];
-      assign port_if[p].nonempty[i] = (head_avail[L] != '0);
-      assign queue_frames[p*QUEUES_PER_PORT+i] = state[L].frames;
-      assign queue_cells[p*QUEUES_PER_PORT+i] = state[L].cells;
-      assign queue_bytes[p*QUEUES_PER_PORT+i] = state[L].bytes;
+      localparam int Q = p * QUEUES_PER_PORT + i;
+
+      assign hr_valid[Q] = head_tag_valid_q[p] && (head_tag_queue_q[p] == QIDX_W'(i));
+      assign land_valid[Q] = land_queue && (tag_index_q[2] == QUEUE_INDEX_W'(Q));
+
+      gt_qm_queue #(
+          .PORT(p),
+          .RESET_BLOCK(BLOCK_W'(L))
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .lane_valid(lane_valid[L]),
+          .lane_desc(lane_desc[L]),
+          .fill_valid(fill_valid[L]),
+          .fill_source(fill_source[L]),
+          .fill_block(fill_block[L]),
+          .fill_data(fill_data[L]),
+          .fill_short(fill_short[L]),
+          .fill_slot(fill_slot[L]),
+          .fresh_block(fresh_for[L]),
+          .detach(detach[L]),
+          .detached(list_state[L]),
+          .tail_data(tail_data[L]),
+          .pop(pop[Q]),
+          .head(head[Q]),
+          .head_valid(head_valid[Q]),
+          .hr_req(hr_req[Q]),
+          .hr_slot(hr_slot[Q]),
+          .hr_index(hr_index[Q]),
+          .hr_bank(hr_bank[Q]),
+          .hr_valid(hr_valid[Q]),
+          .hr_slot_in(head_tag_slot_q[p]),
+          .hr_index_in(head_tag_index_q[p]),
+          .hr_gen_in(head_tag_gen_q[p]),
+          .hr_word(head_rd_data[p]),
+          .gen(gen[Q]),
+          .rd_want(rd_want[Q]),
+          .rd_promise(rd_promise[Q]),
+          .rd_grant(rd_grant[Q]),
+          .fetch_block(fetch_block[Q]),
+          .land_valid(land_valid[Q]),
+          .land_gen(tag_gen_q[2]),
+          .land_data(done_data),
+          .land_link(done_link),
+          .land_block(done_block),
+          .land_slot(land_slot[Q]),
+          .free_valid(free_valid[Q]),
+          .free_block(free_block[Q]),
+          .frames(list_frames[L]),
+          .cells(list_cells[L]),
+          .bytes(list_bytes[L])
+      );
+
+      assign port_if[p].head[i] = head[Q];
+      assign port_if[p].nonempty[i] = head_valid[Q];
+      assign queue_frames[Q] = list_frames[L];
+      assign queue_cells[Q] = list_cells[L];
+      assign queue_bytes[Q] = list_bytes[L];
     end
     assign port_if[p].flush_done = flush_done[p];
   end
 
+  // Drop and stale lists
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_internal
+    for (genvar i = DROP_INDEX; i <= STALE_INDEX; i++) begin : g_list
+      localparam int L = p * LISTS_PER_PORT + i;
+      localparam bit DROP = (i == DROP_INDEX);
+      // Only reclaim reads the drop list's head and chain, a stale list's go unread
+      /* verilator lint_off UNUSEDSIGNAL */
+      desc_t              list_head;
+      logic               list_head_valid;
+      logic               list_chain;
+      logic [BLOCK_W-1:0] list_block;
+      logic [INDEX_W-1:0] list_index;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-  // Detach queues into slots, move their accounts and merge them
+      gt_qm_list #(
+          .PORT(p),
+          .RESET_BLOCK(BLOCK_W'(L))
+      ) u_list (
+          .clk(clk),
+          .rst_n(rst_n),
+          .lane_valid(lane_valid[L]),
+          .lane_desc(lane_desc[L]),
+          .fill_valid(fill_valid[L]),
+          .fill_source(fill_source[L]),
+          .fill_block(fill_block[L]),
+          .fill_data(fill_data[L]),
+          .fresh_block(fresh_for[L]),
+          .detach(detach[L]),
+          .detached(list_state[L]),
+          .tail_data(tail_data[L]),
+          .head(list_head),
+          .head_valid(list_head_valid),
+          .chain_any(list_chain),
+          .read_block(list_block),
+          .read_index(list_index),
+          .stage_take(DROP && drop_take[p]),
+          .stage_link(done_link),
+          .pop(DROP && drop_pop[p]),
+          .pop_tail(drop_pop_tail[p]),
+          .pop_desc(drop_pop_desc[p]),
+          .frames(list_frames[L]),
+          .cells(list_cells[L]),
+          .bytes(list_bytes[L])
+      );
+
+      assign fill_short[L] = 1'b0;
+      assign fill_slot[L] = '0;
+
+      if (DROP) begin : g_drop
+        assign drop_head[p] = list_head;
+        assign drop_head_valid[p] = list_head_valid;
+        assign drop_chain[p] = list_chain;
+        assign drop_block[p] = list_block;
+        assign drop_index[p] = list_index;
+      end
+    end
+  end
+
+  // Gather each source's fill, and the detach's tail block on the slot source
+  always_comb begin
+    push_valid = '0;
+    push_block = '0;
+    push_data = '0;
+    for (int l = 0; l < NUM_QUEUE_LISTS; l++) begin
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        if (fill_valid[l] && (fill_source[l] == SOURCE_W'(s))) begin
+          push_valid[s] = 1'b1;
+          push_block[s] = push_block[s] | fill_block[l];
+          push_data[s] = push_data[s] | fill_data[l];
+        end
+      end
+    end
+    take_valid = {detach_push, push_valid};
+    for (int l = 0; l < NUM_QUEUE_LISTS; l++) begin
+      if (detach[l]) begin
+        push_valid[SRC_SLOT] = 1'b1;
+        push_block[SRC_SLOT] = list_state[l].last_block;
+        push_data[SRC_SLOT] = tail_data[l];
+      end
+    end
+  end
+
+  // Write short queues' filled blocks, landing reads and short merges into the head RAMs
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_head_ram
+    localparam int Q0 = p * QUEUES_PER_PORT;
+    localparam int L0 = p * LISTS_PER_PORT;
+
+    always_comb begin
+      head_wr_valid[p] = '0;
+      head_wr_addr[p] = '0;
+      for (int b = 0; b < HEAD_BANKS; b++) begin
+        head_wr_data[p][b] = push_data[b];
+      end
+      for (int i = 0; i < QUEUES_PER_PORT; i++) begin
+        if (fill_valid[L0+i] && fill_short[L0+i]) begin
+          if (fill_source[L0+i] < SOURCE_W'(NUM_PIPES)) begin
+            head_wr_valid[p][BANK_W'(fill_source[L0+i])] = 1'b1;
+            head_wr_addr[p][BANK_W'(fill_source[L0+i])] = {QIDX_W'(i), fill_slot[L0+i]};
+          end else begin
+            head_wr_valid[p][READ_BANK] = 1'b1;
+            head_wr_addr[p][READ_BANK] = {QIDX_W'(i), fill_slot[L0+i]};
+          end
+        end
+        if (land_valid[Q0+i]) begin
+          head_wr_valid[p][READ_BANK] = 1'b1;
+          head_wr_addr[p][READ_BANK] = {QIDX_W'(i), land_slot[Q0+i]};
+          head_wr_data[p][READ_BANK] = done_data;
+        end
+      end
+    end
+
+    // Read for the dequeued queue first, else for the lowest queue that asks
+    always_comb begin
+      logic [QIDX_W-1:0] pick;
+      logic              any;
+      pick = deq_queue_q[p];
+      any = deq_valid_q[p] && hr_req[Q0+int'(deq_queue_q[p])];
+      for (int i = QUEUES_PER_PORT - 1; i >= 0; i--) begin
+        if (!(deq_valid_q[p] && hr_req[Q0+int'(deq_queue_q[p])]) && hr_req[Q0+i]) begin
+          pick = QIDX_W'(i);
+          any = 1'b1;
+        end
+      end
+      head_rd_valid[p] = any;
+      head_rd_addr[p] = {pick, hr_slot[Q0+int'(pick)]};
+      head_rd_bank[p] = hr_bank[Q0+int'(pick)];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head_tag_valid_q[p] <= 1'b0;
+      end else begin
+        head_tag_valid_q[p] <= head_rd_valid[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      head_tag_queue_q[p] <= head_rd_addr[p][HEAD_ADDR_W-1-:QIDX_W];
+      head_tag_slot_q[p]  <= head_rd_addr[p][SLOT_W-1:0];
+      head_tag_index_q[p] <= hr_index[Q0+int'(head_rd_addr[p][HEAD_ADDR_W-1-:QIDX_W])];
+      head_tag_gen_q[p]   <= gen[Q0+int'(head_rd_addr[p][HEAD_ADDR_W-1-:QIDX_W])];
+    end
+
+    gt_qm_head_ram u_head_ram (
+        .clk(clk),
+        .rst_n(rst_n),
+        .wr_valid(head_wr_valid[p]),
+        .wr_addr(head_wr_addr[p]),
+        .wr_data(head_wr_data[p]),
+        .rd_valid(head_rd_valid[p]),
+        .rd_addr(head_rd_addr[p]),
+        .rd_bank(head_rd_bank[p]),
+        .rd_data(head_rd_data[p])
+    );
+  end
+
+  // Grant one block read a clock, each port on its own turn
+  assign reader_req[NUM_PORTS-1:0] = reclaim_read_req &
+      {NUM_PORTS{return_count <= RETURN_COUNT_W'(RETURN_LOW)}};
+  assign reader_req[NUM_READERS-1:NUM_PORTS] = merge_read_req &
+      {NUM_PORTS{return_count <= RETURN_COUNT_W'(RETURN_LOW)}};
+
+  gt_qm_read_arbiter u_read_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .want(rd_want),
+      .promise(rd_promise),
+      .reader_req(reader_req),
+      .queue_grant(rd_grant),
+      .reader_grant(reader_grant),
+      .grant_valid(grant_valid),
+      .grant_queue(grant_queue),
+      .grant_index(grant_index)
+  );
+
+  // Register the grant, and take the block number from the state of the next clock, where a
+  // landing of the clock before has moved the fetch block on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+    end else begin
+      issue_valid_q <= grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_queue_q <= grant_queue;
+    issue_index_q <= grant_index;
+    issue_gen_q   <= gen[grant_index];
+  end
+
+  always_comb begin
+    issue_block = fetch_block[issue_index_q];
+    if (!issue_queue_q) begin
+      if (int'(issue_index_q) < NUM_PORTS) begin
+        issue_block = reclaim_read_block[issue_index_q[PORT_W-1:0]];
+      end else begin
+        issue_block = merge_read_block[issue_index_q[PORT_W-1:0]];
+      end
+    end
+  end
+
+  // Follow each read to its landing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid_q <= '0;
+    end else begin
+      tag_valid_q <= {tag_valid_q[1:0], issue_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_queue_q <= {tag_queue_q[1:0], issue_queue_q};
+    tag_index_q <= {tag_index_q[1:0], issue_index_q};
+    tag_gen_q   <= {tag_gen_q[1:0], issue_gen_q};
+  end
+
+  assign land_queue = tag_valid_q[2] && tag_queue_q[2];
+  always_comb begin
+    land_port = '0;
+    land_reader = '0;
+    if (land_queue) begin
+      land_port[tag_index_q[2][QUEUE_INDEX_W-1-:PORT_W]] = 1'b1;
+    end
+    if (tag_valid_q[2] && !tag_queue_q[2]) begin
+      land_reader[tag_index_q[2][READER_W-1:0]] = 1'b1;
+    end
+  end
+
+  // Hand drop list heads to the buffer manager
+  gt_qm_reclaim u_reclaim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tail_head(drop_head),
+      .tail_valid(drop_head_valid),
+      .chain_any(drop_chain),
+      .list_block(drop_block),
+      .list_index(drop_index),
+      .stage_take(drop_take),
+      .pop(drop_pop),
+      .pop_tail(drop_pop_tail),
+      .pop_desc(drop_pop_desc),
+      .read_req(reclaim_read_req),
+      .read_block(reclaim_read_block),
+      .read_grant(reader_grant[NUM_PORTS-1:0]),
+      .land_valid(land_reader[NUM_PORTS-1:0]),
+      .land_data(done_data),
+      .reclaim(reclaim),
+      .reclaim_valid(reclaim_valid),
+      .reclaim_port(reclaim_port),
+      .reclaim_bytes(reclaim_bytes)
+  );
+
+  // Detach lists into slots, move their accounts and merge them
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_slot_in
     assign flush_valid[p]  = port_if[p].flush_valid;
     assign flush_mask[p]   = port_if[p].flush_mask;
     assign flush_demote[p] = port_if[p].flush_demote;
     assign flush_class[p]  = port_if[p].flush_class;
     assign stale_class[p]  = cfg.port_cfg[p][cycle.bank[p]].demote_class;
-    assign slot_avail[p]   = head_avail[SLOT_LIST0+p];
-    assign slot_head[p]    = head_desc[SLOT_LIST0+p];
   end
 
   gt_qm_detach u_detach (
@@ -339,23 +627,25 @@ module gt_queue_manager
       .flush_class(flush_class),
       .flush_done(flush_done),
       .stale_class(stale_class),
-      .state(state),
-      .rd_busy(rd_busy),
-      .active_cnt(active_cnt),
-      .waiting(waiting),
-      .wb_count(wb_count),
-      .rd_hold(rd_hold),
+      .list_state(list_state),
+      .unsent(unsent),
+      .land_port(land_port),
       .detach(detach),
-      .spare_block(spare_block),
-      .load(load),
-      .load_state(load_state),
-      .slot_avail(slot_avail),
-      .slot_head(slot_head),
+      .detach_push(detach_push),
+      .read_req(merge_read_req),
+      .read_block(merge_read_block),
+      .read_grant(reader_grant[NUM_READERS-1:NUM_PORTS]),
+      .land_valid(land_reader[NUM_READERS-1:NUM_PORTS]),
+      .land_data(done_data),
+      .land_block(done_block),
+      .land_link(done_link),
+      .land_free(merge_free),
       .merge_grant(merge_grant),
-      .merge_count(merge_count),
       .merge_target(merge_target),
       .merge_valid(merge_valid),
       .merge_desc(merge_desc),
+      .slot_busy(slot_busy),
+      .slot_frames(slot_frames),
       .drop_new(drop_new),
       .acct_move(acct_move),
       .peak_valid(peak_valid),
@@ -372,131 +662,46 @@ module gt_queue_manager
       .demote_bytes(demote_bytes)
   );
 
-  // Hand drop queue heads to the buffer manager through a two-entry buffer, so ready
-  // reaches no list
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_reclaim_req
-    assign reclaim_req[p] = (head_avail[p*LISTS_PER_PORT+DROP_INDEX] != '0) && reclaim_room;
-  end
-
-  gt_qm_rr_arbiter #(
-      .NUM(NUM_PORTS)
-  ) u_reclaim_arbiter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(reclaim_req),
-      .advance(1'b1),
-      .grant_valid(reclaim_any),
-      .grant(reclaim_grant),
-      .grant_index(reclaim_pick)
-  );
-
-  assign reclaim_in = {reclaim_pick, head_desc[int'(reclaim_pick)*LISTS_PER_PORT+DROP_INDEX][0]};
-
-  gt_fifo #(
-      .WIDTH(RECLAIM_W),
-      .DEPTH(2)
-  ) u_reclaim_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(reclaim_any),
-      .push_ready(reclaim_room),
-      .push_data(reclaim_in),
-      .pop_valid(reclaim.valid),
-      .pop_ready(reclaim.ready),
-      .pop_data(reclaim_out),
-      .count(reclaim_count)
-  );
-
-  assign {reclaim_port, reclaim_desc} = reclaim_out;
-  assign reclaim.port = reclaim_port;
-  assign reclaim.desc = reclaim_desc;
-  assign reclaim_valid = reclaim.valid && reclaim.ready;
-  assign reclaim_bytes = reclaim_desc.length;
-
-  // Take waiting blocks into the write-back buffer, urgent ones first, judged on registered state
-  // only so that no dequeue reaches a take
-  gt_qm_write_arbiter u_write_arbiter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .waiting(waiting[NUM_QUEUE_LISTS-1:0]),
-      .urgent(urgent[NUM_QUEUE_LISTS-1:0]),
-      .detach(detach[NUM_QUEUE_LISTS-1:0]),
-      .room(take_room),
-      .take_valid(take_valid),
-      .take_list(take_list),
-      .take(write_take)
-  );
-
-  // Gather each taken block and hand its list the free block that becomes its link
-  always_comb begin
-    for (int k = 0; k < NUM_TAKES; k++) begin
-      take_addr[k]  = '0;
-      take_block[k] = '0;
-      for (int l = 0; l < NUM_QUEUE_LISTS; l++) begin
-        take_addr[k]  = take_addr[k] | (take_list[k][l] ? wr_addr[l] : '0);
-        take_block[k] = take_block[k] | (take_list[k][l] ? wr_block[l] : '0);
+  // Return finished blocks: one a port from its dequeue, and a staged block
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_return
+    localparam int Q0 = p * QUEUES_PER_PORT;
+    always_comb begin
+      return_valid[p] = 1'b0;
+      return_block[p] = '0;
+      for (int i = 0; i < QUEUES_PER_PORT; i++) begin
+        if (free_valid[Q0+i]) begin
+          return_valid[p] = 1'b1;
+          return_block[p] = free_block[Q0+i];
+        end
       end
     end
   end
-
-  always_comb begin
-    fresh_for = '0;
-    for (int l = 0; l < NUM_QUEUE_LISTS; l++) begin
-      for (int k = 0; k < NUM_TAKES; k++) begin
-        fresh_for[l] = fresh_for[l] | (take_list[k][l] ? fresh_block[k] : '0);
-      end
-    end
-  end
-
-  // Grant one prefetch read a clock, visible queues with short heads first
-  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_read_tier
-    assign rd_visible[l] = (l < NUM_QUEUE_LISTS) && ((l % LISTS_PER_PORT) < QUEUES_PER_PORT);
-    assign rd_short[l]   = (head_avail[l] <= FILL_W'(SHORT_HEAD));
-  end
-
-  gt_qm_read_arbiter u_read_arbiter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(rd_req),
-      .visible(rd_visible),
-      .short_head(rd_short),
-      .grant_valid(read_valid),
-      .grant(read_grant),
-      .grant_index(read_list)
-  );
-
-  assign rd_grant = read_grant;
-
-  always_comb begin
-    read_addr = '0;
-    for (int l = 0; l < NUM_LISTS; l++) begin
-      read_addr = read_addr | (read_grant[l] ? rd_addr[l] : '0);
-    end
-  end
-  for (genvar l = 0; l < NUM_LISTS; l++) begin : g_done
-    assign rd_done[l] = done_valid && (done_list == LIST_W'(l));
-  end
+  assign return_valid[NUM_PORTS] = (|land_reader[NUM_PORTS-1:0]) || merge_free;
+  assign return_block[NUM_PORTS] = done_block;
 
   gt_qm_block_store u_store (
       .clk(clk),
       .rst_n(rst_n),
+      .push_valid(push_valid),
+      .push_block(push_block),
+      .push_data(push_data),
       .take_valid(take_valid),
-      .take_addr(take_addr),
-      .take_block(take_block),
       .fresh_block(fresh_block),
-      .take_room(take_room),
-      .wb_count(wb_count),
-      .rd_valid(read_valid),
-      .rd_list(read_list),
-      .rd_addr(read_addr),
+      .unsent(unsent),
+      .return_valid(return_valid),
+      .return_block(return_block),
+      .return_count(return_count),
+      .rd_valid(issue_valid_q),
+      .rd_block(issue_block),
       .done_valid(done_valid),
-      .done_list(done_list),
       .done_block(done_block),
-      .done_next(done_next),
+      .done_data(done_data),
+      .done_link(done_link),
       .done_bad(done_bad),
       .inject_valid(cfg.inject_valid && (cfg.inject_mem == MEM_BLOCK)),
       .inject_double(cfg.inject_double),
       .blocks_used(blocks_used),
+      .overflow(store_overflow),
       .ecc_single(store_single),
       .ecc_double(store_double),
       .free_overrun(free_overrun)
@@ -511,15 +716,7 @@ module gt_queue_manager
     end
   end
 
-  // Report a lost descriptor on the clock after it
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tail_overflow <= 1'b0;
-    end else begin
-      tail_overflow <= |lost;
-    end
-  end
-
+  assign tail_overflow = store_overflow;
   assign block_overrun = free_overrun;
   assign ecc_single = store_single;
   assign ecc_double = store_double;

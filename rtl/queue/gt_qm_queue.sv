@@ -1,0 +1,436 @@
+// Visible queue of the queue manager
+
+module gt_qm_queue
+  import gt_pkg::*;
+  import gt_qm_pkg::*;
+#(
+    parameter int PORT = 0,
+    parameter logic [BLOCK_W-1:0] RESET_BLOCK = '0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Descriptors to append, in placement order
+    input logic  [NUM_LANES-1:0] lane_valid,
+    input desc_t [NUM_LANES-1:0] lane_desc,
+
+    // Tail block fill
+    output logic                fill_valid,
+    output logic [SOURCE_W-1:0] fill_source,
+    output logic [ BLOCK_W-1:0] fill_block,
+    output block_t              fill_data,
+    output logic                fill_short,
+    output logic [  SLOT_W-1:0] fill_slot,
+    input  logic [ BLOCK_W-1:0] fresh_block,
+
+    // Detach into the port's slot
+    input  logic                  detach,
+    output detached_t             detached,
+    output block_t                tail_data,
+
+    // Head descriptors and dequeue
+    input  logic  pop,
+    output desc_t head,
+    output logic  head_valid,
+
+    // Head RAM read of a cached block
+    output logic               hr_req,
+    output logic [ SLOT_W-1:0] hr_slot,
+    output logic [INDEX_W-1:0] hr_index,
+    output logic [ BANK_W-1:0] hr_bank,
+    input  logic               hr_valid,
+    input  logic [ SLOT_W-1:0] hr_slot_in,
+    input  logic [INDEX_W-1:0] hr_index_in,
+    input  logic [  GEN_W-1:0] hr_gen_in,
+    input  block_t             hr_word,
+    output logic [  GEN_W-1:0] gen,
+
+    // Block reads
+    output logic                 rd_want,
+    output logic [PROMISE_W-1:0] rd_promise,
+    input  logic                 rd_grant,
+    output logic [  BLOCK_W-1:0] fetch_block,
+    input  logic                 land_valid,
+    input  logic [    GEN_W-1:0] land_gen,
+    input  block_t               land_data,
+    input  logic [  BLOCK_W-1:0] land_link,
+    input  logic [  BLOCK_W-1:0] land_block,
+    output logic [   SLOT_W-1:0] land_slot,
+
+    // Block finished by a dequeue
+    output logic               free_valid,
+    output logic [BLOCK_W-1:0] free_block,
+
+    // Counts
+    output logic [COUNT_W-1:0] frames,
+    output logic [COUNT_W-1:0] cells,
+    output logic [BYTES_W-1:0] bytes
+);
+
+  localparam logic [FILL_W-1:0] FULL = FILL_W'(BLOCK_DESCS);
+
+  typedef struct packed {
+    block_t                                tail;
+    logic [FILL_W-1:0]                     tail_fill;
+    logic [BLOCK_W-1:0]                    tail_block;
+    logic [INDEX_W-1:0]                    read_index;
+    logic [COUNT_W-1:0]                    frames;
+    logic [COUNT_W-1:0]                    cells;
+    logic [BYTES_W-1:0]                    bytes;
+    desc_t [NUM_HEAD-1:0]                  head;
+    logic [HEAD_N_W-1:0]                   head_n;
+    logic [SLOT_W-1:0]                     first;
+    logic [OCC_W-1:0]                      occ;
+    logic [HEAD_SLOTS-1:0]                 slot_valid;
+    logic [HEAD_SLOTS-1:0][BANK_W-1:0]     slot_bank;
+    logic [HEAD_SLOTS-1:0][BLOCK_W-1:0]    slot_block;
+    logic [SLOT_W-1:0]                     land_ptr;
+    logic [INFLIGHT_W-1:0]                 inflight;
+    logic [CHAIN_W-1:0]                    uncached;
+    logic [BLOCK_W-1:0]                    fetch;
+    logic [GEN_W-1:0]                      gen;
+  } queue_state_t;
+
+  queue_state_t st;
+  queue_state_t nx;
+
+  // Placement
+  desc_t       [2*BLOCK_DESCS-1:0]              view;
+  logic        [      POS_SUM_W-1:0]            end_pos;
+  logic        [         FILL_W-1:0]            spill;
+  logic        [      COUNT_W-1:0]              add_cells;
+  logic        [      BYTES_W-1:0]              add_bytes;
+  logic        [     LANE_CNT_W-1:0]            placed;
+  logic                                         filled;
+  logic        [       SOURCE_W-1:0]            source;
+  logic                                         short_fill;
+  logic        [         SLOT_W-1:0]            short_slot;
+  logic                                         landed;
+  logic        [         SLOT_W-1:0]            landed_slot;
+  logic                                         finished;
+  logic        [        BLOCK_W-1:0]            finished_block;
+
+  // Head loading
+  logic        [       HEAD_N_W-1:0]            want;
+  logic        [        FILL_W:0]               offset;
+  logic                                         target_tail;
+  logic                                         target_slot;
+  logic        [         SLOT_W-1:0]            target_ring;
+  logic        [        INDEX_W-1:0]            target_index;
+  block_t                                       source_data;
+  logic                                         source_valid;
+  logic        [         FILL_W-1:0]            source_end;
+
+  // Registered-state view of the next head position, for the head RAM read
+  logic        [        FILL_W:0]               reg_offset;
+  logic                                         reg_slot;
+  logic        [         SLOT_W-1:0]            reg_ring;
+  logic        [        INDEX_W-1:0]            reg_index;
+  logic                                         reg_match;
+
+  // Map a lane to its append source
+  function automatic logic [SOURCE_W-1:0] source_of(input int lane);
+    if (lane < ENQ_LANE0) begin
+      return SOURCE_W'(SRC_SLOT);
+    end else if (lane < REDIRECT_LANE) begin
+      return SOURCE_W'(lane - ENQ_LANE0);
+    end
+    return SOURCE_W'(SRC_REDIRECT0 + PORT);
+  endfunction
+
+  // Find the slot and index of the next head position in a state, from its cache fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void locate(input queue_state_t s, input logic [FILL_W:0] off,
+                                 output logic is_slot, output logic is_tail,
+                                 output logic [SLOT_W-1:0] ring, output logic [INDEX_W-1:0] index);
+    is_slot = 1'b0;
+    is_tail = 1'b0;
+    ring = s.first;
+    index = off[INDEX_W-1:0];
+    if (s.occ == '0) begin
+      is_tail = (s.inflight == '0) && (s.uncached == '0) && (off < (FILL_W + 1)'(BLOCK_DESCS));
+    end else if (off < (FILL_W + 1)'(BLOCK_DESCS)) begin
+      is_slot = 1'b1;
+    end else if (s.occ >= OCC_W'(2)) begin
+      is_slot = 1'b1;
+      ring = s.first + 1'b1;
+    end else begin
+      is_tail = (s.inflight == '0) && (s.uncached == '0);
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Next state
+  always_comb begin
+    logic [COUNT_W-1:0] pop_cells;
+    logic [BYTES_W-1:0] pop_bytes;
+    logic [HEAD_N_W-1:0] loaded;
+    logic [FILL_W-1:0] avail;
+    nx = st;
+    view = '0;
+    end_pos = '0;
+    spill = '0;
+    add_cells = '0;
+    add_bytes = '0;
+    placed = '0;
+    filled = 1'b0;
+    source = SOURCE_W'(SRC_SLOT);
+    short_fill = 1'b0;
+    short_slot = '0;
+    landed = 1'b0;
+    landed_slot = st.land_ptr;
+    finished = 1'b0;
+    finished_block = st.slot_block[st.first];
+    want = '0;
+    offset = '0;
+    target_tail = 1'b0;
+    target_slot = 1'b0;
+    target_ring = '0;
+    target_index = '0;
+    source_data = '0;
+    source_valid = 1'b0;
+    source_end = '0;
+    pop_cells = '0;
+    pop_bytes = '0;
+    loaded = '0;
+    avail = '0;
+
+    // Restart empty at a detach, the old contents go to the slot
+    if (detach) begin
+      nx.tail_fill = '0;
+      nx.read_index = '0;
+      nx.frames = '0;
+      nx.cells = '0;
+      nx.bytes = '0;
+      nx.head_n = '0;
+      nx.occ = '0;
+      nx.slot_valid = '0;
+      nx.inflight = '0;
+      nx.uncached = '0;
+      nx.gen = st.gen + 1'b1;
+    end
+
+    // Take a landing block read into its reserved slot
+    if (land_valid && !detach && (land_gen == st.gen)) begin
+      landed = 1'b1;
+      nx.slot_valid[st.land_ptr] = 1'b1;
+      nx.slot_bank[st.land_ptr] = BANK_W'(READ_BANK);
+      nx.slot_block[st.land_ptr] = land_block;
+      nx.land_ptr = st.land_ptr + 1'b1;
+      nx.inflight = nx.inflight - 1'b1;
+      nx.fetch = land_link;
+    end
+
+    // Reserve the slot of a granted read
+    if (rd_grant && !detach) begin
+      if (nx.inflight == '0) begin
+        nx.land_ptr = nx.first + SLOT_W'(nx.occ);
+      end
+      nx.occ = nx.occ + 1'b1;
+      nx.inflight = nx.inflight + 1'b1;
+      nx.uncached = nx.uncached - 1'b1;
+    end
+
+    // Remove the dequeued head, and free its block when it was the block's last
+    if (pop && !detach) begin
+      pop_cells = COUNT_W'(st.head[0].cells);
+      pop_bytes = BYTES_W'(st.head[0].length);
+      nx.head[0] = st.head[1];
+      nx.head_n = st.head_n - 1'b1;
+      nx.frames = st.frames - 1'b1;
+      nx.cells = st.cells - pop_cells;
+      nx.bytes = st.bytes - pop_bytes;
+      nx.read_index = st.read_index + 1'b1;
+      if ((st.occ != '0) && (st.read_index == INDEX_W'(BLOCK_DESCS - 1))) begin
+        finished = 1'b1;
+        nx.slot_valid[st.first] = 1'b0;
+        nx.first = st.first + 1'b1;
+        nx.occ = nx.occ - 1'b1;
+      end
+    end
+
+    // Place lanes after the last descriptor of the tail block
+    view[BLOCK_DESCS-1:0] = nx.tail;
+    end_pos = POS_SUM_W'(nx.tail_fill);
+    for (int k = 0; k < NUM_LANES; k++) begin
+      if (lane_valid[k] && (end_pos < POS_SUM_W'(2 * BLOCK_DESCS))) begin
+        view[end_pos] = lane_desc[k];
+        if (end_pos == POS_SUM_W'(BLOCK_DESCS - 1)) begin
+          source = source_of(k);
+        end
+        add_cells = add_cells + COUNT_W'(lane_desc[k].cells);
+        add_bytes = add_bytes + BYTES_W'(lane_desc[k].length);
+        placed = placed + 1'b1;
+        end_pos = end_pos + 1'b1;
+      end
+    end
+    nx.frames = nx.frames + COUNT_W'(placed);
+    nx.cells = nx.cells + add_cells;
+    nx.bytes = nx.bytes + add_bytes;
+
+    // Hand a filled tail block on, to the cache as well while the queue is short
+    filled = (end_pos >= POS_SUM_W'(BLOCK_DESCS));
+    if (filled) begin
+      spill = FILL_W'(end_pos - POS_SUM_W'(BLOCK_DESCS));
+      nx.tail = view[2*BLOCK_DESCS-1:BLOCK_DESCS];
+      nx.tail_fill = spill;
+      if ((nx.uncached == '0) && (nx.occ < OCC_W'(HEAD_SLOTS))) begin
+        short_fill = 1'b1;
+        short_slot = nx.first + SLOT_W'(nx.occ);
+        nx.slot_valid[short_slot] = 1'b1;
+        nx.slot_bank[short_slot] = (source < SOURCE_W'(NUM_PIPES)) ? BANK_W'(source) :
+            BANK_W'(READ_BANK);
+        nx.slot_block[short_slot] = st.tail_block;
+        nx.occ = nx.occ + 1'b1;
+      end else begin
+        if ((nx.uncached == '0) && (nx.inflight == '0)) begin
+          nx.fetch = st.tail_block;
+        end
+        nx.uncached = nx.uncached + 1'b1;
+      end
+    end else begin
+      nx.tail = view[BLOCK_DESCS-1:0];
+      nx.tail_fill = FILL_W'(end_pos);
+    end
+
+    // Load the next head descriptors from the block that holds them
+    want = HEAD_N_W'(NUM_HEAD) - nx.head_n;
+    offset = (FILL_W + 1)'(nx.read_index) + (FILL_W + 1)'(nx.head_n);
+    locate(nx, offset, target_slot, target_tail, target_ring, target_index);
+    if (target_tail) begin
+      source_valid = 1'b1;
+      source_data = nx.tail;
+      source_end = nx.tail_fill;
+      if (offset >= (FILL_W + 1)'(BLOCK_DESCS)) begin
+        target_index = INDEX_W'(offset - (FILL_W + 1)'(BLOCK_DESCS));
+      end
+    end else if (target_slot && landed && (target_ring == landed_slot)) begin
+      source_valid = 1'b1;
+      source_data = land_data;
+      source_end = FULL;
+    end else if (target_slot && short_fill && (target_ring == short_slot)) begin
+      source_valid = 1'b1;
+      source_data = view[BLOCK_DESCS-1:0];
+      source_end = FULL;
+    end else if (target_slot && hr_valid && (hr_gen_in == nx.gen) && (hr_slot_in == target_ring) &&
+                 (hr_index_in == target_index) && nx.slot_valid[target_ring]) begin
+      source_valid = 1'b1;
+      source_data = hr_word;
+      source_end = FULL;
+    end
+    if (source_valid && (want != '0) && (FILL_W'(target_index) < source_end)) begin
+      avail = source_end - FILL_W'(target_index);
+      loaded = (avail >= FILL_W'(want)) ? want : HEAD_N_W'(avail);
+      for (int j = 0; j < NUM_HEAD; j++) begin
+        if ((HEAD_N_W'(j) >= nx.head_n) && (HEAD_N_W'(j) < nx.head_n + loaded)) begin
+          nx.head[j] = source_data[target_index+INDEX_W'(HEAD_N_W'(j)-nx.head_n)];
+        end
+      end
+      nx.head_n = nx.head_n + loaded;
+    end
+  end
+
+  // Ask the head RAM for the next head position from the registered state, which a dequeue
+  // leaves unchanged
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic reg_tail;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    reg_offset = (FILL_W + 1)'(st.read_index) + (FILL_W + 1)'(st.head_n);
+    locate(st, reg_offset, reg_slot, reg_tail, reg_ring, reg_index);
+    reg_match = hr_valid && (hr_gen_in == st.gen) && (hr_slot_in == reg_ring) &&
+        (hr_index_in == reg_index);
+  end
+
+  assign hr_req = !detach && reg_slot && st.slot_valid[reg_ring] && !reg_match &&
+      ((st.head_n < HEAD_N_W'(NUM_HEAD)) || pop);
+  assign hr_slot = reg_ring;
+  assign hr_index = reg_index;
+  assign hr_bank = st.slot_bank[reg_ring];
+
+  // Register the queue, descriptor storage keeps its value in reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      st.tail_fill <= '0;
+      st.tail_block <= RESET_BLOCK;
+      st.read_index <= '0;
+      st.frames <= '0;
+      st.cells <= '0;
+      st.bytes <= '0;
+      st.head_n <= '0;
+      st.first <= '0;
+      st.occ <= '0;
+      st.slot_valid <= '0;
+      st.land_ptr <= '0;
+      st.inflight <= '0;
+      st.uncached <= '0;
+      st.gen <= '0;
+    end else begin
+      st.tail_fill <= nx.tail_fill;
+      st.tail_block <= (detach || filled) ? fresh_block : nx.tail_block;
+      st.read_index <= nx.read_index;
+      st.frames <= nx.frames;
+      st.cells <= nx.cells;
+      st.bytes <= nx.bytes;
+      st.head_n <= nx.head_n;
+      st.first <= nx.first;
+      st.occ <= nx.occ;
+      st.slot_valid <= nx.slot_valid;
+      st.land_ptr <= nx.land_ptr;
+      st.inflight <= nx.inflight;
+      st.uncached <= nx.uncached;
+      st.gen <= nx.gen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    st.tail <= nx.tail;
+    st.head <= nx.head;
+    st.slot_bank <= nx.slot_bank;
+    st.slot_block <= nx.slot_block;
+    st.fetch <= nx.fetch;
+  end
+
+  // Outputs
+  assign fill_valid = filled;
+  assign fill_source = source;
+  assign fill_block = st.tail_block;
+  assign fill_data = view[BLOCK_DESCS-1:0];
+  assign fill_short = short_fill;
+  assign fill_slot = short_slot;
+
+  always_comb begin
+    detached.read_block = st.tail_block;
+    if ((st.occ != '0) && st.slot_valid[st.first]) begin
+      detached.read_block = st.slot_block[st.first];
+    end else if ((st.occ != '0) || (st.uncached != '0)) begin
+      detached.read_block = st.fetch;
+    end
+    detached.read_index = st.read_index;
+    detached.last_block = st.tail_block;
+    detached.last_fill = st.tail_fill;
+    detached.frames = st.frames;
+    detached.cells = st.cells;
+    detached.bytes = st.bytes;
+  end
+  assign tail_data = st.tail;
+
+  assign head = st.head[0];
+  assign head_valid = (st.head_n != '0);
+  assign gen = st.gen;
+
+  assign rd_want = (st.uncached != '0) && (st.occ < OCC_W'(HEAD_SLOTS));
+  assign rd_promise = (st.occ == '0) ? '0 :
+      PROMISE_W'(int'(st.occ) * BLOCK_DESCS) - PROMISE_W'(st.read_index);
+  assign fetch_block = st.fetch;
+  assign land_slot = st.land_ptr;
+
+  assign free_valid = finished;
+  assign free_block = finished_block;
+
+  assign frames = st.frames;
+  assign cells = st.cells;
+  assign bytes = st.bytes;
+
+endmodule
