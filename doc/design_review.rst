@@ -222,3 +222,62 @@ admission specifications by another.
      - ``adm_random``, the admission checker's cell conservation and the
        top-level checker's free + queued + in flight = total in every top test
 
+
+Review of the queue manager storage
+-----------------------------------
+
+The queue manager's storage was rebuilt after its per-list flop blocks could
+not be synthesized at size. The changed plan was reviewed by one reviewer who
+had only the requirements and the plan, and the queue manager specification
+was then reviewed by another, who worked cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - Four short queues each hold seven descriptors in their tail block and
+       are dequeued every two clocks. One enqueue each fills all four tail
+       blocks on one clock, and the four block reads that would refill the
+       heads share one read a clock, so two queues read empty while holding
+       six frames. A detach while a block read is in flight lets the read
+       land in the emptied queue.
+     - Medium (high for the detach race)
+     - A short queue's filled block is written into its port's head RAM in
+       its fill clock, in the bank of the lane that filled it, so no read is
+       needed. Every head RAM read and block read carries the queue's
+       generation, which a detach advances, and a read with an old
+       generation is dropped.
+     - ``qm_short_four`` (one queue of each port and four queues of one
+       port, the checker asserting every clock that no queue holding frames
+       reads as empty), ``qm_detach_read`` (detaches that meet a read in
+       flight are counted and must occur)
+   * - 24
+     - With block data in flops the write-back buffer needs 48 to 60 blocks
+       of about 400 bits, 19,000 to 23,000 flops on top of the list state.
+     - Medium
+     - The write-back data is held in nine 1R1W RAMs, one per append source,
+       with block numbers and valid bits in flops. Its depth of 64 is
+       derived in the specification with stale-removal appends, detaches
+       and merges, which wait while more than one entry is unsent.
+     - ``qm_wb_worst`` (peak checked against the derived bound), and the
+       flop count of ``make synth TOP=gt_queue_manager``
+   * - 25
+     - A port that demotes one 64-byte frame per cycle into an idle class
+       while PAUSE holds the MAC for 2,200 cycles adds a short block per
+       merge when lists are spliced, and empties the block RAM while only
+       2,100 cells are in use. A merged head block that was partly consumed
+       sends its first frames again.
+     - High
+     - A merge re-appends the detached list's descriptors through the
+       target's tail block, so a visible queue's chain holds only full
+       blocks. A detach hands the read index to the slot, and the merge
+       skips the descriptors before it.
+     - ``qm_demote_blocks`` (2,200 boundaries with the class queue not
+       dequeued, the block count checked on every clock),
+       ``qm_demote_partial``

@@ -112,7 +112,7 @@ Block RAM          ``BUF_CELLS / 8 + 288`` words of eight  Every block of every 
 Head RAM           Per port five banks of 64 words, 1R1W   Cached blocks of the 16 visible queues, 4
                                                            per queue. A word holds eight descriptors
                                                            and the block's link.
-Write-back data    Nine RAMs of 64 words, 1R1W             Filled blocks on their way to the block
+Write-back data    Nine RAMs of 68 words, 1R1W             Filled blocks on their way to the block
                                                            RAM, one RAM per append source.
 Free FIFO          ``BUF_CELLS / 8 + 288`` block numbers   Blocks returned to the free supply
                    with SECDED, 1R1W
@@ -290,7 +290,7 @@ them has at most one read in flight.
 Write-back buffer
 -----------------
 
-The write-back buffer has 64 entries. An entry holds in flops its block
+The write-back buffer has 68 entries. An entry holds in flops its block
 number, its source and whether it is live, and its block data lies in row e
 of its source's RAM, so that the nine fills of one clock never write one
 RAM. Free entries are handed out from a ring of entry numbers. Each clock the
@@ -298,17 +298,23 @@ buffer sends one live entry towards the block RAM: the entry that a block
 read hits on that clock, or otherwise the lowest-numbered live entry. Only
 one write-back RAM is read a clock. The entry is encoded on the next clock
 and written on the clock after, and it returns to the ring when it is
-written, so a read that hits it until then is served from it. A block read
-compares its block number with every entry and takes a live or sent entry's
-data instead of the block RAM's.
+written. A block read compares its block number with every unsent entry and
+with the two write stages. A hit on an unsent entry is read from its RAM, a
+hit on the entry in the encode stage takes that stage's word, and a hit on
+the entry in the write stage, on the clock of its write, takes the encoded
+word held in that stage for the clock. A block written on the clock before
+the read is read from the block RAM.
 
 A freed block may be reused before its entry is written. The block number of
 each block that enters the free FIFO is therefore compared with the entries,
 and a matching entry is marked dead: it is retired without a write and never
 matches a read.
 
-Slot operations (detach writes and merges) wait while more than one entry is
-unsent, so they only use writes that fills leave free.
+Merges wait while more than one entry is unsent, so they only use writes that
+fills leave free. A detach does not wait. Between two clocks with at most one
+unsent entry each port moves at most one list, because its slot must then
+be emptied by merges, so detaches add at most four entries to the bound
+below.
 
 **Depth.** Let U be the entries not yet sent. Take a clock t0 on which a
 slot operation may push, so U ≤ 1 before it, and the clocks t0 + 1 to
@@ -320,8 +326,8 @@ min(4n, 56 + n/2) of them. Redirect fills come from at most one dequeue a
 port every two clocks into the 8 internal lists, which hold at most seven
 descriptors each at t0, so at most min(4n, 8 + n/4). Their sum less n is
 largest at n = 16, where it is 64 + 12 − 16 = 60. So U never passes
-1 + 1 + 60 = 62, and with the two sent entries not yet written, at most 64
-entries are held. The free supply keeps one block for every fill (see
+1 + 1 + 60 + 4 = 66, and with the two sent entries not yet written, at most
+68 entries are held. The free supply keeps one block for every fill (see
 `Blocks`_), so no fill ever finds the buffer or the free supply empty. If one
 did, the block and its descriptors would be lost, ``tail_overflow`` would
 rise a clock later, and the checker flags it.
@@ -333,7 +339,9 @@ The scheduler asserts ``flush_valid`` for one clock with ``flush_mask`` (the
 cycle queues to detach), ``flush_demote`` and ``flush_class``. A queue in the
 mask is detached in two steps. On one clock the queue manager picks it, once
 the port's slot is idle, and on the next clock it moves it, when the slot
-operation of that clock is its own. The move writes the queue's tail block
+operation of that clock is its own. A moved queue takes at most four
+enqueues on the clock of its move, fewer than a block holds, so a move never
+meets a fill of the same queue. The move writes the queue's tail block
 as the last block of the list (with its fill), hands the read position,
 last block, counts and that fill to the slot, and starts the queue again
 empty with a fresh tail block. The queue's cache and head descriptors are
@@ -348,16 +356,33 @@ Event                            Clocks after ``flush_valid`` on clock t
 ===============================  =======================================
 First queue picked               t + 1 at the earliest
 First queue moved                t + 2 at the earliest
-``flush_done``, slot idle        t + 3 plus the wait for a slot operation
+``flush_done``, slot idle        t + 3, up to t + 6 when other ports
+                                 move on the same clocks
 ``flush_done``, slot busy        the same plus the time to empty the slot
+Each further queue in the mask   the time to empty the slot again
 ===============================  =======================================
 
-One slot operation runs a clock, over all ports: a detach first, then a
-merge, in round-robin order over ports. It waits while more than one
-write-back entry is unsent, which lasts at most 62 clocks.
+The time to empty a slot is set by the merge reader. Each slot has one block
+read in flight and one staged block, and a read takes four clocks from its
+grant to its landing plus the wait for a free turn, so a slot merges at most
+eight descriptors in about five clocks, and the slots of the four ports
+share the turns that visible queues leave free. A mask of eight full queues
+after a resynchronization therefore holds the port's ``flush_done`` for
+about 0.6 clocks a descriptor of the queues in the mask, 1,250 clocks for
+2,000 descriptors.
+
+One slot operation runs a clock, over all ports: a move first, in
+round-robin order over ports, then a merge. A move does not wait for the
+write-back buffer, so a port whose slot is idle moves its first queue on
+t + 2 and signals ``flush_done`` on t + 3, plus one clock for each other
+port that moves on the same clocks (at most three). A merge waits while more
+than one write-back entry is unsent. Under the fill rates of the depth
+argument that wait can last about 260 clocks, because the unsent count falls
+only by one less the fill rate each clock.
 
 The merge reader empties a slot. It reads the slot's chain block by block
-into a two-block staging buffer, frees each block as it is read, and merges
+into a one-block staging buffer of its own, frees each block as it lands, and
+merges
 the descriptors in order into the tail block of the target, up to four a
 clock and never past the end of the target's tail block, so a block it
 fills leaves the next merge short. It skips the descriptors of the first
@@ -462,33 +487,33 @@ frame holds at least one cell, so at most ``BUF_CELLS`` descriptors exist,
 and all blocks but a list's read block and tail block are full, except the
 first and last block of a slot's list. The blocks outside the free supply
 are therefore at most ``BUF_CELLS / 8`` full blocks, 72 tail blocks, 72 read
-blocks, 8 slot blocks and the 48 freed blocks that may wait to enter the
-free FIFO, 2,248 in all (328 in the layout build). ``blocks_used`` counts
+blocks, 8 slot blocks and the 52 freed blocks that may wait to enter the
+free FIFO, 2,252 in all (332 in the layout build). ``blocks_used`` counts
 them, reads 72 when the queue manager is empty and its return queue has
-drained, and the checker asserts that it never passes the bound. With the 74
-blocks of the free buffer that makes at most 2,322 of 2,336 blocks (402 of
+drained, and the checker asserts that it never passes the bound. With the 78
+blocks of the free buffer that makes at most 2,330 of 2,336 blocks (410 of
 416), so the free FIFO never overflows and never runs dry while a block is
 free.
 
 Free supply
 ~~~~~~~~~~~
 
-Fills and detaches take their fresh blocks from a free buffer of 74 block
+Fills and detaches take their fresh blocks from a free buffer of 78 block
 numbers in flops, up to ten a clock. The buffer is filled four a clock from a
 counter of never-used blocks after reset, then one a clock from the free
 FIFO, so the queue manager needs no initialization. Each take pushes one
 write-back entry, and each write returns an entry while the buffer gains a
 block, so once filled the free buffer and the held write-back entries
-together stay at 74 or more, and at least ten blocks are free for every
+together stay at 78 or more, and at least ten blocks are free for every
 clock.
 
-Freed blocks enter a return queue of 48 block numbers in flops, which
+Freed blocks enter a return queue of 52 block numbers in flops, which
 writes one a clock into the free FIFO. A port frees a block only when one of
 its dequeues finishes a read block, so at most once every two clocks, and
 its 16 queues start with at most 16 nearly finished read blocks, so the
 ports free at most min(2n + 4, 64 + n/4) blocks in n clocks. A merge or reclaim read, which frees its block, is
-issued only while the return queue holds eight or fewer, so the queue never
-holds more than 8 + 1 + 38 = 47.
+issued only while the return queue holds eight or fewer, and at most four
+reads are in flight, so the queue never holds more than 8 + 4 + 38 = 50.
 
 Errors
 ------

@@ -764,8 +764,9 @@ The checks are:
 * a descriptor enqueued into an empty queue is its head two clocks later;
 * a head the model holds is visible within 64 clocks;
 * ``tail_overflow`` and the ECC events never rise, and ``blocks_used`` never
-  passes 2,124 or 76 plus one block per eight descriptors held (plus 8 for
-  reads in flight), and is 76 once everything has left;
+  passes 2,252, or 72 plus one block per eight descriptors held plus 132 (a
+  partly read block per list, two per slot, the return queue), and is 72
+  once everything has left;
 * a flush is done within 400 clocks, half the shortest cycle;
 * when traffic stops, ``queue_frames``, ``queue_cells`` and ``queue_bytes``
   match the model after 400 clocks (modulo their widths, because the
@@ -797,8 +798,10 @@ The checks are:
        demotion denied for 15,000 clocks and half of them afterwards.
    * - ``qm_demote_blocks``
      - One frame a cycle into best-effort class 3 and one demoted frame at
-       each boundary for 3,000 boundaries, with class 3 dequeued more slowly
-       than it fills (second review case 15).
+       each boundary for 3,000 boundaries. Class 3 is not dequeued for the
+       first 2,200 boundaries, as if PAUSE held the MAC, and more slowly than
+       it fills afterwards (design review case 25, the block count checked
+       on every clock).
    * - ``qm_reclaim``
      - Half of all heads dropped, flushes of several queues without
        demotion, ``ready`` on half the clocks.
@@ -830,8 +833,10 @@ included:
   stale queue and reclaim. It must leave each list exactly at its place,
   never be popped or placed anywhere else, and leave the unit only from a
   visible queue or a drop queue;
-* the write-back buffer never holds more than 76 blocks, and the indices of
-  the write-back and free buffers stay below 84.
+* a port dequeues at most once every two clocks, and never on the clock
+  one of its queues moves to its slot;
+* the write-back buffer never holds more than 66 unsent blocks, the return
+  queue never more than 50 blocks, and ``blocks_used`` never passes 2,252.
 
 The testbench does not check the peak occupancy events, error injection or
 the exact clocks of merges.

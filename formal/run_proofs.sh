@@ -13,11 +13,11 @@ proofs=(
   "secded w52" "scheduler bmc" "buffer free_list_s3" "buffer write_cells"
   "admission frames" "admission moves" "secded w64" "buffer free_list_s2"
   "scheduler cover" "fifo ram_d2" "fifo ram_d5" "fifo ram_d4"
-  "buffer read_position" "queue k4_order" "buffer read_cells" "admission frames_reach"
+  "buffer read_position" "queue k2_order" "buffer read_cells" "admission frames_reach"
   "fifo flop_d3" "fifo flop_d4" "rmw_pipe d4_steal0" "rmw_pipe d4_steal2"
   "rmw_pipe d8_steal3" "secded w4" "secded w14" "secded w16"
   "buffer write_cells_cover" "buffer read_cells_cover" "buffer reclaim_cells" "buffer reclaim_cells_cover"
-  "queue k4_counts" "queue k4_reach"
+  "queue k2_heads" "queue k2_reach"
 )
 
 mkdir -p "$out/src"
@@ -35,11 +35,11 @@ fi
 # Shrink the descriptor, the block size and the counts for the queue list proof, in copies
 python3 "$root/formal/queue/small_desc.py" "$root/rtl/common/gt_pkg.sv" "$out/src/gt_pkg_small_desc.sv" ||
   exit 1
-sed -e 's/BLOCK_DESCS = 8;/BLOCK_DESCS = 4;/' -e 's/FILL_W = 4;/FILL_W = 3;/' \
-  -e 's/NUM_BLOCKS = BUF_CELLS \/ BLOCK_DESCS + 128 + WB_DEPTH;/NUM_BLOCKS = 4;/' \
+sed -e 's/BLOCK_DESCS = 8;/BLOCK_DESCS = 2;/' \
+  -e 's/NUM_BLOCKS = BUF_CELLS \/ BLOCK_DESCS + 288;/NUM_BLOCKS = 16;/' \
   -e 's/COUNT_W = CELL_CNT_W;/COUNT_W = 6;/' -e 's/BYTES_W = $clog2(BUF_CELLS \* CELL_BYTES + 1);/BYTES_W = 6;/' \
-  "$root/rtl/queue/gt_qm_pkg.sv" > "$out/src/gt_qm_pkg_k4.sv"
-if [ "$(grep -cE 'BLOCK_DESCS = 4;|FILL_W = 3;|NUM_BLOCKS = 4;|COUNT_W = 6;|BYTES_W = 6;' "$out/src/gt_qm_pkg_k4.sv")" -ne 5 ]; then
+  "$root/rtl/queue/gt_qm_pkg.sv" > "$out/src/gt_qm_pkg_k2.sv"
+if [ "$(grep -cE 'BLOCK_DESCS = 2;|NUM_BLOCKS = 16;|COUNT_W = 6;|BYTES_W = 6;' "$out/src/gt_qm_pkg_k2.sv")" -ne 4 ]; then
   echo "formal: cannot prepare the small queue manager package"
   exit 1
 fi

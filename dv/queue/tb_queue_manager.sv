@@ -7,9 +7,9 @@ module tb_queue_manager;
   // Block counts of the specification: tail blocks owned when empty, and the blocks beyond one per
   // eight descriptors (a partly read block per list, two per slot, the return queue)
   localparam int OWNED_BLOCKS = 72;
-  localparam int BLOCK_SLACK = 72 + 8 + 48;
+  localparam int BLOCK_SLACK = 72 + 8 + 52;
   localparam int MAX_BLOCKS_USED = BUF_CELLS / 8 + OWNED_BLOCKS + BLOCK_SLACK;
-  localparam int UNSENT_BOUND = 62;
+  localparam int UNSENT_BOUND = 66;
   localparam int HIDDEN_LIMIT = 64;
   localparam int MAX_CLOCKS = 400_000;
   localparam int STALL_CLOCKS = 20_000;
@@ -1095,7 +1095,8 @@ module tb_queue_manager;
         if (step == 0) enqueue(0, 0, 1'b0, cycle_id);
         if (step == 2) enqueue(1, 0, 1'b1, 3);
         if (step == period - 1 && !flush_busy[0]) flush(0, 8'(1) << cycle_id, 1'b1, 3);
-        deq_pct = (step == 5 && boundary % 3 != 0) ? 100 : 0;
+        // PAUSE holds the MAC for the first 2,200 cycles, so the class queue only grows
+        deq_pct = (step == 5 && boundary >= 2200 && boundary % 3 != 0) ? 100 : 0;
         random_dequeues();
         finish_clock();
       end
@@ -1362,7 +1363,7 @@ module tb_queue_manager;
     drain();
   endtask
 
-  // Count detaches of a stale queue that meet its waiting block
+  // Count detaches of a stale list that meet a head redirected into it on the same clock
   int stale_detach_waiting;
 
   always @(posedge clk) begin
@@ -1371,17 +1372,16 @@ module tb_queue_manager;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (u_dut.detach[port*LISTS_PER_PORT+STALE_INDEX] &&
-            u_dut.fill_valid[port*LISTS_PER_PORT+STALE_INDEX])
+            u_dut.lane_valid[port*LISTS_PER_PORT+STALE_INDEX][REDIRECT_LANE])
           stale_detach_waiting <= stale_detach_waiting + 1;
       end
     end
   end
 
-  // Detach a stale queue on the clock a tail block behind its loaded next block waits for the
-  // write-back buffer. Each port merges a long demoted list while its stale queue collects 23
-  // heads (a full head block, a parked next block and seven in the tail), and the 24th head is
-  // demoted near the end of the merge, at an offset swept over the rounds, so the detach that
-  // follows the merge meets the waiting block.
+  // Detach a stale list on the clock a head is redirected into it. Each port merges a long demoted
+  // list while its stale list collects 23 heads (two full blocks in the chain and seven in the
+  // tail), and the 24th head is demoted near the end of the merge, at an offset swept over the
+  // rounds, so the detach that follows the merge meets the redirect.
   task automatic test_stale_detach_waiting();
     int length[NUM_PORTS];
     int long_queue[NUM_PORTS];
@@ -1470,15 +1470,15 @@ module tb_queue_manager;
             "round %0d: blocks_used %0d when empty, expected %0d", round, blocks_used, OWNED_BLOCKS
             ));
       if (round % 8 == 0) begin
-        $display("progress: stale detach round %0d, clock %0d, detaches on a waiting block %0d",
+        $display("progress: stale detach round %0d, clock %0d, detaches meeting a redirect %0d",
                  round, clock, stale_detach_waiting);
       end
     end
     drain();
 
-    // The sweep must have landed a detach on a waiting block at least once
-    $display("progress: stale detaches on a waiting block: %0d", stale_detach_waiting);
-    check(stale_detach_waiting > 0, "coverage: no stale queue was detached with a waiting block");
+    // The sweep must have landed a detach on a redirected head at least once
+    $display("progress: stale detaches meeting a redirect: %0d", stale_detach_waiting);
+    check(stale_detach_waiting > 0, "coverage: no stale list was detached as a head was redirected");
   endtask
 
   // Visible queue to list number
@@ -1607,6 +1607,264 @@ module tb_queue_manager;
     end
   endfunction
 
+  // Dequeue queue q now if its port and the queue allow it
+  function automatic bit dequeue_now(int q, deq_op_e op);
+    int port;
+    int index;
+    port  = q / QUEUES_PER_PORT;
+    index = q % QUEUES_PER_PORT;
+    if (!port_ready(port) || !dut_nonempty[port][index] || last_deq_clock[q] >= clock - 1 ||
+        masked(q) || !id_of_cell.exists(int'(dut_head[port][index].head_cell)))
+      return 1'b0;
+    cur_deq[port] = '{1'b1, index, op, id_of_cell[int'(dut_head[port][index].head_cell)]};
+    last_deq_clock[q] = clock;
+    last_port_deq[port] = clock;
+    return 1'b1;
+  endfunction
+
+  // Design review (queue manager storage) case 15: short queues holding seven descriptors each
+  // fill their tail blocks on one clock, one queue of each port and then four queues of one port,
+  // while each port dequeues every second clock. The checker asserts on every clock that no queue
+  // holding frames reads as empty.
+  task automatic test_short_four();
+    int qs[NUM_PIPES];
+    int turn;
+    grant_pct = 100;
+    allow_deq = 1'b0;
+    for (int layout = 0; layout < 2; layout++) begin
+      $display("progress: short queues, %s", layout == 0 ? "four ports" : "one port");
+      for (int round = 0; round < 64; round++) begin
+        for (int k = 0; k < NUM_PIPES; k++) begin
+          qs[k] = (layout == 0) ? qnum(k, (round + 5 * k) % QUEUES_PER_PORT) :
+              qnum(round % NUM_PORTS, (round + 4 * k) % QUEUES_PER_PORT);
+        end
+
+        // Seven descriptors in each, and a pause for the heads to load
+        for (int n = 0; n < 7 + 8 * (round % 2); n++) begin
+          run_clock();
+          for (int k = 0; k < NUM_PIPES; k++) enqueue_queue(k, qs[k]);
+          finish_clock();
+        end
+        repeat (4) begin
+          run_clock();
+          finish_clock();
+        end
+
+        // Fill all four tail blocks on one clock and dequeue from the next clock on
+        run_clock();
+        for (int k = 0; k < NUM_PIPES; k++) enqueue_queue(k, qs[k]);
+        finish_clock();
+        turn = round;
+        for (int step = 0; step < 80; step++) begin
+          run_clock();
+          for (int k = 0; k < NUM_PIPES; k++) begin
+            if (dequeue_now(qs[(turn+k)%NUM_PIPES], DEQ_SEND)) begin
+              if (layout == 1) break;
+            end
+          end
+          if (layout == 1 && step % 4 == 3) turn++;
+          finish_clock();
+        end
+      end
+    end
+    drain();
+  endtask
+
+  // Count detaches that meet a block read in flight for their queue
+  int detach_in_flight;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_inflight
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        detach_in_flight <= 0;
+      end else if (u_dut.detach[(q/QUEUES_PER_PORT)*LISTS_PER_PORT+q%QUEUES_PER_PORT] &&
+                   (u_dut.g_port[q/QUEUES_PER_PORT].g_queue[q%QUEUES_PER_PORT].u_queue.st.inflight !=
+                    '0)) begin
+        detach_in_flight <= detach_in_flight + 1;
+      end
+    end
+  end
+
+  // Design review (queue manager storage) case 15: a detach while the queue's block read is in
+  // flight. Each round loads a cycle queue with chain blocks in the RAM, dequeues it until its
+  // first cached block is used up, and flushes it at an offset swept over the rounds.
+  task automatic test_detach_read();
+    int port;
+    int index;
+    int q;
+    int dequeued;
+    grant_pct = 50;
+    for (int round = 0; round < 96; round++) begin
+      port = round % NUM_PORTS;
+      index = (round / NUM_PORTS) % MAX_N;
+      q = qnum(port, index);
+      allow_deq = 1'b0;
+      for (int n = 0; n < 14; n++) begin
+        run_clock();
+        for (int k = 0; k < NUM_PIPES; k++) enqueue(k, port, 1'b0, index);
+        finish_clock();
+      end
+      repeat (12) begin
+        run_clock();
+        finish_clock();
+      end
+      dequeued = 0;
+      for (int step = 0; step < 60; step++) begin
+        run_clock();
+        if (dequeued < 8 + (round % 3) && dequeue_now(q, DEQ_SEND)) dequeued++;
+        if (dequeued == 8 + (round % 3) && step >= 16 + (round / 3) % 8 && !flush_busy[port] &&
+            last_deq_clock[q] < clock - 1) begin
+          flush(port, 8'(1) << index, round % 2 == 0, $urandom_range(DEMOTE_CLASS - 1));
+          dequeued++;
+        end
+        finish_clock();
+      end
+      allow_deq = 1'b1;
+      deq_pct = 100;
+      repeat (300) begin
+        run_clock();
+        random_dequeues();
+        finish_clock();
+      end
+    end
+    drain();
+    $display("progress: detaches with a block read in flight: %0d", detach_in_flight);
+    check(detach_in_flight > 0, "coverage: no detach met a block read in flight");
+  endtask
+
+  // A demotion of a partly dequeued list: the class queue receives exactly the frames left, in
+  // order, and every block comes back
+  task automatic test_demote_partial();
+    int port;
+    int index;
+    int q;
+    int length;
+    int taken;
+    int cls;
+    int held_before;
+    grant_pct = 100;
+    for (int round = 0; round < 60; round++) begin
+      port = round % NUM_PORTS;
+      index = round % MAX_N;
+      q = qnum(port, index);
+      cls = round % DEMOTE_CLASS;
+      length = 9 + (round * 7) % 40;
+      taken = 1 + round % 11;
+      allow_deq = 1'b0;
+      for (int n = 0; n < length; n++) begin
+        run_clock();
+        enqueue(n % NUM_PIPES, port, 1'b0, index);
+        finish_clock();
+      end
+      repeat (12) begin
+        run_clock();
+        finish_clock();
+      end
+      for (int n = 0; n < taken; n++) begin
+        run_clock();
+        while (!dequeue_now(q, DEQ_SEND)) begin
+          finish_clock();
+          run_clock();
+        end
+        finish_clock();
+      end
+      run_clock();
+      finish_clock();
+      held_before = int'(queue_frames[qnum(port, 8 + cls)]);
+      run_clock();
+      flush(port, 8'(1) << index, 1'b1, cls);
+      finish_clock();
+      for (int step = 0; step < 400 && flush_busy[port]; step++) begin
+        run_clock();
+        finish_clock();
+      end
+      repeat (200) begin
+        run_clock();
+        finish_clock();
+      end
+      check(int'(queue_frames[qnum(port, 8 + cls)]) == held_before + length - taken, $sformatf(
+            "round %0d: class queue holds %0d frames, expected %0d", round,
+            queue_frames[qnum(port, 8 + cls)], held_before + length - taken));
+      allow_deq = 1'b1;
+      deq_pct = 100;
+      repeat (200) begin
+        run_clock();
+        random_dequeues();
+        finish_clock();
+      end
+    end
+    drain();
+  endtask
+
+  // The worst legal read pattern of the urgency proof: every visible queue keeps blocks in the RAM
+  // behind a full cache, and every port dequeues every second clock, spread over its queues in
+  // turn, with stale removals, demotions and merges. The checker asserts on every clock that no
+  // queue holding frames reads as empty, and the lowest promised count of a queue waiting for a read
+  // is checked against the proof's bound of 18.
+  int least_promise;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      least_promise <= 99;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (u_dut.rd_want[q] && int'(u_dut.rd_promise[q]) < least_promise)
+          least_promise <= int'(u_dut.rd_promise[q]);
+      end
+    end
+  end
+
+  task automatic test_urgency();
+    int turn[NUM_PORTS];
+    int q;
+    int roll;
+    grant_pct = 70;
+    allow_deq = 1'b0;
+    $display("progress: loading every visible queue with 56 descriptors");
+    for (int round = 0; round < 56; round++) begin
+      for (int base = 0; base < NUM_QUEUES; base += NUM_PIPES) begin
+        run_clock();
+        for (int k = 0; k < NUM_PIPES; k++) enqueue_queue(k, base + k);
+        finish_clock();
+      end
+    end
+    repeat (100) begin
+      run_clock();
+      finish_clock();
+    end
+    foreach (turn[p]) turn[p] = p * 5;
+    least_promise = 99;
+    enq_pct = 35;
+    be_enq_pct = 50;
+    for (int step = 0; step < 12000; step++) begin
+      run_clock();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (step % 400 == 100 + 50 * port && !flush_busy[port]) begin
+          flush(port, 8'(1) << ((step / 400 + port) % MAX_N), 1'b1, $urandom_range(DEMOTE_CLASS - 1));
+        end
+        for (int k = 0; k < QUEUES_PER_PORT; k++) begin
+          q = qnum(port, (turn[port] + k) % QUEUES_PER_PORT);
+          roll = $urandom_range(99);
+          if (dequeue_now(q, (q % QUEUES_PER_PORT < MAX_N && roll < 10) ? DEQ_DROP :
+                             (q % QUEUES_PER_PORT < MAX_N && roll < 20) ? DEQ_DEMOTE : DEQ_SEND)) begin
+            turn[port] = (turn[port] + k + 1) % QUEUES_PER_PORT;
+            break;
+          end
+        end
+      end
+      random_enqueues();
+      finish_clock();
+      if (step % 2000 == 0)
+        $display("progress: clock %0d, held %0d, least promised count waiting for a read %0d", clock,
+                 outstanding, least_promise);
+    end
+    $display("progress: least promised count of a queue waiting for a read %0d, bound 18",
+             least_promise);
+    check(least_promise >= 18, $sformatf("a queue waited for a read with %0d promised descriptors",
+                                         least_promise));
+    drain();
+  endtask
+
   function automatic void model_reset();
     for (int q = 0; q < NUM_QUEUES; q++) begin
       direct[q].delete();
@@ -1712,6 +1970,10 @@ module tb_queue_manager;
       "detach_waiting": test_detach_waiting();
       "stale_detach_waiting": test_stale_detach_waiting();
       "wb_worst": test_wb_worst();
+      "short_four": test_short_four();
+      "detach_read": test_detach_read();
+      "demote_partial": test_demote_partial();
+      "urgency": test_urgency();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

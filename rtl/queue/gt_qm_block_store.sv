@@ -144,7 +144,12 @@ module gt_qm_block_store
   // Step a ring pointer by less than the ring's size
   function automatic logic [WB_INDEX_W-1:0] wb_add(input logic [WB_INDEX_W-1:0] ptr,
                                                    input logic [WB_INDEX_W-1:0] step);
-    return ptr + step;
+    logic [WB_INDEX_W:0] sum;
+    sum = (WB_INDEX_W + 1)'(ptr) + (WB_INDEX_W + 1)'(step);
+    if (sum >= (WB_INDEX_W + 1)'(WB_DEPTH)) begin
+      sum = sum - (WB_INDEX_W + 1)'(WB_DEPTH);
+    end
+    return WB_INDEX_W'(sum);
   endfunction
 
   function automatic logic [FREE_PTR_W-1:0] free_add(input logic [FREE_PTR_W-1:0] ptr,
@@ -174,14 +179,14 @@ module gt_qm_block_store
     count = '0;
     taken = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      push_entry[s] = ring_q[wb_add(ring_head_q, WB_INDEX_W'(count))];
+      push_entry[s] = ring_q[wb_add(ring_head_q, count)];
       if (push_valid[s]) begin
         count = count + 1'b1;
       end
     end
     push_count = count;
     for (int k = 0; k < NUM_TAKES; k++) begin
-      fresh_block[k] = free_buf_q[free_add(free_head_q, FREE_PTR_W'(taken))];
+      fresh_block[k] = free_buf_q[free_add(free_head_q, taken)];
       if (take_valid[k]) begin
         taken = taken + 1'b1;
       end
@@ -334,7 +339,7 @@ module gt_qm_block_store
         back = back + 1'b1;
       end
       ring_tail_q  <= tail;
-      ring_head_q  <= wb_add(ring_head_q, WB_INDEX_W'(push_count));
+      ring_head_q  <= wb_add(ring_head_q, push_count);
       ring_count_q <= ring_count_q + WB_COUNT_W'(back) - push_count;
       unsent_q     <= unsent_q + push_count - WB_COUNT_W'(retire_any) - WB_COUNT_W'(kill);
     end
@@ -573,7 +578,7 @@ module gt_qm_block_store
         fresh_next_q <= fresh_next_q + (BLOCK_W + 1)'(fill_count);
       end
       free_tail_q  <= tail;
-      free_head_q  <= free_add(free_head_q, FREE_PTR_W'(take_count));
+      free_head_q  <= free_add(free_head_q, take_count);
       free_count_q <= free_count_q + FREE_COUNT_W'(fill_count) - take_count;
     end
   end

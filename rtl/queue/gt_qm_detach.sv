@@ -141,7 +141,7 @@ module gt_qm_detach
   logic        [   COUNT_W-1:0]                              merge_cells;
   logic        [   BYTES_W-1:0]                              merge_bytes;
 
-  // Slot operations only use write-back writes that fills leave free
+  // Merges only use write-back writes that fills leave free
   assign slot_op_ok = (unsent <= WB_COUNT_W'(UNSENT_LIMIT));
 
   // Pick the list each port detaches next
@@ -170,8 +170,9 @@ module gt_qm_detach
     assign decide_stale[p] = stale_ready;
     assign detach_index[p] = flush_index;
 
-    // Move the picked list when the slot operation of a clock is its own
-    assign move_req[p] = (slot_state_q[p] == SLOT_PICK) && slot_op_ok;
+    // Move the picked list when the slot operation of a clock is its own. A move does not wait
+    // for the write-back buffer, which is sized for one move a port between merges
+    assign move_req[p] = (slot_state_q[p] == SLOT_PICK);
 
     always_comb begin
       moving[p] = list_state[LIST0+STALE_INDEX];
@@ -182,8 +183,13 @@ module gt_qm_detach
       end
     end
 
+    // Only cycle queues and the stale list are ever detached
     for (genvar i = 0; i < LISTS_PER_PORT; i++) begin : g_detach
-      assign detach[LIST0+i] = move_grant[p] && (slot_local_q[p] == (QIDX_W + 1)'(i));
+      if ((i < MAX_N) || (i == STALE_INDEX)) begin : g_can
+        assign detach[LIST0+i] = move_grant[p] && (slot_local_q[p] == (QIDX_W + 1)'(i));
+      end else begin : g_never
+        assign detach[LIST0+i] = 1'b0;
+      end
     end
 
     // Report the peak cells of a detached cycle queue
@@ -242,9 +248,9 @@ module gt_qm_detach
     logic             flush_done_next;
     logic             merged;
 
-    // Signal done once every queue of the mask has moved or was empty
+    // Signal done on the clock the last queue of the mask moves, or once it was found empty
     assign flush_done_next = flush_active_q[p] && (left_next == '0) && !flush_valid[p] &&
-        (slot_state_q[p] != SLOT_PICK) &&
+        ((slot_state_q[p] != SLOT_PICK) || move_grant[p]) &&
         !((slot_state_q[p] == SLOT_IDLE) && (decide_flush[p] || skip_flush[p]));
 
     always_comb begin

@@ -3,12 +3,12 @@
 module gt_qm_list
   import gt_pkg::*;
   import gt_qm_pkg::*;
-#(
-    parameter int PORT = 0,
-    parameter logic [BLOCK_W-1:0] RESET_BLOCK = '0
-) (
+(
     input logic clk,
     input logic rst_n,
+
+    // Tail block owned after reset
+    input logic [BLOCK_W-1:0] reset_block,
 
     // Descriptors to append, in placement order
     input logic  [NUM_LANES-1:0] lane_valid,
@@ -16,7 +16,7 @@ module gt_qm_list
 
     // Tail block fill
     output logic                fill_valid,
-    output logic [SOURCE_W-1:0] fill_source,
+    output logic [LANE_CNT_W-1:0] fill_lane,
     output logic [ BLOCK_W-1:0] fill_block,
     output block_t              fill_data,
     input  logic [ BLOCK_W-1:0] fresh_block,
@@ -68,18 +68,9 @@ module gt_qm_list
   logic        [        COUNT_W-1:0]              add_cells;
   logic        [        BYTES_W-1:0]              add_bytes;
   logic        [     LANE_CNT_W-1:0]              placed;
+  logic        [      NUM_LANES-1:0][POS_SUM_W-1:0] lane_pos;
   logic                                           filled;
-  logic        [       SOURCE_W-1:0]              source;
-
-  // Map a lane to its append source
-  function automatic logic [SOURCE_W-1:0] source_of(input int lane);
-    if (lane < ENQ_LANE0) begin
-      return SOURCE_W'(SRC_SLOT);
-    end else if (lane < REDIRECT_LANE) begin
-      return SOURCE_W'(lane - ENQ_LANE0);
-    end
-    return SOURCE_W'(SRC_REDIRECT0 + PORT);
-  endfunction
+  logic        [     LANE_CNT_W-1:0]              last_lane;
 
   // Next state
   always_comb begin
@@ -89,8 +80,9 @@ module gt_qm_list
     add_cells = '0;
     add_bytes = '0;
     placed = '0;
+    lane_pos = '0;
     filled = 1'b0;
-    source = SOURCE_W'(SRC_SLOT);
+    last_lane = '0;
 
     // Restart empty at a detach, the old contents go to the slot
     if (detach) begin
@@ -119,19 +111,29 @@ module gt_qm_list
       end
     end
 
-    // Place lanes after the last descriptor of the tail block
-    view[BLOCK_DESCS-1:0] = nx.tail;
+    // Place lanes after the last descriptor of the tail block, each position taking the lane
+    // whose place it is
     end_pos = POS_SUM_W'(nx.tail_fill);
     for (int k = 0; k < NUM_LANES; k++) begin
-      if (lane_valid[k] && (end_pos < POS_SUM_W'(2 * BLOCK_DESCS))) begin
-        view[end_pos] = lane_desc[k];
-        if (end_pos == POS_SUM_W'(BLOCK_DESCS - 1)) begin
-          source = source_of(k);
-        end
+      lane_pos[k] = end_pos;
+      if (lane_valid[k]) begin
         add_cells = add_cells + COUNT_W'(lane_desc[k].cells);
         add_bytes = add_bytes + BYTES_W'(lane_desc[k].length);
         placed = placed + 1'b1;
         end_pos = end_pos + 1'b1;
+      end
+    end
+    for (int j = 0; j < 2 * BLOCK_DESCS; j++) begin
+      view[j] = (j < BLOCK_DESCS) ? nx.tail[j%BLOCK_DESCS] : '0;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (lane_valid[k] && (lane_pos[k] == POS_SUM_W'(j))) begin
+          view[j] = lane_desc[k];
+        end
+      end
+    end
+    for (int k = 0; k < NUM_LANES; k++) begin
+      if (lane_valid[k] && (lane_pos[k] == POS_SUM_W'(BLOCK_DESCS - 1))) begin
+        last_lane = LANE_CNT_W'(k);
       end
     end
     nx.frames = nx.frames + COUNT_W'(placed);
@@ -154,8 +156,8 @@ module gt_qm_list
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       st.tail_fill <= '0;
-      st.tail_block <= RESET_BLOCK;
-      st.read_block <= RESET_BLOCK;
+      st.tail_block <= reset_block;
+      st.read_block <= reset_block;
       st.read_index <= '0;
       st.chain <= '0;
       st.frames <= '0;
@@ -179,7 +181,7 @@ module gt_qm_list
 
   // Outputs
   assign fill_valid = filled;
-  assign fill_source = source;
+  assign fill_lane = last_lane;
   assign fill_block = st.tail_block;
   assign fill_data = view[BLOCK_DESCS-1:0];
 

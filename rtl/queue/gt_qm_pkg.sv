@@ -47,16 +47,16 @@ package gt_qm_pkg;
   localparam int NUM_TAKES = NUM_SOURCES + 1;
 
   // Write-back buffer, sized in the specification
-  localparam int WB_DEPTH = 64;
+  localparam int WB_DEPTH = 68;
   localparam int WB_INDEX_W = $clog2(WB_DEPTH);
   localparam int WB_COUNT_W = $clog2(WB_DEPTH + 1);
   localparam int UNSENT_LIMIT = 1;
 
   // Free supply
-  localparam int FREE_DEPTH = 74;
+  localparam int FREE_DEPTH = 78;
   localparam int FREE_PTR_W = $clog2(FREE_DEPTH);
   localparam int FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
-  localparam int RETURN_DEPTH = 48;
+  localparam int RETURN_DEPTH = 52;
   localparam int RETURN_PTR_W = $clog2(RETURN_DEPTH);
   localparam int RETURN_COUNT_W = $clog2(RETURN_DEPTH + 1);
   localparam int RETURN_LOW = 8;

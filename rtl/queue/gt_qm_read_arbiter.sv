@@ -86,6 +86,6 @@ module gt_qm_read_arbiter
 
   assign grant_valid = port_any || reader_any;
   assign grant_queue = port_any;
-  assign grant_index = port_any ? QUEUE_INDEX_W'({turn_q, port_pick}) : QUEUE_INDEX_W'(reader_pick);
+  assign grant_index = port_any ? {turn_q, port_pick} : QUEUE_INDEX_W'(reader_pick);
 
 endmodule

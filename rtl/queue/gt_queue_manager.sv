@@ -59,6 +59,7 @@ module gt_queue_manager
 
   // Fills and detaches of the lists
   logic      [NUM_QUEUE_LISTS-1:0]                fill_valid;
+  logic      [NUM_QUEUE_LISTS-1:0][LANE_CNT_W-1:0] fill_lane;
   logic      [NUM_QUEUE_LISTS-1:0][ SOURCE_W-1:0] fill_source;
   logic      [NUM_QUEUE_LISTS-1:0][  BLOCK_W-1:0] fill_block;
   block_t    [NUM_QUEUE_LISTS-1:0]                fill_data;
@@ -285,6 +286,17 @@ module gt_queue_manager
         end
       end
 
+      // Name the append source of a fill by the lane that completed the block
+      always_comb begin
+        if (fill_lane[L] < LANE_CNT_W'(ENQ_LANE0)) begin
+          fill_source[L] = SOURCE_W'(SRC_SLOT);
+        end else if (fill_lane[L] < LANE_CNT_W'(REDIRECT_LANE)) begin
+          fill_source[L] = SOURCE_W'(fill_lane[L] - LANE_CNT_W'(ENQ_LANE0));
+        end else begin
+          fill_source[L] = SOURCE_W'(SRC_REDIRECT0 + p);
+        end
+      end
+
       // Hand each list the fresh block of its fill, or of its detach
       assign fresh_for[L] = detach[L] ? fresh_block[DETACH_TAKE] : fresh_block[fill_source[L]];
     end
@@ -299,16 +311,14 @@ module gt_queue_manager
       assign hr_valid[Q] = head_tag_valid_q[p] && (head_tag_queue_q[p] == QIDX_W'(i));
       assign land_valid[Q] = land_queue && (tag_index_q[2] == QUEUE_INDEX_W'(Q));
 
-      gt_qm_queue #(
-          .PORT(p),
-          .RESET_BLOCK(BLOCK_W'(L))
-      ) u_queue (
+      gt_qm_queue u_queue (
           .clk(clk),
           .rst_n(rst_n),
+          .reset_block(BLOCK_W'(L)),
           .lane_valid(lane_valid[L]),
           .lane_desc(lane_desc[L]),
           .fill_valid(fill_valid[L]),
-          .fill_source(fill_source[L]),
+          .fill_lane(fill_lane[L]),
           .fill_block(fill_block[L]),
           .fill_data(fill_data[L]),
           .fill_short(fill_short[L]),
@@ -370,16 +380,14 @@ module gt_queue_manager
       logic [INDEX_W-1:0] list_index;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      gt_qm_list #(
-          .PORT(p),
-          .RESET_BLOCK(BLOCK_W'(L))
-      ) u_list (
+      gt_qm_list u_list (
           .clk(clk),
           .rst_n(rst_n),
+          .reset_block(BLOCK_W'(L)),
           .lane_valid(lane_valid[L]),
           .lane_desc(lane_desc[L]),
           .fill_valid(fill_valid[L]),
-          .fill_source(fill_source[L]),
+          .fill_lane(fill_lane[L]),
           .fill_block(fill_block[L]),
           .fill_data(fill_data[L]),
           .fresh_block(fresh_for[L]),
@@ -414,17 +422,25 @@ module gt_queue_manager
     end
   end
 
-  // Gather each source's fill, and the detach's tail block on the slot source
+  // Gather each source's fill from the lists it can reach, and the detach's tail block on the slot
+  // source
   always_comb begin
     push_valid = '0;
     push_block = '0;
     push_data = '0;
-    for (int l = 0; l < NUM_QUEUE_LISTS; l++) begin
-      for (int s = 0; s < NUM_SOURCES; s++) begin
-        if (fill_valid[l] && (fill_source[l] == SOURCE_W'(s))) begin
-          push_valid[s] = 1'b1;
-          push_block[s] = push_block[s] | fill_block[l];
-          push_data[s] = push_data[s] | fill_data[l];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < LISTS_PER_PORT; i++) begin
+        for (int s = 0; s < NUM_SOURCES; s++) begin
+          if (((i < QUEUES_PER_PORT) && (s < NUM_PIPES)) ||
+              ((i >= NUM_BE_CLASSES) && (i <= DROP_INDEX) && (s == SRC_SLOT)) ||
+              ((i >= DROP_INDEX) && (s == SRC_REDIRECT0 + p))) begin
+            if (fill_valid[p*LISTS_PER_PORT+i] &&
+                (fill_source[p*LISTS_PER_PORT+i] == SOURCE_W'(s))) begin
+              push_valid[s] = 1'b1;
+              push_block[s] = push_block[s] | fill_block[p*LISTS_PER_PORT+i];
+              push_data[s]  = push_data[s] | fill_data[p*LISTS_PER_PORT+i];
+            end
+          end
         end
       end
     end
@@ -433,7 +449,7 @@ module gt_queue_manager
       if (detach[l]) begin
         push_valid[SRC_SLOT] = 1'b1;
         push_block[SRC_SLOT] = list_state[l].last_block;
-        push_data[SRC_SLOT] = tail_data[l];
+        push_data[SRC_SLOT]  = tail_data[l];
       end
     end
   end
@@ -459,7 +475,8 @@ module gt_queue_manager
             head_wr_addr[p][READ_BANK] = {QIDX_W'(i), fill_slot[L0+i]};
           end
         end
-        if (land_valid[Q0+i]) begin
+        // A read that lands after its queue moved to the slot must not write the new cache
+        if (land_valid[Q0+i] && (tag_gen_q[2] == gen[Q0+i])) begin
           head_wr_valid[p][READ_BANK] = 1'b1;
           head_wr_addr[p][READ_BANK] = {QIDX_W'(i), land_slot[Q0+i]};
           head_wr_data[p][READ_BANK] = done_data;
