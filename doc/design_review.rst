@@ -281,3 +281,47 @@ was then reviewed by another, who worked cases through it.
      - ``qm_demote_blocks`` (2,200 boundaries with the class queue not
        dequeued, the block count checked on every clock),
        ``qm_demote_partial``
+   * - 26
+     - With the write-back buffer emptied by the four lanes completing 64
+       blocks in 16 clocks and then one block every two clocks, a detach
+       that waits for at most one unsent entry moves about 94 clocks late,
+       and up to 260 clocks with redirect fills. ``flush_done`` and the new
+       cycle at ingress come that much later.
+     - Medium
+     - A move no longer waits for the write-back buffer. Each port moves at
+       most one list between merges, so the depth grows by four entries to
+       68 and the free buffer to 78. Merges still wait, and the
+       specification states that wait.
+     - ``top_long_random`` (``flush_done`` timing at the top level),
+       ``qm_wb_worst`` (peak against the bound of 66 unsent), the checker's
+       ``a_unsent_bound``. No unit test yet flushes during the aligned
+       fills.
+   * - 27
+     - A bit flipped in a head RAM word or in a write-back row changes a
+       descriptor's head cell with no ECC event, so another frame's cells
+       are sent and freed. A write-back row is encoded only when it is sent,
+       so the error also reaches the block RAM as a valid code word.
+     - Medium
+     - Open. The head RAMs and write-back RAMs hold unprotected block words.
+       Encoding a block when it fills, keeping the code word in both RAMs and
+       decoding on the head RAM read is the planned fix.
+     - Open, listed under known issues
+   * - 28
+     - A mask of eight full cycle queues after a resynchronization is merged
+       out through one slot a port, eight descriptors about every five
+       clocks, so ``flush_done`` can come thousands of clocks late.
+     - Low
+     - The specification states the merge rate and the flush latency it
+       gives. Detached-list records per port, so a mask moves in eight
+       clocks, are left for a later change.
+     - Stated limit, not tested
+   * - 29
+     - A block read that hits a write-back entry on the clock the entry is
+       written could take the old block from the RAM.
+     - Low
+     - The read compares its block with the two write stages as well, and a
+       hit on the write stage takes the encoded word held there for that
+       clock. The specification states each case.
+     - ``qm_random``, ``qm_urgency`` and ``qm_detach_read`` (reads of blocks
+       still in the write-back buffer, every landed descriptor compared with
+       the model). No test sweeps the read over each clock of a write.

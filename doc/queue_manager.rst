@@ -548,6 +548,11 @@ Output               Cause                       State unreliable until reset
 When ``cfg.inject_valid`` is high with ``inject_mem`` equal to ``MEM_BLOCK``,
 one bit (two with ``inject_double``) of the next block write is flipped.
 
+The head RAMs and the write-back RAMs hold block words without SECDED in
+this version. A flipped bit there changes a descriptor without an event,
+and a write-back row reaches the block RAM encoded as it is. Encoding each
+block when it fills and decoding on the head RAM read would close this.
+
 Reset
 -----
 

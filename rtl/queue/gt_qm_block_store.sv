@@ -60,6 +60,8 @@ module gt_qm_block_store
   logic        [  WB_COUNT_W-1:0]                   ring_count_q;
   logic        [  WB_COUNT_W-1:0]                   unsent_q;
   logic        [ NUM_SOURCES-1:0][  WB_INDEX_W-1:0] push_entry;
+  logic        [ NUM_SOURCES-1:0][  WB_INDEX_W-1:0] entry_next;
+  logic        [   NUM_TAKES-1:0][     BLOCK_W-1:0] fresh_next;
   logic        [  WB_COUNT_W-1:0]                   push_count;
   logic        [    WB_DEPTH-1:0]                   push_mark;
   logic        [    WB_DEPTH-1:0][     BLOCK_W-1:0] push_mark_block;
@@ -172,21 +174,31 @@ module gt_qm_block_store
     return RETURN_PTR_W'(sum);
   endfunction
 
-  // Hand out entries and fresh blocks in source order
+  // Read the next entries and fresh blocks from the registered ring heads, then hand them out in
+  // source order, so a fill only selects among a few
+  always_comb begin
+    for (int j = 0; j < NUM_SOURCES; j++) begin
+      entry_next[j] = ring_q[wb_add(ring_head_q, WB_INDEX_W'(j))];
+    end
+    for (int j = 0; j < NUM_TAKES; j++) begin
+      fresh_next[j] = free_buf_q[free_add(free_head_q, FREE_PTR_W'(j))];
+    end
+  end
+
   always_comb begin
     logic [WB_COUNT_W-1:0] count;
     logic [FREE_COUNT_W-1:0] taken;
     count = '0;
     taken = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      push_entry[s] = ring_q[wb_add(ring_head_q, count)];
+      push_entry[s] = entry_next[count];
       if (push_valid[s]) begin
         count = count + 1'b1;
       end
     end
     push_count = count;
     for (int k = 0; k < NUM_TAKES; k++) begin
-      fresh_block[k] = free_buf_q[free_add(free_head_q, taken)];
+      fresh_block[k] = fresh_next[taken];
       if (take_valid[k]) begin
         taken = taken + 1'b1;
       end
@@ -542,7 +554,7 @@ module gt_qm_block_store
 
   // Fill the free buffer from never-used blocks first, then from the free FIFO
   assign from_counter = (fresh_next_q < LAST_FRESH);
-  assign free_space = FREE_COUNT_W'(FREE_DEPTH) - free_count_q + take_count;
+  assign free_space = FREE_COUNT_W'(FREE_DEPTH) - free_count_q;
 
   always_comb begin
     fill_count = '0;
@@ -588,8 +600,15 @@ module gt_qm_block_store
       (free_pop_valid && free_pop_ready && free_single);
   assign ecc_double = (read4_valid_q && read4_double_q) ||
       (free_pop_valid && free_pop_ready && free_double);
-  assign free_overrun = ((RETURN_COUNT_W + 1)'(return_count_q) + (RETURN_COUNT_W + 1)'(return_adds)) >
-      (RETURN_COUNT_W + 1)'(RETURN_DEPTH);
+  // Report an overrun a clock late, its sum would otherwise reach the port from a dequeue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_overrun <= 1'b0;
+    end else begin
+      free_overrun <= ((RETURN_COUNT_W + 1)'(return_count_q) + (RETURN_COUNT_W + 1)'(return_adds)) >
+          (RETURN_COUNT_W + 1)'(RETURN_DEPTH);
+    end
+  end
 
   // Register the use count, its three-way difference would otherwise reach the port
   always_ff @(posedge clk) begin

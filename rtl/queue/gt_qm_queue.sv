@@ -113,18 +113,18 @@ module gt_qm_queue
 
   // Head loading
   logic        [       HEAD_N_W-1:0]            want;
-  logic        [        FILL_W:0]               offset;
   logic                                         target_tail;
   logic                                         target_slot;
   logic        [         SLOT_W-1:0]            target_ring;
   logic        [        INDEX_W-1:0]            target_index;
   block_t                                       source_data;
   logic                                         source_valid;
-  logic        [         FILL_W-1:0]            source_end;
+  logic        [      POS_SUM_W-1:0]            tail_index;
 
   // Registered-state view of the next head position, for the head RAM read
   logic        [        FILL_W:0]               reg_offset;
   logic                                         reg_slot;
+  logic                                         reg_tail;
   logic        [         SLOT_W-1:0]            reg_ring;
   logic        [        INDEX_W-1:0]            reg_index;
   logic                                         reg_match;
@@ -156,7 +156,6 @@ module gt_qm_queue
     logic [COUNT_W-1:0] pop_cells;
     logic [BYTES_W-1:0] pop_bytes;
     logic [HEAD_N_W-1:0] loaded;
-    logic [FILL_W-1:0] avail;
     nx = st;
     view = '0;
     end_pos = '0;
@@ -174,18 +173,16 @@ module gt_qm_queue
     finished = 1'b0;
     finished_block = st.slot_block[st.first];
     want = '0;
-    offset = '0;
     target_tail = 1'b0;
     target_slot = 1'b0;
     target_ring = '0;
     target_index = '0;
     source_data = '0;
     source_valid = 1'b0;
-    source_end = '0;
+    tail_index = '0;
     pop_cells = '0;
     pop_bytes = '0;
     loaded = '0;
-    avail = '0;
 
     // Restart empty at a detach, the old contents go to the slot
     if (detach) begin
@@ -276,9 +273,11 @@ module gt_qm_queue
       spill = FILL_W'(end_pos - POS_SUM_W'(BLOCK_DESCS));
       nx.tail = view[2*BLOCK_DESCS-1:BLOCK_DESCS];
       nx.tail_fill = spill;
-      if ((nx.uncached == '0) && (nx.occ < OCC_W'(HEAD_SLOTS))) begin
+      // Decide from the registered cache, so no dequeue reaches the fill; a block freed by this
+      // clock's dequeue leaves the ring position of the next slot unchanged
+      if ((st.uncached == '0) && (st.occ < OCC_W'(HEAD_SLOTS)) && !detach) begin
         short_fill = 1'b1;
-        short_slot = nx.first + SLOT_W'(nx.occ);
+        short_slot = st.first + SLOT_W'(st.occ);
         nx.slot_valid[short_slot] = 1'b1;
         nx.slot_bank[short_slot] = ((last_lane >= LANE_CNT_W'(ENQ_LANE0)) &&
                                     (last_lane < LANE_CNT_W'(REDIRECT_LANE))) ?
@@ -296,49 +295,47 @@ module gt_qm_queue
       nx.tail_fill = FILL_W'(end_pos);
     end
 
-    // Load the next head descriptors from the block that holds them
+    // Load the next head descriptors from the block that holds them, found from the registered
+    // state: a dequeue leaves the next position unchanged, and after a detach it is the first lane
     want = HEAD_N_W'(NUM_HEAD) - nx.head_n;
-    offset = (FILL_W + 1)'(nx.read_index) + (FILL_W + 1)'(nx.head_n);
-    locate(nx, offset, target_slot, target_tail, target_ring, target_index);
-    if (target_tail) begin
-      source_valid = 1'b1;
-      source_data = nx.tail;
-      source_end = nx.tail_fill;
-      if (offset >= (FILL_W + 1)'(BLOCK_DESCS)) begin
-        target_index = INDEX_W'(offset - (FILL_W + 1)'(BLOCK_DESCS));
-      end
-    end else if (target_slot && landed && (target_ring == landed_slot)) begin
+    if (detach) begin
+      target_tail = 1'b1;
+      target_slot = 1'b0;
+      tail_index = '0;
+    end else begin
+      target_tail = reg_tail;
+      target_slot = reg_slot;
+      target_ring = reg_ring;
+      target_index = reg_index;
+      tail_index = (st.occ == '0) ? reg_offset : reg_offset - (FILL_W + 1)'(BLOCK_DESCS);
+    end
+    if (target_slot && landed && (target_ring == landed_slot)) begin
       source_valid = 1'b1;
       source_data = land_data;
-      source_end = FULL;
     end else if (target_slot && short_fill && (target_ring == short_slot)) begin
       source_valid = 1'b1;
       source_data = view[BLOCK_DESCS-1:0];
-      source_end = FULL;
-    end else if (target_slot && hr_valid && (hr_gen_in == nx.gen) && (hr_slot_in == target_ring) &&
-                 (hr_index_in == target_index) && nx.slot_valid[target_ring]) begin
+    end else if (target_slot && reg_match && st.slot_valid[target_ring]) begin
       source_valid = 1'b1;
       source_data = hr_word;
-      source_end = FULL;
     end
-    if (source_valid && (want != '0) && (FILL_W'(target_index) < source_end)) begin
-      avail = source_end - FILL_W'(target_index);
-      loaded = (avail >= FILL_W'(want)) ? want : HEAD_N_W'(avail);
-      for (int j = 0; j < NUM_HEAD; j++) begin
-        if ((HEAD_N_W'(j) >= nx.head_n) && (HEAD_N_W'(j) < nx.head_n + loaded)) begin
-          nx.head[j] = source_data[target_index+INDEX_W'(HEAD_N_W'(j)-nx.head_n)];
+    for (int m = 0; m < NUM_HEAD; m++) begin
+      if (HEAD_N_W'(m) < want) begin
+        if (target_tail && (tail_index + POS_SUM_W'(m) < end_pos) && (loaded == HEAD_N_W'(m))) begin
+          nx.head[nx.head_n+HEAD_N_W'(m)] = view[tail_index+POS_SUM_W'(m)];
+          loaded = loaded + 1'b1;
+        end else if (source_valid && ((FILL_W)'(target_index) + FILL_W'(m) < FULL) &&
+                     (loaded == HEAD_N_W'(m))) begin
+          nx.head[nx.head_n+HEAD_N_W'(m)] = source_data[target_index+INDEX_W'(m)];
+          loaded = loaded + 1'b1;
         end
       end
-      nx.head_n = nx.head_n + loaded;
     end
+    nx.head_n = nx.head_n + loaded;
   end
 
   // Ask the head RAM for the next head position from the registered state, which a dequeue
   // leaves unchanged
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic reg_tail;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always_comb begin
     reg_offset = (FILL_W + 1)'(st.read_index) + (FILL_W + 1)'(st.head_n);
     locate(st, reg_offset, reg_slot, reg_tail, reg_ring, reg_index);

@@ -291,7 +291,7 @@ module gt_queue_manager
         if (fill_lane[L] < LANE_CNT_W'(ENQ_LANE0)) begin
           fill_source[L] = SOURCE_W'(SRC_SLOT);
         end else if (fill_lane[L] < LANE_CNT_W'(REDIRECT_LANE)) begin
-          fill_source[L] = SOURCE_W'(fill_lane[L] - LANE_CNT_W'(ENQ_LANE0));
+          fill_source[L] = fill_lane[L] - LANE_CNT_W'(ENQ_LANE0);
         end else begin
           fill_source[L] = SOURCE_W'(SRC_REDIRECT0 + p);
         end
