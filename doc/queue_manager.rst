@@ -64,7 +64,7 @@ Output                   Width              Meaning
 ``reclaim_bytes``        14                 Its length
 ``blocks_used``          13                 Blocks outside the free supply
 ``tail_overflow``        1                  Event, a clock late: a block fill found no room
-``block_overrun``        1                  Event: a freed block found the free FIFO full
+``block_overrun``        1                  Event, a clock late: a freed block found no room
 ``ecc_single``           1                  Event: corrected error in a block or free entry
 ``ecc_double``           1                  Event: uncorrectable error in a block or entry
 ``fatal``                1                  Sticky after ``ecc_double`` or an overrun
@@ -528,15 +528,15 @@ Output               Cause                       State unreliable until reset
 ``ecc_single``       A block word read from the  None, the data is corrected. Raised on the
                      block RAM or a free FIFO    clock the block lands, or the clock the
                      entry has a one-bit error   entry moves into the free buffer.
-``ecc_double``       The same with an            For a block, the list that read it stops its
-                     uncorrectable error         chain at that block: its descriptors and all
-                                                 after it in the RAM are lost, and its counts
-                                                 still count them. For a free entry, a wrong
-                                                 block number is handed out and any list can
-                                                 be corrupted. Sets ``fatal``.
+``ecc_double``       The same with an            For a block, the landed block is used as it
+                     uncorrectable error         decodes, so its descriptors and its link can
+                                                 be wrong and the list that read it can be
+                                                 corrupted. For a free entry, a wrong block
+                                                 number is handed out and any list can be
+                                                 corrupted. Sets ``fatal``.
 ``block_overrun``    A freed block finds the     The block never returns, so ``blocks_used``
-                     free FIFO full, which the   is one too high. Sets ``fatal``. It can only
-                     block bound rules out       follow corrupted block numbers.
+                     return queue full, which    is one too high. Sets ``fatal``. Raised a
+                     its bound rules out         clock later.
 ``tail_overflow``    A fill found no write-back  The filled block's descriptors are lost and
                      entry or free block, which  the list's chain is broken. Does not set
                      the depth argument rules    ``fatal``.

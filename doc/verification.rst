@@ -1146,16 +1146,20 @@ processor time.
        word, check bits included, is corrected and flagged as single. Every
        double-bit error is flagged as uncorrectable and not as single.
      - 2 to 6 s, about 40 s at 52 and 64
-   * - ``gt_qm_list``
-     - A queue and its detach slot, blocks of 4 descriptors, a store of 4
-       blocks, descriptors of 4 bits, 2 enqueue lanes.
-     - Unbounded: no lane is ever lost and each list's frame count equals
-       the descriptors placed less those popped (``k4_counts``). Bounded to
-       the first 8 clocks: two tagged descriptors, entered on any lanes,
-       leave the queue or the slot exactly at their place in list order,
-       exactly once, and never share a place (``k4_order``). Covers of
-       how far that bound reaches (``k4_reach``).
-     - 10 s (counts), 50 s (order), 10 s (reach)
+   * - ``gt_qm_queue``
+     - One visible queue, blocks of 2 descriptors, a store of 16 blocks with
+       links, the queue's four head RAM slots, descriptors of 4 bits, 2
+       enqueue lanes, block reads landing four clocks after their grant.
+     - Bounded to the first 13 clocks: two tagged descriptors, entered on
+       any lanes, leave the queue by a dequeue exactly at their place in
+       order, exactly once, or leave with a detach, with block reads granted
+       at any time (``k2_order``). Bounded to the first 16 clocks, with reads
+       granted on the port's turn every fourth clock and a dequeue at most
+       every second clock: the frame count equals the descriptors placed
+       less those dequeued, and the queue shows a head on exactly the clocks
+       it holds frames (``k2_heads``). Covers of how far the bounds reach
+       (``k2_reach``).
+     - about 4 minutes each (order, heads), 1 minute (reach)
    * - ``gt_admission``
      - The formal build (16 cells, accounts of 7 bits) with 2 ports and 2
        best-effort classes, and an enqueue 5 clocks after the decision. The
@@ -1188,37 +1192,37 @@ table and checks slot timing, addresses, the latest value, lost request
 slots and the wait of a table access (``a_rsp_slot``, ``a_rsp_addr``,
 ``a_rsp_latest``, ``a_cfg_slot``, ``a_cfg_latest``,
 ``a_slot_lost_to_access``, ``a_access_served``). ``gt_queue_manager_checker`` holds the
-queue list properties for every list of the unit: no lost lane
+queue properties for every list of the unit: no lost block
 (``a_no_tail_overflow``), frame counts against its own count
-(``a_frames_match``, ``a_frames_conserved``) and one followed descriptor
-leaving every list at its place (``a_order_pop``, ``a_order_lane``,
+(``a_frames_match``, ``a_frames_conserved``), a head on every clock a
+visible queue holds frames (``a_never_hidden``), and one followed
+descriptor leaving every list at its place through enqueue, dequeue,
+detach, merge, redirect and reclaim (``a_order_pop``, ``a_order_lane``,
 ``a_order_held``, ``a_order_left``). The SECDED properties are
 combinational and relate the encoder to the decoder, so they run in
 simulation as the checks of ``tb_secded``, not in a bound checker.
 
-The queue list proof instantiates ``gt_qm_list`` twice, as a queue and as
-its detach slot, around a store that writes a taken block with its link and
-returns a granted read two clocks later. Its environment follows the queue
-manager's rules: an urgent waiting block is always taken, a detach needs an
-empty slot and no read in flight, and the slot merges into the queue's tail
-only while no block waits there, within the room of the active block. The
-script proves copies of the common and queue manager packages in which the
-descriptor, the block size and the counts are small. Every list of the
-queue manager is a ``gt_qm_list``, so the merge of the slot stands for both
-targets of a detached list (a best-effort queue after a demotion, the drop
-queue on the way to reclaim), and the dequeue stands for both a port's
-dequeue and the reclaim engine.
+The queue proof instantiates ``gt_qm_queue`` around a store that writes
+every filled block with its link and the queue's tail block at a detach,
+a head RAM of the queue's four slots written by short fills and by landing
+reads of the current generation, and a read pipeline that takes the fetch
+block on the clock after the grant and lands it four clocks after the
+grant. Its environment follows the queue manager's rules: fresh blocks are
+free ones, a moved queue takes fewer enqueues on the clock of its move than
+a block holds, and a queue is moved again only after a block read's
+latency, as its slot must be emptied first. The script proves copies of the
+common and queue manager packages in which the descriptor, the block size,
+the block count and the counts are small. Merges, the drop and stale lists,
+reclaim and the write-back buffer are outside the harness, and rest on the
+checker's assertions in simulation.
 
-The order property did not finish unbounded in 15 minutes, so it is bounded
-to the first 8 clocks, reset included. The cover task ``k4_reach`` of the
-same harness shows what that window holds: a detach of a queue that holds
-descriptors on clock 2, a merge that moves a tagged descriptor from the slot
-back into the queue on clock 3, and the first block written to the store on
-clock 7. The first block read back from the store comes on clock 10 for the
-queue and 11 for the slot. The solver needs about 25 s for clock 7 alone and
-about three times more for each further clock, so a bound that reaches a
-read-back would take far beyond the time of the target. Blocks read back
-from the store therefore rest on the simulation checks.
+The cover task ``k2_reach`` shows what the bounds hold: a block of the chain
+read back into the cache on clock 11, a detach with a block read in flight
+on clock 8, and a dequeue of a descriptor that came back through the store
+on clock 12. The order proof at 13 clocks and the head proof at 16 clocks
+therefore reach a block written to the store and read back, and the head
+proof reaches the first dequeues from it. Neither property is proved
+unbounded.
 
 The admission proof drives every input of ``gt_admission`` from a free
 input of its harness, holds reset for the first three clocks and keeps
