@@ -307,8 +307,9 @@ the read is read from the block RAM.
 
 A freed block may be reused before its entry is written. The block number of
 each block that enters the free FIFO is therefore compared with the entries,
-and a matching entry is marked dead: it is retired without a write and never
-matches a read.
+and a matching unsent entry is marked dead: it is retired without a write and
+never matches a read. A block already in the write stages is written before
+its number can come back from the free FIFO to a fill, so its write stays.
 
 Merges wait while more than one entry is unsent, so they only use writes that
 fills leave free. A detach does not wait. Between two clocks with at most one

@@ -88,10 +88,6 @@ module gt_qm_block_store
   logic                                             inject_double_q;
   logic                                             kill;
   logic        [  WB_INDEX_W-1:0]                   kill_entry;
-  logic                                             kill_write1;
-  logic                                             kill_write2;
-  logic                                             write2_cancel_q;
-  logic                                             write2_live;
 
   logic                                             read2_valid_q;
   logic        [     BLOCK_W-1:0]                   read2_block_q;
@@ -271,7 +267,8 @@ module gt_qm_block_store
     end
   end
 
-  // Retire an entry whose block was freed and may be reused, cancelling a write in flight
+  // Retire an unsent entry whose block was freed and may be reused. A freed block in the write
+  // stages is written before its number can come back from the free FIFO, so those writes stay
   assign return_head_block = return_q[return_head_q];
   always_comb begin
     kill = 1'b0;
@@ -282,17 +279,6 @@ module gt_qm_block_store
         kill = 1'b1;
         kill_entry = WB_INDEX_W'(e);
       end
-    end
-  end
-  assign kill_write1 = return_out && write1_valid_q && (write1_block_q == return_head_block);
-  assign kill_write2 = return_out && write2_valid_q && (write2_block_q == return_head_block);
-  assign write2_live = write2_valid_q && !write2_cancel_q && !kill_write2;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write2_cancel_q <= 1'b0;
-    end else begin
-      write2_cancel_q <= kill_write1;
     end
   end
 
@@ -416,14 +402,12 @@ module gt_qm_block_store
     end
   end
 
-  // A freed block may be written by a stale entry only before its number is handed out again, so
-  // a cancelled write is simply not done
   gt_ram_1r1w #(
       .DEPTH(NUM_BLOCKS),
       .WIDTH(BLOCK_CODE_W)
   ) u_block_ram (
       .clk(clk),
-      .wr_en(write2_live && rst_n),
+      .wr_en(write2_valid_q && rst_n),
       .wr_addr(write2_block_q),
       .wr_data(write2_code_q ^ write_flip),
       .rd_en(rd_valid && rst_n),
@@ -447,8 +431,8 @@ module gt_qm_block_store
   always_ff @(posedge clk) begin
     read2_block_q <= rd_block;
     read2_wb_q <= hit_any;
-    read2_raw_q <= write1_valid_q && !kill_write1 && (write1_block_q == rd_block);
-    read2_code_q <= write2_live && (write2_block_q == rd_block);
+    read2_raw_q <= write1_valid_q && (write1_block_q == rd_block);
+    read2_code_q <= write2_valid_q && (write2_block_q == rd_block);
     read2_raw_data_q <= write1_data;
     read2_code_data_q <= write2_code_q;
   end

@@ -138,8 +138,6 @@ module gt_qm_detach
   logic        [    PORT_W-1:0]                              merge_port;
   logic        [ NUM_PORTS-1:0][    FILL_W-1:0]              merge_room;
   logic        [    FILL_W-1:0]                              merge_count;
-  logic        [   COUNT_W-1:0]                              merge_cells;
-  logic        [   BYTES_W-1:0]                              merge_bytes;
 
   // Merges only use write-back writes that fills leave free
   assign slot_op_ok = (unsent <= WB_COUNT_W'(UNSENT_LIMIT));
@@ -391,8 +389,6 @@ module gt_qm_detach
         if (merge_grant[p]) begin
           stage_rd_q[p] <= stage_rd_q[p] + merge_count;
           slot_q[p].frames <= slot_q[p].frames - COUNT_W'(merge_count);
-          slot_q[p].cells <= slot_q[p].cells - merge_cells;
-          slot_q[p].bytes <= slot_q[p].bytes - merge_bytes;
         end
       end
     end
@@ -531,15 +527,9 @@ module gt_qm_detach
   always_comb begin
     merge_target = slot_target_q[merge_port];
     merge_count  = merge_any ? merge_room[merge_port] : '0;
-    merge_cells  = '0;
-    merge_bytes  = '0;
     for (int j = 0; j < MERGE_LANES; j++) begin
       merge_valid[j] = (FILL_W'(j) < merge_count);
       merge_desc[j]  = stage_q[merge_port][INDEX_W'(stage_rd_q[merge_port])+INDEX_W'(j)];
-      if (merge_valid[j]) begin
-        merge_cells = merge_cells + COUNT_W'(merge_desc[j].cells);
-        merge_bytes = merge_bytes + BYTES_W'(merge_desc[j].length);
-      end
     end
   end
 
