@@ -77,7 +77,9 @@ module gt_queue_manager_checker
 
   always_comb begin
     pop_count = '0;
-    pop_desc = '0;
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      pop_desc[l] = '0;
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int i = 0; i < QUEUES_PER_PORT; i++) begin
         pop_count[p*LISTS_PER_PORT+i] = POP_W'(pop[p*QUEUES_PER_PORT+i]);
