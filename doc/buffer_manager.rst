@@ -343,8 +343,13 @@ Fetch and reorder
 ~~~~~~~~~~~~~~~~~
 
 Up to ``NUM_CTX`` (32) frames of a port are fetched at once, each in a context taken in
-commit order. A commit with ``discard`` set takes no context and goes to the
-reclaim walker. On every clock the lane reads the three positions it may read
+commit order. A commit with ``discard`` set takes no context and moves to a
+four-entry discard queue of the lane, from which the reclaim walker takes
+it. Committed frames are therefore fetched in commit order ahead of
+reclaim, and a commit never waits for the walker while the discard queue
+has room. The scheduler turns at most the four commits of its commit buffer
+into discards at a boundary, so the queue holds every discard of one
+boundary. On every clock the lane reads the three positions it may read
 in its group. Each position goes to the oldest context whose current cell is
 in that group and still needs that position. A context moves to its next cell
 once every needed position of the current one is read and the link has been
@@ -380,13 +385,17 @@ uncorrectable data error.
      - Clocks
    * - Commit accepted to first beat, lane holding no earlier frame
      - at most 40
+   * - Commit offered to commit accepted, fewer than 32 frames fetched and
+       the discard queue not full
+     - 0
    * - Gap between frames when the next frame's beats are fetched
      - 0
    * - Gap inside a frame
      - 0
 
-The scheduler's egress latency allowance must cover 40 clocks (100 ns) plus
-the rewriter's latency.
+The scheduler's egress latency allowance covers these 40 clocks, the
+scheduler's commit buffer and the rewriter's latency. The egress page
+(Read path latency) derives its value.
 
 Read rate
 ~~~~~~~~~

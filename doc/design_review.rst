@@ -222,3 +222,50 @@ admission specifications by another.
      - ``adm_random``, the admission checker's cell conservation and the
        top-level checker's free + queued + in flight = total in every top test
 
+
+Review of the egress fill change
+--------------------------------
+
+The transmit model was changed so that the allowance covers a frame only
+until it reaches the MAC, and early commits were added near the boundary.
+The changed plan was reviewed by one reviewer who had only the requirements
+and the plan. The tests named below are top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - With a 100 ns guard, a 1,518-byte DetNet frame committed to end
+       100 ns before its boundary is delayed 150 ns by MAC backpressure on
+       the frame ahead and ends 50 ns into the next cycle.
+     - High
+     - Every DetNet frame, early or not, is checked as its first beat
+       enters the rewriter's last stage, with the frames ahead that the MAC
+       has not started counted in full. A frame that cannot end in its cycle
+       is dropped and counted as left at the boundary, and its time leaves
+       the model once the frames committed before the drop have reached
+       the MAC.
+     - ``top_mac_stall_last_detnet``
+   * - 24
+     - At 10 µs Tc the head F of the next cycle queue is committed early to
+       start at the boundary, and a -5 µs step stretches the cycle. A model
+       shifted by the step makes F look already on the wire, so best effort
+       and late DetNet frames of the old cycle are committed behind F and
+       leave after the boundary. A swap whose ID does not follow would send
+       F under the wrong cycle and the old bank's marking.
+     - High
+     - Early frames are tied to the boundary event. While frames are held
+       only the next cycle queue is committed. A step sets the model to the
+       later of its value and the new time to the boundary plus the held
+       frames. Held frames are dropped at a resynchronization, at a swap
+       whose ID does not follow and when a further boundary is taken before
+       their release, and their TC or DSCP is written at release from the
+       bank then active.
+     - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back``,
+       ``top_swap_early_commit``, ``top_mac_stall_held``

@@ -779,7 +779,7 @@ to 0.
      - [2:0] dmin. [10:8] dmax. [18:16] PE dmin. [26:24] PE look-ahead.
    * - ``0x010``
      - ``GUARD``
-     - [15:0] boundary guard in ns. [31:16] egress latency allowance in ns.
+     - [15:0] boundary guard in ns. [31:16] egress latency allowance in ns, at least 123 (egress page, Read path latency).
    * - ``0x014``
      - ``LEAD``
      - [15:0] lead time of the transmit model in ns.
