@@ -54,6 +54,8 @@ module gt_read_lane
   localparam int ROB_DEPTH = NUM_CTX * RING_CELLS;
   localparam int ROB_W = $clog2(ROB_DEPTH);
   localparam int COMMIT_W = $bits(commit_t);
+  localparam int DISCARD_W = $bits(desc_t) + $bits(acct_t);
+  localparam int DISCARD_DEPTH = 4;
   localparam logic [GROUP_W-1:0] LANE_GROUP = GROUP_W'(LANE + 2);
 
   // Clocks from a bank read to its beat landing in the reorder buffer
@@ -173,7 +175,11 @@ module gt_read_lane
   /* verilator lint_off UNUSEDSIGNAL */
   logic free_push_ready;
   logic [1:0] commit_fill;
+  logic [$clog2(DISCARD_DEPTH + 1)-1:0] discard_fill;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic discard_push;
+  logic discard_push_ready;
+  logic [DISCARD_W-1:0] discard_pop_data;
   logic [$bits(free_entry_t)-1:0] free_pop_data;
   free_entry_t free_pop_entry;
 
@@ -212,12 +218,27 @@ module gt_read_lane
   assign commit_ready = commit_fifo_ready && init_done;
   assign commit_head = commit_t'(commit_pop_data);
   assign allocate = commit_pop_valid && !commit_head.discard && (ctx_count < CTX_CNT_W'(NUM_CTX));
-  assign commit_pop = allocate || (discard_valid && discard_ready);
+  assign discard_push = commit_pop_valid && commit_head.discard && discard_push_ready;
+  assign commit_pop = allocate || discard_push;
 
-  // A discarded frame takes no context, so it never holds up the frames behind it
-  assign discard_valid = commit_pop_valid && commit_head.discard;
-  assign discard_desc = commit_head.desc;
-  assign discard_acct = commit_head.acct;
+  // Park discarded frames for the reclaim walker, so the frames committed behind them are fetched
+  // without waiting for it
+  gt_fifo #(
+      .WIDTH(DISCARD_W),
+      .DEPTH(DISCARD_DEPTH)
+  ) u_discard_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(discard_push),
+      .push_ready(discard_push_ready),
+      .push_data({commit_head.desc, commit_head.acct}),
+      .pop_valid(discard_valid),
+      .pop_ready(discard_ready),
+      .pop_data(discard_pop_data),
+      .count(discard_fill)
+  );
+
+  assign {discard_desc, discard_acct} = discard_pop_data;
 
   // Limit how far a frame reads ahead of its output
   always_comb begin
