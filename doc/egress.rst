@@ -742,8 +742,9 @@ flush until the clock after ``flush_done``.
        early.
    * - Early window
      - Nothing but the next cycle queue is dequeued with ``DEQ_SEND`` once
-       a frame has been committed early, until the boundary is taken, and
-       the early frames of one window add up to at most ``A``.
+       a frame has been committed early, until the boundary is taken. That
+       the early frames of one window add up to at most ``A`` is checked in
+       simulation only, because the proof leaves ``A`` free.
    * - Commit reach
      - A commit has at most two commits ahead of it when it is pushed, and
        is taken by the read lane within 2 clocks of the clock after its push

@@ -5,27 +5,27 @@ module gt_egress_scheduler_formal
 #(
     parameter int BOUND_EXTRA = 2
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       tmr_running,
-    input logic                                       tmr_boundary,
-    input logic        [               CYCLE_W-1:0]   tmr_cycle_id,
-    input logic        [              BCOUNT_W-1:0]   tmr_bcount,
-    input logic        [                   N_W-1:0]   tmr_n,
-    input logic                                       tmr_bank,
-    input logic                                       tmr_resync,
-    input logic        [                 MAX_N-1:0]   tmr_flush_mask,
-    input logic        [              REMAIN_W-1:0]   tmr_remain_ns,
-    input logic        [              REMAIN_W-1:0]   tmr_remain_now_ns,
-    input logic                                       tmr_step,
-    input logic signed [                TIME_W-1:0]   tmr_step_delta_ns,
-    input logic        [       QUEUES_PER_PORT-1:0]   nonempty,
-    input desc_t       [       QUEUES_PER_PORT-1:0]   head,
-    input logic                                       flush_done,
-    input logic                                       commit_ready,
-    input logic                                       log_ready,
-    input port_cfg_t   [                       1:0]   bank_cfg,
-    input logic                                       pick
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              tmr_running,
+    input logic                              tmr_boundary,
+    input logic        [        CYCLE_W-1:0] tmr_cycle_id,
+    input logic        [       BCOUNT_W-1:0] tmr_bcount,
+    input logic        [            N_W-1:0] tmr_n,
+    input logic                              tmr_bank,
+    input logic                              tmr_resync,
+    input logic        [          MAX_N-1:0] tmr_flush_mask,
+    input logic        [       REMAIN_W-1:0] tmr_remain_ns,
+    input logic        [       REMAIN_W-1:0] tmr_remain_now_ns,
+    input logic                              tmr_step,
+    input logic signed [         TIME_W-1:0] tmr_step_delta_ns,
+    input logic        [QUEUES_PER_PORT-1:0] nonempty,
+    input desc_t       [QUEUES_PER_PORT-1:0] head,
+    input logic                              flush_done,
+    input logic                              commit_ready,
+    input logic                              log_ready,
+    input port_cfg_t   [                1:0] bank_cfg,
+    input logic                              pick
 );
 
   gt_timer_if tmr (
@@ -78,6 +78,8 @@ module gt_egress_scheduler_formal
   assign depart.mac_backlog = '0;
   assign depart.taken_valid = 1'b0;
   assign depart.taken_wire = '0;
+  assign depart.taken_frames = '0;
+  assign depart.taken_drop = 1'b0;
 
   always_comb begin
     cfg.port_cfg = '0;
@@ -110,22 +112,22 @@ module gt_egress_scheduler_formal
 `ifdef FORMAL
   localparam int AGE_W = 8;
 
-  logic               started = 1'b0;
-  logic               deq_past_valid;
-  logic [QIDX_W-1:0]  deq_past_queue_1;
-  logic               flush_open;
-  logic               flush_closing;
-  logic               rst_n_q;
-  logic [QUEUES_PER_PORT-1:0] nonempty_q;
+  logic                        started = 1'b0;
+  logic                        deq_past_valid;
+  logic  [         QIDX_W-1:0] deq_past_queue_1;
+  logic                        flush_open;
+  logic                        flush_closing;
+  logic                        rst_n_q;
+  logic  [QUEUES_PER_PORT-1:0] nonempty_q;
   desc_t [QUEUES_PER_PORT-1:0] head_q;
-  logic               push_fire;
-  logic               pop_fire;
-  logic [        2:0] count_model;
-  logic               held;
-  logic               done;
-  logic [        2:0] ahead;
-  logic [  AGE_W-1:0] age;
-  logic [  AGE_W-1:0] stalls;
+  logic                        push_fire;
+  logic                        pop_fire;
+  logic  [                2:0] count_model;
+  logic                        held;
+  logic                        done;
+  logic  [                2:0] ahead;
+  logic  [          AGE_W-1:0] age;
+  logic  [          AGE_W-1:0] stalls;
 
   // Start in reset
   always_ff @(posedge clk) begin
@@ -174,17 +176,34 @@ module gt_egress_scheduler_formal
     end
   end
 
-  // A DetNet frame of a cycle queue is sent only in that queue's cycle, with a current tag
+  // A DetNet frame of a cycle queue is sent only in that queue's cycle with a current tag, or
+  // early from the next cycle queue with the next tag
   always_comb begin
     if (rst_n && queues.deq_valid && !queues.deq_queue[QIDX_W-1]) begin
-      assert (queues.deq_queue[CYCLE_W-1:0] == u_dut.cur_id);
-      if (queues.deq_op == DEQ_SEND) begin
-        assert (head[queues.deq_queue].tag == u_dut.cur_bcount[TAG_W-1:0]);
+      if (u_dut.sent_early_q) begin
+        assert (queues.deq_queue[CYCLE_W-1:0] == u_dut.next_id);
+        assert (queues.deq_op == DEQ_SEND);
+        assert (head[queues.deq_queue].tag == u_dut.cur_bcount[TAG_W-1:0] + 1'b1);
+      end else begin
+        assert (queues.deq_queue[CYCLE_W-1:0] == u_dut.cur_id);
+        if (queues.deq_op == DEQ_SEND) begin
+          assert (head[queues.deq_queue].tag == u_dut.cur_bcount[TAG_W-1:0]);
+        end
       end
     end
     if (rst_n && commit_lane.valid[0] && (commit_lane.commit[0].rewrite == REWRITE_CYCLE) &&
         !commit_lane.commit[0].discard) begin
-      assert (commit_lane.commit[0].desc.tag == u_dut.cur_bcount[TAG_W-1:0]);
+      assert ((commit_lane.commit[0].desc.tag == u_dut.cur_bcount[TAG_W-1:0]) ||
+              (u_dut.pop_entry.early &&
+               (commit_lane.commit[0].desc.tag == u_dut.cur_bcount[TAG_W-1:0] + 1'b1)));
+    end
+  end
+
+  // Once a frame is committed early, nothing but the next cycle queue is dequeued until the
+  // boundary
+  always_comb begin
+    if (rst_n && queues.deq_valid && u_dut.early_open) begin
+      assert (u_dut.sent_early_q);
     end
   end
 
@@ -239,6 +258,7 @@ module gt_egress_scheduler_formal
   always_comb begin
     if (rst_n) begin
       cover (queues.deq_valid && !queues.deq_queue[QIDX_W-1] && (queues.deq_op == DEQ_SEND));
+      cover (queues.deq_valid && u_dut.sent_early_q);
       cover (held && (ahead == 3'd2) && (stalls != '0));
       cover (done);
     end

@@ -30,7 +30,14 @@ module gt_egress_scheduler_checker
     input logic                  step_forward,
     input logic                  check_hold,
     input logic    [  TAG_W-1:0] deq_head_tag,
-    input logic    [  TAG_W-1:0] cur_tag
+    input logic    [  TAG_W-1:0] cur_tag,
+    input logic                  deq_early,
+    input logic                  early_open,
+    input logic    [CYCLE_W-1:0] next_id,
+    input logic                  sent_early_q,
+    input logic                  commit_early,
+    input logic    [MODEL_W-1:0] held_wire,
+    input logic    [MODEL_W-1:0] allow_u
 );
 
   localparam logic [2:0] ST_STOP = 3'd0;
@@ -53,7 +60,7 @@ module gt_egress_scheduler_checker
   // Cycle queues are served only as the current queue
   a_deq_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      deq_valid && !deq_queue[QIDX_W-1] |-> (deq_queue[CYCLE_W-1:0] == cur_id))
+      deq_valid && !deq_queue[QIDX_W-1] && !deq_early |-> (deq_queue[CYCLE_W-1:0] == cur_id))
   else $error("cycle queue %0d served in cycle %0d", deq_queue, cur_id);
 
   a_be_send_only :
@@ -82,7 +89,7 @@ module gt_egress_scheduler_checker
   // A DetNet commit ends by its boundary less the guard
   a_detnet_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sent_q && !sent_queue_q[QIDX_W-1] |-> ##2
+      sent_q && !sent_queue_q[QIDX_W-1] && !sent_early_q |-> ##2
       (33'(busy) <= 33'(bound_u) - 33'(guard_u) + 33'(drain) * SLACK_CLOCKS))
   else $error("DetNet commit ends %0d past boundary less guard", busy - (bound_u - guard_u));
 
@@ -120,15 +127,36 @@ module gt_egress_scheduler_checker
   a_detnet_in_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       deq_valid && !deq_queue[QIDX_W-1] && (deq_op == DEQ_SEND) |->
-      (deq_queue[CYCLE_W-1:0] == cur_id) && (deq_head_tag == cur_tag))
-  else $error("DetNet frame of queue %0d with tag %0d sent in cycle %0d, tag %0d", deq_queue,
-              deq_head_tag, cur_id, cur_tag);
+      (deq_early ? ((deq_queue[CYCLE_W-1:0] == next_id) && (deq_head_tag == cur_tag + 1'b1)) :
+                   ((deq_queue[CYCLE_W-1:0] == cur_id) && (deq_head_tag == cur_tag))))
+  else
+    $error(
+        "DetNet frame of queue %0d with tag %0d sent in cycle %0d, tag %0d",
+        deq_queue,
+        deq_head_tag,
+        cur_id,
+        cur_tag
+    );
 
   a_commit_in_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && (commit_data.rewrite == REWRITE_CYCLE) && !commit_data.discard |->
-      (commit_data.desc.tag == cur_tag))
+      (commit_data.desc.tag == cur_tag) ||
+      (commit_early && (commit_data.desc.tag == cur_tag + 1'b1)))
   else $error("DetNet commit with tag %0d handed on in tag %0d", commit_data.desc.tag, cur_tag);
+
+  // Once a frame is committed early, only the next cycle queue is served until the boundary,
+  // and the early frames of one window add up to at most the allowance
+  a_early_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      deq_valid && early_open |-> deq_early && (deq_op == DEQ_SEND) &&
+      (deq_queue == {1'b0, next_id}))
+  else $error("queue %0d dequeued while early frames are held", deq_queue);
+  a_early_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) held_wire <= allow_u)
+  else $error("early frames hold %0d against an allowance of %0d", held_wire, allow_u);
+  c_early :
+  cover property (@(posedge clk) disable iff (!rst_n) deq_valid && deq_early);
 
   // Follow the age of every commit in the buffer, and the clocks the read lane held it back
   logic [COMMIT_SLOTS-1:0][AGE_W-1:0] slot_age;
@@ -239,5 +267,12 @@ bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_check
     .step_forward     (step_forward),
     .check_hold       (depart.check_hold),
     .deq_head_tag     (queues.head[deq_queue].tag),
-    .cur_tag          (cur_bcount[TAG_W-1:0])
+    .cur_tag          (cur_bcount[TAG_W-1:0]),
+    .deq_early        (early_fire),
+    .early_open       (early_open),
+    .next_id          (next_id),
+    .sent_early_q     (sent_early_q),
+    .commit_early     (pop_entry.early),
+    .held_wire        (held_wire),
+    .allow_u          (allow_u)
 );

@@ -20,6 +20,8 @@ module gt_header_rewriter_checker
     input logic                  mac_abort,
     input logic                  check_hold,
     input logic                  enter_check,
+    input logic                  enter_after_first,
+    input logic                  enter_early_waiting,
     input logic     [       1:0] buffer_count
 );
 
@@ -87,6 +89,15 @@ module gt_header_rewriter_checker
   assert property (@(posedge clk) disable iff (!rst_n) check_hold |-> !enter_check)
   else $error("DetNet frame checked against limits from before a PTP step");
 
+  // A DetNet frame is checked with every frame ahead counted, and an early frame only after its
+  // boundary
+  a_check_after_count :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_check |-> !enter_after_first)
+  else $error("DetNet frame checked on the clock after another frame entered");
+  a_early_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !enter_early_waiting)
+  else $error("early frame left the third stage before its boundary");
+
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) check_hold && !rd_ready);
 
@@ -96,22 +107,25 @@ module gt_header_rewriter_checker
 endmodule
 
 bind gt_header_rewriter gt_header_rewriter_checker u_gt_header_rewriter_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rd_valid    (rd.valid),
-    .rd_ready    (rd.ready),
-    .rd_last     (rd.last),
-    .rd_rewrite  (rd.meta.rewrite),
-    .in_frame    (in_frame),
-    .log_valid   (depart.log_valid),
-    .log_rewrite (depart.log_entry.rewrite),
-    .mac_tvalid  (mac.tvalid),
-    .mac_tready  (mac.tready),
-    .mac_tdata   (mac.tdata),
-    .mac_tkeep   (mac.tkeep),
-    .mac_tlast   (mac.tlast),
-    .mac_abort   (mac.tuser[0]),
-    .check_hold  (check_hold_q),
-    .enter_check (enter_first && stage[LAST-1].entry.check),
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_valid(rd.valid),
+    .rd_ready(rd.ready),
+    .rd_last(rd.last),
+    .rd_rewrite(rd.meta.rewrite),
+    .in_frame(in_frame),
+    .log_valid(depart.log_valid),
+    .log_rewrite(depart.log_entry.rewrite),
+    .mac_tvalid(mac.tvalid),
+    .mac_tready(mac.tready),
+    .mac_tdata(mac.tdata),
+    .mac_tkeep(mac.tkeep),
+    .mac_tlast(mac.tlast),
+    .mac_abort(mac.tuser[0]),
+    .check_hold(check_hold_q || check_hold_q2),
+    .enter_check(enter_first && stage[LAST-1].entry.check),
+    .enter_after_first(entered_q),
+    .enter_early_waiting(move_front && stage_valid[2] && stage[2].first && stage[2].entry.early &&
+                         ((depart.tag_now + 1'b1) == stage[2].entry.tag)),
     .buffer_count(skid_count)
 );

@@ -3,7 +3,8 @@
 // The commit log holds one entry per frame committed without discard, in commit order.
 // Model values are in sixteenths of a byte time. taken returns a frame's wire time once the
 // MAC has taken its first beat or the frame was dropped at departure. check_hold holds DetNet
-// departures while the limits do not yet follow a forward PTP step.
+// departures while the limits do not yet follow a forward PTP step or a boundary. An early
+// frame is released once tag_now reaches its tag, and dropped if follow_now is low.
 interface gt_depart_if (
     input logic clk,
     input logic rst_n
@@ -20,10 +21,14 @@ interface gt_depart_if (
   logic        [MODEL_W-1:0] bound;
   logic        [MODEL_W-1:0] limit;
   logic                      check_hold;
+  logic                      follow_now;
+  logic                      bank_now;
 
   logic        [MODEL_W-1:0] mac_backlog;
   logic                      taken_valid;
   logic        [MODEL_W-1:0] taken_wire;
+  logic        [        1:0] taken_frames;
+  logic                      taken_drop;
 
   modport sched(
       output log_valid,
@@ -35,9 +40,13 @@ interface gt_depart_if (
       output bound,
       output limit,
       output check_hold,
+      output follow_now,
+      output bank_now,
       input mac_backlog,
       input taken_valid,
-      input taken_wire
+      input taken_wire,
+      input taken_frames,
+      input taken_drop
   );
   modport rewriter(
       input log_valid,
@@ -49,9 +58,13 @@ interface gt_depart_if (
       input bound,
       input limit,
       input check_hold,
+      input follow_now,
+      input bank_now,
       output mac_backlog,
       output taken_valid,
-      output taken_wire
+      output taken_wire,
+      output taken_frames,
+      output taken_drop
   );
   modport mon(
       input log_valid,
@@ -63,8 +76,12 @@ interface gt_depart_if (
       input bound,
       input limit,
       input check_hold,
+      input follow_now,
+      input bank_now,
       input mac_backlog,
       input taken_valid,
-      input taken_wire
+      input taken_wire,
+      input taken_frames,
+      input taken_drop
   );
 endinterface

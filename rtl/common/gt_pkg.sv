@@ -281,6 +281,7 @@ package gt_pkg;
     logic [1:0]         step_gen;
     logic               bank;
     rewrite_e           rewrite;
+    logic               early;
   } depart_log_t;
 
   // Frame metadata from the read lane to the rewriter, valid with the first beat

@@ -30,6 +30,9 @@ module gt_egress_scheduler
   localparam int LOG_CNT_W = $clog2(LOG_DEPTH + 1);
   localparam int QUEUE_ROOM = 2;
   localparam int LOG_ROOM = LOG_DEPTH - COMMIT_DEPTH - 2;
+  localparam int SEQ_W = 8;
+  localparam int BOUNDARY_BLOCK_CLOCKS = 6;
+  localparam int BOUNDARY_BLOCK_W = $clog2(BOUNDARY_BLOCK_CLOCKS + 1);
 
 
   typedef enum logic [2:0] {
@@ -49,15 +52,15 @@ module gt_egress_scheduler
 
   // Decision for one value of the pending queue's flags
   typedef struct packed {
-    logic                  stale;
-    logic                  send;
-    logic                  hold;
-    be_action_e            be_action;
-    logic [BE_CLASS_W-1:0] be_class;
+    logic                      stale;
+    logic                      send;
+    logic                      hold;
+    be_action_e                be_action;
+    logic [BE_CLASS_W-1:0]     be_class;
     logic [NUM_BE_CLASSES-1:0] passed;
-    logic                  deq;
-    logic                  act;
-    logic [QIDX_W-1:0]     target;
+    logic                      deq;
+    logic                      act;
+    logic [QIDX_W-1:0]         target;
   } choice_t;
 
   // Commit buffer entry: the commit and what the log needs
@@ -66,151 +69,180 @@ module gt_egress_scheduler
     logic [MODEL_W-1:0] wire_time;
     logic [1:0]         step_gen;
     logic               bank;
+    logic               early;
   } pending_t;
 
   // Sequence and cycle state
-  state_e                                          state;
-  logic                                            orphan_flush;
-  logic        [       CYCLE_W-1:0]                cur_id;
-  logic        [      BCOUNT_W-1:0]                cur_bcount;
-  logic        [           N_W-1:0]                cur_n;
-  logic                                            cur_bank;
-  logic        [         MAX_N-1:0]                valid_ids;
-  logic        [         MAX_N-1:0]                orphans;
-  logic        [         MAX_N-1:0]                new_valid_ids;
-  logic        [               1:0]                step_gen;
-  logic                                            held;
-  logic                                            cooldown;
-  logic        [      SETTLE_W-1:0]                settle;
-  logic        [      REMAIN_W-1:0]                remain_last;
-  logic                                            remain_jump;
-  logic                                            accept;
-  logic                                            orphan_valid;
-  logic        [         MAX_N-1:0]                cycle_nonempty_q;
-  logic        [         MAX_N-1:0]                orphan_mask;
-  logic                                            orphan_demote;
-  logic        [    BE_CLASS_W-1:0]                orphan_class;
-  logic                                            step_forward;
-  logic        [  STEP_BLOCK_W-1:0]                step_block;
+  state_e                                            state;
+  logic                                              orphan_flush;
+  logic        [         CYCLE_W-1:0]                cur_id;
+  logic        [        BCOUNT_W-1:0]                cur_bcount;
+  logic        [             N_W-1:0]                cur_n;
+  logic                                              cur_bank;
+  logic        [           MAX_N-1:0]                valid_ids;
+  logic        [           MAX_N-1:0]                orphans;
+  logic        [           MAX_N-1:0]                new_valid_ids;
+  logic        [                 1:0]                step_gen;
+  logic                                              held;
+  logic                                              cooldown;
+  logic        [        SETTLE_W-1:0]                settle;
+  logic        [        REMAIN_W-1:0]                remain_last;
+  logic                                              remain_jump;
+  logic                                              accept;
+  logic                                              orphan_valid;
+  logic        [           MAX_N-1:0]                cycle_nonempty_q;
+  logic        [           MAX_N-1:0]                orphan_mask;
+  logic                                              orphan_demote;
+  logic        [      BE_CLASS_W-1:0]                orphan_class;
+  logic                                              step_forward;
+  logic        [    STEP_BLOCK_W-1:0]                step_block;
+
+  // Early commits towards the next boundary
+  logic        [         CYCLE_W-1:0]                next_id;
+  logic                                              early_open;
+  logic                                              early_fire;
+  logic                                              la_next_ok;
+  logic                                              la_window;
+  logic        [         MODEL_W-1:0]                held_wire;
+  logic        [         MODEL_W-1:0]                next_wire;
+  logic        [         MODEL_W-1:0]                early_room;
+  logic                                              sent_early_q;
+  logic        [         CYCLE_W-1:0]                sent_id_q;
+  logic                                              follow_now;
+  logic        [BOUNDARY_BLOCK_W-1:0]                boundary_block;
+  logic                                              rebase;
+  logic        [                 1:0]                early_gap;
+
+  // Owner of the allowance term, by its place in the commit log
+  logic                                              owner_set;
+  logic                                              owner_valid;
+  logic                                              owner_clear;
+  logic        [           SEQ_W-1:0]                owner_index;
+  logic        [           SEQ_W-1:0]                owner_distance;
+  logic        [           SEQ_W-1:0]                log_pushes;
+  logic        [           SEQ_W-1:0]                frames_taken;
+  logic                                              window_ok;
+  logic        [         MODEL_W-1:0]                allow_u;
 
   // Settings of the bank in force
-  logic        [              15:0]                guard_ns;
-  logic        [              15:0]                allowance_ns;
-  logic        [              15:0]                lead_ns;
-  logic        [               7:0]                overhead;
-  logic        [   BYTE_TIME_W-1:0]                byte_time;
-  logic                                            boundary_demote;
-  logic        [NUM_BE_CLASSES-1:0][QUANTUM_W-1:0] quantum;
+  logic        [                15:0]                guard_ns;
+  logic        [                15:0]                allowance_ns;
+  logic        [                15:0]                lead_ns;
+  logic        [                 7:0]                overhead;
+  logic        [     BYTE_TIME_W-1:0]                byte_time;
+  logic                                              boundary_demote;
+  logic        [  NUM_BE_CLASSES-1:0][QUANTUM_W-1:0] quantum;
 
   // Transmit model
-  logic                                            rate_valid;
-  logic        [       MODEL_W-1:0]                drain;
-  logic        [       MODEL_W-1:0]                guard_wide;
-  logic        [       MODEL_W-1:0]                bound_u;
-  logic signed [       AVAIL_W-1:0]                avail_len;
-  logic                                            lead_ok;
-  logic signed [       AVAIL_W-1:0]                avail_len_ahead;
+  logic                                              rate_valid;
+  logic        [         MODEL_W-1:0]                drain;
+  logic        [         MODEL_W-1:0]                guard_wide;
+  logic        [         MODEL_W-1:0]                bound_u;
+  logic signed [         AVAIL_W-1:0]                avail_len;
+  logic                                              lead_ok;
+  logic signed [         AVAIL_W-1:0]                avail_len_ahead;
 
   // Look-ahead stage
-  logic                                            pend_valid;
-  logic        [        QIDX_W-1:0]                pend_queue;
-  logic                                            pend_be;
-  logic        [    BE_CLASS_W-1:0]                pend_class;
-  logic        [NUM_BE_CLASSES-1:0]                pend_mask;
-  logic        [NUM_BE_CLASSES-1:0][    LEN_W-1:0] ahead_len;
-  logic        [NUM_BE_CLASSES-1:0]                ahead_fits;
-  logic        [NUM_BE_CLASSES-1:0]                ahead_within;
-  logic        [NUM_BE_CLASSES-1:0]                ahead_within_plus;
-  logic        [    BE_CLASS_W-1:0]                search_start;
-  logic        [      BE_CLASS_W:0]                search_open;
-  logic        [      BE_CLASS_W:0]                search_with;
-  logic                                            la_pend_cycle;
-  logic                                            la_pend_be;
-  logic        [        QIDX_W-1:0]                la_pend_queue;
-  logic                                            la_turn_send;
-  logic                                            la_turn_pend;
-  logic                                            la_open_found;
-  logic        [    BE_CLASS_W-1:0]                la_open_class;
-  logic                                            la_open_plus;
-  logic                                            la_with_found;
-  logic        [    BE_CLASS_W-1:0]                la_with_class;
-  logic                                            la_with_pend;
-  logic                                            la_with_plus;
-  logic        [NUM_BE_CLASSES-1:0]                la_open_passed;
-  logic        [NUM_BE_CLASSES-1:0]                la_with_passed;
-  logic        [NUM_BE_CLASSES-1:0]                ahead_waiting;
-  logic        [NUM_BE_CLASSES-1:0]                passed_q;
-  logic                                            la_cycle_nonempty;
-  logic                                            la_cycle_stale;
-  logic                                            la_cycle_fits;
+  logic                                              pend_valid;
+  logic        [          QIDX_W-1:0]                pend_queue;
+  logic                                              pend_be;
+  logic        [      BE_CLASS_W-1:0]                pend_class;
+  logic        [  NUM_BE_CLASSES-1:0]                pend_mask;
+  logic        [  NUM_BE_CLASSES-1:0][    LEN_W-1:0] ahead_len;
+  logic        [  NUM_BE_CLASSES-1:0]                ahead_fits;
+  logic        [  NUM_BE_CLASSES-1:0]                ahead_within;
+  logic        [  NUM_BE_CLASSES-1:0]                ahead_within_plus;
+  logic        [      BE_CLASS_W-1:0]                search_start;
+  logic        [        BE_CLASS_W:0]                search_open;
+  logic        [        BE_CLASS_W:0]                search_with;
+  logic                                              la_pend_cycle;
+  logic                                              la_pend_be;
+  logic        [          QIDX_W-1:0]                la_pend_queue;
+  logic                                              la_turn_send;
+  logic                                              la_turn_pend;
+  logic                                              la_open_found;
+  logic        [      BE_CLASS_W-1:0]                la_open_class;
+  logic                                              la_open_plus;
+  logic                                              la_with_found;
+  logic        [      BE_CLASS_W-1:0]                la_with_class;
+  logic                                              la_with_pend;
+  logic                                              la_with_plus;
+  logic        [  NUM_BE_CLASSES-1:0]                la_open_passed;
+  logic        [  NUM_BE_CLASSES-1:0]                la_with_passed;
+  logic        [  NUM_BE_CLASSES-1:0]                ahead_waiting;
+  logic        [  NUM_BE_CLASSES-1:0]                passed_q;
+  logic                                              la_cycle_nonempty;
+  logic                                              la_cycle_stale;
+  logic                                              la_cycle_fits;
 
   // Decision
-  logic                                            can_decide;
-  logic                                            orphan_start;
-  logic        [         LEN_W-1:0]                pend_len;
-  logic        [         TAG_W-1:0]                pend_tag;
-  logic        [               2:0]                pend_flags;
-  choice_t     [    PEND_CASES-1:0]                choices;
-  choice_t                                         choice;
-  logic                                            pend_nonempty;
-  logic                                            pend_fits;
-  logic        [         DEF_W-1:0]                pend_deficit;
-  logic        [         DEF_W-1:0]                pend_deficit_plus;
-  logic                                            pend_within;
-  logic                                            pend_within_plus;
-  logic                                            cycle_stale;
-  logic                                            cycle_send;
-  logic                                            cycle_hold;
-  logic        [    BE_CLASS_W-1:0]                pointer;
-  logic                                            turn;
-  logic        [NUM_BE_CLASSES-1:0][    DEF_W-1:0] deficit;
-  logic        [NUM_BE_CLASSES-1:0][    DEF_W-1:0] deficit_plus;
-  logic                                            drained_check;
-  logic        [    BE_CLASS_W-1:0]                drained_class;
-  be_action_e                                      be_action;
-  logic        [    BE_CLASS_W-1:0]                be_class;
-  logic                                            decide;
-  logic                                            deq_send;
-  logic        [        QIDX_W-1:0]                deq_queue;
-  logic                                            deq_fire;
-  deq_op_e                                         deq_op;
-  logic                                            deq_valid_q;
-  logic        [        QIDX_W-1:0]                deq_queue_q;
-  deq_op_e                                         deq_op_q;
+  logic                                              can_decide;
+  logic                                              orphan_start;
+  logic        [           LEN_W-1:0]                pend_len;
+  logic        [           TAG_W-1:0]                pend_tag;
+  logic        [                 2:0]                pend_flags;
+  choice_t     [      PEND_CASES-1:0]                choices;
+  choice_t                                           choice;
+  logic                                              pend_nonempty;
+  logic                                              pend_fits;
+  logic        [           DEF_W-1:0]                pend_deficit;
+  logic        [           DEF_W-1:0]                pend_deficit_plus;
+  logic                                              pend_within;
+  logic                                              pend_within_plus;
+  logic                                              cycle_stale;
+  logic                                              cycle_send;
+  logic                                              cycle_hold;
+  logic        [      BE_CLASS_W-1:0]                pointer;
+  logic                                              turn;
+  logic        [  NUM_BE_CLASSES-1:0][    DEF_W-1:0] deficit;
+  logic        [  NUM_BE_CLASSES-1:0][    DEF_W-1:0] deficit_plus;
+  logic                                              drained_check;
+  logic        [      BE_CLASS_W-1:0]                drained_class;
+  be_action_e                                        be_action;
+  logic        [      BE_CLASS_W-1:0]                be_class;
+  logic                                              decide;
+  logic                                              decide_normal;
+  logic                                              deq_send;
+  logic        [          QIDX_W-1:0]                deq_queue;
+  logic                                              deq_fire;
+  deq_op_e                                           deq_op;
+  logic                                              deq_valid_q;
+  logic        [          QIDX_W-1:0]                deq_queue_q;
+  deq_op_e                                           deq_op_q;
 
 
   // Registered decision
-  logic                                            sent_q;
-  logic        [        QIDX_W-1:0]                sent_queue_q;
-  be_action_e                                      be_action_q;
-  logic        [    BE_CLASS_W-1:0]                be_class_q;
-  logic        [         LEN_W-1:0]                sent_len_q;
-  logic                                            stale_drop_q;
+  logic                                              sent_q;
+  logic        [          QIDX_W-1:0]                sent_queue_q;
+  be_action_e                                        be_action_q;
+  logic        [      BE_CLASS_W-1:0]                be_class_q;
+  logic        [           LEN_W-1:0]                sent_len_q;
+  logic                                              stale_drop_q;
 
   // Commit buffer and log
-  pending_t                                        push_entry;
-  logic                                            push_valid;
-  logic                                            commit_push_ready;
-  pending_t                                        pop_entry;
-  logic                                            pop_valid;
-  logic                                            pop_ready;
-  logic        [  COMMIT_CNT_W-1:0]                commit_count;
-  logic                                            pop_discard;
-  depart_log_t                                     log_push_entry;
-  logic                                            log_push_valid;
-  logic                                            log_push_ready;
-  logic        [     LOG_CNT_W-1:0]                log_count;
-  logic                                            discard_drop_q;
-  logic                                            discard_step_q;
-  logic        [       MODEL_W-1:0]                discard_wire_q;
+  pending_t                                          push_entry;
+  logic                                              push_valid;
+  logic                                              commit_push_ready;
+  pending_t                                          pop_entry;
+  logic                                              pop_valid;
+  logic                                              pop_ready;
+  logic        [    COMMIT_CNT_W-1:0]                commit_count;
+  logic                                              pop_discard;
+  depart_log_t                                       log_push_entry;
+  logic                                              log_push_valid;
+  logic                                              log_push_ready;
+  logic        [       LOG_CNT_W-1:0]                log_count;
+  logic                                              discard_drop_q;
+  logic                                              discard_step_q;
+  logic        [         MODEL_W-1:0]                discard_wire_q;
 
   // Published cycle
-  logic                                            cycle_running;
-  logic                                            cycle_boundary;
-  logic        [       CYCLE_W-1:0]                cycle_id_out;
-  logic        [      BCOUNT_W-1:0]                cycle_bcount_out;
-  logic        [           N_W-1:0]                cycle_n_out;
-  logic                                            cycle_bank_out;
+  logic                                              cycle_running;
+  logic                                              cycle_boundary;
+  logic        [         CYCLE_W-1:0]                cycle_id_out;
+  logic        [        BCOUNT_W-1:0]                cycle_bcount_out;
+  logic        [             N_W-1:0]                cycle_n_out;
+  logic                                              cycle_bank_out;
 
   // Select the bank in force
   // Register the settings in force, which change only between decisions
@@ -245,11 +277,19 @@ module gt_egress_scheduler
       .overhead       (overhead),
       .remain_now_ns  (tmr.remain_now_ns),
       .sent_q         (sent_q),
+      .sent_early_q   (sent_early_q),
       .sent_len_q     (sent_len_q),
+      .held_wire      (held_wire),
+      .rebase         (rebase),
+      .drop_event     (depart.taken_drop || discard_drop_q),
+      .owner_clear    (owner_clear),
       .mac_backlog    (depart.mac_backlog),
       .taken_valid    (depart.taken_valid),
       .taken_wire     (depart.taken_wire),
       .discard_wire   (discard_wire_q),
+      .owner_set      (owner_set),
+      .window_ok      (window_ok),
+      .allow_out      (allow_u),
       .rate_valid     (rate_valid),
       .drain          (drain),
       .bound_u        (bound_u),
@@ -309,8 +349,8 @@ module gt_egress_scheduler
   end
 
   assign search_start = pointer + BE_CLASS_W'(turn);
-  assign search_open = first_in_turn(ahead_fits & ~pend_mask, search_start);
-  assign search_with = first_in_turn((ahead_fits & ~pend_mask) | pend_mask, search_start);
+  assign search_open  = first_in_turn(ahead_fits & ~pend_mask, search_start);
+  assign search_with  = first_in_turn((ahead_fits & ~pend_mask) | pend_mask, search_start);
 
   // Classes that hold frames but whose head does not fit. The pending class is never among those
   // a search passes over, because the previous decision left it last in the search order.
@@ -328,7 +368,7 @@ module gt_egress_scheduler
     logic [BE_CLASS_W-1:0] candidate;
     logic seen;
     passed = '0;
-    seen = 1'b0;
+    seen   = 1'b0;
     for (int i = 0; i < NUM_BE_CLASSES; i++) begin
       candidate = start + BE_CLASS_W'(i);
       passed[candidate] = waiting[candidate] && !seen;
@@ -341,7 +381,7 @@ module gt_egress_scheduler
   function automatic logic [BE_CLASS_W:0] first_in_turn(input logic [NUM_BE_CLASSES-1:0] mask,
                                                         input logic [BE_CLASS_W-1:0] start);
     logic [BE_CLASS_W-1:0] candidate;
-    logic [BE_CLASS_W:0] found;
+    logic [  BE_CLASS_W:0] found;
     found = '0;
     for (int i = NUM_BE_CLASSES - 1; i >= 0; i--) begin
       candidate = start + BE_CLASS_W'(i);
@@ -371,27 +411,99 @@ module gt_egress_scheduler
       la_cycle_nonempty <= 1'b0;
       la_cycle_stale    <= 1'b0;
       la_cycle_fits     <= 1'b0;
+      la_next_ok        <= 1'b0;
+      la_window         <= 1'b0;
     end else begin
-      la_pend_cycle     <= pend_valid && !pend_queue[QIDX_W-1];
-      la_pend_be        <= pend_be;
-      la_pend_queue     <= pend_queue;
-      la_turn_send      <= turn && !pend_mask[pointer] && ahead_fits[pointer] &&
-          ahead_within[pointer];
-      la_turn_pend      <= turn && pend_mask[pointer];
-      la_open_found     <= search_open[BE_CLASS_W];
-      la_open_class     <= search_open[BE_CLASS_W-1:0];
-      la_open_plus      <= ahead_within_plus[search_open[BE_CLASS_W-1:0]];
-      la_with_found     <= search_with[BE_CLASS_W];
-      la_with_class     <= search_with[BE_CLASS_W-1:0];
-      la_with_pend      <= pend_mask[search_with[BE_CLASS_W-1:0]];
-      la_with_plus      <= ahead_within_plus[search_with[BE_CLASS_W-1:0]];
-      la_open_passed    <= passed_over(ahead_waiting, ahead_fits & ~pend_mask, search_start);
-      la_with_passed    <= passed_over(ahead_waiting, (ahead_fits & ~pend_mask) | pend_mask,
-                                       search_start);
+      la_pend_cycle <= pend_valid && !pend_queue[QIDX_W-1];
+      la_pend_be <= pend_be;
+      la_pend_queue <= pend_queue;
+      la_turn_send <= turn && !pend_mask[pointer] && ahead_fits[pointer] && ahead_within[pointer];
+      la_turn_pend <= turn && pend_mask[pointer];
+      la_open_found <= search_open[BE_CLASS_W];
+      la_open_class <= search_open[BE_CLASS_W-1:0];
+      la_open_plus <= ahead_within_plus[search_open[BE_CLASS_W-1:0]];
+      la_with_found <= search_with[BE_CLASS_W];
+      la_with_class <= search_with[BE_CLASS_W-1:0];
+      la_with_pend <= pend_mask[search_with[BE_CLASS_W-1:0]];
+      la_with_plus <= ahead_within_plus[search_with[BE_CLASS_W-1:0]];
+      la_open_passed <= passed_over(ahead_waiting, ahead_fits & ~pend_mask, search_start);
+      la_with_passed <= passed_over(
+          ahead_waiting, (ahead_fits & ~pend_mask) | pend_mask, search_start
+      );
       la_cycle_nonempty <= queues.nonempty[{1'b0, cur_id}];
-      la_cycle_stale    <= queues.head[{1'b0, cur_id}].tag != cur_bcount[TAG_W-1:0];
-      la_cycle_fits     <= ($signed(AVAIL_W'(queues.head[{1'b0, cur_id}].length)) <=
-                            avail_len_ahead);
+      la_cycle_stale <= queues.head[{1'b0, cur_id}].tag != cur_bcount[TAG_W-1:0];
+      la_cycle_fits <= ($signed(AVAIL_W'(queues.head[{1'b0, cur_id}].length)) <= avail_len_ahead);
+      la_next_ok        <= !(pend_valid && (pend_queue == {1'b0, next_id})) && (early_gap == '0) &&
+          queues.nonempty[{1'b0, next_id}] &&
+          (queues.head[{1'b0, next_id}].tag == (cur_bcount[TAG_W-1:0] + 1'b1)) &&
+          (next_wire <= early_room);
+      la_window <= window_ok;
+    end
+  end
+
+  // Next cycle queue, and the wire time of its head against what the early window has left
+  assign next_id = ((N_W'(cur_id) + 1'b1) == cur_n) ? '0 : cur_id + 1'b1;
+  assign next_wire = MODEL_W'({
+    (LEN_W + 1)'(queues.head[{1'b0, next_id}].length) + (LEN_W + 1)'(overhead), 4'b0000
+  });
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_open   <= 1'b0;
+      held_wire    <= '0;
+      early_room   <= '0;
+      sent_early_q <= 1'b0;
+      sent_id_q    <= '0;
+      rebase       <= 1'b0;
+      early_gap    <= '0;
+    end else begin
+      sent_early_q <= early_fire;
+      // Space early decisions so that each sees the wire time of the one before
+      if (early_fire) begin
+        early_gap <= 2'd2;
+      end else if (early_gap != '0) begin
+        early_gap <= early_gap - 1'b1;
+      end
+      sent_id_q <= early_fire ? next_id : cur_id;
+      if (accept || (state == ST_STOP)) begin
+        early_open <= 1'b0;
+        held_wire  <= '0;
+      end else begin
+        if (early_fire) begin
+          early_open <= 1'b1;
+        end
+        if (sent_q && sent_early_q) begin
+          held_wire <= held_wire + MODEL_W'({(LEN_W + 1)'(sent_len_q) + (LEN_W + 1)'(overhead),
+                                             4'b0000});
+        end
+      end
+      early_room <= (allow_u > held_wire) ? allow_u - held_wire : '0;
+      // Keep the model behind the held frames whatever a PTP step does to the time left
+      rebase <= early_open && !accept && (settle == '0);
+    end
+  end
+
+  // Follow the owner of the allowance term by its place in the commit log. An owner set while
+  // commits wait in the buffer takes the place of the newest, which a discard ahead of it only
+  // moves later, so the term is never cleared early.
+  assign owner_distance = frames_taken - owner_index - 1'b1;
+  assign owner_clear = owner_valid && !owner_distance[SEQ_W-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_valid  <= 1'b0;
+      owner_index  <= '0;
+      log_pushes   <= '0;
+      frames_taken <= '0;
+    end else begin
+      log_pushes   <= log_pushes + SEQ_W'(log_push_valid);
+      frames_taken <= frames_taken + SEQ_W'(depart.taken_frames);
+      if (owner_set) begin
+        owner_valid <= 1'b1;
+        owner_index <= log_pushes + SEQ_W'(commit_count) + SEQ_W'(sent_q) - 1'b1;
+      end else if (owner_clear) begin
+        owner_valid <= 1'b0;
+      end
     end
   end
 
@@ -445,7 +557,7 @@ module gt_egress_scheduler
           pick.be_action = BE_SEND_TURN;
         end else if (next_found) begin
           pick.be_class = x_eligible ? la_with_class : la_open_class;
-          pick.passed = x_eligible ? la_with_passed : la_open_passed;
+          pick.passed   = x_eligible ? la_with_passed : la_open_passed;
           if (x_eligible ? (la_with_pend ? x_within_plus : la_with_plus) : la_open_plus) begin
             pick.be_action = BE_SEND_NEW;
           end else begin
@@ -470,13 +582,18 @@ module gt_egress_scheduler
   assign cycle_hold = choice.hold;
   assign be_action = choice.be_action;
   assign be_class = choice.be_class;
-  assign deq_send = choice.deq && !choice.stale;
-  assign decide = can_decide && choice.act;
-  assign deq_queue = choice.target;
+  // Commit the next cycle queue's head early once nothing else can go before the boundary, and
+  // nothing else until the boundary is taken
+  assign early_fire = can_decide && la_next_ok && (early_open || (la_window && !choice.act));
+  assign decide_normal = can_decide && choice.act && !early_open && !early_fire;
+  assign deq_send = early_fire || (choice.deq && !choice.stale);
+  assign decide = decide_normal || early_fire;
+  assign deq_queue = early_fire ? {1'b0, next_id} : choice.target;
 
   // Register the dequeue towards the queue manager, which applies it on the clock it arrives
-  assign deq_fire = can_decide && choice.deq;
-  assign deq_op = cycle_stale ? (boundary_demote ? DEQ_DEMOTE : DEQ_DROP) : DEQ_SEND;
+  assign deq_fire = early_fire || (decide_normal && choice.deq);
+  assign deq_op = (cycle_stale && !early_fire) ? (boundary_demote ? DEQ_DEMOTE : DEQ_DROP) :
+      DEQ_SEND;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -509,22 +626,22 @@ module gt_egress_scheduler
       pointer      <= '0;
       turn         <= 1'b0;
     end else begin
-      cooldown     <= decide;
-      sent_q       <= decide && deq_send;
+      cooldown <= decide;
+      sent_q   <= decide && deq_send;
       if (decide) begin
         sent_queue_q <= deq_queue;
       end
-      be_action_q  <= (decide && !cycle_stale && !cycle_send) ? be_action : BE_NONE;
+      be_action_q  <= (decide_normal && !cycle_stale && !cycle_send) ? be_action : BE_NONE;
       be_class_q   <= be_class;
-      passed_q     <= (decide && !cycle_stale && !cycle_send) ? choice.passed : '0;
+      passed_q     <= (decide_normal && !cycle_stale && !cycle_send) ? choice.passed : '0;
       sent_len_q   <= queues.head[deq_queue].length;
-      stale_drop_q <= decide && cycle_stale && !boundary_demote;
+      stale_drop_q <= decide_normal && cycle_stale && !boundary_demote;
       if (accept || tmr.step) begin
         held <= 1'b0;
-      end else if (can_decide && cycle_hold) begin
+      end else if (can_decide && cycle_hold && !early_open && !early_fire) begin
         held <= 1'b1;
       end
-      if (decide && !cycle_stale && !cycle_send) begin
+      if (decide_normal && !cycle_stale && !cycle_send) begin
         case (be_action)
           BE_SEND_NEW: begin
             pointer <= be_class;
@@ -707,7 +824,7 @@ module gt_egress_scheduler
     head_sent = queues.head[sent_queue_q];
     push_entry = '0;
     push_entry.commit.desc = head_sent;
-    push_entry.commit.cycle_id = cur_id;
+    push_entry.commit.cycle_id = sent_id_q;
     push_entry.commit.acct.port = PORT_W'(PORT);
     if (!sent_queue_q[QIDX_W-1]) begin
       push_entry.commit.acct.kind = ACCT_RESERVE;
@@ -717,9 +834,12 @@ module gt_egress_scheduler
       push_entry.commit.acct.cls  = sent_queue_q[BE_CLASS_W-1:0];
       push_entry.commit.rewrite   = head_sent.detnet ? REWRITE_DEMOTED : REWRITE_NONE;
     end
-    push_entry.wire_time = MODEL_W'({(LEN_W + 1)'(head_sent.length) + (LEN_W + 1)'(overhead), 4'b0000});
-    push_entry.step_gen  = step_gen;
-    push_entry.bank      = cur_bank;
+    push_entry.wire_time = MODEL_W'({
+      (LEN_W + 1)'(head_sent.length) + (LEN_W + 1)'(overhead), 4'b0000
+    });
+    push_entry.step_gen = step_gen;
+    push_entry.bank = cur_bank;
+    push_entry.early = sent_early_q;
   end
   assign push_valid = sent_q;
 
@@ -740,7 +860,8 @@ module gt_egress_scheduler
 
   // Discard a DetNet commit held past its boundary
   assign pop_discard = (pop_entry.commit.rewrite == REWRITE_CYCLE) &&
-      (pop_entry.commit.desc.tag != cur_bcount[TAG_W-1:0]);
+      (pop_entry.commit.desc.tag != cur_bcount[TAG_W-1:0]) &&
+      !(pop_entry.early && (pop_entry.commit.desc.tag == (cur_bcount[TAG_W-1:0] + 1'b1)));
   assign pop_ready = commit_lane.ready[PORT];
 
   always_comb begin
@@ -761,6 +882,7 @@ module gt_egress_scheduler
     log_push_entry.step_gen  = pop_entry.step_gen;
     log_push_entry.bank      = pop_entry.bank;
     log_push_entry.rewrite   = pop_entry.commit.rewrite;
+    log_push_entry.early     = pop_entry.early;
   end
   assign log_push_valid = pop_valid && pop_ready && !pop_discard;
 
@@ -809,6 +931,22 @@ module gt_egress_scheduler
     end
   end
 
+  // Hold DetNet departures after a boundary until the limits follow the new time left, and note
+  // whether the boundary followed the cycle that early frames were committed for
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      boundary_block <= '0;
+      follow_now     <= 1'b0;
+    end else begin
+      if (accept) begin
+        boundary_block <= BOUNDARY_BLOCK_W'(BOUNDARY_BLOCK_CLOCKS);
+        follow_now     <= !tmr.resync && (tmr.cycle_id == next_id);
+      end else if (boundary_block != '0) begin
+        boundary_block <= boundary_block - 1'b1;
+      end
+    end
+  end
+
   // Limits for the departure check
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -818,11 +956,15 @@ module gt_egress_scheduler
       depart.bound        <= '0;
       depart.limit        <= '0;
       depart.check_hold   <= 1'b0;
+      depart.follow_now   <= 1'b0;
+      depart.bank_now     <= 1'b0;
     end else begin
       depart.tag_now      <= cur_bcount[TAG_W-1:0];
       depart.step_gen_now <= step_gen;
       depart.drain        <= drain;
-      depart.check_hold   <= step_forward || (step_block != '0);
+      depart.check_hold   <= step_forward || (step_block != '0) || accept || (boundary_block != '0);
+      depart.follow_now   <= follow_now;
+      depart.bank_now     <= cur_bank;
       if (step_forward || (step_block != '0)) begin
         depart.bound <= '0;
         depart.limit <= '0;

@@ -69,9 +69,13 @@ module gt_header_rewriter
   beat_t       [      STAGES-1:0]      stage;
   logic        [      STAGES-1:0]      stage_valid;
   logic                                advance;
-  logic                                advance_front;
+  logic                                move_last;
+  logic                                move_front;
   logic                                hold_entry;
+  logic                                hold_early;
   logic                                check_hold_q;
+  logic                                check_hold_q2;
+  logic                                entered_q;
   logic                                take;
   logic                                in_frame;
   patch_t                              patch;
@@ -94,6 +98,8 @@ module gt_header_rewriter
   logic        [     COUNT_W-1:0]      skid_count_next;
   logic                                skid_valid_q;
   logic                                taken_valid_q;
+  logic        [             1:0]      taken_frames_q;
+  logic                                taken_drop_q;
   logic        [     MODEL_W-1:0]      taken_wire_q;
   logic        [       MODEL_W:0]      end_estimate;
 
@@ -112,6 +118,10 @@ module gt_header_rewriter
   logic        [     MODEL_W-1:0]      backlog_next;
   logic        [     MODEL_W-1:0]      drain_q;
   logic signed [     MODEL_W+1:0]      room;
+  logic        [     MODEL_W-1:0]      limit_q;
+  logic        [     MODEL_W-1:0]      untaken;
+  logic        [     MODEL_W-1:0]      untaken_add;
+  logic        [     MODEL_W-1:0]      untaken_less;
   logic                                enter_first;
   logic                                enter_late;
   logic                                mac_take;
@@ -120,12 +130,20 @@ module gt_header_rewriter
   // Advance the whole pipeline while the output buffer has room
   assign advance = (skid_count < COUNT_W'(SKID_DEPTH));
 
-  // Hold a DetNet frame ahead of the last stage until the limits follow a forward PTP step. Only
-  // the stages in front stop, so the frame ahead still leaves on consecutive clocks.
-  assign hold_entry = check_hold_q && stage_valid[LAST-1] && stage[LAST-1].first &&
-      stage[LAST-1].entry.check;
-  assign advance_front = advance && !hold_entry;
-  assign rd.ready = rst_n && advance_front;
+  // Hold a DetNet frame ahead of the last stage until the limits follow a forward PTP step or a
+  // boundary, and for a clock after another first beat entered, so that the frames ahead are
+  // all counted when it is checked. Only the stages in front stop, so the frame ahead still
+  // leaves on consecutive clocks.
+  assign hold_entry = (check_hold_q || check_hold_q2 || entered_q) && stage_valid[LAST-1] &&
+      stage[LAST-1].first && stage[LAST-1].entry.check;
+  assign move_last = advance && !hold_entry;
+
+  // Hold an early frame in the third stage until its boundary is reported, so that its marking
+  // is worked out from the bank of its own cycle
+  assign hold_early = stage_valid[2] && stage[2].first && stage[2].entry.early &&
+      ((depart.tag_now + 1'b1) == stage[2].entry.tag);
+  assign move_front = move_last && !hold_early;
+  assign rd.ready = rst_n && move_front;
   assign take = rd.valid && rd.ready;
   assign depart.log_ready = take && !in_frame;
 
@@ -153,12 +171,19 @@ module gt_header_rewriter
   // Shift the pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid  <= '0;
-      check_hold_q <= 1'b0;
+      stage_valid   <= '0;
+      check_hold_q  <= 1'b0;
+      check_hold_q2 <= 1'b0;
+      entered_q     <= 1'b0;
     end else begin
-      check_hold_q <= depart.check_hold;
-      if (advance_front) begin
+      check_hold_q  <= depart.check_hold;
+      check_hold_q2 <= check_hold_q;
+      entered_q     <= enter_first;
+      if (move_front) begin
         stage_valid <= {stage_valid[STAGES-2:0], take};
+      end else if (move_last) begin
+        stage_valid[LAST]   <= stage_valid[LAST-1];
+        stage_valid[LAST-1] <= 1'b0;
       end else if (advance) begin
         stage_valid[LAST] <= 1'b0;
       end
@@ -166,7 +191,7 @@ module gt_header_rewriter
   end
 
   always_ff @(posedge clk) begin
-    if (advance_front) begin
+    if (move_front) begin
       stage[0].data  <= rd.data;
       stage[0].keep  <= rd.keep;
       stage[0].last  <= rd.last;
@@ -185,6 +210,8 @@ module gt_header_rewriter
         stage[i].meta  <= stage[i-1].meta;
         stage[i].entry <= stage[i-1].entry;
       end
+    end
+    if (move_last) begin
       stage[LAST].data  <= patched;
       stage[LAST].keep  <= stage[LAST-1].keep;
       stage[LAST].last  <= stage[LAST-1].last;
@@ -212,7 +239,7 @@ module gt_header_rewriter
   // Pick the new marking from the bank the frame was committed under
   always_comb begin
     logic bank;
-    bank = stage[2].entry.bank;
+    bank = (stage[2].meta.rewrite == REWRITE_CYCLE) ? depart.bank_now : stage[2].entry.bank;
     if (stage[2].meta.rewrite == REWRITE_DEMOTED) begin
       new_tc   = cfg.port_cfg[PORT][bank].demote_tc;
       new_dscp = cfg.port_cfg[PORT][bank].demote_dscp;
@@ -272,7 +299,7 @@ module gt_header_rewriter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       patch <= '0;
-    end else if (advance_front && stage_valid[2] && stage[2].first) begin
+    end else if (move_front && stage_valid[2] && stage[2].first) begin
       patch <= patch_next;
     end
   end
@@ -313,20 +340,29 @@ module gt_header_rewriter
   assign end_estimate = stage[LAST-1].first ?
       (MODEL_W + 1)'(backlog) + (MODEL_W + 1)'(stage[LAST-1].entry.wire_time) :
       (MODEL_W + 1)'(backlog);
-  assign enter_first = advance_front && stage_valid[LAST-1] && stage[LAST-1].first;
+  assign enter_first = move_last && stage_valid[LAST-1] && stage[LAST-1].first;
   assign enter_late = stage[LAST-1].entry.check &&
       ((stage[LAST-1].entry.tag != depart.tag_now) ||
+       (stage[LAST-1].entry.early && !depart.follow_now) ||
        ($signed(
       {2'b00, stage[LAST-1].entry.wire_time}
   ) > room));
+
+  // Register the limit at the input, and count the frames ahead that the MAC has not started
+  assign untaken_add = (enter_first && !enter_late) ? stage[LAST-1].entry.wire_time : '0;
+  assign untaken_less = first_taken ? skid_out.wire_time : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       room    <= '0;
       drain_q <= '0;
+      limit_q <= '0;
+      untaken <= '0;
     end else begin
       drain_q <= depart.drain;
-      room <= $signed({2'b00, depart.limit}) - $signed({2'b00, backlog});
+      limit_q <= depart.limit;
+      untaken <= untaken + untaken_add - untaken_less;
+      room <= $signed({2'b00, limit_q}) - $signed({2'b00, backlog}) - $signed({2'b00, untaken});
     end
   end
 
@@ -339,7 +375,7 @@ module gt_header_rewriter
       frame_drop     <= 1'b0;
       frame_error    <= 1'b0;
     end else if (advance) begin
-      if (stage_valid[LAST-1] && advance_front) begin
+      if (stage_valid[LAST-1] && move_last) begin
         if (stage[LAST-1].first) begin
           out_drop   <= enter_late;
           frame_drop <= enter_late;
@@ -450,12 +486,16 @@ module gt_header_rewriter
   // Follow what the MAC has taken but not yet sent, and return taken frames a clock later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      backlog       <= '0;
-      taken_valid_q <= 1'b0;
-      taken_wire_q  <= '0;
+      backlog        <= '0;
+      taken_valid_q  <= 1'b0;
+      taken_wire_q   <= '0;
+      taken_frames_q <= '0;
+      taken_drop_q   <= 1'b0;
     end else begin
       backlog <= backlog_next;
       taken_valid_q <= first_taken || (enter_first && enter_late);
+      taken_frames_q <= 2'(first_taken) + 2'(enter_first && enter_late);
+      taken_drop_q <= enter_first && enter_late;
       if (enter_first && enter_late) begin
         taken_wire_q <= first_taken ? taken_both : stage[LAST-1].entry.wire_time;
       end else begin
@@ -464,9 +504,11 @@ module gt_header_rewriter
     end
   end
 
-  assign depart.mac_backlog = backlog;
-  assign depart.taken_valid = taken_valid_q;
-  assign depart.taken_wire  = taken_wire_q;
+  assign depart.mac_backlog  = backlog;
+  assign depart.taken_valid  = taken_valid_q;
+  assign depart.taken_wire   = taken_wire_q;
+  assign depart.taken_frames = taken_frames_q;
+  assign depart.taken_drop   = taken_drop_q;
 
   // Report frames sent, dropped at departure and aborted by the time check
   always_ff @(posedge clk) begin
