@@ -30,6 +30,7 @@ module tb_egress;
   localparam int STALE_FRAMES = 3;
   localparam int HOLD_BEFORE_NS = 3000;
   localparam int HOLD_AFTER_CLOCKS = 20;
+  localparam int EVENT_SETTLE_CLOCKS = 8;
 
   // Clock, reset and node time
   logic clk;
@@ -477,7 +478,8 @@ module tb_egress;
 
   // Ready follows registered state only, so it never moves on a clock edge
   logic mac_room_q;
-  assign mac.tready = rst_n && (mac_in_frame || mac_room_q);
+  logic mac_closed = 1'b0;
+  assign mac.tready = rst_n && (mac_in_frame || (mac_room_q && !mac_closed));
 
   // Boundaries and cycle seen by the scheduler, in test time
   real boundary_at[longint];
@@ -1000,6 +1002,13 @@ module tb_egress;
     int queued;
     traffic_on = 1'b0;
     run_clocks(8000);
+
+    // Let the MAC finish its frame and take no other, so that every event is in
+    // before the counts are compared. A sent event comes a clock after the last beat.
+    mac_closed = 1'b1;
+    run_clocks(1);
+    while (mac_in_frame) run_clocks(1);
+    run_clocks(EVENT_SETTLE_CLOCKS);
     queued = 0;
     foreach (frames[id]) begin
       if (frames[id].fate == FATE_SENT && frames[id].detnet && !frames[id].demoted) begin
