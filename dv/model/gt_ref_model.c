@@ -66,6 +66,7 @@ typedef struct {
   int in_be;
   int step_hit;
   long long alt_target;
+  long long opt_from, pess_end; /* DetNet: earliest own start, latest end in its cycle, in 1/65536 ns */
 } frame_t;
 
 typedef struct {
@@ -82,6 +83,7 @@ typedef struct {
   long long bstart[BHIST];    /* start of count b, in 1/65536 ns */
   long long bclock[BHIST];    /* clock at which count b began */
   int bid[BHIST];
+  int bbank[BHIST];           /* bank active in count b */
   int swap_armed;
   long long swap_b;
   long long step_clock;       /* last PTP step */
@@ -176,6 +178,7 @@ static struct {
   long long *flow_over;                       /* [pipe][flow] */
   long long sent_frames[GTM_PORTS][3], sent_bytes[GTM_PORTS][3];
   long long be_bytes[GTM_PORTS][GTM_CLASSES];
+  long long mac_waits[GTM_PORTS];
 
   char error[512];
   int errors;
@@ -454,6 +457,7 @@ static void record_boundary(int p, long long clock) {
   pt->bstart[i] = m.now;
   pt->bclock[i] = clock;
   pt->bid[i] = pt->id;
+  pt->bbank[i] = pt->bank;
 }
 
 static int alpha_code(int c) { return m.alpha_log2[c] > 9 ? 9 : m.alpha_log2[c]; }
@@ -611,10 +615,13 @@ static void fit_frame(int p, int id, long long arrival) {
   long long limit_pess = limit - remain_short(p);
   long long w = wire_ticks(p, f->length);
   long long clock_ticks = 5LL * 65536 / 2;
-  long long opt_now = arrival > start ? arrival : start + m.publish_min * clock_ticks;
   long long pess_now = (arrival > start ? arrival : start) + (m.publish_max + 8) * clock_ticks;
-  long long opt_start = opt_now + ((long long)bk->allowance << 16);
   long long pess_start = pess_now + ((long long)bk->allowance << 16);
+
+  /* The first frames of a cycle can be committed early and held, so at best
+     they start at the boundary itself. A later frame needs the read path. */
+  long long opt_start = arrival > start ? arrival + ((long long)bk->allowance << 16) : start;
+  f->opt_from = opt_start;
 
   /* A frame that arrives mid-cycle can wait behind committed best effort */
   if (arrival > start) pess_start += ((long long)bk->lead << 16) + wire_ticks(p, GTM_MAX_FRAME);
@@ -622,6 +629,7 @@ static void fit_frame(int p, int id, long long arrival) {
   if (pt->pess_end > pess_start) pess_start = pt->pess_end;
   pt->opt_end = opt_start + w;
   pt->pess_end = pess_start + w;
+  f->pess_end = pt->pess_end;
 
   if (pt->seq_state == 2) {
     f->step_hit = 1;
@@ -670,6 +678,37 @@ static void start_cycle(int p) {
   }
   leave_list(p, stale, nstale, GTM_DROP_STALE);
 }
+
+/* The port's MAC held a first beat back for a clock while its wire was idle.
+   Every DetNet frame of the running cycle that has not left starts a clock
+   later than its latest bound allowed, and no earlier than the next clock. A
+   frame that cannot then end in its cycle even alone is dropped at departure.
+   The frames committed behind it are checked on their own and may leave. */
+void gtm_mac_wait(int port) {
+  port_t *pt = &m.port[port];
+  bank_t *bk = active(port);
+  long long clock_ticks = 5LL * 65536 / 2;
+  long long limit = (pt->next_ns - bk->guard) << 16;
+  long long limit_pess = limit - remain_short(port);
+  long long earliest = m.now + clock_ticks;
+  if (!pt->running) return;
+  m.mac_waits[port]++;
+  pt->pess_end += clock_ticks;
+  for (int i = pt->seq.head; i != -1; i = m.frames[i].next) {
+    frame_t *f = &m.frames[i];
+    long long from = f->opt_from > earliest ? f->opt_from : earliest;
+    f->pess_end += clock_ticks;
+    if (pt->seq_state == 2 || f->v[GTM_V_FATE] != FATE_QUEUED || f->depart_seen) continue;
+    if (from + wire_ticks(port, f->length) > limit) {
+      f->v[GTM_V_FIT] = FIT_MUST_LEAVE;
+    } else if (f->v[GTM_V_FIT] == FIT_MUST && f->pess_end > limit_pess) {
+      f->v[GTM_V_FIT] = FIT_MAY;
+      pt->seq_state = 0;
+    }
+  }
+}
+
+long long gtm_mac_waits(int port) { return m.mac_waits[port]; }
 
 /* Release of a frame's cells from its account. The buffer reports a free at
    some point before the frame reaches the MAC, so the model keeps the cells
@@ -1497,6 +1536,10 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     long long start = gtm_boundary_ns(port, b);
     long long end = gtm_boundary_ns(port, b + 1);
     if (end == NO_TIME && b == pt->b) end = pt->next_ns;
+
+    /* The DSCP is written as the frame is released in its cycle, from the bank of that cycle */
+    if (start != NO_TIME && f->tag_kind >= 2)
+      f->v[GTM_V_EXPECT_VALUE] = m.bank[port][pt->bbank[mod(b, BHIST)]].c2dscp[f->v[GTM_V_QUEUE]];
     if (start == NO_TIME) {
       fail("DetNet frame %d left port %d before its cycle b=%lld began", id, port, b);
       return 1;
@@ -1513,7 +1556,9 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     if (f->in_seq && pt->seq_b == b && !f->v[GTM_V_AMBIGUOUS]) {
       int i = pt->seq.head;
       while (i != -1 && i != id) {
-        if (!m.frames[i].depart_seen && m.frames[i].v[GTM_V_FATE] == FATE_QUEUED && !m.frames[i].v[GTM_V_AMBIGUOUS]) {
+        /* A frame that may be dropped at departure can be passed */
+        if (!m.frames[i].depart_seen && m.frames[i].v[GTM_V_FATE] == FATE_QUEUED && !m.frames[i].v[GTM_V_AMBIGUOUS] &&
+            m.frames[i].v[GTM_V_FIT] == FIT_MUST) {
           fail("DetNet frame %d on port %d (decided at clock %lld) left ahead of frame %d of the same cycle b=%lld "
                "(decided at clock %lld with count %lld, boundary due at clock %lld)",
                id, port, f->decide_clock, i, b, m.frames[i].decide_clock, m.frames[i].decide_b,

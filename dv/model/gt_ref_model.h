@@ -173,6 +173,11 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
 const char *gtm_error(void);
 int gtm_errors(void);
 
+/* The port's MAC held back a frame's first beat for one clock while its wire
+   was idle; call it after gtm_clock of that clock. gtm_mac_waits counts them. */
+void gtm_mac_wait(int port);
+long long gtm_mac_waits(int port);
+
 /* Cycle grid of a port: current boundary count, cycle ID and the node time a count began */
 long long gtm_bcount(int port);
 int gtm_cycle_id(int port);

@@ -319,7 +319,7 @@ static void case_fit(void) {
   run(20);
   CHECK(v(id[0], GTM_V_FIT) == 2, "fit is open until count 1 begins");
   run_to_ns(1002100);
-  /* Optimistic end 52.5 + 120 j, pessimistic 190 + 120 j, limit 1,900 ns */
+  /* Optimistic end 120 (j + 1) from the boundary, pessimistic 190 + 120 j, limit 1,900 ns */
   for (int i = 0; i < 14; i++) CHECK(v(id[i], GTM_V_FIT) == 1, "frame %d must leave, fit %lld", i, v(id[i], GTM_V_FIT));
   CHECK(v(id[14], GTM_V_FIT) == 0, "frame 15 may leave, fit %lld", v(id[14], GTM_V_FIT));
   CHECK(v(id[15], GTM_V_FIT) == -1 && v(id[16], GTM_V_FIT) == -1, "frames 16 and 17 are left");
@@ -328,6 +328,71 @@ static void case_fit(void) {
   run_to_ns(1005000);
   CHECK(gtm_drops(0, GTM_DROP_BOUNDARY) == 17, "17 left at the boundary, got %lld", gtm_drops(0, GTM_DROP_BOUNDARY));
   CHECK(gtm_errors() == 14, "the 14 that had to leave are reported, got %d", gtm_errors());
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Frames committed early and held start at the boundary, without the allowance */
+static void case_held_start(void) {
+  printf("case: held frames start at the boundary\n");
+  base_config(3, 2000);
+  for (int bank = 0; bank < 2; bank++) gtm_set(GTM_PORT_ALLOWANCE_NS, 0, bank, 150);
+  enable(0);
+  run_to_ns(1000100);
+  int id[16];
+  for (int i = 0; i < 16; i++) id[i] = send(0, 1476, 0, tuser(0, 0, 0, 8));
+  run_to_ns(1002100);
+
+  /* Optimistic end 120 (j + 1) ns into the cycle, limit 1,900 ns: the 15th
+     frame ends at 1,800 ns and may leave, which the allowance would forbid */
+  CHECK(v(id[13], GTM_V_FIT) == 0, "frame 14 may leave, fit %lld", v(id[13], GTM_V_FIT));
+  CHECK(v(id[14], GTM_V_FIT) == 0, "frame 15 may leave, fit %lld", v(id[14], GTM_V_FIT));
+  CHECK(v(id[15], GTM_V_FIT) == -1, "frame 16 is left, fit %lld", v(id[15], GTM_V_FIT));
+  for (int i = 0; i < 15; i++) {
+    long long start = 1002000 + 120 * i;
+    CHECK(gtm_depart(id[i], 0, 0, start, start + 120, 0) == 0, "frame %d leaves back to back: %s", i, gtm_error());
+  }
+  run_to_ns(1005000);
+  CHECK(gtm_drops(0, GTM_DROP_BOUNDARY) == 1, "one left at the boundary, got %lld", gtm_drops(0, GTM_DROP_BOUNDARY));
+  CHECK(gtm_errors() == 0, "no error, got %d: %s", gtm_errors(), gtm_error());
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* A MAC that holds a first beat back while its wire is idle delays the rest of the cycle */
+static void case_mac_wait(void) {
+  printf("case: MAC waits in front of the last DetNet frames of a cycle\n");
+  base_config(3, 2000);
+  enable(0);
+  run_to_ns(1000100);
+  int id[15];
+  for (int i = 0; i < 14; i++) id[i] = send(0, 1476, 0, tuser(0, 0, 0, 8));
+  id[14] = send(0, 60, 0, tuser(0, 0, 0, 8));
+  run_to_ns(1002100);
+  for (int i = 0; i < 15; i++) CHECK(v(id[i], GTM_V_FIT) == 1, "frame %d must leave, fit %lld", i, v(id[i], GTM_V_FIT));
+
+  /* Thirteen frames back to back, then 120 clocks of waits from the moment the wire is idle */
+  for (int i = 0; i < 13; i++) {
+    long long start = 1002000 + 120 * i;
+    CHECK(gtm_depart(id[i], 0, 0, start, start + 120, 0) == 0, "frame %d leaves: %s", i, gtm_error());
+  }
+  run_to_ns(1003560);
+  for (int i = 0; i < 120; i++) {
+    gtm_mac_wait(0);
+    run(1);
+  }
+  CHECK(gtm_mac_waits(0) == 120, "120 waits counted, got %lld", gtm_mac_waits(0));
+
+  /* From 1,003,862.5 ns the last long frame ends at 1,003,982.5 ns at best,
+     past the limit of 1,003,900 ns, so it is dropped at departure. The short
+     frame behind it ends by 1,003,870 ns at best and by 2,056.7 ns into the
+     cycle at worst with 300 ns of waits, so it may go either way. */
+  CHECK(v(id[13], GTM_V_FIT) == -1, "frame 14 cannot leave, fit %lld", v(id[13], GTM_V_FIT));
+  CHECK(v(id[14], GTM_V_FIT) == 0, "the short frame may leave, fit %lld", v(id[14], GTM_V_FIT));
+  CHECK(gtm_depart(id[14], 0, 0, 1003863, 1003870, 0) == 0, "short frame leaves: %s", gtm_error());
+  run_to_ns(1005000);
+  CHECK(gtm_drops(0, GTM_DROP_BOUNDARY) == 1, "one left at the boundary, got %lld", gtm_drops(0, GTM_DROP_BOUNDARY));
+  CHECK(gtm_errors() == 0, "no error, got %d: %s", gtm_errors(), gtm_error());
   gtm_reset();
   printf("  done\n");
 }
@@ -772,6 +837,8 @@ int main(void) {
   case_regulator();
   case_admission();
   case_fit();
+  case_held_start();
+  case_mac_wait();
   case_parse();
   case_threshold();
   case_step();
