@@ -128,7 +128,7 @@ remainder) where an understatement would be:
    * - lead time ``P``
      - ``floor(lead_ns * rate / 256)``
    * - time to the boundary ``R``
-     - ``floor(remain_now_ns * rate / 256) - 15 r_max``, not below 0
+     - ``floor(remain_now_ns * rate / 256) - 13 r_max``, not below 0
    * - frame ``W``
      - ``(L + overhead) * 16``, ``L`` the frame's stream bytes
 
@@ -136,28 +136,111 @@ Over any ``n`` clocks the model drains ``n * 40,000,000 / byte_time_fs`` to
 within one ``u``, which is exactly the wire time that passes at every byte time
 the register accepts, so the busy time never drifts from the wire during a long
 busy stretch. The rounding of the conversions is bounded and never accumulates.
-``R`` is taken 15 clocks of drain short to cover the pipeline from the timer's
-node time to the decision, so the model is conservative by up to 37.5 ns plus
-rounding.
 
-The model keeps ``B``, the time from now until the MAC will have finished
-every committed frame if it drains at line rate. ``B`` falls by ``r(i)``
-every clock and never below 0. The scheduler also keeps ``Q``, the sum of
-``W`` over committed frames whose first beat the MAC has not yet taken, and
-the rewriter reports ``K``, the wire time of what the MAC has taken and not
-yet sent. ``K`` is used two clocks late and a frame leaves ``Q`` a clock
-after it enters ``K``, so it is never counted in both. The model's busy time is ``E = max(B, K + Q)``, so
-bytes held back by a MAC that does not take them keep the model from
-draining.
+Busy time
+~~~~~~~~~
+
+Three amounts make up the model. The rewriter reports ``K``, the wire time
+that the MAC has left of the frames whose first beat it has taken. ``Q`` is
+the sum of ``W`` over committed frames that have not yet reached the MAC.
+A frame reaches the MAC when the MAC takes its first beat, when the
+rewriter drops it at departure or when the scheduler discards it. ``B`` is
+the allowance term, which covers committed frames that may still be on
+their way through the read path while the wire runs dry. ``K`` and ``B``
+fall by ``r(i)`` every clock and never below 0. The busy time is
+``E = max(B, K + Q)``, so bytes held back by a MAC that does not take them
+keep the model from draining.
 
 A frame starts at ``S = max(A, E)`` and ends at ``S + W``. It is committed
-only if ``S + W <= R - G`` and ``S < P``. On a commit, ``B`` becomes
-``max(B, A, K + Q) + W`` (less the drain of the two clocks it takes), and
-``Q`` grows by ``W``. The decision reads ``E`` up to eight clocks old and adds
-the ``W`` of every frame committed since, so it never sees less busy time
-than there is. Because the model is relative to now, a PTP step changes
-``R`` and leaves ``B``, which is the same as moving the model by the step
-(see PTP steps below).
+only if ``S + W <= R - G`` and ``S < P``. The allowance ``A`` is counted from
+the clock after the decision, and ``R`` from the decision clock less the
+margin below. On a commit ``Q`` grows by ``W``, and ``B`` changes as
+follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case at the commit
+     - New ``B``
+   * - ``A > K + Q - 4 r_max``
+     - ``max(B, A) + W``, and the frame becomes the owner of ``B``
+   * - otherwise, while ``B`` has an owner
+     - ``B + W``
+   * - otherwise
+     - 0
+
+Once its owner reaches the MAC, ``B`` is cleared and has no owner. From then
+on the model holds the wire time that the MAC has left plus the frames
+committed behind it, so a busy stretch carries the allowance only until its
+first frames are on the wire. Frames committed while ``K + Q`` already
+covers the allowance need no term of their own, because ``K + Q`` and their
+own start bound fall at the same rate.
+
+A departure drop or a discard takes the frame's ``W`` out of ``Q``. Because
+the frames behind it may then reach the MAC earlier than their start bound
+allowed for, ``B`` becomes ``max(B, K + Q)`` with ``K + Q`` taken before the
+drop, and the newest frame committed so far becomes its owner. The time of
+a dropped frame is therefore given back once every frame committed before
+the drop has reached the MAC.
+
+The model's amounts are up to eight clocks old when a decision reads them,
+and the decision adds the ``W`` of every frame committed since, so it never
+sees less busy time than there is. Because the model is relative to now, a
+PTP step changes ``R`` and leaves ``B``, ``K`` and ``Q``, which is the same
+as moving the model by the step (see PTP steps below).
+
+Margin
+~~~~~~
+
+``R`` is taken 13 clocks of drain short. The timer shows on
+``remain_now_ns`` at clock ``t+4`` the time left at the node time of clock
+``t``, and the scheduler compares a head one clock before the decision with
+a room worked out from ``remain_now_ns`` seven clocks earlier (two clocks of
+multiply, one of rounding and the margin, one for the limit, one for the
+room and one for the clamp to bytes). A decision on clock ``D`` therefore
+uses the time left at the node time of ``D-12``. The allowance of the
+committed frame runs from ``D+1``, which adds one clock. The margin depends
+on the timer's latency of 4 clocks from ``ptp_ns`` to ``remain_now_ns``,
+and must grow with it if the timer is pipelined further. The model is
+conservative by up to 32.5 ns plus rounding.
+
+Read path latency
+~~~~~~~~~~~~~~~~~
+
+The allowance must cover the latency from the clock after the decision to
+the clock on which the frame's first beat is presented to the MAC. The read
+path guarantees it for every bank pattern, because the read lane takes
+committed frames in commit order and a discarded commit never waits in front
+of them (see the read lane in the buffer manager page):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Step
+     - Clocks
+     - From ``D+1``
+   * - Commit pushed into the commit buffer, offered to the read lane
+     - 1
+     - 1
+   * - Two commits ahead taken by the lane, one a clock
+     - 2
+     - 3
+   * - Commit taken to first beat at the lane, lane holding no earlier frame
+     - 40
+     - 43
+   * - Beat taken from the lane to ``mac.tvalid``
+     - 6
+     - 49
+
+A frame therefore reaches the MAC no later than 49 clocks (122.5 ns) after
+``D+1``, or on the clock after the MAC takes the last beat of the frame
+ahead, whichever is later, as long as the MAC takes beats at line rate. The
+allowance register must hold at least 123 ns. A larger value is safe and
+costs best effort only in the first frames of a busy stretch. The lane
+holds a commit back only while it fetches 32 frames already, which are
+ahead on the wire.
 
 Service rules
 -------------
@@ -265,8 +348,8 @@ register of the scheduler.
 Two effects follow, and both are covered by the model's margins. A queue
 that becomes not empty is seen by decisions from the clock after it shows
 ``nonempty``. The room that a head other than the pending one is compared
-with is one clock older, which is why ``R`` is taken 15 clocks of drain
-short.
+with is one clock older, and the margin (see Margin above) counts from that
+older room.
 
 Stale heads
 ~~~~~~~~~~~
@@ -297,6 +380,71 @@ any such queue is not empty, the scheduler flushes it by the boundary rule
 (drop or demote), with the same stop and wait as at a boundary but without a
 publish. This catches frames queued under a larger N before a swap, and the
 ones decided under the old N that reach the queue manager after the swap.
+
+Early commit near a boundary
+----------------------------
+
+Without help the wire would restart one read latency after each boundary,
+because the first frame of the new cycle can only be committed once the
+boundary is taken. The scheduler therefore commits the first frames of the
+next cycle queue before the boundary, and the rewriter holds them until the
+boundary is reported. With ``b`` the current boundary count, ``c`` the
+current cycle ID and ``n = (c + 1) mod N`` the next cycle queue, a frame
+goes through these steps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Step
+     - Rule
+   * - Window
+     - The early window opens on the first decision of cycle ``c`` for
+       which ``R <= A`` and ``E <= R``, that is, the boundary is no more
+       than the allowance away and every committed frame ends before it.
+       No frame of cycle ``c`` can be committed in the window, because any
+       frame would start at ``A`` or later. The conditions are tested at
+       every decision until the first early commit. From then on the
+       window stays open until the boundary is taken, whatever a PTP step
+       does to ``R``.
+   * - Commit
+     - In the window the head of queue ``n`` is committed (``DEQ_SEND``,
+       ``REWRITE_CYCLE``, cycle ID ``n``) if its tag is ``(b + 1) mod 16``
+       and ``H + W <= A``, where ``H`` is the wire time of the frames
+       already committed early in this window. Nothing else is committed
+       until the boundary is taken, and a head of queue ``n`` with another
+       tag waits for the new cycle. The decisions of the window are at
+       least four clocks apart.
+   * - Hold
+     - The rewriter holds an early frame with its first beat in the third
+       stage until the scheduler reports the boundary into ``b + 1`` and
+       the departure limits have followed it. The stages behind stop, the
+       frames ahead still leave, and ``rd.ready`` is low meanwhile.
+   * - Release
+     - The frame's TC or DSCP is worked out as it leaves the third stage,
+       from the cycle ID ``n`` and the bank active in the new cycle. The
+       frame is then checked like every DetNet frame (see Departure check),
+       against the limits of cycle ``b + 1``.
+   * - Drop
+     - An early frame is dropped and counted, and never sent, if the
+       boundary into ``b + 1`` is a resynchronization, if that boundary's
+       cycle ID is not ``n`` (a swap whose ID does not follow), if a further
+       boundary was taken before its release (skipped boundaries after a
+       forward step), or if it fails the departure check. The reason is PTP
+       step if a step came after its commit, boundary otherwise. An early
+       commit that is still in the commit buffer when its tag is neither
+       ``b`` nor ``b + 1`` is discarded there instead.
+
+Early frames enter ``Q`` like every commit. Each one sets ``B`` to
+``max(B, R0 + X) + W`` and becomes its owner, where ``R0`` is the time to the
+boundary without the margin (``floor(remain_now_ns * rate / 256)``) and
+``X = 16 r_max`` covers the clocks from the boundary to the release. A PTP
+step reported while early frames are held sets ``B`` to
+``max(B, R0 + X + H)`` once ``remain_now_ns`` has settled (the same 8 clocks
+as the decision pause), with the newest commit as its owner, so a step never
+makes a held frame look as if it were already on the wire. The frames
+committed after the boundary then start behind the held ones. A swap takes
+effect at the boundary the frames wait for and does not move them.
 
 Boundary ordering
 -----------------
@@ -392,7 +540,8 @@ that is at most 13 clocks.
        frame in a best-effort queue, ``REWRITE_NONE`` otherwise.
    * - ``discard``
      - Set while a ``REWRITE_CYCLE`` commit is held past its cycle's
-       boundary (its tag is no longer ``b mod 16``). The read lane frees the
+       boundary (its tag is no longer ``b mod 16``, or for an early commit
+       neither ``b`` nor ``b + 1`` modulo 16). The read lane frees the
        frame without sending it, and the scheduler reports a drop with
        reason PTP step if a step came after the commit, boundary otherwise.
 
@@ -402,16 +551,31 @@ reads as frames arrive (64 entries).
 Departure check
 ---------------
 
-The rewriter checks each ``REWRITE_CYCLE`` frame as its first beat moves to
-the last pipeline stage. The frame is dropped, and its beats never reach the
-MAC, if its tag is no longer ``b mod 16`` or if ``K + W > R - G - 4 r_max``. The drop is
-reported with reason PTP step if a step came after the commit, boundary
-otherwise. A frame that passes is presented to the MAC and cannot be
-withdrawn.
+Every DetNet frame that leaves a cycle queue (``REWRITE_CYCLE``) is checked
+as its first beat moves to the last pipeline stage, which is the last point
+before the beat can be presented to the MAC. The frame is dropped, and its
+beats never reach the MAC, if its tag is no longer ``b mod 16`` or if
+
+``K + U + W > R - G - 4 r_max``
+
+where ``U`` is the sum of ``W`` over the frames that passed the check
+point ahead of it and whose first beat the MAC has not taken yet (at most
+three, in the last stage and the output buffer). A frame held up by MAC
+backpressure on the frame ahead is therefore checked with that frame's
+whole wire time, and is dropped if it can no longer end before its
+boundary. A checked first beat does not enter the last stage on the clock
+after another first beat entered it, so that ``U`` holds every frame ahead.
+The drop is reported with reason PTP step if a step came after the commit,
+boundary otherwise. It is returned to the scheduler with the frame's ``W``,
+which leaves ``Q`` (see Busy time). A frame that passes is presented to the
+MAC and cannot be withdrawn.
 
 ``K`` falls by ``r(i)`` every clock, never below 0, and grows by ``W`` on the
-clock the MAC takes a frame's first beat. On that clock, or on the clock of a
-drop, ``W`` leaves ``Q``.
+clock the MAC takes a frame's first beat, when that frame also leaves ``U``.
+On that clock, or on the clock of a drop, ``W`` leaves ``Q``. The rewriter
+registers the limits from the scheduler once more at its input, so the check
+uses limits one clock older than the scheduler's. This is covered by the
+``4 r_max`` of the check and the margin of ``R``.
 
 A ``REWRITE_CYCLE`` frame is aborted (``tuser[0]`` on its last beat) if,
 when its last beat moves to the last pipeline stage, its tag is no longer
@@ -423,7 +587,10 @@ Note that a beat once presented cannot be withdrawn or changed. A one-beat
 DetNet frame that the MAC holds back with ``tready`` low across its boundary
 therefore leaves late, and a longer frame is aborted only if its last beat
 reaches the last stage after the time check fails. The MAC contract (no
-pause while a frame is presented) closes this case.
+pause while a frame is presented) closes this case. The check also assumes
+that a frame ahead whose first beat is presented starts on the wire when the
+MAC takes it, so a MAC that holds ``tready`` low before a first beat while
+its wire runs idle can still make the frame behind it late.
 An aborted frame counts as a drop of reason PTP step or boundary when the
 time check aborted it, and is not counted as sent.
 
@@ -455,12 +622,12 @@ derivation lands, which errs on the safe side. With ``s`` the clock on which
        enters at ``s+5`` is still checked against the old limit.
    * - ``s+6``
      - A ``REWRITE_CYCLE`` frame whose first beat is next to enter the last
-       stage is held there until ``s+11``.
+       stage is held there until ``s+12``.
    * - ``s+10``
      - The limits follow the new ``R``, for the abort check at once.
-   * - ``s+11``
-     - Held frames are checked against the new limits and dropped if they no
-       longer fit.
+   * - ``s+12``
+     - Held frames are checked against the new limits, which the rewriter
+       has registered once more, and dropped if they no longer fit.
 
 The hold stops the four stages in front of the last one, never a frame that
 has started, so the MAC still sees every frame on consecutive clocks. A
@@ -520,8 +687,11 @@ output. A beat taken from the read lane reaches ``mac.tvalid`` 6 clocks later. T
 consecutive clocks once its first beat is valid, and the rewriter then
 presents them to the MAC on consecutive clocks as long as ``mac.tready`` is
 high. After a forward PTP step the four stages in front of the last one stop
-for up to 5 clocks while a DetNet frame waits to enter the last stage (see PTP
-steps), and ``rd.ready`` is low meanwhile.
+for up to 6 clocks while a DetNet frame waits to enter the last stage (see PTP
+steps), and for one clock when a DetNet frame's first beat would follow
+another first beat into the last stage (see Departure check). ``rd.ready``
+is low meanwhile. The departure limit is registered at the rewriter's input,
+so no path runs from an input port to the room of the check.
 
 Statistics
 ----------
@@ -547,7 +717,7 @@ Statistics
 Proofs
 ------
 
-Two properties of the scheduler are proved by ``make formal`` (proof
+Three properties of the scheduler are proved by ``make formal`` (proof
 ``scheduler``, task ``bmc``) with the transmit model left free, so they hold
 whatever the model decides, and are checked as assertions in every
 simulation. The proof is bounded at 24 clocks from reset, and its task
@@ -565,8 +735,15 @@ flush until the clock after ``flush_done``.
      - Statement
    * - DetNet in its cycle
      - A ``DEQ_SEND`` from a cycle queue names the current cycle queue and
-       its head carries the tag ``b mod 16``. A ``REWRITE_CYCLE`` commit
-       offered to the read lane without ``discard`` carries ``b mod 16``.
+       its head carries the tag ``b mod 16``, or, in the early window, names
+       the next cycle queue and its head carries ``(b + 1) mod 16``. A
+       ``REWRITE_CYCLE`` commit offered to the read lane without ``discard``
+       carries ``b mod 16``, or ``(b + 1) mod 16`` when it was committed
+       early.
+   * - Early window
+     - Nothing but the next cycle queue is dequeued with ``DEQ_SEND`` once
+       a frame has been committed early, until the boundary is taken, and
+       the early frames of one window add up to at most ``A``.
    * - Commit reach
      - A commit has at most two commits ahead of it when it is pushed, and
        is taken by the read lane within 2 clocks of the clock after its push
@@ -599,7 +776,16 @@ Where requests meet
    * - MAC holds ``tready`` low near a boundary
      - ``Q`` stops draining, so ``E`` stays up and the scheduler commits
        nothing that would end late. Frames already committed are checked
-       at departure.
+       at departure with the frames ahead that the MAC has not started
+       (``U``), and a DetNet frame that can no longer end in its cycle is
+       dropped and counted as left at the boundary.
+   * - Owner of ``B`` dropped or discarded
+     - ``B`` takes ``K + Q`` from before the drop, and the newest commit
+       becomes its owner, so no frame behind the dropped one is counted
+       short.
+   * - Discarded commit in front of committed frames
+     - The discard waits in the read lane's discard queue, and the frames
+       behind it are fetched at once, within the allowance.
    * - Swap that lowers N
      - Queues at or above the new N are flushed at the swap boundary and
        whenever they fill again.
