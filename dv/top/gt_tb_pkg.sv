@@ -39,6 +39,8 @@ package gt_tb_pkg;
                                                input longint to_clock, input int kind);
   import "DPI-C" function longint gtm_account_open(input int kind, input int port, input int cls);
   import "DPI-C" function longint gtm_class_used(input int port, input int cls);
+  import "DPI-C" function void gtm_mac_wait(input int port);
+  import "DPI-C" function longint gtm_mac_waits(input int port);
 
   // Model settings, numbered as in the model
   localparam int F_PORT_N = 0;
@@ -970,6 +972,11 @@ package gt_tb_pkg;
     longint wire_free_ps;
     longint wire_busy_ps;
     bit next_ready;
+    bit waited;                  // a first beat held back this clock while the wire was idle
+    longint waits;
+    longint last_wait_clock = -1;
+    longint stall_from = -1;     // clocks of a stall in front of a first beat, none if negative
+    longint stall_until = -1;
     int frames;
     int errors;
     int beats;
@@ -990,6 +997,13 @@ package gt_tb_pkg;
       // Drain 31.25 bytes a clock
       fifo_quarters -= 125;
       if (fifo_quarters < 0) fifo_quarters = 0;
+
+      // Note a first beat held back while the wire runs idle
+      waited = vif.tvalid && !vif.tready && !in_frame && wire_free_ps < (clock + 1) * CLOCK_PS;
+      if (waited) begin
+        waits++;
+        last_wait_clock = clock;
+      end
 
       if (in_frame && !vif.tvalid) begin
         errors++;
@@ -1041,6 +1055,7 @@ package gt_tb_pkg;
 
       // The MAC holds ready high inside a frame and may stall between frames
       if (in_frame) next_ready = 1;
+      else if (clock + 1 >= stall_from && clock + 1 < stall_until) next_ready = 0;
       else next_ready = fifo_quarters <= fifo_limit && !(stall_percent > 0 && rng.chance(stall_percent));
     endfunction
 
@@ -1054,6 +1069,9 @@ package gt_tb_pkg;
       frame.delete();
       fifo_quarters = 0;
       next_ready = 0;
+      waited = 0;
+      stall_from = -1;
+      stall_until = -1;
     endfunction
   endclass
 

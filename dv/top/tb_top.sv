@@ -11,6 +11,12 @@ module tb_top;
   localparam int LEAD_NS = 400;
   localparam int OVERHEAD = 24;
   localparam int BYTE_FS = 80000;
+  localparam int WAIT_WINDOW_CLOCKS = 400;
+
+  // Guard and allowance of the egress page. The allowance is the read path
+  // latency of 49 clocks rounded up to whole nanoseconds (Read path latency).
+  localparam int SPEC_GUARD_NS = 100;
+  localparam int SPEC_ALLOWANCE_NS = 123;
 
   // Reserves and shared pool of the common setup, 12.2 % and 36.6 % of the buffer
   localparam int RESERVE_CELLS = gt_pkg::BUF_CELLS * 2000 / 16384;
@@ -118,6 +124,15 @@ module tb_top;
   bit track_margin;
   longint worst_margin_ns;
   longint margin_count;
+  longint wait_margin_ns;      // worst margin of a DetNet frame that started soon after a MAC wait
+  int stall_port = -1;         // port whose MAC stalls in front of the frame ahead of a cycle's last DetNet frame
+  longint stall_b;
+  int stall_after;             // DetNet departures of count stall_b before the stall
+  int stall_seen;
+  int stall_length;            // stream bytes of the last two DetNet frames
+  longint stall_clocks;
+  longint wait_margin_count;
+  string wait_margin_frame;
   longint departed_bytes[int][4][longint];
   longint departed_flow_bytes[int][longint];
 
@@ -188,6 +203,10 @@ module tb_top;
     end
     pass_check();
     if (track_margin && !d.abort) note_departure(port, id, f.flow, d);
+    if (port == stall_port && !d.abort && gtm_verdict(id, V_DETNET) != 0 && gtm_verdict(id, V_TARGET_B) == stall_b) begin
+      stall_seen++;
+      if (stall_seen == stall_after) stall_in_front(port);
+    end
 
     // Content: unchanged but for the tag and the IPv4 checksum
     kind = gtm_verdict(id, V_EXPECT_KIND);
@@ -246,12 +265,54 @@ module tb_top;
     margin = cycle_end - d.end_ns;
     if (margin_count == 0 || margin < worst_margin_ns) worst_margin_ns = margin;
     margin_count++;
+
+    // Keep the closest call among frames that started within 1 us of a wait of their MAC
+    if (mac[port].last_wait_clock >= 0 && d.first_clock - mac[port].last_wait_clock <= WAIT_WINDOW_CLOCKS) begin
+      if (wait_margin_count == 0 || margin < wait_margin_ns) begin
+        wait_margin_ns = margin;
+        wait_margin_frame = $sformatf("frame %0d on port %0d, count %0d, %0d bytes, first beat at clock %0d, %0d clocks after a wait",
+                                      id, port, b, gtm_verdict(id, V_LENGTH), d.first_clock,
+                                      d.first_clock - mac[port].last_wait_clock);
+      end
+      wait_margin_count++;
+    end
     check(margin >= 0, $sformatf("port %0d: DetNet frame %0d ends %0d ns after its cycle b=%0d", port, id, -margin,
                                  b));
     if (gtm_verdict(id, V_CLASS) == 9)
       departed_flow_bytes[gtm_verdict(id, V_PIPE) * 1024 + flow][b] += gtm_verdict(id, V_LENGTH);
     else
       departed_bytes[gtm_verdict(id, V_IFACE)][port][b] += gtm_verdict(id, V_LENGTH);
+  endfunction
+
+  // Hold the MAC's tready low from the next clock, in front of the frame
+  // ahead of the cycle's last DetNet frame, until the wire has run idle long
+  // enough that the last frame could end no earlier than 40 ns past the
+  // boundary less the guard, but still before the boundary
+  function automatic void stall_in_front(int port);
+    longint wire_ps = longint'(stall_length + OVERHEAD) * 80;
+    longint offset_ps = longint'(ptp.ns) * 1000 - clock * CLOCK_PS;
+    longint limit_ps = (gtm_boundary_ns(port, stall_b) + grid_tc[port] - SPEC_GUARD_NS) * 1000 - offset_ps;
+    longint idle_ps = limit_ps + 40000 - (mac[port].wire_free_ps + 2 * wire_ps);
+    longint until_ps = mac[port].wire_free_ps + (idle_ps > 0 ? idle_ps : 0);
+    mac[port].next_ready = 0;
+    mac[port].stall_from = clock + 1;
+    mac[port].stall_until = (until_ps + CLOCK_PS - 1) / CLOCK_PS;
+    stall_clocks = mac[port].stall_until - mac[port].stall_from;
+    $display("tb_top: port %0d MAC stalls from clock %0d for %0d clocks, %0d ns of it with the wire idle", port,
+             clock + 1, stall_clocks, idle_ps / 1000);
+    check(idle_ps > 0, $sformatf("port %0d: with no stall the last DetNet frame would end %0d ns before the guard",
+                                 port, idle_ps / 1000 - 40));
+  endfunction
+
+  // Closest calls of the DetNet departures, overall and soon after a MAC wait
+  function automatic void report_margins();
+    longint waits = 0;
+    for (int p = 0; p < 4; p++) waits += mac[p].waits;
+    $display("tb_top: %0d DetNet departures, worst margin %0d ns before the boundary", margin_count, worst_margin_ns);
+    $display("tb_top: %0d clocks of MAC wait with the wire idle, %0d DetNet departures within %0d clocks of one",
+             waits, wait_margin_count, WAIT_WINDOW_CLOCKS);
+    if (wait_margin_count > 0)
+      $display("tb_top: closest after a wait %0d ns before the boundary, %s", wait_margin_ns, wait_margin_frame);
   endfunction
 
   // Admitted DetNet frames that did not leave whole, which must be none.
@@ -301,6 +362,7 @@ module tb_top;
       end
       for (int p = 0; p < 4; p++) begin
         mac[p].tick(clock, longint'(ptp.ns));
+        if (mac[p].waited) gtm_mac_wait(p);
         if (mac[p].errors != 0) begin
           fail_check(mac[p].last_error);
           mac[p].errors = 0;
@@ -1236,7 +1298,7 @@ module tb_top;
     for (int f = 0; f < 4; f++)
       for (int bank = 0; bank < 2; bank++)
         cfg.iface(f, 0, bank, 1, mode_of(f), offset_of(f, 0, n), byte_budget, cell_budget);
-    for (int bank = 0; bank < 2; bank++) cfg.port_egress(0, bank, 50, 120, LEAD_NS, OVERHEAD, BYTE_FS);
+    egress_spec();
     gtm_set(F_BE_OPEN, 0, 0, 1);
     for (int i = 0; i < 4; i++) begin
       npu[i].avoid_boundaries = 1;
@@ -1309,6 +1371,13 @@ module tb_top;
     track_margin = 0;
     dwrr_order(0, clock_start, clock_end);
     finish_test(100);
+  endtask
+
+  // Guard and allowance of the egress page on every port and bank
+  task automatic egress_spec();
+    for (int p = 0; p < 4; p++)
+      for (int bank = 0; bank < 2; bank++)
+        cfg.port_egress(p, bank, SPEC_GUARD_NS, SPEC_ALLOWANCE_NS, LEAD_NS, OVERHEAD, BYTE_FS);
   endtask
 
   // Best effort in full one-beat frames, the only size at which four pipes can
@@ -1625,6 +1694,7 @@ module tb_top;
 
   // Port 0 fed by every pipe at fixed phases of the buffer's 16-clock
   // rotation, DetNet budgets at half the port split over four interfaces.
+  // A length of 0 draws every frame's length from 60 to 1,514 stream bytes.
   // Pattern 0: each pipe sends one DetNet frame at its one-bank phase and
   // three best-effort frames behind it in every 16 clocks. Pattern 1: each
   // pipe sends one 64-byte frame every 16 clocks at its one-bank phase, three
@@ -1650,13 +1720,25 @@ module tb_top;
     int lost;
     int admitted;
     int refused = 0;
+    int budget_bytes;
+    int budget_cells;
     base_setup(n, tc, 1, 1, 4);
+    egress_spec();
+
+    // Mixed lengths are held to half the port in stream bytes, with the cells the reserve rule allows
+    if (length == 0) begin
+      budget_bytes = tc * 125 / 10 / 2 / 4;
+      budget_cells = (reserve - lead_cells) / 2 / 4;
+    end else begin
+      budget_bytes = per_iface * length;
+      budget_cells = per_iface * cells;
+    end
     for (int f = 0; f < 4; f++)
       for (int bank = 0; bank < 2; bank++)
-        cfg.iface(f, 0, bank, 1, mode_of(f), offset_of(f, 0, n), per_iface * length, per_iface * cells);
-    $display("tb_top: pattern %0d, %0d-byte frames, budget %0d frames an interface and cycle (rule: %0d <= %0d)",
-             pattern, length, per_iface, 4 * per_iface * cells * 2 + lead_cells, reserve);
-    check(4 * per_iface * cells * 2 + lead_cells <= reserve, "budgets keep the reserve rule");
+        cfg.iface(f, 0, bank, 1, mode_of(f), offset_of(f, 0, n), budget_bytes, budget_cells);
+    $display("tb_top: pattern %0d, %0d-byte frames, budget %0d bytes and %0d cells an interface and cycle (rule: %0d <= %0d)",
+             pattern, length, budget_bytes, budget_cells, 4 * budget_cells * 2 + lead_cells, reserve);
+    check(4 * budget_cells * 2 + lead_cells <= reserve, "budgets keep the reserve rule");
     gtm_set(F_BE_OPEN, 0, 0, 1);
     for (int i = 0; i < 4; i++) begin
       npu[i].avoid_boundaries = 1;
@@ -1670,10 +1752,11 @@ module tb_top;
         for (int pipe = 0; pipe < 4; pipe++) begin
           if (npu[pipe].queue.size() < 8) begin
             if (pattern == 0) begin
-              tb_frame f = transit(pipe, 0, pipe, length, 1, n);
+              tb_frame f = transit(pipe, 0, pipe, length == 0 ? rng.range(60, 1514) : length, 1, n);
               f.start_phase = bank_zero_phase(pipe);
               offer(f);
-              for (int k = 0; k < 3; k++) offer(best_effort(pipe, 0, rng.below(8), length));
+              for (int k = 0; k < 3; k++)
+                offer(best_effort(pipe, 0, rng.below(8), length == 0 ? rng.range(60, 1514) : length));
             end else begin
               tb_frame f = turn[pipe] % 4 == 3 ? best_effort(pipe, 0, rng.below(8), length)
                                                    : transit(pipe, 0, pipe, length, 1, n);
@@ -1915,6 +1998,13 @@ module tb_top;
       "bank_pattern_64": test_bank_pattern(60, 0, frames);
       "bank_pattern_128": test_bank_pattern(124, 0, frames);
       "bank_pattern_133": test_bank_pattern(129, 0, frames);
+      "bank_pattern_1518": test_bank_pattern(1514, 0, frames);
+      "bank_pattern_mix": test_bank_pattern(0, 0, frames);
+      "mac_stall_last_detnet": test_mac_stall_last_detnet();
+      "ptp_step_early_fwd": test_ptp_step_early(1);
+      "ptp_step_early_back": test_ptp_step_early(-1);
+      "swap_early_commit": test_swap_early_commit();
+      "mac_stall_held": test_mac_stall_held();
       "round_robin_64": test_bank_pattern(60, 1, frames);
       "contract_phase": test_contract_phase(frames);
       "dwrr_detnet": test_dwrr_detnet(frames);

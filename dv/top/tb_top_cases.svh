@@ -792,6 +792,7 @@
     longint cells = 0;
     longint target;
     setup_random(n, tc, flow, contract_bytes);
+    track_margin = 1;
 
     // First part with a forward step in mid-cycle
     $display("tb_top: first part, %0d frames", first_part);
@@ -868,5 +869,226 @@
         check(status[1] == 1'b1, $sformatf("port %0d status 0x%08h after the swap", p, status));
       end
     end
+    report_margins();
     conclude();
+  endtask
+
+  // Egress cases of the early commit and the departure check, on port 0 (and
+  // port 1 for the swap), Tc = 10 us, window [1, 1], guard and allowance of
+  // the egress page. DetNet for a chosen cycle goes in on pipes 0 and 1,
+  // best effort on pipes 2 and 3.
+  bit be_feeding;
+
+  task automatic early_setup(int n);
+    base_setup(n, 10000, 1, 1, 24);
+    egress_spec();
+    for (int c = 0; c < 8; c++) cfg.alpha(c, 3);
+    gtm_set(F_BE_OPEN, 0, 0, 1);
+    for (int i = 0; i < 4; i++) begin
+      npu[i].avoid_boundaries = 1;
+      npu[i].avoid_crossing = 1;
+    end
+    track_margin = 1;
+  endtask
+
+  // Keep the ports of the mask busy with best effort from pipes 2 and 3
+  task automatic feed_best_effort(bit [3:0] ports);
+    be_feeding = 1;
+    fork
+      while (be_feeding) begin
+        for (int pipe = 2; pipe < 4; pipe++) begin
+          if (npu[pipe].queue.size() < 2) begin
+            int port = rng.below(4);
+            while (!ports[port]) port = rng.below(4);
+            offer(best_effort(pipe, port, rng.below(8), rng.range(60, 1514)));
+          end
+        end
+        @(posedge clk);
+      end
+    join_none
+  endtask
+
+  // DetNet frames for the port's next cycle on interfaces iface and iface + 1 (pipes 0 and 1)
+  task automatic offer_next_cycle(int port, int count, int length, int iface, int n);
+    for (int k = 0; k < count; k++) offer(transit(k % 2, port, iface + k % 2, length, 1, n));
+  endtask
+
+  // Node time of a port's next boundary, and a wait until ns_before it
+  function automatic longint next_boundary_ns(int port);
+    return gtm_boundary_ns(port, gtm_bcount(port)) + grid_tc[port];
+  endfunction
+
+  task automatic wait_before_boundary(int port, longint ns_before);
+    while (longint'(ptp.ns) < next_boundary_ns(port) - ns_before) @(posedge clk);
+  endtask
+
+  // DetNet frames of a port and count, and how many of them left
+  function automatic int frames_of(int port, longint b, output int departed);
+    int count = 0;
+    departed = 0;
+    foreach (sent[tag]) begin
+      int id = sent[tag].model_id;
+      if (id < 0 || sent[tag].port != port || sent[tag].cls != 8) continue;
+      if (gtm_verdict(id, V_DROP) != 0 || gtm_verdict(id, V_TARGET_B) != b) continue;
+      count++;
+      if (gtm_verdict(id, V_FATE) == 1) departed++;
+    end
+    return count;
+  endfunction
+
+  // Drain and end. The model reports every DetNet frame that had to leave and did not.
+  task automatic finish_early_case();
+    be_feeding = 0;
+    wait_idle(2000000);
+    wait_clocks(3 * 4000);
+    report_margins();
+    track_margin = 0;
+    finish_test(100);
+  endtask
+
+  // Design review finding 16: 78 DetNet frames of 1,518 bytes fill a cycle
+  // of port 0 back to back. The MAC holds tready low in front of the frame
+  // ahead of the last one until the last one could end no earlier than 40 ns
+  // past the boundary less the guard. The frame ahead still leaves inside
+  // the cycle, and the last one must be dropped at departure and counted as
+  // left at the boundary.
+  task automatic test_mac_stall_last_detnet();
+    int count = 78;
+    int length = 1514;
+    longint b;
+    longint drops_before;
+    longint drops_after;
+    int offered;
+    int departed;
+    early_setup(4);
+    wait_phase(5);
+    b = gtm_bcount(0) + 1;
+    for (int k = 0; k < count; k++) offer(transit(k % 4, 0, k % 4, length, 1, 4));
+    stall_port = 0;
+    stall_b = b;
+    stall_after = count - 2;
+    stall_length = length;
+    read_drops(0, R_BOUNDARY, drops_before);
+    while (gtm_bcount(0) < b + 2) @(posedge clk);
+    wait_clocks(400);
+    read_drops(0, R_BOUNDARY, drops_after);
+    offered = frames_of(0, b, departed);
+    $display("tb_top: count %0d: %0d DetNet frames, %0d left, %0d boundary drops", b, offered, departed,
+             drops_after - drops_before);
+    check(stall_seen >= stall_after && stall_clocks > 0, "the MAC never stalled in front of the last frames");
+    check(offered == count, $sformatf("%0d of %0d DetNet frames admitted for count %0d", offered, count, b));
+    check(departed == count - 1, $sformatf("%0d DetNet frames of count %0d left, %0d expected", departed, b,
+                                           count - 1));
+    check(drops_after - drops_before == 1,
+          $sformatf("%0d boundary drops counted on port 0, 1 expected", drops_after - drops_before));
+    stall_port = -1;
+    finish_early_case();
+  endtask
+
+  // Design review finding 19: a PTP step of half a cycle 40 ns before a
+  // boundary, after the first frames of the next cycle queue were committed
+  // early, with the cycle before it overfilled with DetNet and best effort
+  // on the port. Every DetNet frame of the next cycle must leave in it.
+  task automatic test_ptp_step_early(int direction);
+    longint b;
+    int offered;
+    int departed;
+    early_setup(4);
+    feed_best_effort(4'b0001);
+    wait_clocks(2 * 4000);
+    wait_phase(5);
+    b = gtm_bcount(0) + 1;
+    offer_next_cycle(0, 130, 1000, 0, 4);
+    while (gtm_bcount(0) < b) @(posedge clk);
+    wait_phase(5);
+    offer_next_cycle(0, 20, 500, 0, 4);
+    wait_before_boundary(0, 40);
+    $display("tb_top: step %0d ns 40 ns before count %0d", direction * 5000, b + 1);
+    ptp_jump(direction * 5000);
+    wait_clocks(3 * 4000);
+    offered = frames_of(0, b + 1, departed);
+    $display("tb_top: count %0d: %0d DetNet frames, %0d left", b + 1, offered, departed);
+    check(offered == 20 && departed == 20, $sformatf("%0d of %0d DetNet frames of count %0d left", departed, offered,
+                                                     b + 1));
+    finish_early_case();
+  endtask
+
+  // Design review finding 19: swaps at a boundary with early frames held.
+  // Port 0 goes from N = 4 to N = 3, whose ID does not follow, so its early
+  // frames are dropped and counted. Port 1 goes to N = 5, whose ID follows,
+  // with new DSCP values, so its early frames leave with the new marking.
+  task automatic test_swap_early_commit();
+    int tc = 10000;
+    longint k_now;
+    longint k_swap;
+    longint target;
+    longint drops_before;
+    longint drops_after;
+    int offered[2];
+    int departed[2];
+    early_setup(4);
+    for (int p = 0; p < 2; p++) begin
+      int n_new = p == 0 ? 3 : 5;
+      cfg.port_cycle(p, 1, n_new, tc, 0);
+      for (int f = 0; f < 24; f++) cfg.iface(f, p, 1, 1, mode_of(f), offset_of(f, p, n_new), 24'hFFFFFF, 16383);
+    end
+    for (int k = 0; k < 8; k++) begin
+      cfg.cycle_to_dscp(1, 1, k, (k + 8) << 2 | 3);
+      cfg.dscp_to_cycle(1, 1, (k + 8) << 2 | 3, k, 1);
+    end
+    feed_best_effort(4'b0011);
+
+    // A cycle 20 m with m not a multiple of 3 starts ID 0 under N = 4 and 5, and not under N = 3
+    k_now = longint'(ptp.ns) / tc;
+    k_swap = (k_now / 20 + 1) * 20;
+    while (k_swap - k_now < 4 || (k_swap / 20) % 3 == 0) k_swap += 20;
+    target = gtm_bcount(0) + (k_swap - k_now);
+    $display("tb_top: swaps armed for count %0d (cycle %0d)", target, k_swap);
+    for (int p = 0; p < 2; p++) cfg.swap(p, target);
+    while (gtm_bcount(0) < target - 1) @(posedge clk);
+    wait_phase(5);
+    offer_next_cycle(0, 20, 500, 0, 4);
+    offer_next_cycle(1, 20, 500, 16, 4);
+    read_drops(0, R_BOUNDARY, drops_before);
+    while (gtm_bcount(0) < target + 1) @(posedge clk);
+    wait_clocks(400);
+    read_drops(0, R_BOUNDARY, drops_after);
+    for (int p = 0; p < 2; p++) grid_n[p] = p == 0 ? 3 : 5;
+    for (int p = 0; p < 2; p++) begin
+      offered[p] = frames_of(p, target, departed[p]);
+      $display("tb_top: port %0d count %0d: %0d DetNet frames, %0d left", p, target, offered[p], departed[p]);
+    end
+    check(offered[0] == 20 && departed[0] == 0, $sformatf("port 0: %0d of %0d DetNet frames left across a swap whose ID does not follow",
+                                                          departed[0], offered[0]));
+    check(drops_after - drops_before == 20, $sformatf("port 0: %0d boundary drops counted across the swap, 20 expected",
+                                          drops_after - drops_before));
+    check(offered[1] == 20 && departed[1] == 20, $sformatf("port 1: %0d of %0d DetNet frames left across a swap whose ID follows",
+                                                           departed[1], offered[1]));
+    finish_early_case();
+  endtask
+
+  // Early frames held while the MAC holds tready low from 100 ns before the
+  // boundary to 300 ns after it, with best effort on the port. Every DetNet
+  // frame of the new cycle must leave in it, after the stall.
+  task automatic test_mac_stall_held();
+    longint b;
+    int offered;
+    int departed;
+    early_setup(4);
+    feed_best_effort(4'b0001);
+    wait_clocks(2 * 4000);
+    wait_phase(5);
+    b = gtm_bcount(0) + 1;
+    offer_next_cycle(0, 20, 500, 0, 4);
+    wait_before_boundary(0, 100);
+    mac[0].stall_from = clock + 2;
+    mac[0].stall_until = clock + 2 + 160;
+    $display("tb_top: port 0 MAC stalls from clock %0d to %0d across count %0d", mac[0].stall_from,
+             mac[0].stall_until, b);
+    wait_clocks(3 * 4000);
+    offered = frames_of(0, b, departed);
+    $display("tb_top: count %0d: %0d DetNet frames, %0d left, %0d MAC waits", b, offered, departed, mac[0].waits);
+    check(offered == 20 && departed == 20, $sformatf("%0d of %0d DetNet frames of count %0d left", departed, offered, b));
+    check(mac[0].waits > 0, "the MAC stall held no frame back");
+    finish_early_case();
   endtask
