@@ -407,6 +407,7 @@ module tb_egress;
       if (c.discard) begin
         frames[id].fate = FATE_DROPPED;
         dropped_frames++;
+        pace_drop(id);
       end else begin
         read_job_t job;
         job.id = id;
@@ -641,6 +642,10 @@ module tb_egress;
   logic front_first[FRONT_STAGES];
   logic front_last[FRONT_STAGES];
   int entered_prev;
+  logic last_valid;
+  int last_id;
+  int buffer_beats;
+  int dropped_at_departure[int];
   int passing[$];
   logic mac_first_prev;
   int mac_first_prev_id;
@@ -654,6 +659,17 @@ module tb_egress;
   int race_alone;
   int window_checks;
   int window_aborts;
+
+  // An early frame waits with its first beat in the given stage until the
+  // boundary into its cycle is reported and the limits have followed it
+  function automatic logic early_held(input int stage);
+    int id;
+    if (!front_valid[stage] || !front_first[stage]) return 1'b0;
+    id = front_id[stage];
+    if (read_rewrite[id] != REWRITE_CYCLE) return 1'b0;
+    return (TAG_W'(frames[id].target) == TAG_W'(depart.tag_now + 1'b1)) ||
+        ((TAG_W'(frames[id].target) == depart.tag_now) && depart.check_hold);
+  endfunction
 
   // Wire time of a frame in sixteenths of a byte time
   function automatic longint wire_units(input int id);
@@ -681,6 +697,8 @@ module tb_egress;
     if (!rst_n) begin
       for (int i = 0; i < FRONT_STAGES; i++) front_valid[i] = 1'b0;
       entered_prev = -1;
+      last_valid = 1'b0;
+      buffer_beats = 0;
       passing = {};
       mac_first_prev = 1'b0;
       mac_current_id = -1;
@@ -696,6 +714,8 @@ module tb_egress;
           fail("departure drop reported with no first beat entering the last stage");
         end else begin
           want += wire_units(entered_prev);
+          dropped_at_departure[entered_prev] = 1;
+          pace_drop(entered_prev);
           if (read_rewrite[entered_prev] != REWRITE_CYCLE) begin
             fail($sformatf("frame %0d dropped at departure unchecked", entered_prev));
           end
@@ -730,6 +750,7 @@ module tb_egress;
           mac_current_id = -1;
         end else begin
           mac_current_id = passing.pop_front();
+          if (mac_current_id == pace_owner) pace_owner = -1;
           mac_first_prev = 1'b1;
           mac_first_prev_id = mac_current_id;
           first_taken_at[mac_current_id] = clock_count;
@@ -753,13 +774,35 @@ module tb_egress;
         end
       end
 
-      // Move the front stages and note the beat entering the last stage
+      // Move the stages and note the beat entering the last stage. The
+      // pipeline advances while the output buffer holds fewer than two beats.
+      // With rd.ready low it still moves its fourth stage into the last one
+      // while an early frame is held in the third stage, unless that would
+      // put a checked first beat right behind another or into a step hold.
       entered_now = -1;
-      if (rd.ready) begin
-        if (front_valid[FRONT_STAGES-1]) begin
+      begin
+        logic advance;
+        logic move_fourth;
+        advance = buffer_beats < 2;
+        checks++;
+        if (rd.ready && !advance) fail("read data taken with the rewriter's output buffer full");
+        move_fourth = advance && (rd.ready || (early_held(2) && !(front_valid[FRONT_STAGES-1] &&
+            front_first[FRONT_STAGES-1] && (read_rewrite[front_id[FRONT_STAGES-1]] == REWRITE_CYCLE) &&
+            ((entered_prev >= 0) || depart.check_hold))));
+        if (advance) begin
+          if (last_valid && !dropped_at_departure.exists(last_id)) buffer_beats++;
+          last_valid = 1'b0;
+        end
+        if (move_fourth && front_valid[FRONT_STAGES-1]) begin
           if (front_first[FRONT_STAGES-1]) entered_now = front_id[FRONT_STAGES-1];
           if (front_last[FRONT_STAGES-1]) last_entered_at[front_id[FRONT_STAGES-1]] = clock_count;
+          last_valid = 1'b1;
+          last_id = front_id[FRONT_STAGES-1];
         end
+        if (move_fourth) front_valid[FRONT_STAGES-1] = 1'b0;
+        if (mac.tvalid && mac.tready) buffer_beats--;
+      end
+      if (rd.ready) begin
         for (int i = FRONT_STAGES - 1; i > 0; i--) begin
           front_valid[i] = front_valid[i-1];
           front_id[i]    = front_id[i-1];
@@ -912,27 +955,47 @@ module tb_egress;
     return boundary_at[timer_bcount] - 4 * CLOCK_NS + real'(TC_NS) - now_ns();
   endfunction
 
-  // Pacing model: a frame sent starts at the latest of now plus the allowance, the end of the frame
-  // sent before it, and the time at which the MAC, draining at line rate from now, will have
-  // finished every frame sent before it. It lasts its wire time at the port's byte time.
+  // Pacing model of the egress page. The busy time is the wire time the MAC
+  // has left plus every frame sent and not yet taken by the MAC, or the
+  // allowance term while a frame owns it. A frame sent starts at the later of
+  // now plus the allowance and the busy time, and lasts its wire time at the
+  // port's byte time. A frame that the busy time does not cover by the
+  // allowance, less four clocks, owns the allowance term until its first beat
+  // is taken, and the frames sent meanwhile add to it.
   logic pace_check;
-  real pace_busy_until;
   real pace_pending;
+  real pace_term;
+  int pace_owner;
+  int pace_last_id;
   real pace_low;
   real pace_high;
   int pace_sends;
   int pace_paced;
 
+  function automatic real pace_backlog_end();
+    return ((wire_free > now_ns()) ? wire_free : now_ns()) + pace_pending;
+  endfunction
+
   task automatic pace_send(input int id);
+    real backlog_end;
     real start;
     real ahead;
     real finish;
-    start = ((wire_free > now_ns()) ? wire_free : now_ns()) + pace_pending;
-    if (start < now_ns() + real'(ALLOW_NS)) start = now_ns() + real'(ALLOW_NS);
-    if (start < pace_busy_until) start = pace_busy_until;
-    finish = start + real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
-    pace_busy_until = finish;
-    pace_pending += real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    real wire_ns;
+    wire_ns = real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    backlog_end = pace_backlog_end();
+    start = (backlog_end > now_ns() + real'(ALLOW_NS)) ? backlog_end : now_ns() + real'(ALLOW_NS);
+    if ((pace_owner >= 0) && (pace_term > start)) start = pace_term;
+    finish = start + wire_ns;
+    if (now_ns() + real'(ALLOW_NS) > backlog_end - 4.0 * CLOCK_NS) begin
+      if ((pace_owner < 0) || (pace_term < now_ns() + real'(ALLOW_NS))) pace_term = now_ns() + real'(ALLOW_NS);
+      pace_term += wire_ns;
+      pace_owner = id;
+    end else if (pace_owner >= 0) begin
+      pace_term += wire_ns;
+    end
+    pace_pending += wire_ns;
+    pace_last_id = id;
     ahead = start - now_ns();
     if (!pace_check) return;
     pace_sends++;
@@ -959,6 +1022,16 @@ module tb_egress;
       end
     end
   endtask
+
+  // A frame dropped at departure or discarded leaves the busy time, which
+  // keeps what it was before the drop until the frames sent so far are taken
+  function automatic void pace_drop(input int id);
+    real backlog_end;
+    backlog_end = pace_backlog_end();
+    if ((pace_owner < 0) || (pace_term < backlog_end)) pace_term = backlog_end;
+    pace_owner = pace_last_id;
+    pace_pending -= real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+  endfunction
 
   task automatic wait_boundary(input longint count);
     while (timer_bcount < count) run_clocks(1);
@@ -1071,7 +1144,9 @@ module tb_egress;
     race_with_take = 0;
     pace_check = 1'b0;
     pace_pending = 0.0;
-    pace_busy_until = 0.0;
+    pace_term = 0.0;
+    pace_owner = -1;
+    pace_last_id = -1;
     pace_low = 1.0e9;
     pace_high = -1.0e9;
     pace_sends = 0;

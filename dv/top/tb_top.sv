@@ -125,6 +125,8 @@ module tb_top;
   longint worst_margin_ns;
   longint margin_count;
   longint wait_margin_ns;      // worst margin of a DetNet frame that started soon after a MAC wait
+  bit margins_only;            // note margins of unstepped cycles without checking them, in tests with steps
+  longint last_step_clock = -1;
   int stall_port = -1;         // port whose MAC stalls in front of the frame ahead of a cycle's last DetNet frame
   longint stall_b;
   int stall_after;             // DetNet departures of count stall_b before the stall
@@ -154,6 +156,7 @@ module tb_top;
   // Node time: 2.5 ns a clock, and a step when asked for
   task automatic ptp_jump(longint delta_ns);
     pending_step_ns = delta_ns;
+    last_step_clock = clock;
     @(posedge clk);
     @(posedge clk);
     $display("tb_top: node time stepped by %0d ns at clock %0d, port 0 now in count %0d from %0d ns, time %0d ns",
@@ -260,11 +263,18 @@ module tb_top;
     longint margin;
     if (gtm_verdict(id, V_DETNET) == 0) return;
     b = gtm_verdict(id, V_TARGET_B);
+
+    // A cycle that a step may have stretched or cut has no end this can know
+    if (margins_only && (last_step_clock >= 0 && d.first_clock - last_step_clock < 4 * grid_tc[port] * 2 / 5 ||
+                         gtm_boundary_ns(port, b) < 0)) return;
     cycle_end = gtm_boundary_ns(port, b + 1);
     if (cycle_end < 0) cycle_end = gtm_boundary_ns(port, b) + grid_tc[port];
     margin = cycle_end - d.end_ns;
     if (margin_count == 0 || margin < worst_margin_ns) worst_margin_ns = margin;
     margin_count++;
+    if (!margins_only)
+      check(margin >= 0, $sformatf("port %0d: DetNet frame %0d ends %0d ns after its cycle b=%0d", port, id, -margin,
+                                   b));
 
     // Keep the closest call among frames that started within 1 us of a wait of their MAC
     if (mac[port].last_wait_clock >= 0 && d.first_clock - mac[port].last_wait_clock <= WAIT_WINDOW_CLOCKS) begin
@@ -276,8 +286,7 @@ module tb_top;
       end
       wait_margin_count++;
     end
-    check(margin >= 0, $sformatf("port %0d: DetNet frame %0d ends %0d ns after its cycle b=%0d", port, id, -margin,
-                                 b));
+    if (margins_only) return;
     if (gtm_verdict(id, V_CLASS) == 9)
       departed_flow_bytes[gtm_verdict(id, V_PIPE) * 1024 + flow][b] += gtm_verdict(id, V_LENGTH);
     else

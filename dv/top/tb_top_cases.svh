@@ -793,6 +793,7 @@
     longint target;
     setup_random(n, tc, flow, contract_bytes);
     track_margin = 1;
+    margins_only = 1;
 
     // First part with a forward step in mid-cycle
     $display("tb_top: first part, %0d frames", first_part);
