@@ -119,10 +119,12 @@ is accepted either way.
    * - Departures
      - Per port and cycle, the DetNet frames of the cycle in queue order, and
        for each whether it must leave, may leave or cannot fit, from the
-       guard, allowance, overhead and byte time. Best-effort and demoted
-       frames in decision order within their class queue. The wire start and
-       the end of the FCS of every DetNet frame lie inside its cycle in node
-       time. The best-effort departures of a port follow the DWRR rules.
+       guard, allowance, overhead and byte time. The first frames of a cycle
+       may have been committed early and held, so at best they start at the
+       boundary. Best-effort and demoted frames in decision order within
+       their class queue. The wire start and the end of the FCS of every
+       DetNet frame lie inside its cycle in node time. The best-effort
+       departures of a port follow the DWRR rules.
    * - Marking
      - Outgoing TC, or the port's DSCP for the cycle, and the demotion marks.
    * - Counters
@@ -144,6 +146,13 @@ counters are compared within the number of such frames. This happens for:
   latest start the scheduler can give it, where the latest is checked against
   the time to the boundary less 14 clocks of drain, its rounding and one more
   clock of tolerance for the design's pipeline;
+- a DetNet frame behind a MAC that held a first beat back while its wire was
+  idle. The testbench reports every such clock to the model, which moves the
+  latest end of every DetNet frame of the running cycle that has not left by
+  one clock. A frame whose latest end then passes the limit may be dropped at
+  departure, and one that could not end before its boundary even if it
+  started on the next clock must be. A frame that may be dropped can be
+  passed by the frames behind it;
 - every best-effort admission in ``top_dwrr_share`` and ``top_dwrr_detnet``,
   where each class sits at its threshold and the clock on which the buffer
   reports a free is not specified.
@@ -193,7 +202,8 @@ a change of N at a swap, length-only charges, a flow at exactly its contract
 in 256-byte frames, the enqueue latency, occupancy through admission and
 release, the DWRR replay of sequences that keep and break the rules, the
 credit of a class passed over at the end of a cycle, and open admissions on
-both sides of an account. Run
+both sides of an account, frames held for a boundary that start with it, and
+MAC waits in front of the last frames of a cycle. Run
 it with ``make model-check``.
 
 Frames
@@ -291,12 +301,16 @@ Tc is 4 µs unless stated.
      - Departures and tags under both N, no loss at the swap, new bank and
        N in ``PORT_STATUS``.
    * - ``top_bank_pattern_64``, ``top_bank_pattern_128``,
-       ``top_bank_pattern_133``
-     - Design review case 12 on port 0, Tc = 10 µs, N = 4, window [1, 1].
-       Every 16 clocks each pipe sends one DetNet frame whose first beat has
-       the phase that puts its head at position 0 of group 0 under a
-       placement by slot, and three best-effort frames behind it, all of 64,
-       128 or 133 bytes. Interface budgets hold DetNet to half the port.
+       ``top_bank_pattern_133``, ``top_bank_pattern_1518``,
+       ``top_bank_pattern_mix``
+     - Design review case 12 on port 0, Tc = 10 µs, N = 4, window [1, 1],
+       guard 100 ns and allowance 123 ns (the read path latency of the
+       egress page). Every 16 clocks each pipe sends one DetNet frame whose
+       first beat has the phase that puts its head at position 0 of group 0
+       under a placement by slot, and three best-effort frames behind it, all
+       of 64, 128, 133 or 1,518 bytes, or each of 64 to 1,518 bytes drawn
+       at random (``_mix``). Interface budgets hold DetNet to half the port,
+       in stream bytes for ``_mix``.
      - No admitted DetNet frame lost, each one's FCS ends inside its cycle,
        DetNet on at least 49 % of the wire time, best effort on at least
        95 % of the rest.
@@ -311,9 +325,43 @@ Tc is 4 µs unless stated.
      - Every frame of the flow admitted and sent.
    * - ``top_dwrr_detnet``
      - As ``top_dwrr_share``, with DetNet paced at 50 % of port 0's wire time
-       (60 to 1,514 bytes) over four interfaces.
+       (60 to 1,514 bytes) over four interfaces, guard 100 ns and allowance
+       123 ns.
      - As ``top_dwrr_share``, and no DetNet frame lost. Best effort must fill
        95 % of the time that DetNet leaves free.
+   * - ``top_mac_stall_last_detnet``
+     - Design review finding 16 (case 23 of the design review table). 78
+       DetNet frames of 1,518 bytes fill one cycle of port 0 back to back,
+       Tc = 10 µs, N = 4, guard 100 ns and allowance 123 ns. When the MAC
+       finishes the 76th, it holds ``tready`` low in front of the 77th until
+       its wire has run idle long enough that the 78th could end no earlier
+       than 40 ns past the boundary less the guard.
+     - The 77th leaves inside the cycle. The 78th is dropped at departure
+       and never reaches the MAC, and exactly one boundary drop is counted
+       on the port (``DROPS`` read through AXI4-Lite before and after the
+       cycle). Counters against the model, which is told of every MAC wait.
+   * - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back``
+     - Design review finding 19 (case 24). Best effort on port 0, the cycle
+       before count ``b`` overfilled with 130 DetNet frames of 1,000 bytes,
+       and 20 DetNet frames of 500 bytes for count ``b``, so the first of them
+       are committed early. A PTP step of +5 µs or -5 µs 40 ns before the
+       boundary into ``b``.
+     - All 20 frames of count ``b`` leave inside it, none is dropped, and no
+       DetNet frame leaves outside its cycle. Counters against the model.
+   * - ``top_swap_early_commit``
+     - Case 24. Best effort on ports 0 and 1 and 20 DetNet frames of 500
+       bytes each for the swap cycle. Port 0 swaps from N = 4 to N = 3 at a
+       cycle whose ID does not follow, and port 1 to N = 5 at a cycle where
+       both sequences restart at 0, with new DSCP values in the new bank.
+     - On port 0 none of the 20 frames leaves and exactly 20 boundary drops
+       are counted. On port 1 all 20 leave in the swap cycle, marked with the
+       DSCP of the new bank. Counters against the model.
+   * - ``top_mac_stall_held``
+     - Case 24. Best effort on port 0 and 20 DetNet frames of 500 bytes for
+       count ``b``. The MAC holds ``tready`` low from 100 ns before the
+       boundary into ``b`` to 300 ns after it.
+     - All 20 frames leave inside count ``b``, and the stall held at least
+       one first beat back with the wire idle. Counters against the model.
 
 The requirement cases below each take one corner of the requirements through
 the top-level ports, on a fixed seed, against the model and the checkers.
@@ -378,7 +426,9 @@ must show every cell of the buffer free and every account at 0.
        narrower window and demotion, and a reset after the first quarter.
      - Everything the model predicts, and no flow sending more than its
        byte contract in one cycle. The second part alone stores more cells
-       than the buffer holds.
+       than the buffer holds. The test reports the MAC waits with the wire
+       idle and the DetNet frame that ended closest to its boundary within
+       400 clocks after one.
 
 ``top_mpls_wrong_pipe`` and ``top_mpls_swap_occupied`` run the same cases in
 the MPLS-only build, where every PE frame is dropped as PE not built.
@@ -902,6 +952,57 @@ checkers, so each unit's own assertions run in every test. Each unit test
 runs in a few seconds under the simulator. You run one with
 ``make test TESTS=timer_step_half``, or every test of a unit with
 ``make test TESTS="$(grep -o '^adm_[a-z_]*' dv/tests.list)"``.
+
+Egress unit testbench
+---------------------
+
+The testbench ``tb_egress`` (``dv/egress``) joins the cycle timer, the
+scheduler and the rewriter of one port, and plays the queue manager, the read
+lane (a fixed latency of 24 clocks, then one beat a clock) and a MAC that
+drains at line rate. Its expectations are written from the egress page: the
+bytes of every frame at the MAC with its TC, DSCP and IPv4 checksum, the
+count every DetNet frame leaves in and the end of its last byte before its
+boundary, the wire time returned for each frame taken or dropped at
+departure, the aborts after a forward step, DWRR shares, and the pacing of
+best effort by the busy time, in which the allowance covers a frame only
+until its first beat is taken. It follows every beat through the
+rewriter's stages and output buffer, including an early frame held in the
+third stage until the boundary into its cycle, so it knows which frame a
+departure drop or a MAC take belongs to. At the end it closes the MAC, lets
+the last events arrive and checks that every frame the MAC saw is counted
+once as sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus
+   * - ``tb_egress_steady``, ``tb_egress_mpls_steady``
+     - DetNet for the next three cycles and best effort, in the default and
+       the MPLS-only build.
+   * - ``tb_egress_mac_stall``
+     - The MAC holds ``tready`` low for 3 µs from 4 µs before a boundary,
+       behind 30 DetNet frames of 1,400 bytes. Drops must be counted.
+   * - ``tb_egress_ptp_step``, ``tb_egress_step_bound``
+     - Steps of half a cycle forward and back behind 40 DetNet frames, and
+       40 steps of 10 to 40 ns while four-beat DetNet frames leave back to
+       back, whose frames ending while the limits read 0 must be aborted.
+   * - ``tb_egress_swap_lower_n``
+     - A swap from N = 8 to N = 4, and a frame of the old N that arrives in
+       a queue above the new N.
+   * - ``tb_egress_dwrr_shares``, ``tb_egress_pace_24g``,
+       ``tb_egress_pace_100g``
+     - Best effort of every class at saturation. Shares within 2 %, and over
+       six cycles every send between 1,180 and 1,201 ns ahead of its start
+       by the pacing model, at 25 and 100 Gb/s.
+   * - ``tb_egress_depart_race``
+     - One-beat frames after forward steps that land 400 ns before a
+       boundary, so that departure drops meet MAC takes on the same clock.
+   * - ``tb_egress_stale_heads``, ``tb_egress_stale_heads_13``
+     - Stale heads of the old cycle and DetNet commits held by the read lane
+       across a boundary, on seeds 11 and 13. Seed 13 ends with a frame whose
+       last beat the MAC takes on the last clock of the traffic.
 
 Registers and interrupts
 ------------------------
