@@ -535,6 +535,14 @@ static void step_port(int p) {
     while (pt->k < k2) {
       issue_boundary(p);
       start_cycle(p);
+
+      /* Frames committed before the step, early ones included, may be
+         dropped by it, and are counted as PTP step or boundary drops */
+      for (int i = pt->seq.head; i != -1; i = m.frames[i].next) {
+        m.frames[i].step_hit = 1;
+        m.frames[i].v[GTM_V_FIT] = FIT_MAY;
+      }
+      pt->seq_state = 2;
     }
     return;
   }
@@ -682,14 +690,18 @@ static void start_cycle(int p) {
 /* The port's MAC held a first beat back for a clock while its wire was idle.
    Every DetNet frame of the running cycle that has not left starts a clock
    later than its latest bound allowed, and no earlier than the next clock. A
-   frame that cannot then end in its cycle even alone is dropped at departure.
-   The frames committed behind it are checked on their own and may leave. */
+   frame that cannot then end before its boundary even alone is dropped at
+   departure, and one that already passed the check would leave late, which
+   the departure check of its times reports. A frame that can end between the
+   guard and the boundary may go either way, because the model does not know
+   whether it passed the check before the wait. Frames committed behind a
+   dropped one are checked on their own and may leave. */
 void gtm_mac_wait(int port) {
   port_t *pt = &m.port[port];
   bank_t *bk = active(port);
   long long clock_ticks = 5LL * 65536 / 2;
-  long long limit = (pt->next_ns - bk->guard) << 16;
-  long long limit_pess = limit - remain_short(port);
+  long long limit = pt->next_ns << 16;
+  long long limit_pess = ((pt->next_ns - bk->guard) << 16) - remain_short(port);
   long long earliest = m.now + clock_ticks;
   if (!pt->running) return;
   m.mac_waits[port]++;

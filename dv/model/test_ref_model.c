@@ -377,19 +377,20 @@ static void case_mac_wait(void) {
     CHECK(gtm_depart(id[i], 0, 0, start, start + 120, 0) == 0, "frame %d leaves: %s", i, gtm_error());
   }
   run_to_ns(1003560);
-  for (int i = 0; i < 120; i++) {
+  for (int i = 0; i < 130; i++) {
     gtm_mac_wait(0);
     run(1);
   }
-  CHECK(gtm_mac_waits(0) == 120, "120 waits counted, got %lld", gtm_mac_waits(0));
+  CHECK(gtm_mac_waits(0) == 130, "130 waits counted, got %lld", gtm_mac_waits(0));
 
-  /* From 1,003,862.5 ns the last long frame ends at 1,003,982.5 ns at best,
-     past the limit of 1,003,900 ns, so it is dropped at departure. The short
-     frame behind it ends by 1,003,870 ns at best and by 2,056.7 ns into the
-     cycle at worst with 300 ns of waits, so it may go either way. */
+  /* From 1,003,887.5 ns the last long frame ends at 1,004,007.5 ns at best,
+     past the boundary, so it is dropped at departure. The short frame behind
+     it ends by 1,003,894.2 ns at best, before the limit of 1,003,900 ns, and
+     by 2,081.7 ns into the cycle at worst with 325 ns of waits, so it may go
+     either way. */
   CHECK(v(id[13], GTM_V_FIT) == -1, "frame 14 cannot leave, fit %lld", v(id[13], GTM_V_FIT));
   CHECK(v(id[14], GTM_V_FIT) == 0, "the short frame may leave, fit %lld", v(id[14], GTM_V_FIT));
-  CHECK(gtm_depart(id[14], 0, 0, 1003863, 1003870, 0) == 0, "short frame leaves: %s", gtm_error());
+  CHECK(gtm_depart(id[14], 0, 0, 1003888, 1003895, 0) == 0, "short frame leaves: %s", gtm_error());
   run_to_ns(1005000);
   CHECK(gtm_drops(0, GTM_DROP_BOUNDARY) == 1, "one left at the boundary, got %lld", gtm_drops(0, GTM_DROP_BOUNDARY));
   CHECK(gtm_errors() == 0, "no error, got %d: %s", gtm_errors(), gtm_error());
