@@ -127,6 +127,7 @@ module tb_top;
   longint wait_margin_ns;      // worst margin of a DetNet frame that started soon after a MAC wait
   bit margins_only;            // note margins of unstepped cycles without checking them, in tests with steps
   longint last_step_clock = -1;
+  longint margin_skip_b = -1;
   int stall_port = -1;         // port whose MAC stalls in front of the frame ahead of a cycle's last DetNet frame
   longint stall_b;
   int stall_after;             // DetNet departures of count stall_b before the stall
@@ -269,6 +270,9 @@ module tb_top;
                          gtm_boundary_ns(port, b) < 0)) return;
     cycle_end = gtm_boundary_ns(port, b + 1);
     if (cycle_end < 0) cycle_end = gtm_boundary_ns(port, b) + grid_tc[port];
+
+    // A demoted frame leaves after its cycle, and a swap cycle may be longer than Tc
+    if (margins_only && (d.start_ns >= cycle_end || b == margin_skip_b)) return;
     margin = cycle_end - d.end_ns;
     if (margin_count == 0 || margin < worst_margin_ns) worst_margin_ns = margin;
     margin_count++;

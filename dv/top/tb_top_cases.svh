@@ -750,6 +750,13 @@
   // 64 to 9,216 bytes, MAC backpressure, PTP steps, a swap and a reset
   task automatic setup_random(int n, int tc, int flow, int contract_bytes);
     base_setup(n, tc, 1, 3, 24);
+
+    // +EGRESS_PAGE=1 takes the guard and allowance of the egress page
+    begin
+      int egress_page = 0;
+      void'($value$plusargs("EGRESS_PAGE=%d", egress_page));
+      if (egress_page != 0) egress_spec();
+    end
     setup_flows(flow, contract_bytes, 400);
     for (int c = 0; c < 8; c++) cfg.alpha(c, 4 + c % 6);
     for (int p = 0; p < 4; p++) begin
@@ -832,6 +839,7 @@
     wait_clocks(20000);
     target = gtm_bcount(0) + 4;
     for (int p = 0; p < 4; p++) cfg.swap(p, target);
+    margin_skip_b = target;
     $display("tb_top: swap armed for count %0d", target);
     wait_clocks(20000);
     wait_phase(60);
