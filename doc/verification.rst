@@ -429,6 +429,17 @@ must show every cell of the buffer free and every account at 0.
        than the buffer holds. The test reports the MAC waits with the wire
        idle and the DetNet frame that ended closest to its boundary within
        400 clocks after one.
+   * - ``top_long_random_wait``
+     - ``top_long_random`` on seed 90. Of seeds 86 to 91, run with the
+       transmit model that kept the allowance through a busy stretch, it has
+       the DetNet frame that ends closest to its boundary (a 2,005-byte frame
+       on port 3 in count 31, 244 ns before the boundary), and that frame
+       started 25 clocks after its MAC held a first beat back with the wire
+       idle. With the allowance dropped at the MAC such a frame is committed
+       up to the allowance later, inside the guard.
+     - As ``top_long_random``. Every MAC wait is reported to the model, so a
+       DetNet frame that the waits push past its limit may be dropped at
+       departure and is counted as left at the boundary.
 
 ``top_mpls_wrong_pipe`` and ``top_mpls_swap_occupied`` run the same cases in
 the MPLS-only build, where every PE frame is dropped as PE not built.
