@@ -435,8 +435,8 @@ must show every cell of the buffer free and every account at 0.
        the DetNet frame that ends closest to its boundary (a 2,005-byte frame
        on port 3 in count 31, 244 ns before the boundary), and that frame
        started 25 clocks after its MAC held a first beat back with the wire
-       idle. With the allowance dropped at the MAC such a frame is committed
-       up to the allowance later, inside the guard.
+       idle. With the allowance dropped at the MAC such a frame can be committed
+       to end up to the allowance closer to its boundary, inside the guard.
      - As ``top_long_random``. Every MAC wait is reported to the model, so a
        DetNet frame that the waits push past its limit may be dropped at
        departure and is counted as left at the boundary.
