@@ -87,6 +87,8 @@ typedef struct {
   int swap_armed;
   long long swap_b;
   long long step_clock;       /* last PTP step */
+  long long step_due;         /* clock on which the step's outcome takes effect, -1 with none */
+  long long step_shift;       /* node time the old schedule is behind while the outcome is due, in 1/65536 ns */
   long long close_b;          /* next count whose cycle the model closes */
   /* Cycle queues and the running cycle's transmit estimates */
   list_t cq[GTM_MAX_N];
@@ -156,6 +158,7 @@ static struct {
 
   long long clock;
   long long now; /* 1/65536 ns */
+  long long prev_now, advance; /* node time of the clock before, and the last advance without a step */
   long long hist_ns[HIST];
   long long hist_clock[HIST];
 
@@ -340,6 +343,7 @@ void gtm_reset(void) {
     for (int c = 0; c < GTM_CLASSES; c++) m.port[p].be[c].head = -1;
     m.port[p].seq.head = -1;
     m.port[p].step_clock = -1000000;
+    m.port[p].step_due = -1;
   }
   for (int i = 0; i < HIST; i++) m.hist_clock[i] = -1;
   m.build_pe = 1;
@@ -515,12 +519,31 @@ static void issue_boundary(int p) {
   record_boundary(p, m.clock);
 }
 
-static void step_port(int p) {
+/* A PTP step starts a derivation of the grid. The old schedule keeps counting
+   on the advance alone, so a boundary that falls due meanwhile is issued as
+   usual, and the outcome takes effect STEP_OUTCOME clocks after the step,
+   classified against the cycle the port is in then (cycle timer page). */
+#define STEP_OUTCOME 79
+
+static void step_start(int p, long long ticks) {
+  port_t *pt = &m.port[p];
+  pt->step_clock = m.clock;
+  pt->step_shift += ticks;
+  pt->step_due = m.clock + STEP_OUTCOME;
+  for (int i = pt->seq.head; i != -1; i = m.frames[i].next) {
+    m.frames[i].step_hit = 1;
+    m.frames[i].v[GTM_V_FIT] = FIT_MAY;
+  }
+  pt->seq_state = 2;
+}
+
+static void step_outcome(int p) {
   port_t *pt = &m.port[p];
   bank_t *bk = active(p);
   long long ns = m.now >> 16;
   long long k2 = floordiv(ns - bk->phase, bk->tc);
-  pt->step_clock = m.clock;
+  pt->step_due = -1;
+  pt->step_shift = 0;
 
   /* The running cycle is now longer or shorter: its frames may or may not leave */
   for (int i = pt->seq.head; i != -1; i = m.frames[i].next) {
@@ -1363,8 +1386,10 @@ static void decide_clock(void) {
 }
 
 void gtm_clock(long long clock, long long ns, int frac, int step) {
+  m.prev_now = m.now;
   m.clock = clock;
   m.now = (ns << 16) | (frac & 0xffff);
+  if (!step && m.prev_now != 0) m.advance = m.now - m.prev_now;
   m.hist_ns[mod(clock, HIST)] = ns;
   m.hist_clock[mod(clock, HIST)] = clock;
 
@@ -1372,9 +1397,10 @@ void gtm_clock(long long clock, long long ns, int frac, int step) {
     port_t *pt = &m.port[p];
     if (m.port_enable[p] && !pt->running) enable_port(p);
     if (!pt->running) continue;
-    if (step) {
-      step_port(p);
-    } else if (ns >= pt->next_ns) {
+    if (step) step_start(p, m.now - m.prev_now - m.advance);
+    if (pt->step_due >= 0 && clock >= pt->step_due) {
+      step_outcome(p);
+    } else if (((m.now - pt->step_shift) >> 16) >= pt->next_ns) {
       issue_boundary(p);
       start_cycle(p);
     }

@@ -462,30 +462,49 @@ static void case_threshold(void) {
   printf("  done\n");
 }
 
-/* PTP steps of half a cycle */
+/* PTP steps of half a cycle. The outcome of a step takes effect 79 clocks
+   after it, and the old schedule keeps counting meanwhile. */
 static void case_step(void) {
   printf("case: PTP steps of half a cycle\n");
   base_config(4, 10000);
   enable(0);
   run_to_ns(1003000);
   step(5000);
-  CHECK(gtm_bcount(0) == 1, "forward step inside the cycle keeps count 1");
   run(10);
   step(-5000);
-  CHECK(gtm_bcount(0) == 1, "backward step inside the cycle keeps count 1");
+  run(80);
+  CHECK(gtm_bcount(0) == 1, "two steps that cancel inside the derivation keep count 1");
   run_to_ns(1007000);
   step(5000);
+  CHECK(gtm_bcount(0) == 1, "the old schedule holds count 1 until the outcome");
+  run(80);
   CHECK(gtm_bcount(0) == 2 && gtm_cycle_id(0) == 1, "forward step over a boundary issues it");
   run(10);
   step(-5000);
+  run(80);
   CHECK(gtm_bcount(0) == 2, "back over the boundary stretches, count stays 2");
   run_to_ns(1010000);
   CHECK(gtm_bcount(0) == 2, "stretched cycle does not repeat the boundary at 1,010,000");
   run_to_ns(1020000);
   CHECK(gtm_bcount(0) == 3 && gtm_cycle_id(0) == 2, "next boundary at 1,020,000");
+
+  /* A backward step 40 ns before a boundary: the old schedule issues the
+     boundary 40 ns later, and the outcome stretches the new cycle to the
+     grid boundary after it in the new time */
+  run_to_ns(1029960);
+  step(-5000);
+  run(20);
+  CHECK(gtm_bcount(0) == 4, "the old schedule issues count 4, got %lld", gtm_bcount(0));
+  run(80);
+  CHECK(gtm_bcount(0) == 4 && gtm_cycle_id(0) == 3, "the outcome keeps count 4");
+  run_to_ns(1030500);
+  CHECK(gtm_bcount(0) == 4, "count 4 runs past 1,030,000 in the new time");
+  run_to_ns(1040000);
+  CHECK(gtm_bcount(0) == 5, "count 5 at 1,040,000, got %lld", gtm_bcount(0));
   step(100000);
-  CHECK(gtm_bcount(0) == 4 && gtm_resyncs(0) == 1, "a step of 10 cycles resynchronizes, count + 1");
-  CHECK(gtm_cycle_id(0) == (112 % 4), "ID from the new time");
+  run(80);
+  CHECK(gtm_bcount(0) == 6 && gtm_resyncs(0) == 1, "a step of 10 cycles resynchronizes, count + 1");
+  CHECK(gtm_cycle_id(0) == (114 % 4), "ID from the new time, got %d", gtm_cycle_id(0));
   gtm_reset();
   printf("  done\n");
 }
