@@ -102,7 +102,9 @@ is accepted either way.
    * - Cycle grid
      - Cycle ``k``, ID and boundary count ``b`` of each port from node time,
        with the start boundary, PTP steps (stretch, skipped boundaries,
-       resynchronization) and bank swaps.
+       resynchronization) and bank swaps. A step's outcome takes effect 79
+       clocks after it, and a boundary of the old schedule that falls due
+       meanwhile is issued as usual.
    * - Mapper
      - Wrong pipe, disabled interface, stopped port, outgoing cycle, distance
        ``d``, late and early against the window, target count, and the byte
