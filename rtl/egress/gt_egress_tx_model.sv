@@ -117,6 +117,7 @@ module gt_egress_tx_model
   logic        [        LEN_W:0]                          wire_hist_2;
   logic        [        LEN_W:0]                          wire_hist_3;
   logic        [        LEN_W:0]                          wire_hist_4;
+  logic        [        LEN_W:0]                          wire_hist_5;
   logic        [      LEN_W+2:0]                          wire_recent;
   logic        [        LEN_W:0]                          wire_last;
   logic signed [   MARGIN_W-1:0]                          lead_margin;
@@ -406,9 +407,13 @@ module gt_egress_tx_model
     return AVAIL_W'(value);
   endfunction
 
+  // Count the commits of the last six clocks. A commit reaches the room through the queue total
+  // six clocks after sent_q, one clock later than through the allowance term, which a frame
+  // committed behind a busy wire does not touch.
   assign wire_last = sent_q ? (LEN_W + 1)'(sent_len_q) + (LEN_W + 1)'(overhead) : '0;
   assign wire_recent = (LEN_W + 3)'(wire_last) + (LEN_W + 3)'(wire_hist_1) +
-      (LEN_W + 3)'(wire_hist_2) + (LEN_W + 3)'(wire_hist_3) + (LEN_W + 3)'(wire_hist_4);
+      (LEN_W + 3)'(wire_hist_2) + (LEN_W + 3)'(wire_hist_3) + (LEN_W + 3)'(wire_hist_4) +
+      (LEN_W + 3)'(wire_hist_5);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -416,6 +421,7 @@ module gt_egress_tx_model
       wire_hist_2     <= '0;
       wire_hist_3     <= '0;
       wire_hist_4     <= '0;
+      wire_hist_5     <= '0;
       avail_len       <= '0;
       avail_less_over <= '0;
       lead_margin     <= '0;
@@ -424,6 +430,7 @@ module gt_egress_tx_model
       wire_hist_2 <= wire_hist_1;
       wire_hist_3 <= wire_hist_2;
       wire_hist_4 <= wire_hist_3;
+      wire_hist_5 <= wire_hist_4;
       avail_len <= avail_clamp(avail_full);
       avail_less_over <= avail_clamp(avail_full_over);
       lead_margin <= lead_room_s - $signed(MARGIN_W'({wire_recent, 4'b0000}));
