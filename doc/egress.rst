@@ -186,7 +186,12 @@ the drop has reached the MAC.
 
 The model's amounts are up to eight clocks old when a decision reads them,
 and the decision adds the ``W`` of every frame committed since, so it never
-sees less busy time than there is. Because the model is relative to now, a
+sees less busy time than there is. ``K`` and ``B`` are seen up to eight
+clocks of drain high, so a busy port commits a frame up to nine clocks
+(22.5 ns) plus rounding later than the lead time alone would allow, and
+never earlier. ``K`` follows the MAC contract: a frame is on the wire from
+the clock the MAC takes its first beat, or from the end of the frame ahead
+if that is later. Because the model is relative to now, a
 PTP step changes ``R`` and leaves ``B``, ``K`` and ``Q``, which is the same
 as moving the model by the step (see PTP steps below).
 
