@@ -415,8 +415,10 @@ goes through these steps:
    * - Commit
      - In the window the head of queue ``n`` is committed (``DEQ_SEND``,
        ``REWRITE_CYCLE``, cycle ID ``n``) if its tag is ``(b + 1) mod 16``
-       and ``H + W <= A``, where ``H`` is the wire time of the frames
-       already committed early in this window. Nothing else is committed
+       and ``H < A``, where ``H`` is the wire time of the frames already
+       committed early in this window. The first frame is therefore always
+       taken, and the early frames add up to less than ``A`` plus one
+       frame. Nothing else is committed
        until the boundary is taken, and a head of queue ``n`` with another
        tag waits for the new cycle. The decisions of the window are at
        least four clocks apart.
@@ -748,8 +750,9 @@ flush until the clock after ``flush_done``.
    * - Early window
      - Nothing but the next cycle queue is dequeued with ``DEQ_SEND`` once
        a frame has been committed early, until the boundary is taken. That
-       the early frames of one window add up to at most ``A`` is checked in
-       simulation only, because the proof leaves ``A`` free.
+       the early frames of one window add up to less than ``A`` plus one
+       frame is checked in simulation only, because the proof leaves ``A``
+       free.
    * - Commit reach
      - A commit has at most two commits ahead of it when it is pushed, and
        is taken by the read lane within 2 clocks of the clock after its push

@@ -146,14 +146,15 @@ module gt_egress_scheduler_checker
   else $error("DetNet commit with tag %0d handed on in tag %0d", commit_data.desc.tag, cur_tag);
 
   // Once a frame is committed early, only the next cycle queue is served until the boundary,
-  // and the early frames of one window add up to at most the allowance
+  // and the early frames of one window reach past the allowance by one frame at most
   a_early_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       deq_valid && early_open |-> deq_early && (deq_op == DEQ_SEND) &&
       (deq_queue == {1'b0, next_id}))
   else $error("queue %0d dequeued while early frames are held", deq_queue);
   a_early_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) held_wire <= allow_u)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_wire <= allow_u + MODEL_W'({(LEN_W + 1)'('1) + (LEN_W + 1)'(255), 4'b0000}))
   else $error("early frames hold %0d against an allowance of %0d", held_wire, allow_u);
   c_early :
   cover property (@(posedge clk) disable iff (!rst_n) deq_valid && deq_early);

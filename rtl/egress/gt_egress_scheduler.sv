@@ -104,8 +104,7 @@ module gt_egress_scheduler
   logic                                              la_next_ok;
   logic                                              la_window;
   logic        [         MODEL_W-1:0]                held_wire;
-  logic        [         MODEL_W-1:0]                next_wire;
-  logic        [         MODEL_W-1:0]                early_room;
+  logic                                            early_room;
   logic                                              sent_early_q;
   logic        [         CYCLE_W-1:0]                sent_id_q;
   logic                                              follow_now;
@@ -436,22 +435,19 @@ module gt_egress_scheduler
       la_next_ok        <= !(pend_valid && (pend_queue == {1'b0, next_id})) && (early_gap == '0) &&
           queues.nonempty[{1'b0, next_id}] &&
           (queues.head[{1'b0, next_id}].tag == (cur_bcount[TAG_W-1:0] + 1'b1)) &&
-          (next_wire <= early_room);
+          early_room;
       la_window <= window_ok;
     end
   end
 
-  // Next cycle queue, and the wire time of its head against what the early window has left
+  // Next cycle queue
   assign next_id = ((N_W'(cur_id) + 1'b1) == cur_n) ? '0 : cur_id + 1'b1;
-  assign next_wire = MODEL_W'({
-    (LEN_W + 1)'(queues.head[{1'b0, next_id}].length) + (LEN_W + 1)'(overhead), 4'b0000
-  });
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       early_open   <= 1'b0;
       held_wire    <= '0;
-      early_room   <= '0;
+      early_room   <= 1'b0;
       sent_early_q <= 1'b0;
       sent_id_q    <= '0;
       rebase       <= 1'b0;
@@ -477,7 +473,7 @@ module gt_egress_scheduler
                                              4'b0000});
         end
       end
-      early_room <= (allow_u > held_wire) ? allow_u - held_wire : '0;
+      early_room <= (held_wire < allow_u);
       // Keep the model behind the held frames whatever a PTP step does to the time left
       rebase <= early_open && !accept && (settle == '0);
     end
