@@ -53,6 +53,8 @@ module gt_header_rewriter
     rewrite_e           rewrite;
     logic [LEN_W-1:0]   length;
     logic [1:0]         step_gen;
+    logic               check;
+    logic [TAG_W-1:0]   tag;
   } out_beat_t;
 
   // Field positions and values for the frame at the patch stage
@@ -89,7 +91,10 @@ module gt_header_rewriter
 
   // Output buffer
   out_beat_t                           skid_in;
+  // The head's check and tag were used when it was loaded
+  /* verilator lint_off UNUSEDSIGNAL */
   out_beat_t                           skid_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   out_beat_t                           skid_spare;
   logic                                skid_push;
   logic                                skid_push_ready;
@@ -119,6 +124,11 @@ module gt_header_rewriter
   logic        [     MODEL_W-1:0]      drain_q;
   logic signed [     MODEL_W+1:0]      room;
   logic        [     MODEL_W-1:0]      limit_q;
+  logic        [     MODEL_W-1:0]      bound_q;
+  out_beat_t                           load_beat;
+  logic                                load_over;
+  logic                                load_over_own;
+  logic                                load_late;
   logic        [     MODEL_W-1:0]      untaken;
   logic        [     MODEL_W-1:0]      untaken_add;
   logic        [     MODEL_W-1:0]      untaken_less;
@@ -357,10 +367,12 @@ module gt_header_rewriter
       room    <= '0;
       drain_q <= '0;
       limit_q <= '0;
+      bound_q <= '0;
       untaken <= '0;
     end else begin
       drain_q <= depart.drain;
       limit_q <= depart.limit;
+      bound_q <= depart.bound;
       untaken <= untaken + untaken_add - untaken_less;
       room <= $signed({2'b00, limit_q}) - $signed({2'b00, backlog}) - $signed({2'b00, untaken});
     end
@@ -413,6 +425,8 @@ module gt_header_rewriter
     skid_in.rewrite    = stage[LAST].entry.rewrite;
     skid_in.length     = stage[LAST].entry.length;
     skid_in.step_gen   = stage[LAST].entry.step_gen;
+    skid_in.check      = stage[LAST].entry.check;
+    skid_in.tag        = stage[LAST].entry.tag;
   end
 
   // Count the beats held
@@ -439,9 +453,24 @@ module gt_header_rewriter
   // only when the buffer is full, so the select is registered and MAC ready only enables it.
   always_ff @(posedge clk) begin
     if (mac_take || !skid_valid_q) begin
-      skid_out <= skid_full ? skid_spare : skid_in;
+      skid_out <= load_beat;
+      if (load_late) begin
+        skid_out.time_abort <= 1'b1;
+        skid_out.abort_flag <= 1'b1;
+      end
     end
   end
+
+  // Check a DetNet frame's last beat once more as it is loaded to be presented, because a MAC
+  // that held the beats ahead may have let its boundary pass. The frame's own wire time is not
+  // yet in the backlog for a one-beat frame, or for a two-beat frame whose first beat the MAC
+  // takes on this clock.
+  assign load_beat = skid_full ? skid_spare : skid_in;
+  assign load_over = ({1'b0, backlog} > {1'b0, bound_q});
+  assign load_over_own = (({1'b0, backlog} + {1'b0, load_beat.wire_time}) > {1'b0, bound_q});
+  assign load_late = load_beat.last && load_beat.check &&
+      ((load_beat.tag != depart.tag_now) ||
+       ((load_beat.first || first_taken) ? load_over_own : load_over));
 
   // Park a beat behind the head. When the MAC takes the head on the same clock the spare copy
   // is simply not counted, which keeps MAC ready off this enable.
