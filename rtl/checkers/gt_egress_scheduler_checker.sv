@@ -46,6 +46,7 @@ module gt_egress_scheduler_checker
   localparam int COMMIT_SLOTS = 4;
   localparam int REACH_CLOCKS = 2;
   localparam int AGE_W = 16;
+  localparam int MAX_WIRE = ((1 << LEN_W) + 255) * 16;
 
   // One decision every two clocks
   a_decision_rate :
@@ -154,7 +155,7 @@ module gt_egress_scheduler_checker
   else $error("queue %0d dequeued while early frames are held", deq_queue);
   a_early_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_wire <= allow_u + MODEL_W'({(LEN_W + 1)'('1) + (LEN_W + 1)'(255), 4'b0000}))
+      held_wire <= allow_u + MODEL_W'(MAX_WIRE))
   else $error("early frames hold %0d against an allowance of %0d", held_wire, allow_u);
   c_early :
   cover property (@(posedge clk) disable iff (!rst_n) deq_valid && deq_early);
