@@ -269,3 +269,44 @@ and the plan. The tests named below are top-level tests.
        bank then active.
      - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back``,
        ``top_swap_early_commit``, ``top_mac_stall_held``
+   * - 25
+     - A presented DetNet frame of one to three beats leaves after its
+       boundary when the MAC holds ``tready`` low in front of its first beat
+       across the boundary, because every check of the frame was made
+       before it was presented.
+     - High
+     - The last beat of a DetNet frame is checked again as it is loaded into
+       the register that drives the MAC, and the frame is aborted there if
+       its boundary has passed or it can no longer end before it. A one-beat
+       frame, and a last beat held back after it was presented, cannot be
+       recalled, so the egress page states how long the MAC may hold a
+       presented beat.
+     - ``top_mac_stall_last_detnet``, and a known issue for one-beat frames
+   * - 26
+     - A PTP step reported near the boundary take could set the allowance
+       term from the next cycle's time left, and hand it to an early frame
+       that had already reached the MAC, so the next cycle's frames no
+       longer fit.
+     - High
+     - The held-frame update applies only from the first early commit until
+       the boundary is taken, and never after. The scheduler already worked
+       this way, and the egress page now says so.
+     - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back``
+   * - 27
+     - The early-commit table and the header rewrite section named different
+       banks for the marking of an early frame after a swap.
+     - Medium
+     - The header rewrite section marks every DetNet frame from the bank
+       active when its first beat leaves the third stage, which is the
+       bank of its own cycle for early and other frames alike.
+     - ``top_swap_early_commit``
+   * - 28
+     - The clock on which ingress sees a new cycle depends on when the queue
+       manager answers a detach, which the reference model cannot see, and
+       the egress page listed a prefetch condition that the queue manager
+       does not have.
+     - Medium
+     - The egress page now refers to the queue manager page for when the
+       detach is answered at ``t0+3`` and drops the prefetch condition.
+       A detach that waits for the write-back buffer remains open.
+     - Open, not tested

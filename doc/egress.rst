@@ -443,15 +443,18 @@ goes through these steps:
        ``b`` nor ``b + 1`` is discarded there instead.
 
 Early frames enter ``Q`` like every commit. Each one sets ``B`` to
-``max(B, R0 + X) + W`` and becomes its owner, where ``R0`` is the time to the
-boundary without the margin (``floor(remain_now_ns * rate / 256)``) and
-``X = 16 r_max`` covers the clocks from the boundary to the release. A PTP
-step reported while early frames are held sets ``B`` to
-``max(B, R0 + X + H)`` once ``remain_now_ns`` has settled (the same 8 clocks
-as the decision pause), with the newest commit as its owner, so a step never
-makes a held frame look as if it were already on the wire. The frames
-committed after the boundary then start behind the held ones. A swap takes
-effect at the boundary the frames wait for and does not move them.
+``max(B, R0 + X + H) + W`` and becomes its owner, where ``R0`` is the time to
+the boundary without the margin (``floor(remain_now_ns * rate / 256)``),
+``X = 16 r_max`` covers the clocks from the boundary to the release and
+``H`` is taken before the frame. From the first early commit until the
+boundary is taken, ``B`` is also set to ``max(B, R0 + X + H)`` on every
+clock on which ``remain_now_ns`` has settled (no jump for 8 clocks, as for
+the decision pause), with the newest commit as its owner. A PTP step in that
+time therefore never makes a held frame look as if it were already on the
+wire. From the take on, ``R0`` belongs to the next boundary and is no longer
+used, and ``B`` keeps the value it had, so the frames committed after the
+boundary start behind the held ones. A swap takes effect at the boundary the
+frames wait for and does not move them.
 
 Boundary ordering
 -----------------
@@ -500,8 +503,8 @@ true at the boundary:
 
 * the scheduler is not ordering another boundary or an orphan flush at
   ``u+4``,
-* the queue manager's detach slot of the port is idle and the ending queue
-  has no prefetch read in flight at ``t0``, so ``td = t0+3``,
+* the queue manager answers the detach at ``td = t0+3``, which the queue
+  manager page states the conditions of,
 * the mask holds the ending queue only (no start, resynchronization, broken
   swap or orphaned queue that is not empty).
 
@@ -590,11 +593,18 @@ when its last beat moves to the last pipeline stage, its tag is no longer
 then held with the beat, as the stream rules require. Any frame with
 ``error`` on one of its beats is aborted as well.
 
+The last beat is checked once more as it is loaded into the register that
+drives the MAC, where it is not yet presented. The frame is aborted there if
+its tag is no longer ``b mod 16`` or if ``K > R``, with ``W`` added to ``K``
+for a one-beat frame and for a two-beat frame whose first beat the MAC takes
+on that clock. A frame of two or more beats whose first beat the MAC holds
+back across the boundary is therefore aborted.
+
 Note that a beat once presented cannot be withdrawn or changed. A one-beat
-DetNet frame that the MAC holds back with ``tready`` low across its boundary
-therefore leaves late, and a longer frame is aborted only if its last beat
-reaches the last stage after the time check fails. The MAC contract (no
-pause while a frame is presented) closes this case. The check also assumes
+DetNet frame, or a last beat, that the MAC holds back with ``tready`` low
+across its boundary after it was presented therefore leaves late. The MAC
+must not hold a presented beat back for longer than the guard less the time
+the frame's last beat needs to reach the register that drives the MAC. The check also assumes
 that a frame ahead whose first beat is presented starts on the wire when the
 MAC takes it, so a MAC that holds ``tready`` low before a first beat while
 its wire runs idle can still make the frame behind it late.
@@ -651,8 +661,12 @@ Header rewrite
 Byte ``i`` of a frame is ``tdata[8*(i mod 64)+7 : 8*(i mod 64)]`` of beat
 ``i div 64``. ``o`` is ``meta.tag_loc.offset``. The new value is ``meta.cycle_id``
 (MPLS) or ``CYCLE_TO_DSCP[meta.cycle_id]`` (IP) for ``REWRITE_CYCLE``, and the
-port's best-effort TC or DSCP for ``REWRITE_DEMOTED``, from the bank that was
-active when the frame was committed. ``REWRITE_NONE`` frames and every TTL
+port's best-effort TC or DSCP for ``REWRITE_DEMOTED``. A ``REWRITE_CYCLE``
+frame is marked from the bank active when its first beat leaves the third
+stage. For an early frame that is the bank of the cycle it was released into,
+and every other DetNet frame leaves in the cycle it was committed in or is
+dropped, so it is marked from the bank of that cycle. A ``REWRITE_DEMOTED``
+frame is marked from the bank that was active when it was committed. ``REWRITE_NONE`` frames and every TTL
 are left unchanged.
 
 .. list-table::
