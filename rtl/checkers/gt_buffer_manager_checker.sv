@@ -602,10 +602,10 @@ bind gt_buffer_manager gt_buffer_manager_checker u_checker (
           !g_read[0].u_lane.free_stage_valid && !src_valid[0]
     }),
     .commit_queued({
-      g_read[3].u_lane.commit_pop_valid,
-      g_read[2].u_lane.commit_pop_valid,
-      g_read[1].u_lane.commit_pop_valid,
-      g_read[0].u_lane.commit_pop_valid
+      g_read[3].u_lane.commit_pop_valid || g_read[3].u_lane.discard_valid,
+      g_read[2].u_lane.commit_pop_valid || g_read[2].u_lane.discard_valid,
+      g_read[1].u_lane.commit_pop_valid || g_read[1].u_lane.discard_valid,
+      g_read[0].u_lane.commit_pop_valid || g_read[0].u_lane.discard_valid
     }),
     .walker_idle(!u_walker.walk[0].valid && !u_walker.walk[1].valid && !u_walker.walk[2].valid &&
                  !u_walker.walk[3].valid && !src_valid[SRC_RECLAIM])
