@@ -426,7 +426,12 @@ goes through these steps:
      - The rewriter holds an early frame with its first beat in the third
        stage until the scheduler reports the boundary into ``b + 1`` and
        the departure limits have followed it. The stages behind stop, the
-       frames ahead still leave, and ``rd.ready`` is low meanwhile.
+       frames ahead still leave, and ``rd.ready`` is low meanwhile. The
+       departure limits follow a boundary 9 clocks after it is taken,
+       because the timer shows the new time left 2 clocks after the take,
+       and every DetNet frame is held in front of the last stage until
+       then, so an early frame reaches the MAC about 12 clocks after the
+       take. This hold, like the margin, depends on the timer's latency.
    * - Release
      - The frame's TC or DSCP is worked out as it leaves the third stage,
        from the cycle ID ``n`` and the bank active in the new cycle. The
