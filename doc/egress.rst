@@ -714,7 +714,8 @@ consecutive clocks once its first beat is valid, and the rewriter then
 presents them to the MAC on consecutive clocks as long as ``mac.tready`` is
 high. After a forward PTP step the four stages in front of the last one stop
 for up to 6 clocks while a DetNet frame waits to enter the last stage (see PTP
-steps), and for one clock when a DetNet frame's first beat would follow
+steps), up to 8 clocks after a boundary (see Early commit near a boundary),
+and for one clock when a DetNet frame's first beat would follow
 another first beat into the last stage (see Departure check). ``rd.ready``
 is low meanwhile. The departure limit is registered at the rewriter's input,
 so no path runs from an input port to the room of the check.
