@@ -391,6 +391,7 @@ module tb_egress;
   logic commit_ready_q;
 
   logic commit_hold = 1'b0;
+  int early_commits;
 
   always @(posedge clk) commit_ready_q <= ($urandom_range(0, 9) != 0);
   always_comb begin
@@ -416,6 +417,7 @@ module tb_egress;
         job.meta.cycle_id = c.cycle_id;
         job.meta.rewrite = c.rewrite;
         read_jobs.push_back(job);
+        if ((c.rewrite == REWRITE_CYCLE) && (frames[id].target == timer_bcount + 1)) early_commits++;
         checks++;
         if (c.rewrite != (frames[id].detnet ? (frames[id].demoted ? REWRITE_DEMOTED :
                                                 REWRITE_CYCLE) : REWRITE_NONE)) begin
@@ -1112,6 +1114,7 @@ module tb_egress;
         sent_detnet, sent_best_effort, sent_demoted, aborted_frames, dropped_frames, queued);
     $display("events: scheduler drops %0d, departure drops %0d, time aborts %0d", stat_drops,
              stat_depart_drops, stat_aborts);
+    $display("DetNet commits for the next cycle before its boundary: %0d", early_commits);
     if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7)) fail("no DetNet frame was sent");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d", errors);
@@ -1155,6 +1158,7 @@ module tb_egress;
     window_checks = 0;
     window_aborts = 0;
     stale_drops = 0;
+    early_commits = 0;
     boundary_drops = 0;
     discard_commits = 0;
     // Drain per clock from the byte time, at least the wire time of a 2.5 ns clock rounded down
