@@ -468,6 +468,7 @@ module tb_egress;
 
   // MAC model: line rate on the wire, takes a new frame only with little backlog
   real wire_free;
+  real wire_taken_end;
   real stall_start;
   real stall_end;
   logic mac_in_frame;
@@ -563,10 +564,11 @@ module tb_egress;
       fail($sformatf("MAC frame of %0d bytes matches no expected frame", mac_data.size()));
       return;
     end
-    start = (wire_free > now_ns()) ? wire_free : now_ns();
+    // The wire starts with the first beat, as the egress page's K does
+    start = first_taken_at.exists(id) ? real'(first_taken_at[id]) * CLOCK_NS : now_ns();
+    if (wire_free > start) start = wire_free;
     if ((start >= stall_start) && (start < stall_end)) start = stall_end;
     wire_free = start + real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
-    pace_pending -= real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
     frames[id].wire_end = wire_free;
     last_progress = clock_count;
     if (abort) begin
@@ -756,6 +758,11 @@ module tb_egress;
           mac_first_prev = 1'b1;
           mac_first_prev_id = mac_current_id;
           first_taken_at[mac_current_id] = clock_count;
+
+          // The frame leaves the sent frames for the wire time the MAC has left
+          if (wire_taken_end < now_ns()) wire_taken_end = now_ns();
+          wire_taken_end += real'(frames[mac_current_id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+          pace_pending -= real'(frames[mac_current_id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
         end
       end
       if (mac.tvalid && mac.tready && mac.tlast && (mac_current_id >= 0)) begin
@@ -975,7 +982,7 @@ module tb_egress;
   int pace_paced;
 
   function automatic real pace_backlog_end();
-    return ((wire_free > now_ns()) ? wire_free : now_ns()) + pace_pending;
+    return ((wire_taken_end > now_ns()) ? wire_taken_end : now_ns()) + pace_pending;
   endfunction
 
   task automatic pace_send(input int id);
@@ -1137,6 +1144,7 @@ module tb_egress;
     wire_bytes = 0;
     for (int c = 0; c < NUM_BE_CLASSES; c++) class_bytes[c] = 0;
     wire_free = 0.0;
+    wire_taken_end = 0.0;
     stall_start = -1.0;
     stall_end = -1.0;
     timer_bcount = 0;
