@@ -981,7 +981,8 @@ best effort by the busy time, in which the allowance covers a frame only
 until its first beat is taken. It follows every beat through the
 rewriter's stages and output buffer, including an early frame held in the
 third stage until the boundary into its cycle, so it knows which frame a
-departure drop or a MAC take belongs to. At the end it closes the MAC, lets
+departure drop or a MAC take belongs to, and it reports how many DetNet
+frames were committed before the boundary into their cycle. At the end it closes the MAC, lets
 the last events arrive and checks that every frame the MAC saw is counted
 once as sent.
 
