@@ -332,9 +332,9 @@ Tc is 4 µs unless stated.
      - As ``top_dwrr_share``, and no DetNet frame lost. Best effort must fill
        95 % of the time that DetNet leaves free.
    * - ``top_mac_stall_last_detnet``
-     - Design review finding 16 (case 23 of the design review table). 78
-       DetNet frames of 1,518 bytes fill one cycle of port 0 back to back,
-       Tc = 10 µs, N = 4, guard 100 ns and allowance 123 ns. When the MAC
+     - Design review case 23. 78 DetNet frames of 1,518 bytes fill one
+       cycle of port 0 back to back, Tc = 10 µs, N = 4, guard 100 ns and
+       allowance 123 ns. When the MAC
        finishes the 76th, it holds ``tready`` low in front of the 77th until
        its wire has run idle long enough that the 78th could end no earlier
        than 40 ns past the boundary less the guard.
@@ -343,7 +343,7 @@ Tc is 4 µs unless stated.
        on the port (``DROPS`` read through AXI4-Lite before and after the
        cycle). Counters against the model, which is told of every MAC wait.
    * - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back``
-     - Design review finding 19 (case 24). Best effort on port 0, the cycle
+     - Design review case 24. Best effort on port 0, the cycle
        before count ``b`` overfilled with 130 DetNet frames of 1,000 bytes,
        and 20 DetNet frames of 500 bytes for count ``b``, so the first of them
        are committed early. A PTP step of +5 µs or -5 µs 40 ns before the

@@ -955,7 +955,7 @@
     finish_test(100);
   endtask
 
-  // Design review finding 16: 78 DetNet frames of 1,518 bytes fill a cycle
+  // Design review case 23: 78 DetNet frames of 1,518 bytes fill a cycle
   // of port 0 back to back. The MAC holds tready low in front of the frame
   // ahead of the last one until the last one could end no earlier than 40 ns
   // past the boundary less the guard. The frame ahead still leaves inside
@@ -994,7 +994,7 @@
     finish_early_case();
   endtask
 
-  // Design review finding 19: a PTP step of half a cycle 40 ns before a
+  // Design review case 24: a PTP step of half a cycle 40 ns before a
   // boundary, after the first frames of the next cycle queue were committed
   // early, with the cycle before it overfilled with DetNet and best effort
   // on the port. Every DetNet frame of the next cycle must leave in it.
@@ -1022,7 +1022,7 @@
     finish_early_case();
   endtask
 
-  // Design review finding 19: swaps at a boundary with early frames held.
+  // Design review case 24: swaps at a boundary with early frames held.
   // Port 0 goes from N = 4 to N = 3, whose ID does not follow, so its early
   // frames are dropped and counted. Port 1 goes to N = 5, whose ID follows,
   // with new DSCP values, so its early frames leave with the new marking.
