@@ -1008,10 +1008,8 @@ once as sent.
    * - ``tb_egress_dwrr_shares``, ``tb_egress_pace_24g``,
        ``tb_egress_pace_100g``
      - Best effort of every class at saturation. Shares within 2 %, and over
-       six cycles every send between 1,175 and 1,201 ns ahead of its start
-       by the pacing model, at 25 and 100 Gb/s. The lead time is 1,200 ns,
-       and a decision may see a busy time eight clocks old and comes up to
-       two clocks after a head fits.
+       six cycles every send between 1,180 and 1,201 ns ahead of its start
+       by the pacing model, at 25 and 100 Gb/s.
    * - ``tb_egress_depart_race``
      - One-beat frames after forward steps that land 400 ns before a
        boundary, so that departure drops meet MAC takes on the same clock.

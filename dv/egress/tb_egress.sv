@@ -21,8 +21,7 @@ module tb_egress;
   localparam int PACE_CYCLES = 6;
   localparam real PACE_FROM_NS = 1500.0;
   localparam real PACE_UNTIL_NS = 2500.0;
-  // A decision reads the busy time up to eight clocks old, and decisions are two clocks apart
-  localparam real PACE_TOLERANCE_NS = 10 * CLOCK_NS;
+  localparam real PACE_TOLERANCE_NS = 20.0;
   localparam real PACE_ROUNDING_NS = 1.0;
   localparam int SHORT_MIN_LEN = 60;
   localparam int RACE_STEPS = 4;
