@@ -126,6 +126,6 @@ bind gt_header_rewriter gt_header_rewriter_checker u_gt_header_rewriter_checker 
     .enter_check(enter_first && stage[LAST-1].entry.check),
     .enter_after_first(entered_q),
     .enter_early_waiting(move_front && stage_valid[2] && stage[2].first && stage[2].entry.early &&
-                         ((depart.tag_now + 1'b1) == stage[2].entry.tag)),
+                         ((tag_now_q + 1'b1) == stage[2].entry.tag)),
     .buffer_count(skid_count)
 );

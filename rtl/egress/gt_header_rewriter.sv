@@ -78,6 +78,7 @@ module gt_header_rewriter
   logic                                check_hold_q;
   logic                                check_hold_q2;
   logic                                entered_q;
+  logic        [       TAG_W-1:0]      tag_now_q;
   logic                                take;
   logic                                in_frame;
   patch_t                              patch;
@@ -149,9 +150,10 @@ module gt_header_rewriter
   assign move_last = advance && !hold_entry;
 
   // Hold an early frame in the third stage until its boundary is reported, so that its marking
-  // is worked out from the bank of its own cycle
+  // is worked out from the bank of its own cycle. The tag is registered at the input, which keeps
+  // rd.ready on registered state.
   assign hold_early = stage_valid[2] && stage[2].first && stage[2].entry.early &&
-      ((depart.tag_now + 1'b1) == stage[2].entry.tag);
+      ((tag_now_q + 1'b1) == stage[2].entry.tag);
   assign move_front = move_last && !hold_early;
   assign rd.ready = rst_n && move_front;
   assign take = rd.valid && rd.ready;
@@ -185,7 +187,9 @@ module gt_header_rewriter
       check_hold_q  <= 1'b0;
       check_hold_q2 <= 1'b0;
       entered_q     <= 1'b0;
+      tag_now_q     <= '0;
     end else begin
+      tag_now_q     <= depart.tag_now;
       check_hold_q  <= depart.check_hold;
       check_hold_q2 <= check_hold_q;
       entered_q     <= enter_first;
