@@ -133,6 +133,7 @@ module gt_header_rewriter
   logic        [     MODEL_W-1:0]      untaken;
   logic        [     MODEL_W-1:0]      untaken_add;
   logic        [     MODEL_W-1:0]      untaken_less;
+  logic        [     MODEL_W-1:0]      untaken_kept;
   logic                                enter_first;
   logic                                enter_late;
   logic                                mac_take;
@@ -364,7 +365,8 @@ module gt_header_rewriter
 
   // Register the limit at the input, and count the frames ahead that the MAC has not started
   assign untaken_add = (enter_first && !enter_late) ? stage[LAST-1].entry.wire_time : '0;
-  assign untaken_less = first_taken ? skid_out.wire_time : '0;
+  assign untaken_kept = untaken + untaken_add;
+  assign untaken_less = untaken_kept - skid_out.wire_time;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -377,7 +379,7 @@ module gt_header_rewriter
       drain_q <= depart.drain;
       limit_q <= depart.limit;
       bound_q <= depart.bound;
-      untaken <= untaken + untaken_add - untaken_less;
+      untaken <= first_taken ? untaken_less : untaken_kept;
       room <= $signed({2'b00, limit_q}) - $signed({2'b00, backlog}) - $signed({2'b00, untaken});
     end
   end
@@ -493,7 +495,8 @@ module gt_header_rewriter
     mac.tuser    = '0;
     mac.tuser[0] = skid_out.abort_flag;
   end
-  assign mac_take = mac.tvalid && mac.tready;
+  // Leave reset out of the handshake inside, because every register it steers is reset anyway
+  assign mac_take = skid_valid_q && mac.tready;
   assign first_taken = mac_take && skid_out.first;
 
   // Form both drained sums first and pick one once the MAC handshake is known
