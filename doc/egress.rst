@@ -408,7 +408,8 @@ goes through these steps:
        which ``R <= A`` and ``E <= R``, that is, the boundary is no more
        than the allowance away and every committed frame ends before it.
        No frame of cycle ``c`` can be committed in the window, because any
-       frame would start at ``A`` or later. The conditions are tested at
+       frame would start at ``A`` or later. A decision that removes a stale
+       head or holds queue ``c`` still comes first. The conditions are tested at
        every decision until the first early commit. From then on the
        window stays open until the boundary is taken, whatever a PTP step
        does to ``R``.
