@@ -21,7 +21,9 @@ module tb_egress;
   localparam int PACE_CYCLES = 6;
   localparam real PACE_FROM_NS = 1500.0;
   localparam real PACE_UNTIL_NS = 2500.0;
-  localparam real PACE_TOLERANCE_NS = 20.0;
+  // Nine clocks of stale busy time that the egress page allows, and the clock
+  // from a decision to the commit that this bench sees
+  localparam real PACE_TOLERANCE_NS = 25.0;
   localparam real PACE_ROUNDING_NS = 1.0;
   localparam int SHORT_MIN_LEN = 60;
   localparam int RACE_STEPS = 4;
@@ -30,6 +32,7 @@ module tb_egress;
   localparam int STALE_FRAMES = 3;
   localparam int HOLD_BEFORE_NS = 3000;
   localparam int HOLD_AFTER_CLOCKS = 20;
+  localparam int EVENT_SETTLE_CLOCKS = 8;
 
   // Clock, reset and node time
   logic clk;
@@ -390,6 +393,7 @@ module tb_egress;
   logic commit_ready_q;
 
   logic commit_hold = 1'b0;
+  int early_commits;
 
   always @(posedge clk) commit_ready_q <= ($urandom_range(0, 9) != 0);
   always_comb begin
@@ -406,6 +410,7 @@ module tb_egress;
       if (c.discard) begin
         frames[id].fate = FATE_DROPPED;
         dropped_frames++;
+        pace_drop(id);
       end else begin
         read_job_t job;
         job.id = id;
@@ -414,6 +419,7 @@ module tb_egress;
         job.meta.cycle_id = c.cycle_id;
         job.meta.rewrite = c.rewrite;
         read_jobs.push_back(job);
+        if ((c.rewrite == REWRITE_CYCLE) && (frames[id].target == timer_bcount + 1)) early_commits++;
         checks++;
         if (c.rewrite != (frames[id].detnet ? (frames[id].demoted ? REWRITE_DEMOTED :
                                                 REWRITE_CYCLE) : REWRITE_NONE)) begin
@@ -464,6 +470,7 @@ module tb_egress;
 
   // MAC model: line rate on the wire, takes a new frame only with little backlog
   real wire_free;
+  real wire_taken_end;
   real stall_start;
   real stall_end;
   logic mac_in_frame;
@@ -477,7 +484,8 @@ module tb_egress;
 
   // Ready follows registered state only, so it never moves on a clock edge
   logic mac_room_q;
-  assign mac.tready = rst_n && (mac_in_frame || mac_room_q);
+  logic mac_closed = 1'b0;
+  assign mac.tready = rst_n && (mac_in_frame || (mac_room_q && !mac_closed));
 
   // Boundaries and cycle seen by the scheduler, in test time
   real boundary_at[longint];
@@ -558,10 +566,11 @@ module tb_egress;
       fail($sformatf("MAC frame of %0d bytes matches no expected frame", mac_data.size()));
       return;
     end
-    start = (wire_free > now_ns()) ? wire_free : now_ns();
+    // The wire starts with the first beat, as the egress page's K does
+    start = first_taken_at.exists(id) ? real'(first_taken_at[id]) * CLOCK_NS : now_ns();
+    if (wire_free > start) start = wire_free;
     if ((start >= stall_start) && (start < stall_end)) start = stall_end;
     wire_free = start + real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
-    pace_pending -= real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
     frames[id].wire_end = wire_free;
     last_progress = clock_count;
     if (abort) begin
@@ -639,6 +648,10 @@ module tb_egress;
   logic front_first[FRONT_STAGES];
   logic front_last[FRONT_STAGES];
   int entered_prev;
+  logic last_valid;
+  int last_id;
+  int buffer_beats;
+  int dropped_at_departure[int];
   int passing[$];
   logic mac_first_prev;
   int mac_first_prev_id;
@@ -652,6 +665,17 @@ module tb_egress;
   int race_alone;
   int window_checks;
   int window_aborts;
+
+  // An early frame waits with its first beat in the given stage until the
+  // boundary into its cycle is reported and the limits have followed it
+  function automatic logic early_held(input int stage);
+    int id;
+    if (!front_valid[stage] || !front_first[stage]) return 1'b0;
+    id = front_id[stage];
+    if (read_rewrite[id] != REWRITE_CYCLE) return 1'b0;
+    return (TAG_W'(frames[id].target) == TAG_W'(depart.tag_now + 1'b1)) ||
+        ((TAG_W'(frames[id].target) == depart.tag_now) && depart.check_hold);
+  endfunction
 
   // Wire time of a frame in sixteenths of a byte time
   function automatic longint wire_units(input int id);
@@ -679,6 +703,8 @@ module tb_egress;
     if (!rst_n) begin
       for (int i = 0; i < FRONT_STAGES; i++) front_valid[i] = 1'b0;
       entered_prev = -1;
+      last_valid = 1'b0;
+      buffer_beats = 0;
       passing = {};
       mac_first_prev = 1'b0;
       mac_current_id = -1;
@@ -694,6 +720,8 @@ module tb_egress;
           fail("departure drop reported with no first beat entering the last stage");
         end else begin
           want += wire_units(entered_prev);
+          dropped_at_departure[entered_prev] = 1;
+          pace_drop(entered_prev);
           if (read_rewrite[entered_prev] != REWRITE_CYCLE) begin
             fail($sformatf("frame %0d dropped at departure unchecked", entered_prev));
           end
@@ -728,9 +756,15 @@ module tb_egress;
           mac_current_id = -1;
         end else begin
           mac_current_id = passing.pop_front();
+          if (mac_current_id == pace_owner) pace_owner = -1;
           mac_first_prev = 1'b1;
           mac_first_prev_id = mac_current_id;
           first_taken_at[mac_current_id] = clock_count;
+
+          // The frame leaves the sent frames for the wire time the MAC has left
+          if (wire_taken_end < now_ns()) wire_taken_end = now_ns();
+          wire_taken_end += real'(frames[mac_current_id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+          pace_pending -= real'(frames[mac_current_id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
         end
       end
       if (mac.tvalid && mac.tready && mac.tlast && (mac_current_id >= 0)) begin
@@ -751,13 +785,35 @@ module tb_egress;
         end
       end
 
-      // Move the front stages and note the beat entering the last stage
+      // Move the stages and note the beat entering the last stage. The
+      // pipeline advances while the output buffer holds fewer than two beats.
+      // With rd.ready low it still moves its fourth stage into the last one
+      // while an early frame is held in the third stage, unless that would
+      // put a checked first beat right behind another or into a step hold.
       entered_now = -1;
-      if (rd.ready) begin
-        if (front_valid[FRONT_STAGES-1]) begin
+      begin
+        logic advance;
+        logic move_fourth;
+        advance = buffer_beats < 2;
+        checks++;
+        if (rd.ready && !advance) fail("read data taken with the rewriter's output buffer full");
+        move_fourth = advance && (rd.ready || (early_held(2) && !(front_valid[FRONT_STAGES-1] &&
+            front_first[FRONT_STAGES-1] && (read_rewrite[front_id[FRONT_STAGES-1]] == REWRITE_CYCLE) &&
+            ((entered_prev >= 0) || depart.check_hold))));
+        if (advance) begin
+          if (last_valid && !dropped_at_departure.exists(last_id)) buffer_beats++;
+          last_valid = 1'b0;
+        end
+        if (move_fourth && front_valid[FRONT_STAGES-1]) begin
           if (front_first[FRONT_STAGES-1]) entered_now = front_id[FRONT_STAGES-1];
           if (front_last[FRONT_STAGES-1]) last_entered_at[front_id[FRONT_STAGES-1]] = clock_count;
+          last_valid = 1'b1;
+          last_id = front_id[FRONT_STAGES-1];
         end
+        if (move_fourth) front_valid[FRONT_STAGES-1] = 1'b0;
+        if (mac.tvalid && mac.tready) buffer_beats--;
+      end
+      if (rd.ready) begin
         for (int i = FRONT_STAGES - 1; i > 0; i--) begin
           front_valid[i] = front_valid[i-1];
           front_id[i]    = front_id[i-1];
@@ -910,27 +966,47 @@ module tb_egress;
     return boundary_at[timer_bcount] - 4 * CLOCK_NS + real'(TC_NS) - now_ns();
   endfunction
 
-  // Pacing model: a frame sent starts at the latest of now plus the allowance, the end of the frame
-  // sent before it, and the time at which the MAC, draining at line rate from now, will have
-  // finished every frame sent before it. It lasts its wire time at the port's byte time.
+  // Pacing model of the egress page. The busy time is the wire time the MAC
+  // has left plus every frame sent and not yet taken by the MAC, or the
+  // allowance term while a frame owns it. A frame sent starts at the later of
+  // now plus the allowance and the busy time, and lasts its wire time at the
+  // port's byte time. A frame that the busy time does not cover by the
+  // allowance, less four clocks, owns the allowance term until its first beat
+  // is taken, and the frames sent meanwhile add to it.
   logic pace_check;
-  real pace_busy_until;
   real pace_pending;
+  real pace_term;
+  int pace_owner;
+  int pace_last_id;
   real pace_low;
   real pace_high;
   int pace_sends;
   int pace_paced;
 
+  function automatic real pace_backlog_end();
+    return ((wire_taken_end > now_ns()) ? wire_taken_end : now_ns()) + pace_pending;
+  endfunction
+
   task automatic pace_send(input int id);
+    real backlog_end;
     real start;
     real ahead;
     real finish;
-    start = ((wire_free > now_ns()) ? wire_free : now_ns()) + pace_pending;
-    if (start < now_ns() + real'(ALLOW_NS)) start = now_ns() + real'(ALLOW_NS);
-    if (start < pace_busy_until) start = pace_busy_until;
-    finish = start + real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
-    pace_busy_until = finish;
-    pace_pending += real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    real wire_ns;
+    wire_ns = real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    backlog_end = pace_backlog_end();
+    start = (backlog_end > now_ns() + real'(ALLOW_NS)) ? backlog_end : now_ns() + real'(ALLOW_NS);
+    if ((pace_owner >= 0) && (pace_term > start)) start = pace_term;
+    finish = start + wire_ns;
+    if (now_ns() + real'(ALLOW_NS) > backlog_end - 4.0 * CLOCK_NS) begin
+      if ((pace_owner < 0) || (pace_term < now_ns() + real'(ALLOW_NS))) pace_term = now_ns() + real'(ALLOW_NS);
+      pace_term += wire_ns;
+      pace_owner = id;
+    end else if (pace_owner >= 0) begin
+      pace_term += wire_ns;
+    end
+    pace_pending += wire_ns;
+    pace_last_id = id;
     ahead = start - now_ns();
     if (!pace_check) return;
     pace_sends++;
@@ -951,12 +1027,22 @@ module tb_egress;
       checks++;
       if (ahead < pace_low) pace_low = ahead;
       if (ahead > pace_high) pace_high = ahead;
-      if (ahead < real'(LEAD_NS) - PACE_TOLERANCE_NS) begin
+      if (ahead < real'(LEAD_NS) - PACE_TOLERANCE_NS - PACE_ROUNDING_NS) begin
         fail($sformatf("frame %0d sent late, %0.1f ns ahead of its start against a lead of %0d ns",
                        id, ahead, LEAD_NS));
       end
     end
   endtask
+
+  // A frame dropped at departure or discarded leaves the busy time, which
+  // keeps what it was before the drop until the frames sent so far are taken
+  function automatic void pace_drop(input int id);
+    real backlog_end;
+    backlog_end = pace_backlog_end();
+    if ((pace_owner < 0) || (pace_term < backlog_end)) pace_term = backlog_end;
+    pace_owner = pace_last_id;
+    pace_pending -= real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+  endfunction
 
   task automatic wait_boundary(input longint count);
     while (timer_bcount < count) run_clocks(1);
@@ -1000,6 +1086,13 @@ module tb_egress;
     int queued;
     traffic_on = 1'b0;
     run_clocks(8000);
+
+    // Let the MAC finish its frame and take no other, so that every event is in
+    // before the counts are compared. A sent event comes a clock after the last beat.
+    mac_closed = 1'b1;
+    run_clocks(1);
+    while (mac_in_frame) run_clocks(1);
+    run_clocks(EVENT_SETTLE_CLOCKS);
     queued = 0;
     foreach (frames[id]) begin
       if (frames[id].fate == FATE_SENT && frames[id].detnet && !frames[id].demoted) begin
@@ -1030,6 +1123,7 @@ module tb_egress;
         sent_detnet, sent_best_effort, sent_demoted, aborted_frames, dropped_frames, queued);
     $display("events: scheduler drops %0d, departure drops %0d, time aborts %0d", stat_drops,
              stat_depart_drops, stat_aborts);
+    $display("DetNet commits for the next cycle before its boundary: %0d", early_commits);
     if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7)) fail("no DetNet frame was sent");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d", errors);
@@ -1052,6 +1146,7 @@ module tb_egress;
     wire_bytes = 0;
     for (int c = 0; c < NUM_BE_CLASSES; c++) class_bytes[c] = 0;
     wire_free = 0.0;
+    wire_taken_end = 0.0;
     stall_start = -1.0;
     stall_end = -1.0;
     timer_bcount = 0;
@@ -1062,7 +1157,9 @@ module tb_egress;
     race_with_take = 0;
     pace_check = 1'b0;
     pace_pending = 0.0;
-    pace_busy_until = 0.0;
+    pace_term = 0.0;
+    pace_owner = -1;
+    pace_last_id = -1;
     pace_low = 1.0e9;
     pace_high = -1.0e9;
     pace_sends = 0;
@@ -1071,6 +1168,7 @@ module tb_egress;
     window_checks = 0;
     window_aborts = 0;
     stale_drops = 0;
+    early_commits = 0;
     boundary_drops = 0;
     discard_commits = 0;
     // Drain per clock from the byte time, at least the wire time of a 2.5 ns clock rounded down

@@ -67,6 +67,7 @@ typedef struct {
   int step_hit;
   long long alt_target;
   int flow_open; /* one side of its open verdict is over contract */
+  long long opt_from, pess_end; /* DetNet: earliest own start, latest end in its cycle, in 1/65536 ns */
 } frame_t;
 
 typedef struct {
@@ -83,9 +84,12 @@ typedef struct {
   long long bstart[BHIST];    /* start of count b, in 1/65536 ns */
   long long bclock[BHIST];    /* clock at which count b began */
   int bid[BHIST];
+  int bbank[BHIST];           /* bank active in count b */
   int swap_armed;
   long long swap_b;
   long long step_clock;       /* last PTP step */
+  long long step_due;         /* clock on which the step's outcome takes effect, -1 with none */
+  long long step_shift;       /* node time the old schedule is behind while the outcome is due, in 1/65536 ns */
   long long close_b;          /* next count whose cycle the model closes */
   /* Cycle queues and the running cycle's transmit estimates */
   list_t cq[GTM_MAX_N];
@@ -155,6 +159,7 @@ static struct {
 
   long long clock;
   long long now; /* 1/65536 ns */
+  long long prev_now, advance; /* node time of the clock before, and the last advance without a step */
   long long hist_ns[HIST];
   long long hist_clock[HIST];
 
@@ -178,6 +183,7 @@ static struct {
   long long *flow_over_open;                  /* [pipe][flow] */
   long long sent_frames[GTM_PORTS][3], sent_bytes[GTM_PORTS][3];
   long long be_bytes[GTM_PORTS][GTM_CLASSES];
+  long long mac_waits[GTM_PORTS];
 
   char error[512];
   int errors;
@@ -341,6 +347,7 @@ void gtm_reset(void) {
     for (int c = 0; c < GTM_CLASSES; c++) m.port[p].be[c].head = -1;
     m.port[p].seq.head = -1;
     m.port[p].step_clock = -1000000;
+    m.port[p].step_due = -1;
   }
   for (int i = 0; i < HIST; i++) m.hist_clock[i] = -1;
   m.build_pe = 1;
@@ -458,6 +465,7 @@ static void record_boundary(int p, long long clock) {
   pt->bstart[i] = m.now;
   pt->bclock[i] = clock;
   pt->bid[i] = pt->id;
+  pt->bbank[i] = pt->bank;
 }
 
 static int alpha_code(int c) { return m.alpha_log2[c] > 9 ? 9 : m.alpha_log2[c]; }
@@ -515,12 +523,31 @@ static void issue_boundary(int p) {
   record_boundary(p, m.clock);
 }
 
-static void step_port(int p) {
+/* A PTP step starts a derivation of the grid. The old schedule keeps counting
+   on the advance alone, so a boundary that falls due meanwhile is issued as
+   usual, and the outcome takes effect STEP_OUTCOME clocks after the step,
+   classified against the cycle the port is in then (cycle timer page). */
+#define STEP_OUTCOME 79
+
+static void step_start(int p, long long ticks) {
+  port_t *pt = &m.port[p];
+  pt->step_clock = m.clock;
+  pt->step_shift += ticks;
+  pt->step_due = m.clock + STEP_OUTCOME;
+  for (int i = pt->seq.head; i != -1; i = m.frames[i].next) {
+    m.frames[i].step_hit = 1;
+    m.frames[i].v[GTM_V_FIT] = FIT_MAY;
+  }
+  pt->seq_state = 2;
+}
+
+static void step_outcome(int p) {
   port_t *pt = &m.port[p];
   bank_t *bk = active(p);
   long long ns = m.now >> 16;
   long long k2 = floordiv(ns - bk->phase, bk->tc);
-  pt->step_clock = m.clock;
+  pt->step_due = -1;
+  pt->step_shift = 0;
 
   /* The running cycle is now longer or shorter: its frames may or may not leave */
   for (int i = pt->seq.head; i != -1; i = m.frames[i].next) {
@@ -535,6 +562,14 @@ static void step_port(int p) {
     while (pt->k < k2) {
       issue_boundary(p);
       start_cycle(p);
+
+      /* Frames committed before the step, early ones included, may be
+         dropped by it, and are counted as PTP step or boundary drops */
+      for (int i = pt->seq.head; i != -1; i = m.frames[i].next) {
+        m.frames[i].step_hit = 1;
+        m.frames[i].v[GTM_V_FIT] = FIT_MAY;
+      }
+      pt->seq_state = 2;
     }
     return;
   }
@@ -615,10 +650,13 @@ static void fit_frame(int p, int id, long long arrival) {
   long long limit_pess = limit - remain_short(p);
   long long w = wire_ticks(p, f->length);
   long long clock_ticks = 5LL * 65536 / 2;
-  long long opt_now = arrival > start ? arrival : start + m.publish_min * clock_ticks;
   long long pess_now = (arrival > start ? arrival : start) + (m.publish_max + 8) * clock_ticks;
-  long long opt_start = opt_now + ((long long)bk->allowance << 16);
   long long pess_start = pess_now + ((long long)bk->allowance << 16);
+
+  /* The first frames of a cycle can be committed early and held, so at best
+     they start at the boundary itself. A later frame needs the read path. */
+  long long opt_start = arrival > start ? arrival + ((long long)bk->allowance << 16) : start;
+  f->opt_from = opt_start;
 
   /* A frame that arrives mid-cycle can wait behind committed best effort */
   if (arrival > start) pess_start += ((long long)bk->lead << 16) + wire_ticks(p, GTM_MAX_FRAME);
@@ -626,6 +664,7 @@ static void fit_frame(int p, int id, long long arrival) {
   if (pt->pess_end > pess_start) pess_start = pt->pess_end;
   pt->opt_end = opt_start + w;
   pt->pess_end = pess_start + w;
+  f->pess_end = pt->pess_end;
 
   if (pt->seq_state == 2) {
     f->step_hit = 1;
@@ -674,6 +713,41 @@ static void start_cycle(int p) {
   }
   leave_list(p, stale, nstale, GTM_DROP_STALE);
 }
+
+/* The port's MAC held a first beat back for a clock while its wire was idle.
+   Every DetNet frame of the running cycle that has not left starts a clock
+   later than its latest bound allowed, and no earlier than the next clock. A
+   frame that cannot then end before its boundary even alone is dropped at
+   departure, and one that already passed the check would leave late, which
+   the departure check of its times reports. A frame that can end between the
+   guard and the boundary may go either way, because the model does not know
+   whether it passed the check before the wait. Frames committed behind a
+   dropped one are checked on their own and may leave. */
+void gtm_mac_wait(int port) {
+  port_t *pt = &m.port[port];
+  bank_t *bk = active(port);
+  long long clock_ticks = 5LL * 65536 / 2;
+  long long limit = pt->next_ns << 16;
+  long long limit_pess = ((pt->next_ns - bk->guard) << 16) - remain_short(port);
+  long long earliest = m.now + clock_ticks;
+  if (!pt->running) return;
+  m.mac_waits[port]++;
+  pt->pess_end += clock_ticks;
+  for (int i = pt->seq.head; i != -1; i = m.frames[i].next) {
+    frame_t *f = &m.frames[i];
+    long long from = f->opt_from > earliest ? f->opt_from : earliest;
+    f->pess_end += clock_ticks;
+    if (pt->seq_state == 2 || f->v[GTM_V_FATE] != FATE_QUEUED || f->depart_seen) continue;
+    if (from + wire_ticks(port, f->length) > limit) {
+      f->v[GTM_V_FIT] = FIT_MUST_LEAVE;
+    } else if (f->v[GTM_V_FIT] == FIT_MUST && f->pess_end > limit_pess) {
+      f->v[GTM_V_FIT] = FIT_MAY;
+      pt->seq_state = 0;
+    }
+  }
+}
+
+long long gtm_mac_waits(int port) { return m.mac_waits[port]; }
 
 /* Release of a frame's cells from its account. The buffer reports a free at
    some point before the frame reaches the MAC, so the model keeps the cells
@@ -1322,8 +1396,10 @@ static void decide_clock(void) {
 }
 
 void gtm_clock(long long clock, long long ns, int frac, int step) {
+  m.prev_now = m.now;
   m.clock = clock;
   m.now = (ns << 16) | (frac & 0xffff);
+  if (!step && m.prev_now != 0) m.advance = m.now - m.prev_now;
   m.hist_ns[mod(clock, HIST)] = ns;
   m.hist_clock[mod(clock, HIST)] = clock;
 
@@ -1331,9 +1407,10 @@ void gtm_clock(long long clock, long long ns, int frac, int step) {
     port_t *pt = &m.port[p];
     if (m.port_enable[p] && !pt->running) enable_port(p);
     if (!pt->running) continue;
-    if (step) {
-      step_port(p);
-    } else if (ns >= pt->next_ns) {
+    if (step) step_start(p, m.now - m.prev_now - m.advance);
+    if (pt->step_due >= 0 && clock >= pt->step_due) {
+      step_outcome(p);
+    } else if (((m.now - pt->step_shift) >> 16) >= pt->next_ns) {
       issue_boundary(p);
       start_cycle(p);
     }
@@ -1514,6 +1591,10 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     long long start = gtm_boundary_ns(port, b);
     long long end = gtm_boundary_ns(port, b + 1);
     if (end == NO_TIME && b == pt->b) end = pt->next_ns;
+
+    /* The DSCP is written as the frame is released in its cycle, from the bank of that cycle */
+    if (start != NO_TIME && f->tag_kind >= 2)
+      f->v[GTM_V_EXPECT_VALUE] = m.bank[port][pt->bbank[mod(b, BHIST)]].c2dscp[f->v[GTM_V_QUEUE]];
     if (start == NO_TIME) {
       fail("DetNet frame %d left port %d before its cycle b=%lld began", id, port, b);
       return 1;
@@ -1530,7 +1611,9 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     if (f->in_seq && pt->seq_b == b && !f->v[GTM_V_AMBIGUOUS]) {
       int i = pt->seq.head;
       while (i != -1 && i != id) {
-        if (!m.frames[i].depart_seen && m.frames[i].v[GTM_V_FATE] == FATE_QUEUED && !m.frames[i].v[GTM_V_AMBIGUOUS]) {
+        /* A frame that may be dropped at departure can be passed */
+        if (!m.frames[i].depart_seen && m.frames[i].v[GTM_V_FATE] == FATE_QUEUED && !m.frames[i].v[GTM_V_AMBIGUOUS] &&
+            m.frames[i].v[GTM_V_FIT] == FIT_MUST) {
           fail("DetNet frame %d on port %d (decided at clock %lld) left ahead of frame %d of the same cycle b=%lld "
                "(decided at clock %lld with count %lld, boundary due at clock %lld)",
                id, port, f->decide_clock, i, b, m.frames[i].decide_clock, m.frames[i].decide_b,

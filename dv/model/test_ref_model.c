@@ -319,7 +319,7 @@ static void case_fit(void) {
   run(20);
   CHECK(v(id[0], GTM_V_FIT) == 2, "fit is open until count 1 begins");
   run_to_ns(1002100);
-  /* Optimistic end 52.5 + 120 j, pessimistic 190 + 120 j, limit 1,900 ns */
+  /* Optimistic end 120 (j + 1) from the boundary, pessimistic 190 + 120 j, limit 1,900 ns */
   for (int i = 0; i < 14; i++) CHECK(v(id[i], GTM_V_FIT) == 1, "frame %d must leave, fit %lld", i, v(id[i], GTM_V_FIT));
   CHECK(v(id[14], GTM_V_FIT) == 0, "frame 15 may leave, fit %lld", v(id[14], GTM_V_FIT));
   CHECK(v(id[15], GTM_V_FIT) == -1 && v(id[16], GTM_V_FIT) == -1, "frames 16 and 17 are left");
@@ -328,6 +328,72 @@ static void case_fit(void) {
   run_to_ns(1005000);
   CHECK(gtm_drops(0, GTM_DROP_BOUNDARY) == 17, "17 left at the boundary, got %lld", gtm_drops(0, GTM_DROP_BOUNDARY));
   CHECK(gtm_errors() == 14, "the 14 that had to leave are reported, got %d", gtm_errors());
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* Frames committed early and held start at the boundary, without the allowance */
+static void case_held_start(void) {
+  printf("case: held frames start at the boundary\n");
+  base_config(3, 2000);
+  for (int bank = 0; bank < 2; bank++) gtm_set(GTM_PORT_ALLOWANCE_NS, 0, bank, 150);
+  enable(0);
+  run_to_ns(1000100);
+  int id[16];
+  for (int i = 0; i < 16; i++) id[i] = send(0, 1476, 0, tuser(0, 0, 0, 8));
+  run_to_ns(1002100);
+
+  /* Optimistic end 120 (j + 1) ns into the cycle, limit 1,900 ns: the 15th
+     frame ends at 1,800 ns and may leave, which the allowance would forbid */
+  CHECK(v(id[13], GTM_V_FIT) == 0, "frame 14 may leave, fit %lld", v(id[13], GTM_V_FIT));
+  CHECK(v(id[14], GTM_V_FIT) == 0, "frame 15 may leave, fit %lld", v(id[14], GTM_V_FIT));
+  CHECK(v(id[15], GTM_V_FIT) == -1, "frame 16 is left, fit %lld", v(id[15], GTM_V_FIT));
+  for (int i = 0; i < 15; i++) {
+    long long start = 1002000 + 120 * i;
+    CHECK(gtm_depart(id[i], 0, 0, start, start + 120, 0) == 0, "frame %d leaves back to back: %s", i, gtm_error());
+  }
+  run_to_ns(1005000);
+  CHECK(gtm_drops(0, GTM_DROP_BOUNDARY) == 1, "one left at the boundary, got %lld", gtm_drops(0, GTM_DROP_BOUNDARY));
+  CHECK(gtm_errors() == 0, "no error, got %d: %s", gtm_errors(), gtm_error());
+  gtm_reset();
+  printf("  done\n");
+}
+
+/* A MAC that holds a first beat back while its wire is idle delays the rest of the cycle */
+static void case_mac_wait(void) {
+  printf("case: MAC waits in front of the last DetNet frames of a cycle\n");
+  base_config(3, 2000);
+  enable(0);
+  run_to_ns(1000100);
+  int id[15];
+  for (int i = 0; i < 14; i++) id[i] = send(0, 1476, 0, tuser(0, 0, 0, 8));
+  id[14] = send(0, 60, 0, tuser(0, 0, 0, 8));
+  run_to_ns(1002100);
+  for (int i = 0; i < 15; i++) CHECK(v(id[i], GTM_V_FIT) == 1, "frame %d must leave, fit %lld", i, v(id[i], GTM_V_FIT));
+
+  /* Thirteen frames back to back, then 120 clocks of waits from the moment the wire is idle */
+  for (int i = 0; i < 13; i++) {
+    long long start = 1002000 + 120 * i;
+    CHECK(gtm_depart(id[i], 0, 0, start, start + 120, 0) == 0, "frame %d leaves: %s", i, gtm_error());
+  }
+  run_to_ns(1003560);
+  for (int i = 0; i < 130; i++) {
+    gtm_mac_wait(0);
+    run(1);
+  }
+  CHECK(gtm_mac_waits(0) == 130, "130 waits counted, got %lld", gtm_mac_waits(0));
+
+  /* From 1,003,887.5 ns the last long frame ends at 1,004,007.5 ns at best,
+     past the boundary, so it is dropped at departure. The short frame behind
+     it ends by 1,003,894.2 ns at best, before the limit of 1,003,900 ns, and
+     by 2,081.7 ns into the cycle at worst with 325 ns of waits, so it may go
+     either way. */
+  CHECK(v(id[13], GTM_V_FIT) == -1, "frame 14 cannot leave, fit %lld", v(id[13], GTM_V_FIT));
+  CHECK(v(id[14], GTM_V_FIT) == 0, "the short frame may leave, fit %lld", v(id[14], GTM_V_FIT));
+  CHECK(gtm_depart(id[14], 0, 0, 1003888, 1003895, 0) == 0, "short frame leaves: %s", gtm_error());
+  run_to_ns(1005000);
+  CHECK(gtm_drops(0, GTM_DROP_BOUNDARY) == 1, "one left at the boundary, got %lld", gtm_drops(0, GTM_DROP_BOUNDARY));
+  CHECK(gtm_errors() == 0, "no error, got %d: %s", gtm_errors(), gtm_error());
   gtm_reset();
   printf("  done\n");
 }
@@ -396,30 +462,49 @@ static void case_threshold(void) {
   printf("  done\n");
 }
 
-/* PTP steps of half a cycle */
+/* PTP steps of half a cycle. The outcome of a step takes effect 79 clocks
+   after it, and the old schedule keeps counting meanwhile. */
 static void case_step(void) {
   printf("case: PTP steps of half a cycle\n");
   base_config(4, 10000);
   enable(0);
   run_to_ns(1003000);
   step(5000);
-  CHECK(gtm_bcount(0) == 1, "forward step inside the cycle keeps count 1");
   run(10);
   step(-5000);
-  CHECK(gtm_bcount(0) == 1, "backward step inside the cycle keeps count 1");
+  run(80);
+  CHECK(gtm_bcount(0) == 1, "two steps that cancel inside the derivation keep count 1");
   run_to_ns(1007000);
   step(5000);
+  CHECK(gtm_bcount(0) == 1, "the old schedule holds count 1 until the outcome");
+  run(80);
   CHECK(gtm_bcount(0) == 2 && gtm_cycle_id(0) == 1, "forward step over a boundary issues it");
   run(10);
   step(-5000);
+  run(80);
   CHECK(gtm_bcount(0) == 2, "back over the boundary stretches, count stays 2");
   run_to_ns(1010000);
   CHECK(gtm_bcount(0) == 2, "stretched cycle does not repeat the boundary at 1,010,000");
   run_to_ns(1020000);
   CHECK(gtm_bcount(0) == 3 && gtm_cycle_id(0) == 2, "next boundary at 1,020,000");
+
+  /* A backward step 40 ns before a boundary: the old schedule issues the
+     boundary 40 ns later, and the outcome stretches the new cycle to the
+     grid boundary after it in the new time */
+  run_to_ns(1029960);
+  step(-5000);
+  run(20);
+  CHECK(gtm_bcount(0) == 4, "the old schedule issues count 4, got %lld", gtm_bcount(0));
+  run(80);
+  CHECK(gtm_bcount(0) == 4 && gtm_cycle_id(0) == 3, "the outcome keeps count 4");
+  run_to_ns(1030500);
+  CHECK(gtm_bcount(0) == 4, "count 4 runs past 1,030,000 in the new time");
+  run_to_ns(1040000);
+  CHECK(gtm_bcount(0) == 5, "count 5 at 1,040,000, got %lld", gtm_bcount(0));
   step(100000);
-  CHECK(gtm_bcount(0) == 4 && gtm_resyncs(0) == 1, "a step of 10 cycles resynchronizes, count + 1");
-  CHECK(gtm_cycle_id(0) == (112 % 4), "ID from the new time");
+  run(80);
+  CHECK(gtm_bcount(0) == 6 && gtm_resyncs(0) == 1, "a step of 10 cycles resynchronizes, count + 1");
+  CHECK(gtm_cycle_id(0) == (114 % 4), "ID from the new time, got %d", gtm_cycle_id(0));
   gtm_reset();
   printf("  done\n");
 }
@@ -879,6 +964,8 @@ int main(void) {
   case_regulator();
   case_admission();
   case_fit();
+  case_held_start();
+  case_mac_wait();
   case_parse();
   case_threshold();
   case_step();

@@ -53,6 +53,8 @@ module gt_header_rewriter
     rewrite_e           rewrite;
     logic [LEN_W-1:0]   length;
     logic [1:0]         step_gen;
+    logic               check;
+    logic [TAG_W-1:0]   tag;
   } out_beat_t;
 
   // Field positions and values for the frame at the patch stage
@@ -69,9 +71,14 @@ module gt_header_rewriter
   beat_t       [      STAGES-1:0]      stage;
   logic        [      STAGES-1:0]      stage_valid;
   logic                                advance;
-  logic                                advance_front;
+  logic                                move_last;
+  logic                                move_front;
   logic                                hold_entry;
+  logic                                hold_early;
   logic                                check_hold_q;
+  logic                                check_hold_q2;
+  logic                                entered_q;
+  logic        [       TAG_W-1:0]      tag_now_q;
   logic                                take;
   logic                                in_frame;
   patch_t                              patch;
@@ -85,7 +92,10 @@ module gt_header_rewriter
 
   // Output buffer
   out_beat_t                           skid_in;
+  // The head's check and tag were used when it was loaded
+  /* verilator lint_off UNUSEDSIGNAL */
   out_beat_t                           skid_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   out_beat_t                           skid_spare;
   logic                                skid_push;
   logic                                skid_push_ready;
@@ -94,6 +104,8 @@ module gt_header_rewriter
   logic        [     COUNT_W-1:0]      skid_count_next;
   logic                                skid_valid_q;
   logic                                taken_valid_q;
+  logic        [             1:0]      taken_frames_q;
+  logic                                taken_drop_q;
   logic        [     MODEL_W-1:0]      taken_wire_q;
   logic        [       MODEL_W:0]      end_estimate;
 
@@ -112,6 +124,16 @@ module gt_header_rewriter
   logic        [     MODEL_W-1:0]      backlog_next;
   logic        [     MODEL_W-1:0]      drain_q;
   logic signed [     MODEL_W+1:0]      room;
+  logic        [     MODEL_W-1:0]      limit_q;
+  logic        [     MODEL_W-1:0]      bound_q;
+  out_beat_t                           load_beat;
+  logic                                load_over;
+  logic                                load_over_own;
+  logic                                load_late;
+  logic        [     MODEL_W-1:0]      untaken;
+  logic        [     MODEL_W-1:0]      untaken_add;
+  logic        [     MODEL_W-1:0]      untaken_less;
+  logic        [     MODEL_W-1:0]      untaken_kept;
   logic                                enter_first;
   logic                                enter_late;
   logic                                mac_take;
@@ -120,12 +142,21 @@ module gt_header_rewriter
   // Advance the whole pipeline while the output buffer has room
   assign advance = (skid_count < COUNT_W'(SKID_DEPTH));
 
-  // Hold a DetNet frame ahead of the last stage until the limits follow a forward PTP step. Only
-  // the stages in front stop, so the frame ahead still leaves on consecutive clocks.
-  assign hold_entry = check_hold_q && stage_valid[LAST-1] && stage[LAST-1].first &&
-      stage[LAST-1].entry.check;
-  assign advance_front = advance && !hold_entry;
-  assign rd.ready = rst_n && advance_front;
+  // Hold a DetNet frame ahead of the last stage until the limits follow a forward PTP step or a
+  // boundary, and for a clock after another first beat entered, so that the frames ahead are
+  // all counted when it is checked. Only the stages in front stop, so the frame ahead still
+  // leaves on consecutive clocks.
+  assign hold_entry = (check_hold_q || check_hold_q2 || entered_q) && stage_valid[LAST-1] &&
+      stage[LAST-1].first && stage[LAST-1].entry.check;
+  assign move_last = advance && !hold_entry;
+
+  // Hold an early frame in the third stage until its boundary is reported, so that its marking
+  // is worked out from the bank of its own cycle. The tag is registered at the input, which keeps
+  // rd.ready on registered state.
+  assign hold_early = stage_valid[2] && stage[2].first && stage[2].entry.early &&
+      ((tag_now_q + 1'b1) == stage[2].entry.tag);
+  assign move_front = move_last && !hold_early;
+  assign rd.ready = rst_n && move_front;
   assign take = rd.valid && rd.ready;
   assign depart.log_ready = take && !in_frame;
 
@@ -153,12 +184,21 @@ module gt_header_rewriter
   // Shift the pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid  <= '0;
-      check_hold_q <= 1'b0;
+      stage_valid   <= '0;
+      check_hold_q  <= 1'b0;
+      check_hold_q2 <= 1'b0;
+      entered_q     <= 1'b0;
+      tag_now_q     <= '0;
     end else begin
-      check_hold_q <= depart.check_hold;
-      if (advance_front) begin
+      tag_now_q     <= depart.tag_now;
+      check_hold_q  <= depart.check_hold;
+      check_hold_q2 <= check_hold_q;
+      entered_q     <= enter_first;
+      if (move_front) begin
         stage_valid <= {stage_valid[STAGES-2:0], take};
+      end else if (move_last) begin
+        stage_valid[LAST]   <= stage_valid[LAST-1];
+        stage_valid[LAST-1] <= 1'b0;
       end else if (advance) begin
         stage_valid[LAST] <= 1'b0;
       end
@@ -166,7 +206,7 @@ module gt_header_rewriter
   end
 
   always_ff @(posedge clk) begin
-    if (advance_front) begin
+    if (move_front) begin
       stage[0].data  <= rd.data;
       stage[0].keep  <= rd.keep;
       stage[0].last  <= rd.last;
@@ -185,6 +225,8 @@ module gt_header_rewriter
         stage[i].meta  <= stage[i-1].meta;
         stage[i].entry <= stage[i-1].entry;
       end
+    end
+    if (move_last) begin
       stage[LAST].data  <= patched;
       stage[LAST].keep  <= stage[LAST-1].keep;
       stage[LAST].last  <= stage[LAST-1].last;
@@ -212,7 +254,7 @@ module gt_header_rewriter
   // Pick the new marking from the bank the frame was committed under
   always_comb begin
     logic bank;
-    bank = stage[2].entry.bank;
+    bank = (stage[2].meta.rewrite == REWRITE_CYCLE) ? depart.bank_now : stage[2].entry.bank;
     if (stage[2].meta.rewrite == REWRITE_DEMOTED) begin
       new_tc   = cfg.port_cfg[PORT][bank].demote_tc;
       new_dscp = cfg.port_cfg[PORT][bank].demote_dscp;
@@ -272,7 +314,7 @@ module gt_header_rewriter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       patch <= '0;
-    end else if (advance_front && stage_valid[2] && stage[2].first) begin
+    end else if (move_front && stage_valid[2] && stage[2].first) begin
       patch <= patch_next;
     end
   end
@@ -313,20 +355,32 @@ module gt_header_rewriter
   assign end_estimate = stage[LAST-1].first ?
       (MODEL_W + 1)'(backlog) + (MODEL_W + 1)'(stage[LAST-1].entry.wire_time) :
       (MODEL_W + 1)'(backlog);
-  assign enter_first = advance_front && stage_valid[LAST-1] && stage[LAST-1].first;
+  assign enter_first = move_last && stage_valid[LAST-1] && stage[LAST-1].first;
   assign enter_late = stage[LAST-1].entry.check &&
       ((stage[LAST-1].entry.tag != depart.tag_now) ||
+       (stage[LAST-1].entry.early && !depart.follow_now) ||
        ($signed(
       {2'b00, stage[LAST-1].entry.wire_time}
   ) > room));
+
+  // Register the limit at the input, and count the frames ahead that the MAC has not started
+  assign untaken_add = (enter_first && !enter_late) ? stage[LAST-1].entry.wire_time : '0;
+  assign untaken_kept = untaken + untaken_add;
+  assign untaken_less = untaken_kept - skid_out.wire_time;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       room    <= '0;
       drain_q <= '0;
+      limit_q <= '0;
+      bound_q <= '0;
+      untaken <= '0;
     end else begin
       drain_q <= depart.drain;
-      room <= $signed({2'b00, depart.limit}) - $signed({2'b00, backlog});
+      limit_q <= depart.limit;
+      bound_q <= depart.bound;
+      untaken <= first_taken ? untaken_less : untaken_kept;
+      room <= $signed({2'b00, limit_q}) - $signed({2'b00, backlog}) - $signed({2'b00, untaken});
     end
   end
 
@@ -339,7 +393,7 @@ module gt_header_rewriter
       frame_drop     <= 1'b0;
       frame_error    <= 1'b0;
     end else if (advance) begin
-      if (stage_valid[LAST-1] && advance_front) begin
+      if (stage_valid[LAST-1] && move_last) begin
         if (stage[LAST-1].first) begin
           out_drop   <= enter_late;
           frame_drop <= enter_late;
@@ -377,6 +431,8 @@ module gt_header_rewriter
     skid_in.rewrite    = stage[LAST].entry.rewrite;
     skid_in.length     = stage[LAST].entry.length;
     skid_in.step_gen   = stage[LAST].entry.step_gen;
+    skid_in.check      = stage[LAST].entry.check;
+    skid_in.tag        = stage[LAST].entry.tag;
   end
 
   // Count the beats held
@@ -403,9 +459,24 @@ module gt_header_rewriter
   // only when the buffer is full, so the select is registered and MAC ready only enables it.
   always_ff @(posedge clk) begin
     if (mac_take || !skid_valid_q) begin
-      skid_out <= skid_full ? skid_spare : skid_in;
+      skid_out <= load_beat;
+      if (load_late) begin
+        skid_out.time_abort <= 1'b1;
+        skid_out.abort_flag <= 1'b1;
+      end
     end
   end
+
+  // Check a DetNet frame's last beat once more as it is loaded to be presented, because a MAC
+  // that held the beats ahead may have let its boundary pass. The frame's own wire time is not
+  // yet in the backlog for a one-beat frame, or for a two-beat frame whose first beat the MAC
+  // takes on this clock.
+  assign load_beat = skid_full ? skid_spare : skid_in;
+  assign load_over = ({1'b0, backlog} > {1'b0, bound_q});
+  assign load_over_own = (({1'b0, backlog} + {1'b0, load_beat.wire_time}) > {1'b0, bound_q});
+  assign load_late = load_beat.last && load_beat.check &&
+      ((load_beat.tag != depart.tag_now) ||
+       ((load_beat.first || first_taken) ? load_over_own : load_over));
 
   // Park a beat behind the head. When the MAC takes the head on the same clock the spare copy
   // is simply not counted, which keeps MAC ready off this enable.
@@ -424,7 +495,8 @@ module gt_header_rewriter
     mac.tuser    = '0;
     mac.tuser[0] = skid_out.abort_flag;
   end
-  assign mac_take = mac.tvalid && mac.tready;
+  // Leave reset out of the handshake inside, because every register it steers is reset anyway
+  assign mac_take = skid_valid_q && mac.tready;
   assign first_taken = mac_take && skid_out.first;
 
   // Form both drained sums first and pick one once the MAC handshake is known
@@ -450,12 +522,16 @@ module gt_header_rewriter
   // Follow what the MAC has taken but not yet sent, and return taken frames a clock later
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      backlog       <= '0;
-      taken_valid_q <= 1'b0;
-      taken_wire_q  <= '0;
+      backlog        <= '0;
+      taken_valid_q  <= 1'b0;
+      taken_wire_q   <= '0;
+      taken_frames_q <= '0;
+      taken_drop_q   <= 1'b0;
     end else begin
       backlog <= backlog_next;
       taken_valid_q <= first_taken || (enter_first && enter_late);
+      taken_frames_q <= 2'(first_taken) + 2'(enter_first && enter_late);
+      taken_drop_q <= enter_first && enter_late;
       if (enter_first && enter_late) begin
         taken_wire_q <= first_taken ? taken_both : stage[LAST-1].entry.wire_time;
       end else begin
@@ -464,9 +540,11 @@ module gt_header_rewriter
     end
   end
 
-  assign depart.mac_backlog = backlog;
-  assign depart.taken_valid = taken_valid_q;
-  assign depart.taken_wire  = taken_wire_q;
+  assign depart.mac_backlog  = backlog;
+  assign depart.taken_valid  = taken_valid_q;
+  assign depart.taken_wire   = taken_wire_q;
+  assign depart.taken_frames = taken_frames_q;
+  assign depart.taken_drop   = taken_drop_q;
 
   // Report frames sent, dropped at departure and aborted by the time check
   always_ff @(posedge clk) begin
