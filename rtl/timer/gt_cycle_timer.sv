@@ -25,6 +25,8 @@ module gt_cycle_timer
   localparam int PART_W = LOW_W / 2;
   localparam int ADV_HIGH_W = LOW_W - PART_W;
   localparam int REM_W = 40;
+  localparam int REM_LOW_W = REM_W / 2;
+  localparam int REM_HIGH_W = REM_W - REM_LOW_W;
   localparam int ACC_W = 50;
   localparam int ACC_HALF_W = ACC_W / 2;
   localparam int ACC_HIGH_W = ACC_W - ACC_HALF_W;
@@ -32,6 +34,8 @@ module gt_cycle_timer
   localparam int DIV_STEPS = TIME_W;
   localparam int STEP_CNT_W = $clog2(DIV_STEPS + 1);
   localparam int SKIP_W = 5;
+  localparam int MULTIPLE_W = TC_W + 4;
+  localparam int CLASS_COUNT = MAX_N + 1;
 
   typedef enum logic [1:0] {
     DIV_ENABLE = 2'd0,
@@ -97,8 +101,7 @@ module gt_cycle_timer
   logic        [     LOW_W+1:0] step_csa_c;
   logic        [     LOW_W+1:0] step_csa_sum;
   logic        [     LOW_W+1:0] step_csa_carry;
-  logic        [    HIGH_W-1:0] step_high_a;
-  logic        [    HIGH_W-1:0] step_high_b;
+  logic        [    HIGH_W-1:0] step_high_diff;
   logic        [    HIGH_W-1:0] step_high;
   logic        [    FULL_W-1:0] step_full;
   logic                         step_seen;
@@ -110,6 +113,8 @@ module gt_cycle_timer
   logic signed [     REM_W-1:0] remain;
   logic        [   CYCLE_W-1:0] cur_id;
   logic        [  BCOUNT_W-1:0] bcount;
+  logic        [  BCOUNT_W-1:0] bcount_next;
+  logic        [  BCOUNT_W-1:0] bcount_after;
   logic        [    SKIP_W-1:0] skips;
   logic        [      SKIP_W:0] skip_total;
   logic                         jump_pending;
@@ -125,6 +130,18 @@ module gt_cycle_timer
   logic        [     MAX_N-1:0] bnd_mask;
   logic                         bnd_resync;
   logic                         accept;
+
+  // Candidates for the next time left, each formed in halves
+  logic signed [     REM_W-1:0] remain_less;
+  logic signed [     REM_W-1:0] remain_with_tc;
+  logic signed [     REM_W-1:0] remain_cut;
+  logic signed [     REM_W-1:0] remain_new_less;
+  logic signed [     REM_W-1:0] derived_left;
+  logic signed [     REM_W-1:0] swap_left;
+  logic signed [     REM_W-1:0] elapsed_more;
+  logic signed [     REM_W-1:0] elapsed_less;
+  logic signed [     REM_W-1:0] elapsed_start;
+  logic        [     REM_W-1:0] tc_wide;
 
   // Divider
   div_state_e                   div_state;
@@ -153,7 +170,7 @@ module gt_cycle_timer
   logic        [ACC_HIGH_W-1:0] acc_high_carry;
   logic        [     ACC_W-1:0] acc_next;
   logic                         acc_huge;
-  logic signed [       REM_W:0] gap;
+  logic signed [     ACC_W-1:0] gap;
   logic        [     ACC_W-1:0] gap_wide;
   logic                         half_carry;
   logic signed [     ACC_W-1:0] distance;
@@ -177,6 +194,47 @@ module gt_cycle_timer
   logic        [   DIV_REM_W:0] rem_shift;
   logic                         quotient_bit;
   logic        [         N_W:0] id_twice;
+  logic        [    FRAC_W-1:0] frac_rest;
+  logic        [      TC_W-1:0] grid_rest;
+  logic signed [MULTIPLE_W-1:0] tc_multiple     [CLASS_COUNT];
+
+  // Add in two halves, with the upper half formed both with and without the carry of the lower.
+  // Every wide sum of the timer goes through these, so that no carry runs further than half the
+  // width in front of a select.
+  function automatic logic [REM_W-1:0] add_rem(input logic [REM_W-1:0] left,
+                                               input logic [REM_W-1:0] right, input logic carry);
+    logic [   REM_LOW_W:0] low;
+    logic [REM_HIGH_W-1:0] high;
+    logic [REM_HIGH_W-1:0] high_carry;
+    low = {1'b0, left[REM_LOW_W-1:0]} + {1'b0, right[REM_LOW_W-1:0]} + (REM_LOW_W + 1)'(carry);
+    high = left[REM_W-1:REM_LOW_W] + right[REM_W-1:REM_LOW_W];
+    high_carry = left[REM_W-1:REM_LOW_W] + right[REM_W-1:REM_LOW_W] + 1'b1;
+    return {low[REM_LOW_W] ? high_carry : high, low[REM_LOW_W-1:0]};
+  endfunction
+
+  function automatic logic [ACC_W-1:0] add_acc(input logic [ACC_W-1:0] left,
+                                               input logic [ACC_W-1:0] right, input logic carry);
+    logic [  ACC_HALF_W:0] low;
+    logic [ACC_HIGH_W-1:0] high;
+    logic [ACC_HIGH_W-1:0] high_carry;
+    low = {1'b0, left[ACC_HALF_W-1:0]} + {1'b0, right[ACC_HALF_W-1:0]} + (ACC_HALF_W + 1)'(carry);
+    high = left[ACC_W-1:ACC_HALF_W] + right[ACC_W-1:ACC_HALF_W];
+    high_carry = left[ACC_W-1:ACC_HALF_W] + right[ACC_W-1:ACC_HALF_W] + 1'b1;
+    return {low[ACC_HALF_W] ? high_carry : high, low[ACC_HALF_W-1:0]};
+  endfunction
+
+  // Add three terms through one carry-save layer. The ones of negated terms enter as the free
+  // low carry bit and the carry input.
+  function automatic logic [REM_W-1:0] add3_rem(
+      input logic [REM_W-1:0] first, input logic [REM_W-1:0] second, input logic [REM_W-1:0] third,
+      input logic [1:0] ones);
+    logic [REM_W-1:0] sum_bits;
+    logic [REM_W-2:0] majority;
+    sum_bits = first ^ second ^ third;
+    majority = (first[REM_W-2:0] & second[REM_W-2:0]) | (first[REM_W-2:0] & third[REM_W-2:0]) |
+        (second[REM_W-2:0] & third[REM_W-2:0]);
+    return add_rem(sum_bits, {majority, ones[1]}, ones[0]);
+  endfunction
 
   // Select settings
   assign act_n = cfg.port_cfg[PORT][bank].n;
@@ -213,7 +271,7 @@ module gt_cycle_timer
   end
 
   // Take the advance from the low bits, and the last normal advance on a step clock
-  assign adv_raw = ptp_q[REM_W-1:0] - ptp_qq[REM_W-1:0];
+  assign adv_raw = add_rem(ptp_q[REM_W-1:0], ~ptp_qq[REM_W-1:0], 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,24 +319,26 @@ module gt_cycle_timer
         (step_csa_b[LOW_W:0] & step_csa_c[LOW_W:0]),
     1'b1
   };
-  assign step_low = step_csa_sum + step_csa_carry + 1'b1;
-  assign step_high = step_high_a - step_high_b + {{(HIGH_W - 2) {step_low_q[LOW_W+1]}}, step_low_q[LOW_W+1:LOW_W]};
+  assign step_low = add_acc(step_csa_sum, step_csa_carry, 1'b1);
+  assign step_high = HIGH_W'(add_rem(
+      REM_W'(step_high_diff), {{(REM_W - 2) {step_low_q[LOW_W+1]}}, step_low_q[LOW_W+1:LOW_W]}, 1'b0
+  ));
   assign step_huge = !((&step_full[FULL_W-1:ACC_W-1]) || !(|step_full[FULL_W-1:ACC_W-1]));
   assign step_small = step_full[ACC_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step_low_q  <= '0;
-      step_high_a <= '0;
-      step_high_b <= '0;
-      step_full   <= '0;
-      step_seen   <= 1'b0;
+      step_low_q <= '0;
+      step_high_diff <= '0;
+      step_full <= '0;
+      step_seen <= 1'b0;
     end else begin
-      step_low_q  <= step_low;
-      step_high_a <= ptp_q[FULL_W-1:LOW_W];
-      step_high_b <= ptp_qq[FULL_W-1:LOW_W];
-      step_full   <= {step_high, step_low_q[LOW_W-1:0]};
-      step_seen   <= step_qq && (warm == 2'd3);
+      step_low_q <= step_low;
+      step_high_diff <= HIGH_W'(add_rem(
+          REM_W'(ptp_q[FULL_W-1:LOW_W]), ~REM_W'(ptp_qq[FULL_W-1:LOW_W]), 1'b1
+      ));
+      step_full <= {step_high, step_low_q[LOW_W-1:0]};
+      step_seen <= step_qq && (warm == 2'd3);
     end
   end
 
@@ -294,14 +354,13 @@ module gt_cycle_timer
   end
 
   // Decide whether the next boundary is the swap point
-  assign swap_hit = cfg.swap_arm[PORT] && other_ok && ((bcount + 1'b1) == cfg.swap_bcount[PORT]);
-  assign swap_hit_after = cfg.swap_arm[PORT] && other_ok &&
-      ((bcount + 32'd2) == cfg.swap_bcount[PORT]);
+  assign swap_hit = cfg.swap_arm[PORT] && other_ok && (bcount_next == cfg.swap_bcount[PORT]);
+  assign swap_hit_after = cfg.swap_arm[PORT] && other_ok && (bcount_after == cfg.swap_bcount[PORT]);
   assign swap_now_based = (skips != '0) || jump_pending;
   assign due = !remain[REM_W-1] ? (remain == '0) : 1'b1;
   assign in_classify = (div_state == DS_GAP) || (div_state == DS_SUM_LOW) ||
       (div_state == DS_SUM_HIGH) || (div_state == DS_CLASSIFY) || (div_state == DS_APPLY);
-  assign gap_wide = ACC_W'(gap);
+  assign gap_wide = gap;
   assign accept = bnd_valid && tmr.boundary_ready;
 
   // Add new skips behind the pending ones, which already count in the distance
@@ -324,10 +383,28 @@ module gt_cycle_timer
   // Offset widened to the low bits of the time
   assign offset_wide = LOW_W'(div_offset);
 
+  // Split the time to the next grid boundary at the binary point. The remainder is below Tc, so
+  // the whole nanoseconds never go negative when a fraction is borrowed.
+  assign frac_rest = ~div_frac + 1'b1;
+  assign grid_rest = div_tc - TC_W'(div_rem) - TC_W'(div_frac != '0);
+
   // Quotient step
   assign rem_shift = {div_rem, dividend[TIME_W-1]};
   assign quotient_bit = (rem_shift >= {2'b00, div_tc});
   assign id_twice = {1'b0, div_id, quotient_bit};
+
+  // Keep the multiples of Tc for the distance classes, which hold still through a derivation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < CLASS_COUNT; j++) begin
+        tc_multiple[j] <= '0;
+      end
+    end else begin
+      for (int j = 0; j < CLASS_COUNT; j++) begin
+        tc_multiple[j] <= MULTIPLE_W'(j - 1) * $signed({1'b0, div_tc});
+      end
+    end
+  end
 
   // Distance classes: -1 to N - 1 cycles
   always_comb begin
@@ -335,9 +412,8 @@ module gt_cycle_timer
     class_j   = '0;
     class_hit = '0;
     for (int j = -1; j < MAX_N; j++) begin
-      if (!acc_huge && (j < int'(div_n)) && (distance == (ACC_W'(signed'(j)) * $signed(
-              {1'b0, div_tc, {FRAC_W{1'b0}}}
-          )))) begin
+      if (!acc_huge && (j < int'(div_n)) && (distance[FRAC_W-1:0] == '0) &&
+          (distance[ACC_W-1:FRAC_W] == (ACC_W - FRAC_W)'(tc_multiple[j+1]))) begin
         class_ok = 1'b1;
         class_j  = 5'(j);
       end
@@ -465,16 +541,16 @@ module gt_cycle_timer
 
           // Time from the derivation time to the next grid boundary
           DS_TO_NEXT: begin
-            to_next <= $signed(
-                REM_W'({(div_tc - TC_W'(div_rem)), {FRAC_W{1'b0}}}) - REM_W'(div_frac)
-            );
+            to_next   <= $signed(REM_W'({grid_rest, frac_rest}));
             div_state <= DS_RESULT;
           end
           DS_RESULT: begin
             if (div_kind == DIV_SWAP) begin
               // The first new cycle lasts at least half a new cycle
-              if (to_next < $signed(REM_W'({div_tc, {(FRAC_W - 1) {1'b0}}}))) begin
-                swap_to_next <= to_next + $signed(REM_W'({div_tc, {FRAC_W{1'b0}}}));
+              if (to_next[REM_W-1:FRAC_W-1] < (REM_W - FRAC_W + 1)'(div_tc)) begin
+                swap_to_next <= {
+                  to_next[REM_W-1:FRAC_W] + (REM_W - FRAC_W)'(div_tc), to_next[FRAC_W-1:0]
+                };
                 swap_id <= (div_id == CYCLE_W'(div_n - 1'b1)) ? '0 : div_id + 1'b1;
               end else begin
                 swap_to_next <= to_next;
@@ -494,7 +570,7 @@ module gt_cycle_timer
           // their gap taken a clock early still holds when the step sum is added.
           DS_GAP: begin
             if (!bnd_valid) begin
-              gap       <= (REM_W + 1)'(remain_new) - (REM_W + 1)'(remain);
+              gap       <= add_acc(ACC_W'(remain_new), ~ACC_W'(remain), 1'b1);
               div_state <= DS_SUM_LOW;
             end
           end
@@ -531,19 +607,31 @@ module gt_cycle_timer
     end
   end
 
+  // Form every candidate for the next time left, and for the registers that follow the new grid
+  assign tc_wide = REM_W'({act_tc, {FRAC_W{1'b0}}});
+  assign remain_less = add_rem(remain, ~adv_q, 1'b1);
+  assign remain_with_tc = add3_rem(remain, ~adv_q, tc_wide, 2'b01);
+  assign remain_cut = add3_rem(remain, ~adv_q, ~step_acc[REM_W-1:0], 2'b11);
+  assign remain_new_less = add_rem(remain_new, ~adv_q, 1'b1);
+  assign derived_left = add3_rem(to_next, ~elapsed, ~adv_q, 2'b11);
+  assign swap_left = add3_rem(swap_to_next, ~elapsed, ~adv_q, 2'b11);
+  assign elapsed_more = add_rem(elapsed, adv_q, 1'b0);
+  assign elapsed_less = add_rem(adv_q, ~remain, 1'b1);
+  assign elapsed_start = (start_swap && !step_start && !swap_now_based) ? elapsed_less : adv_q;
+
   // Follow the new grid while the divider works
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       elapsed    <= '0;
       remain_new <= '0;
     end else if ((step_start || start_enable || start_swap) && enabled) begin
-      elapsed <= adv_q - ((start_swap && !step_start && !swap_now_based) ? remain : '0);
+      elapsed <= elapsed_start;
     end else begin
-      elapsed <= elapsed + adv_q;
+      elapsed <= elapsed_more;
       if (div_state == DS_RESULT) begin
-        remain_new <= to_next - elapsed - adv_q;
+        remain_new <= derived_left;
       end else begin
-        remain_new <= remain_new - adv_q;
+        remain_new <= remain_new_less;
       end
     end
   end
@@ -555,6 +643,8 @@ module gt_cycle_timer
       remain        <= '0;
       cur_id        <= '0;
       bcount        <= '0;
+      bcount_next   <= BCOUNT_W'(1'b1);
+      bcount_after  <= BCOUNT_W'(2'd2);
       bank          <= 1'b0;
       skips         <= '0;
       jump_pending  <= 1'b0;
@@ -584,11 +674,11 @@ module gt_cycle_timer
       resync_event <= 1'b0;
 
       // Lower the time left every clock
-      remain       <= remain - adv_q;
+      remain       <= remain_less;
 
       // Take the start derivation, unless a step restarts it
       if ((div_state == DS_RESULT) && (div_kind == DIV_ENABLE) && !step_start) begin
-        remain        <= to_next - elapsed - adv_q;
+        remain        <= derived_left;
         pending_id    <= div_id;
         start_pending <= 1'b1;
       end
@@ -599,12 +689,12 @@ module gt_cycle_timer
       // Apply a classified step
       if (div_state == DS_APPLY) begin
         if (class_ok_q && (class_j_q <= 5'sd0)) begin
-          remain <= remain - adv_q - $signed(REM_W'(step_acc));
+          remain <= remain_cut;
         end else if (class_ok_q && !skip_total[SKIP_W]) begin
-          remain <= remain_new - adv_q;
+          remain <= remain_new_less;
           skips  <= SKIP_W'(skip_total);
         end else begin
-          remain       <= remain_new - adv_q;
+          remain       <= remain_new_less;
           skips        <= '0;
           jump_pending <= 1'b1;
           pending_id   <= div_id;
@@ -613,13 +703,15 @@ module gt_cycle_timer
 
       // Take the held boundary
       if (accept) begin
-        bnd_valid <= 1'b0;
-        bcount    <= bcount + 1'b1;
-        cur_id    <= bnd_id;
+        bnd_valid    <= 1'b0;
+        bcount       <= bcount_next;
+        bcount_next  <= bcount_after;
+        bcount_after <= bcount_after + 1'b1;
+        cur_id       <= bnd_id;
         case (bnd_kind)
           BK_NORMAL: begin
             if (!bnd_swap) begin
-              remain <= remain - adv_q + $signed(REM_W'({act_tc, {FRAC_W{1'b0}}}));
+              remain <= remain_with_tc;
             end
           end
           BK_SKIP: begin
@@ -645,7 +737,7 @@ module gt_cycle_timer
           bnd_resync <= 1'b0;
         end
         if (bnd_swap) begin
-          remain       <= swap_to_next - elapsed - adv_q;
+          remain       <= swap_left;
           bank         <= ~bank;
           skips        <= '0;
           jump_pending <= 1'b0;
@@ -703,7 +795,7 @@ module gt_cycle_timer
   assign tmr.running = running;
   assign tmr.boundary = bnd_valid;
   assign tmr.cycle_id = bnd_valid ? bnd_id : cur_id;
-  assign tmr.bcount = bnd_valid ? bcount + 1'b1 : bcount;
+  assign tmr.bcount = bnd_valid ? bcount_next : bcount;
   assign tmr.n = (bnd_valid && bnd_swap) ? oth_n : act_n;
   assign tmr.bank = (bnd_valid && bnd_swap) ? ~bank : bank;
   assign tmr.resync = bnd_valid && bnd_resync;
@@ -719,7 +811,7 @@ module gt_cycle_timer
   // Show the time left in the new time base while a forward step is derived, because the
   // cycle in force ends no later than that whatever the derivation finds
   assign step_cut = !step_acc[ACC_W-1];
-  assign remain_view = $signed(ACC_W'(remain)) - (step_cut ? step_acc : '0);
+  assign remain_view = add_acc(ACC_W'(remain), ~(step_cut ? step_acc : '0), 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
