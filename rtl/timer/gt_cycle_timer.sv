@@ -21,21 +21,33 @@ module gt_cycle_timer
   // Fixed-point time in units of 2^-16 ns
   localparam int FULL_W = TIME_W + FRAC_W;
   localparam int LOW_W = 32 + FRAC_W;
-  localparam int HIGH_W = FULL_W - LOW_W;
   localparam int PART_W = LOW_W / 2;
   localparam int ADV_HIGH_W = LOW_W - PART_W;
   localparam int REM_W = 40;
   localparam int REM_LOW_W = REM_W / 2;
   localparam int REM_HIGH_W = REM_W - REM_LOW_W;
   localparam int ACC_W = 50;
-  localparam int ACC_HALF_W = ACC_W / 2;
-  localparam int ACC_HIGH_W = ACC_W - ACC_HALF_W;
   localparam int DIV_REM_W = TC_W + 1;
   localparam int DIV_STEPS = TIME_W;
   localparam int STEP_CNT_W = $clog2(DIV_STEPS + 1);
   localparam int SKIP_W = 5;
   localparam int MULTIPLE_W = TC_W + 4;
   localparam int CLASS_COUNT = MAX_N + 1;
+  localparam int CARRY_W = 3;
+  localparam int SMALL_W = CARRY_W + 2;
+  localparam int SUM_W = REM_LOW_W + CARRY_W;
+  localparam int SLICE_W = 27;
+  localparam int FORM_SLICE_W = 28;
+  localparam int ACC_SLICE_W = 17;
+  localparam int ACC_TOP_W = ACC_W - 2 * ACC_SLICE_W;
+  localparam int GAP_HIGH_W = ACC_W - REM_LOW_W;
+
+  // Time kept in halves, with the carry out of the lower half not yet added to the upper
+  typedef struct packed {
+    logic signed [CARRY_W-1:0] carry;
+    logic [REM_HIGH_W-1:0]     high;
+    logic [REM_LOW_W-1:0]      low;
+  } split_t;
 
   typedef enum logic [1:0] {
     DIV_ENABLE = 2'd0,
@@ -44,19 +56,19 @@ module gt_cycle_timer
   } div_kind_e;
 
   typedef enum logic [3:0] {
-    DS_IDLE     = 4'd0,
-    DS_SUM_LO   = 4'd1,
-    DS_SUM_HI   = 4'd2,
-    DS_SUB_LO   = 4'd3,
-    DS_SUB_HI   = 4'd4,
-    DS_DIVIDE   = 4'd5,
-    DS_TO_NEXT  = 4'd6,
-    DS_RESULT   = 4'd7,
-    DS_GAP      = 4'd8,
-    DS_SUM_LOW  = 4'd9,
-    DS_SUM_HIGH = 4'd10,
-    DS_CLASSIFY = 4'd11,
-    DS_APPLY    = 4'd12
+    DS_IDLE      = 4'd0,
+    DS_FORM_LOW  = 4'd1,
+    DS_FORM_MID  = 4'd2,
+    DS_FORM_HIGH = 4'd3,
+    DS_DIV_START = 4'd4,
+    DS_DIVIDE    = 4'd5,
+    DS_TO_NEXT   = 4'd6,
+    DS_RESULT    = 4'd7,
+    DS_GAP       = 4'd8,
+    DS_SUM_LOW   = 4'd9,
+    DS_SUM_HIGH  = 4'd10,
+    DS_CLASSIFY  = 4'd11,
+    DS_APPLY     = 4'd12
   } div_state_e;
 
   typedef enum logic [2:0] {
@@ -67,173 +79,246 @@ module gt_cycle_timer
   } bkind_e;
 
   // Settings of both banks
-  logic        [       N_W-1:0] act_n;
-  logic        [      TC_W-1:0] act_tc;
-  logic        [    TIME_W-1:0] act_phase;
-  logic        [       N_W-1:0] oth_n;
-  logic        [      TC_W-1:0] oth_tc;
-  logic        [    TIME_W-1:0] oth_phase;
-  logic                         bank;
-  logic                         active_ok;
-  logic                         other_ok;
-  logic                         enabled;
+  logic        [             N_W-1:0] act_n;
+  logic        [            TC_W-1:0] act_tc;
+  logic        [          TIME_W-1:0] act_phase;
+  logic        [             N_W-1:0] oth_n;
+  logic        [            TC_W-1:0] oth_tc;
+  logic        [          TIME_W-1:0] oth_phase;
+  logic                               bank;
+  logic                               active_ok;
+  logic                               other_ok;
+  logic                               enabled;
 
   // Time pipeline
-  logic        [    FULL_W-1:0] ptp_q;
-  logic        [    FULL_W-1:0] ptp_qq;
-  logic        [    FULL_W-1:0] ptp_q3;
-  logic                         step_q;
-  logic                         step_qq;
-  logic        [           1:0] warm;
-  logic        [     REM_W-1:0] adv_raw;
-  logic        [      PART_W:0] adv_low_q;
-  logic        [ADV_HIGH_W-1:0] adv_high_q;
-  logic        [ADV_HIGH_W-1:0] adv_high_less_q;
-  logic                         adv_prev_ok;
-  logic        [     LOW_W-1:0] adv_prev;
-  logic        [     LOW_W-1:0] adv_hold;
-  logic        [     LOW_W-1:0] adv_last;
-  logic signed [     REM_W-1:0] adv_q;
-  logic        [     LOW_W+1:0] step_low;
-  logic        [     LOW_W+1:0] step_low_q;
-  logic        [     LOW_W+1:0] step_csa_a;
-  logic        [     LOW_W+1:0] step_csa_b;
-  logic        [     LOW_W+1:0] step_csa_c;
-  logic        [     LOW_W+1:0] step_csa_sum;
-  logic        [     LOW_W+1:0] step_csa_carry;
-  logic        [    HIGH_W-1:0] step_high_diff;
-  logic        [    HIGH_W-1:0] step_high;
-  logic        [    FULL_W-1:0] step_full;
-  logic                         step_seen;
-  logic                         step_huge;
-  logic        [     ACC_W-1:0] step_small;
+  logic        [          FULL_W-1:0] ptp_q;
+  logic        [          FULL_W-1:0] ptp_qq;
+  logic        [          FULL_W-1:0] ptp_q3;
+  logic                               step_q;
+  logic                               step_qq;
+  logic        [                 1:0] warm;
+  split_t                             adv_raw;
+  logic        [            PART_W:0] adv_low_q;
+  logic        [      ADV_HIGH_W-1:0] adv_high_q;
+  logic        [      ADV_HIGH_W-1:0] adv_high_less_q;
+  logic                               adv_prev_ok;
+  logic        [           LOW_W-1:0] adv_prev;
+  logic        [           LOW_W-1:0] adv_hold;
+  logic        [           LOW_W-1:0] adv_last;
+  split_t                             adv_q;
+  logic        [          FULL_W-1:0] step_csa_a;
+  logic        [          FULL_W-1:0] step_csa_b;
+  logic        [          FULL_W-1:0] step_csa_c;
+  logic        [          FULL_W-1:0] step_csa_sum;
+  logic        [          FULL_W-1:0] step_csa_carry;
+  logic        [           SLICE_W:0] step_part_low;
+  logic        [           SLICE_W:0] step_part_mid;
+  logic        [FULL_W-2*SLICE_W-1:0] step_part_high;
+  logic                               step_mid_carry;
+  logic        [          FULL_W-1:0] step_full;
+  logic                               step_seen;
+  logic                               step_huge;
+  logic        [           ACC_W-1:0] step_small;
 
   // Schedule state
-  logic                         running;
-  logic signed [     REM_W-1:0] remain;
-  logic        [   CYCLE_W-1:0] cur_id;
-  logic        [  BCOUNT_W-1:0] bcount;
-  logic        [  BCOUNT_W-1:0] bcount_next;
-  logic        [  BCOUNT_W-1:0] bcount_after;
-  logic        [    SKIP_W-1:0] skips;
-  logic        [      SKIP_W:0] skip_total;
-  logic                         jump_pending;
-  logic                         start_pending;
-  logic        [   CYCLE_W-1:0] pending_id;
-  logic                         due;
+  logic                               running;
+  split_t                             remain;
+  logic signed [           REM_W-1:0] remain_whole;
+  logic        [         CYCLE_W-1:0] cur_id;
+  logic        [        BCOUNT_W-1:0] bcount;
+  logic        [        BCOUNT_W-1:0] bcount_next;
+  logic        [        BCOUNT_W-1:0] bcount_after;
+  logic        [          SKIP_W-1:0] skips;
+  logic        [            SKIP_W:0] skip_total;
+  logic                               jump_pending;
+  logic                               start_pending;
+  logic        [         CYCLE_W-1:0] pending_id;
+  logic                               due;
 
   // Held boundary
-  logic                         bnd_valid;
-  bkind_e                       bnd_kind;
-  logic                         bnd_swap;
-  logic        [   CYCLE_W-1:0] bnd_id;
-  logic        [     MAX_N-1:0] bnd_mask;
-  logic                         bnd_resync;
-  logic                         accept;
+  logic                               bnd_valid;
+  bkind_e                             bnd_kind;
+  logic                               bnd_swap;
+  logic        [         CYCLE_W-1:0] bnd_id;
+  logic        [           MAX_N-1:0] bnd_mask;
+  logic                               bnd_resync;
+  logic                               accept;
 
   // Candidates for the next time left, each formed in halves
-  logic signed [     REM_W-1:0] remain_less;
-  logic signed [     REM_W-1:0] remain_with_tc;
-  logic signed [     REM_W-1:0] remain_cut;
-  logic signed [     REM_W-1:0] remain_new_less;
-  logic signed [     REM_W-1:0] derived_left;
-  logic signed [     REM_W-1:0] swap_left;
-  logic signed [     REM_W-1:0] elapsed_more;
-  logic signed [     REM_W-1:0] elapsed_less;
-  logic signed [     REM_W-1:0] elapsed_start;
-  logic        [     REM_W-1:0] tc_wide;
+  split_t                             remain_less;
+  split_t                             remain_with_tc;
+  split_t                             remain_cut;
+  split_t                             remain_new_less;
+  split_t                             derived_left;
+  split_t                             swap_left;
+  split_t                             elapsed_more;
+  split_t                             elapsed_less;
+  split_t                             elapsed_start;
+  logic        [           REM_W-1:0] tc_wide;
 
   // Divider
-  div_state_e                   div_state;
-  div_kind_e                    div_kind;
-  logic        [    FULL_W-1:0] div_time;
-  logic signed [     REM_W-1:0] div_offset;
-  logic        [      PART_W:0] sum_low;
-  logic        [      PART_W:0] sum_mid;
-  logic                         sum_carry;
-  logic        [     LOW_W-1:0] offset_wide;
-  logic        [          32:0] sub_low;
-  logic        [    TIME_W-1:0] dividend;
-  logic        [    FRAC_W-1:0] div_frac;
-  logic        [ DIV_REM_W-1:0] div_rem;
-  logic        [   CYCLE_W-1:0] div_id;
-  logic        [STEP_CNT_W-1:0] div_count;
-  logic        [      TC_W-1:0] div_tc;
-  logic        [       N_W-1:0] div_n;
-  logic        [    TIME_W-1:0] div_phase;
-  logic signed [     REM_W-1:0] to_next;
-  logic signed [     REM_W-1:0] elapsed;
-  logic signed [     REM_W-1:0] remain_new;
-  logic signed [     ACC_W-1:0] step_acc;
-  logic        [  ACC_HALF_W:0] acc_low;
-  logic        [ACC_HIGH_W-1:0] acc_high;
-  logic        [ACC_HIGH_W-1:0] acc_high_carry;
-  logic        [     ACC_W-1:0] acc_next;
-  logic                         acc_huge;
-  logic signed [     ACC_W-1:0] gap;
-  logic        [     ACC_W-1:0] gap_wide;
-  logic                         half_carry;
-  logic signed [     ACC_W-1:0] distance;
-  logic        [           3:0] class_hit;
-  logic signed [           4:0] class_j;
-  logic                         class_ok;
-  logic signed [           4:0] class_j_q;
-  logic                         class_ok_q;
-  logic        [           3:0] class_hit_q;
-  logic                         swap_ready;
-  logic        [   CYCLE_W-1:0] swap_id;
-  logic signed [     REM_W-1:0] swap_to_next;
-  logic                         swap_hit;
-  logic                         swap_hit_after;
-  logic                         swap_now_based;
-  logic                         div_busy;
-  logic                         start_enable;
-  logic                         start_swap;
-  logic                         step_start;
-  logic                         in_classify;
-  logic        [   DIV_REM_W:0] rem_shift;
-  logic                         quotient_bit;
-  logic        [         N_W:0] id_twice;
-  logic        [    FRAC_W-1:0] frac_rest;
-  logic        [      TC_W-1:0] grid_rest;
-  logic signed [MULTIPLE_W-1:0] tc_multiple     [CLASS_COUNT];
+  div_state_e                         div_state;
+  div_kind_e                          div_kind;
+  logic        [          FULL_W-1:0] div_time;
+  logic signed [           REM_W-1:0] div_offset;
+  logic        [          FULL_W-1:0] offset_full;
+  logic        [          FULL_W-1:0] phase_minus;
+  logic        [          FULL_W-1:0] form_sum;
+  logic        [          FULL_W-1:0] form_carry;
+  logic                               sum_carry;
+  logic        [          TIME_W-1:0] dividend;
+  logic        [          FRAC_W-1:0] div_frac;
+  logic        [       DIV_REM_W-1:0] div_rem;
+  logic        [         CYCLE_W-1:0] div_id;
+  logic        [      STEP_CNT_W-1:0] div_count;
+  logic        [            TC_W-1:0] div_tc;
+  logic        [             N_W-1:0] div_n;
+  logic        [          TIME_W-1:0] div_phase;
+  logic signed [           REM_W-1:0] to_next;
+  split_t                             elapsed;
+  split_t                             remain_new;
+  logic signed [           ACC_W-1:0] step_acc;
+  logic        [           ACC_W-1:0] step_ahead;
+  logic        [           ACC_W-1:0] acc_next;
+  logic                               acc_huge;
+  logic        [       REM_LOW_W-1:0] gap_low;
+  logic                               gap_borrow;
+  logic signed [                 1:0] distance_carry;
+  logic        [      GAP_HIGH_W-1:0] gap_high;
+  logic                               half_carry;
+  logic signed [           ACC_W-1:0] distance;
+  logic        [                 3:0] class_hit;
+  logic signed [                 4:0] class_j;
+  logic                               class_ok;
+  logic signed [                 4:0] class_j_q;
+  logic                               class_ok_q;
+  logic        [                 3:0] class_hit_q;
+  logic                               swap_ready;
+  logic        [         CYCLE_W-1:0] swap_id;
+  logic signed [           REM_W-1:0] swap_to_next;
+  logic                               swap_hit;
+  logic                               swap_hit_after;
+  logic                               swap_now_based;
+  logic                               div_busy;
+  logic                               start_enable;
+  logic                               start_swap;
+  logic                               step_start;
+  logic                               in_classify;
+  logic        [         DIV_REM_W:0] rem_shift;
+  logic                               quotient_bit;
+  logic        [               N_W:0] id_twice;
+  logic        [          FRAC_W-1:0] frac_rest;
+  logic        [            TC_W-1:0] grid_rest;
+  logic signed [      MULTIPLE_W-1:0] tc_multiple     [CLASS_COUNT];
 
-  // Add in two halves, with the upper half formed both with and without the carry of the lower.
-  // Every wide sum of the timer goes through these, so that no carry runs further than half the
-  // width in front of a select.
-  function automatic logic [REM_W-1:0] add_rem(input logic [REM_W-1:0] left,
-                                               input logic [REM_W-1:0] right, input logic carry);
-    logic [   REM_LOW_W:0] low;
-    logic [REM_HIGH_W-1:0] high;
-    logic [REM_HIGH_W-1:0] high_carry;
-    low = {1'b0, left[REM_LOW_W-1:0]} + {1'b0, right[REM_LOW_W-1:0]} + (REM_LOW_W + 1)'(carry);
-    high = left[REM_W-1:REM_LOW_W] + right[REM_W-1:REM_LOW_W];
-    high_carry = left[REM_W-1:REM_LOW_W] + right[REM_W-1:REM_LOW_W] + 1'b1;
-    return {low[REM_LOW_W] ? high_carry : high, low[REM_LOW_W-1:0]};
-  endfunction
-
+  // Add in three slices at once, each without the carry of the slice below, then add those
+  // carries. A carry passes a slice only when the slice is all ones, so an AND of the slice
+  // stands in for its chain.
   function automatic logic [ACC_W-1:0] add_acc(input logic [ACC_W-1:0] left,
                                                input logic [ACC_W-1:0] right, input logic carry);
-    logic [  ACC_HALF_W:0] low;
-    logic [ACC_HIGH_W-1:0] high;
-    logic [ACC_HIGH_W-1:0] high_carry;
-    low = {1'b0, left[ACC_HALF_W-1:0]} + {1'b0, right[ACC_HALF_W-1:0]} + (ACC_HALF_W + 1)'(carry);
-    high = left[ACC_W-1:ACC_HALF_W] + right[ACC_W-1:ACC_HALF_W];
-    high_carry = left[ACC_W-1:ACC_HALF_W] + right[ACC_W-1:ACC_HALF_W] + 1'b1;
-    return {low[ACC_HALF_W] ? high_carry : high, low[ACC_HALF_W-1:0]};
+    logic [ACC_SLICE_W:0] low;
+    logic [ACC_SLICE_W:0] mid;
+    logic [ACC_TOP_W-1:0] high;
+    logic                 high_carry;
+    low = {1'b0, left[ACC_SLICE_W-1:0]} + {1'b0, right[ACC_SLICE_W-1:0]} +
+        (ACC_SLICE_W + 1)'(carry);
+    mid = {1'b0, left[2*ACC_SLICE_W-1:ACC_SLICE_W]} + {1'b0, right[2*ACC_SLICE_W-1:ACC_SLICE_W]};
+    high = left[ACC_W-1:2*ACC_SLICE_W] + right[ACC_W-1:2*ACC_SLICE_W];
+    high_carry = mid[ACC_SLICE_W] || (low[ACC_SLICE_W] && (&mid[ACC_SLICE_W-1:0]));
+    return {
+      high + ACC_TOP_W'(high_carry),
+      mid[ACC_SLICE_W-1:0] + ACC_SLICE_W'(low[ACC_SLICE_W]),
+      low[ACC_SLICE_W-1:0]
+    };
   endfunction
 
-  // Add three terms through one carry-save layer. The ones of negated terms enter as the free
-  // low carry bit and the carry input.
-  function automatic logic [REM_W-1:0] add3_rem(
-      input logic [REM_W-1:0] first, input logic [REM_W-1:0] second, input logic [REM_W-1:0] third,
+  function automatic logic [ACC_W-1:0] add3_acc(
+      input logic [ACC_W-1:0] first, input logic [ACC_W-1:0] second, input logic [ACC_W-1:0] third,
       input logic [1:0] ones);
-    logic [REM_W-1:0] sum_bits;
-    logic [REM_W-2:0] majority;
+    logic [ACC_W-1:0] sum_bits;
+    logic [ACC_W-2:0] majority;
     sum_bits = first ^ second ^ third;
-    majority = (first[REM_W-2:0] & second[REM_W-2:0]) | (first[REM_W-2:0] & third[REM_W-2:0]) |
-        (second[REM_W-2:0] & third[REM_W-2:0]);
-    return add_rem(sum_bits, {majority, ones[1]}, ones[0]);
+    majority = (first[ACC_W-2:0] & second[ACC_W-2:0]) | (first[ACC_W-2:0] & third[ACC_W-2:0]) |
+        (second[ACC_W-2:0] & third[ACC_W-2:0]);
+    return add_acc(sum_bits, {majority, ones[1]}, ones[0]);
+  endfunction
+
+  // Add three terms of one half through a carry-save layer. The ones of negated terms enter as
+  // the free low carry bit and the carry input.
+  function automatic logic [SUM_W-1:0] add3(input logic [SUM_W-1:0] first,
+                                            input logic [SUM_W-1:0] second,
+                                            input logic [SUM_W-1:0] third, input logic [1:0] ones);
+    logic [SUM_W-1:0] sum_bits;
+    logic [SUM_W-2:0] majority;
+    sum_bits = first ^ second ^ third;
+    majority = (first[SUM_W-2:0] & second[SUM_W-2:0]) | (first[SUM_W-2:0] & third[SUM_W-2:0]) |
+        (second[SUM_W-2:0] & third[SUM_W-2:0]);
+    return sum_bits + {majority, ones[1]} + SUM_W'(ones[0]);
+  endfunction
+
+  function automatic logic [SUM_W-1:0] add4(
+      input logic [SUM_W-1:0] first, input logic [SUM_W-1:0] second, input logic [SUM_W-1:0] third,
+      input logic [SUM_W-1:0] fourth, input logic [2:0] ones);
+    logic [SUM_W-1:0] sum_bits;
+    logic [SUM_W-2:0] majority;
+    sum_bits = first ^ second ^ third;
+    majority = (first[SUM_W-2:0] & second[SUM_W-2:0]) | (first[SUM_W-2:0] & third[SUM_W-2:0]) |
+        (second[SUM_W-2:0] & third[SUM_W-2:0]);
+    return add3(sum_bits, {majority, ones[2]}, fourth, ones[1:0]);
+  endfunction
+
+  // Halves of a split time, widened for a sum
+  function automatic logic [SUM_W-1:0] low_of(input logic [REM_LOW_W-1:0] low);
+    return SUM_W'(low);
+  endfunction
+
+  function automatic logic [SUM_W-1:0] high_of(input logic [REM_HIGH_W-1:0] high);
+    return SUM_W'(high);
+  endfunction
+
+  function automatic logic [REM_HIGH_W-1:0] add3_high(
+      input logic [SUM_W-1:0] first, input logic [SUM_W-1:0] second, input logic [SUM_W-1:0] third,
+      input logic [1:0] ones);
+    return REM_HIGH_W'(add3(first, second, third, ones));
+  endfunction
+
+  function automatic logic [REM_HIGH_W-1:0] add4_high(
+      input logic [SUM_W-1:0] first, input logic [SUM_W-1:0] second, input logic [SUM_W-1:0] third,
+      input logic [SUM_W-1:0] fourth, input logic [2:0] ones);
+    return REM_HIGH_W'(add4(first, second, third, fourth, ones));
+  endfunction
+
+  // Sum of two pending carries, each added or taken away
+  function automatic logic [SUM_W-1:0] carries(
+      input logic signed [CARRY_W-1:0] first, input logic first_minus,
+      input logic signed [CARRY_W-1:0] second, input logic second_minus);
+    logic signed [SMALL_W-1:0] first_part;
+    logic signed [SMALL_W-1:0] second_part;
+    first_part  = first_minus ? -SMALL_W'(first) : SMALL_W'(first);
+    second_part = second_minus ? -SMALL_W'(second) : SMALL_W'(second);
+    return SUM_W'(first_part + second_part);
+  endfunction
+
+  // Build a split time from the sums of its halves
+  function automatic split_t split_of(input logic [SUM_W-1:0] low_sum,
+                                      input logic [REM_HIGH_W-1:0] high_sum);
+    split_t value;
+    value.carry = low_sum[SUM_W-1:REM_LOW_W];
+    value.high  = high_sum;
+    value.low   = low_sum[REM_LOW_W-1:0];
+    return value;
+  endfunction
+
+  function automatic split_t whole_to_split(input logic [REM_W-1:0] whole);
+    split_t value;
+    value.carry = '0;
+    value.high  = whole[REM_W-1:REM_LOW_W];
+    value.low   = whole[REM_LOW_W-1:0];
+    return value;
+  endfunction
+
+  function automatic logic [REM_W-1:0] split_to_whole(input split_t value);
+    return {value.high + REM_HIGH_W'(value.carry), value.low};
   endfunction
 
   // Select settings
@@ -270,8 +355,10 @@ module gt_cycle_timer
     end
   end
 
-  // Take the advance from the low bits, and the last normal advance on a step clock
-  assign adv_raw = add_rem(ptp_q[REM_W-1:0], ~ptp_qq[REM_W-1:0], 1'b1);
+  // Take the advance from the low bits in halves, and the last normal advance on a step clock
+  assign adv_raw.carry = {CARRY_W{ptp_q[REM_LOW_W-1:0] < ptp_qq[REM_LOW_W-1:0]}};
+  assign adv_raw.high  = ptp_q[REM_W-1:REM_LOW_W] - ptp_qq[REM_W-1:REM_LOW_W];
+  assign adv_raw.low   = ptp_q[REM_LOW_W-1:0] - ptp_qq[REM_LOW_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -279,9 +366,9 @@ module gt_cycle_timer
     end else if (warm < 2'd2) begin
       adv_q <= '0;
     end else if (step_q) begin
-      adv_q <= $signed(REM_W'(adv_last));
+      adv_q <= whole_to_split(REM_W'(adv_last));
     end else begin
-      adv_q <= $signed(adv_raw);
+      adv_q <= adv_raw;
     end
   end
 
@@ -308,36 +395,42 @@ module gt_cycle_timer
   assign adv_last = adv_prev_ok ? adv_prev : adv_hold;
 
   // Measure a step as the jump less the normal advance, over two clocks
-  // Subtract both terms through one carry-save layer, so only one carry chain is left. The two
-  // ones of the negations enter as the free carry bit and the carry input.
-  assign step_csa_a = {2'b00, ptp_q[LOW_W-1:0]};
-  assign step_csa_b = ~{2'b00, ptp_qq[LOW_W-1:0]};
-  assign step_csa_c = ~{2'b00, adv_last};
+  // Subtract both terms through one carry-save layer and add the pair in three slices at once,
+  // each without the carry of the slice below. The next clock adds those carries, which only
+  // ripple through a slice that is all ones, so an AND of the slice stands in for its chain.
+  assign step_csa_a = ptp_q;
+  assign step_csa_b = ~ptp_qq;
+  assign step_csa_c = ~FULL_W'(adv_last);
   assign step_csa_sum = step_csa_a ^ step_csa_b ^ step_csa_c;
   assign step_csa_carry = {
-    (step_csa_a[LOW_W:0] & step_csa_b[LOW_W:0]) | (step_csa_a[LOW_W:0] & step_csa_c[LOW_W:0]) |
-        (step_csa_b[LOW_W:0] & step_csa_c[LOW_W:0]),
+    (step_csa_a[FULL_W-2:0] & step_csa_b[FULL_W-2:0]) |
+        (step_csa_a[FULL_W-2:0] & step_csa_c[FULL_W-2:0]) |
+        (step_csa_b[FULL_W-2:0] & step_csa_c[FULL_W-2:0]),
     1'b1
   };
-  assign step_low = add_acc(step_csa_sum, step_csa_carry, 1'b1);
-  assign step_high = HIGH_W'(add_rem(
-      REM_W'(step_high_diff), {{(REM_W - 2) {step_low_q[LOW_W+1]}}, step_low_q[LOW_W+1:LOW_W]}, 1'b0
-  ));
+  assign step_mid_carry = step_part_mid[SLICE_W] ||
+      (step_part_low[SLICE_W] && (&step_part_mid[SLICE_W-1:0]));
   assign step_huge = !((&step_full[FULL_W-1:ACC_W-1]) || !(|step_full[FULL_W-1:ACC_W-1]));
   assign step_small = step_full[ACC_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step_low_q <= '0;
-      step_high_diff <= '0;
-      step_full <= '0;
-      step_seen <= 1'b0;
+      step_part_low  <= '0;
+      step_part_mid  <= '0;
+      step_part_high <= '0;
+      step_full      <= '0;
+      step_seen      <= 1'b0;
     end else begin
-      step_low_q <= step_low;
-      step_high_diff <= HIGH_W'(add_rem(
-          REM_W'(ptp_q[FULL_W-1:LOW_W]), ~REM_W'(ptp_qq[FULL_W-1:LOW_W]), 1'b1
-      ));
-      step_full <= {step_high, step_low_q[LOW_W-1:0]};
+      step_part_low <= {1'b0, step_csa_sum[SLICE_W-1:0]} + {1'b0, step_csa_carry[SLICE_W-1:0]} +
+          (SLICE_W + 1)'(1'b1);
+      step_part_mid <= {1'b0, step_csa_sum[2*SLICE_W-1:SLICE_W]} +
+          {1'b0, step_csa_carry[2*SLICE_W-1:SLICE_W]};
+      step_part_high <= step_csa_sum[FULL_W-1:2*SLICE_W] + step_csa_carry[FULL_W-1:2*SLICE_W];
+      step_full <= {
+        step_part_high + (FULL_W - 2 * SLICE_W)'(step_mid_carry),
+        step_part_mid[SLICE_W-1:0] + SLICE_W'(step_part_low[SLICE_W]),
+        step_part_low[SLICE_W-1:0]
+      };
       step_seen <= step_qq && (warm == 2'd3);
     end
   end
@@ -357,10 +450,38 @@ module gt_cycle_timer
   assign swap_hit = cfg.swap_arm[PORT] && other_ok && (bcount_next == cfg.swap_bcount[PORT]);
   assign swap_hit_after = cfg.swap_arm[PORT] && other_ok && (bcount_after == cfg.swap_bcount[PORT]);
   assign swap_now_based = (skips != '0) || jump_pending;
-  assign due = !remain[REM_W-1] ? (remain == '0) : 1'b1;
+  assign remain_whole = split_to_whole(remain);
+
+  // Find the time left at or below zero from the halves, without adding the carry. The upper half
+  // plus a carry of k is negative when the upper half is below -k, and zero when it equals -k.
+  function automatic logic at_or_below_zero(input split_t value);
+    logic near;
+    logic negative;
+    logic zero_high;
+    near = 1'b0;
+    negative = 1'b0;
+    zero_high = 1'b0;
+    for (int k = -(2 ** (CARRY_W - 1)); k < 2 ** (CARRY_W - 1); k++) begin
+      if (value.carry == CARRY_W'(k)) begin
+        for (int j = 1; j <= 2 ** (CARRY_W - 1); j++) begin
+          if ((k > 0) && (j <= k)) begin
+            near = near || (value.high == REM_HIGH_W'(-j));
+          end
+          if ((k < 0) && (j <= -k)) begin
+            near = near || (value.high == REM_HIGH_W'(j - 1));
+          end
+        end
+        negative = (k > 0) ? (value.high[REM_HIGH_W-1] && !near) :
+            (value.high[REM_HIGH_W-1] || near);
+        zero_high = value.high == REM_HIGH_W'(-k);
+      end
+    end
+    return negative || (zero_high && (value.low == '0));
+  endfunction
+
+  assign due = at_or_below_zero(remain);
   assign in_classify = (div_state == DS_GAP) || (div_state == DS_SUM_LOW) ||
       (div_state == DS_SUM_HIGH) || (div_state == DS_CLASSIFY) || (div_state == DS_APPLY);
-  assign gap_wide = gap;
   assign accept = bnd_valid && tmr.boundary_ready;
 
   // Add new skips behind the pending ones, which already count in the distance
@@ -373,15 +494,19 @@ module gt_cycle_timer
   assign start_swap = running && swap_hit && !swap_ready && !div_busy && !start_pending &&
       !bnd_valid;
 
-  // Add a step to the sum with the upper half taken both with and without the carry of the
-  // lower, because one 50-bit carry chain and the enable do not fit a clock
-  assign acc_low = {1'b0, step_acc[ACC_HALF_W-1:0]} + {1'b0, step_small[ACC_HALF_W-1:0]};
-  assign acc_high = step_acc[ACC_W-1:ACC_HALF_W] + step_small[ACC_W-1:ACC_HALF_W];
-  assign acc_high_carry = step_acc[ACC_W-1:ACC_HALF_W] + step_small[ACC_W-1:ACC_HALF_W] + 1'b1;
-  assign acc_next = {acc_low[ACC_HALF_W] ? acc_high_carry : acc_high, acc_low[ACC_HALF_W-1:0]};
+  // Add a step to the sum
+  assign acc_next = add_acc(step_acc, step_small, 1'b0);
 
-  // Offset widened to the low bits of the time
-  assign offset_wide = LOW_W'(div_offset);
+  // Take the offset and the phase from the derivation time through one carry-save layer
+  assign offset_full = FULL_W'(div_offset);
+  assign phase_minus = ~{div_phase, {FRAC_W{1'b0}}};
+  assign form_sum = div_time ^ offset_full ^ phase_minus;
+  assign form_carry = {
+    (div_time[FULL_W-2:0] & offset_full[FULL_W-2:0]) |
+        (div_time[FULL_W-2:0] & phase_minus[FULL_W-2:0]) |
+        (offset_full[FULL_W-2:0] & phase_minus[FULL_W-2:0]),
+    1'b1
+  };
 
   // Split the time to the next grid boundary at the binary point. The remainder is below Tc, so
   // the whole nanoseconds never go negative when a fraction is borrowed.
@@ -406,6 +531,9 @@ module gt_cycle_timer
     end
   end
 
+  // Carries into the upper half of the distance
+  assign distance_carry = $signed({1'b0, half_carry}) - $signed({1'b0, gap_borrow});
+
   // Distance classes: -1 to N - 1 cycles
   always_comb begin
     class_ok  = 1'b0;
@@ -428,10 +556,7 @@ module gt_cycle_timer
       div_kind     <= DIV_ENABLE;
       div_time     <= '0;
       div_offset   <= '0;
-      sum_low      <= '0;
-      sum_mid      <= '0;
       sum_carry    <= 1'b0;
-      sub_low      <= '0;
       dividend     <= '0;
       div_frac     <= '0;
       div_rem      <= '0;
@@ -442,8 +567,11 @@ module gt_cycle_timer
       div_phase    <= '0;
       to_next      <= '0;
       step_acc     <= '0;
+      step_ahead   <= '0;
       acc_huge     <= 1'b0;
-      gap          <= '0;
+      gap_low      <= '0;
+      gap_borrow   <= 1'b0;
+      gap_high     <= '0;
       half_carry   <= 1'b0;
       distance     <= '0;
       class_ok_q   <= 1'b0;
@@ -456,6 +584,7 @@ module gt_cycle_timer
       div_state  <= DS_IDLE;
       swap_ready <= 1'b0;
       step_acc   <= '0;
+      step_ahead <= '0;
       acc_huge   <= 1'b0;
     end else begin
       // Swap results serve one boundary, and only while it stays armed
@@ -465,7 +594,7 @@ module gt_cycle_timer
 
       if (step_start || start_enable || start_swap) begin
         // Snapshot the time aligned with the time left
-        div_state  <= DS_SUM_LO;
+        div_state  <= DS_FORM_LOW;
         div_time   <= ptp_q3;
         div_offset <= '0;
         if (step_start) begin
@@ -477,8 +606,9 @@ module gt_cycle_timer
           // Add up the steps of one step derivation. The sum is zero outside one, so the
           // adder needs no operand select behind the divider state.
           if (running) begin
-            step_acc <= $signed(acc_next);
-            acc_huge <= acc_huge || step_huge;
+            step_acc   <= $signed(acc_next);
+            step_ahead <= acc_next[ACC_W-1] ? '0 : acc_next;
+            acc_huge   <= acc_huge || step_huge;
           end
         end else if (start_enable) begin
           div_kind  <= DIV_ENABLE;
@@ -487,7 +617,7 @@ module gt_cycle_timer
           div_phase <= act_phase;
         end else begin
           div_kind   <= DIV_SWAP;
-          div_offset <= swap_now_based ? '0 : remain;
+          div_offset <= swap_now_based ? '0 : remain_whole;
           div_tc     <= oth_tc;
           div_n      <= oth_n;
           div_phase  <= oth_phase;
@@ -497,30 +627,24 @@ module gt_cycle_timer
           DS_IDLE: begin
           end
 
-          // Form the derivation time and subtract the phase
-          // Add the offset in two halves and carry into the upper half and the high bits a clock
-          // later each, because one 48-bit carry chain does not fit a clock.
-          DS_SUM_LO: begin
-            sum_low   <= {1'b0, div_time[PART_W-1:0]} + {1'b0, offset_wide[PART_W-1:0]};
-            sum_mid   <= {1'b0, div_time[LOW_W-1:PART_W]} + {1'b0, offset_wide[LOW_W-1:PART_W]};
-            div_state <= DS_SUM_HI;
+          // Add the carry-save pair in three slices, each with the carry of the slice below
+          DS_FORM_LOW: begin
+            {sum_carry, dividend[FORM_SLICE_W-FRAC_W-1:0], div_frac} <=
+                {1'b0, form_sum[FORM_SLICE_W-1:0]} + {1'b0, form_carry[FORM_SLICE_W-1:0]};
+            div_state <= DS_FORM_MID;
           end
-          DS_SUM_HI: begin
-            {sum_carry, div_time[LOW_W-1:PART_W]} <= sum_mid + (PART_W + 1)'(sum_low[PART_W]);
-            div_time[PART_W-1:0] <= sum_low[PART_W-1:0];
-            div_state <= DS_SUB_LO;
+          DS_FORM_MID: begin
+            {sum_carry, dividend[2*FORM_SLICE_W-FRAC_W-1:FORM_SLICE_W-FRAC_W]} <=
+                {1'b0, form_sum[2*FORM_SLICE_W-1:FORM_SLICE_W]} + {1'b0, form_carry[2*FORM_SLICE_W-1:FORM_SLICE_W]} +
+                (FORM_SLICE_W + 1)'(sum_carry);
+            div_state <= DS_FORM_HIGH;
           end
-          DS_SUB_LO: begin
-            sub_low <= {1'b0, div_time[LOW_W-1:FRAC_W]} - {1'b0, div_phase[31:0]};
-            div_frac <= div_time[FRAC_W-1:0];
-            div_time[FULL_W-1:LOW_W] <= div_time[FULL_W-1:LOW_W] + {HIGH_W{div_offset[REM_W-1]}} +
-                HIGH_W'(sum_carry);
-            div_state <= DS_SUB_HI;
+          DS_FORM_HIGH: begin
+            dividend[TIME_W-1:2*FORM_SLICE_W-FRAC_W] <= form_sum[FULL_W-1:2*FORM_SLICE_W] +
+                form_carry[FULL_W-1:2*FORM_SLICE_W] + (FULL_W - 2 * FORM_SLICE_W)'(sum_carry);
+            div_state <= DS_DIV_START;
           end
-          DS_SUB_HI: begin
-            dividend <= {
-              div_time[FULL_W-1:LOW_W] - div_phase[TIME_W-1:32] - 32'(sub_low[32]), sub_low[31:0]
-            };
+          DS_DIV_START: begin
             div_rem <= '0;
             div_id <= '0;
             div_count <= '0;
@@ -567,23 +691,34 @@ module gt_cycle_timer
 
           // Classify the step once no boundary is held
           // Both time-left registers fall by the same advance from here to the outcome, so
-          // their gap taken a clock early still holds when the step sum is added.
+          // their gap taken a clock early still holds when the step sum is added. The gap is
+          // kept in halves, with the borrow of the lower half left to the next clock.
           DS_GAP: begin
             if (!bnd_valid) begin
-              gap       <= add_acc(ACC_W'(remain_new), ~ACC_W'(remain), 1'b1);
+              {gap_borrow, gap_low} <= {1'b0, remain_new.low} - {1'b0, remain.low};
+              gap_high <= GAP_HIGH_W'(add3_acc(
+                  ACC_W'(signed'(remain_new.high)),
+                  ~ACC_W'(signed'(remain.high)),
+                  ACC_W'(signed'(SMALL_W'(carries(
+                      remain_new.carry, 1'b0, remain.carry, 1'b1
+                  )))),
+                  2'b01
+              ));
               div_state <= DS_SUM_LOW;
             end
           end
 
-          // Add the step sum in two halves, so that no carry runs through all 50 bits in a clock
+          // Add the step sum to both halves at once, and the carries of the lower half on the
+          // next clock, so that no carry runs through all 50 bits in a clock
           DS_SUM_LOW: begin
-            {half_carry, distance[ACC_HALF_W-1:0]} <= {1'b0, gap_wide[ACC_HALF_W-1:0]} +
-                {1'b0, step_acc[ACC_HALF_W-1:0]};
+            {half_carry, distance[REM_LOW_W-1:0]} <= {1'b0, gap_low} +
+                {1'b0, step_acc[REM_LOW_W-1:0]};
+            distance[ACC_W-1:REM_LOW_W] <= gap_high + step_acc[ACC_W-1:REM_LOW_W];
             div_state <= DS_SUM_HIGH;
           end
           DS_SUM_HIGH: begin
-            distance[ACC_W-1:ACC_HALF_W] <= gap_wide[ACC_W-1:ACC_HALF_W] +
-                step_acc[ACC_W-1:ACC_HALF_W] + (ACC_W - ACC_HALF_W)'(half_carry);
+            distance[ACC_W-1:REM_LOW_W] <= distance[ACC_W-1:REM_LOW_W] +
+                GAP_HIGH_W'(distance_carry);
             div_state <= DS_CLASSIFY;
           end
           DS_CLASSIFY: begin
@@ -593,30 +728,173 @@ module gt_cycle_timer
             div_state   <= DS_APPLY;
           end
           DS_APPLY: begin
-            step_acc  <= '0;
-            acc_huge  <= 1'b0;
-            div_state <= DS_IDLE;
+            step_acc   <= '0;
+            step_ahead <= '0;
+            acc_huge   <= 1'b0;
+            div_state  <= DS_IDLE;
           end
           default: begin
-            step_acc  <= '0;
-            acc_huge  <= 1'b0;
-            div_state <= DS_IDLE;
+            step_acc   <= '0;
+            step_ahead <= '0;
+            acc_huge   <= 1'b0;
+            div_state  <= DS_IDLE;
           end
         endcase
       end
     end
   end
 
-  // Form every candidate for the next time left, and for the registers that follow the new grid
+  // Form every candidate for the next time left, and for the registers that follow the new grid.
+  // Each is kept in halves, so no carry runs past the lower half in a clock.
   assign tc_wide = REM_W'({act_tc, {FRAC_W{1'b0}}});
-  assign remain_less = add_rem(remain, ~adv_q, 1'b1);
-  assign remain_with_tc = add3_rem(remain, ~adv_q, tc_wide, 2'b01);
-  assign remain_cut = add3_rem(remain, ~adv_q, ~step_acc[REM_W-1:0], 2'b11);
-  assign remain_new_less = add_rem(remain_new, ~adv_q, 1'b1);
-  assign derived_left = add3_rem(to_next, ~elapsed, ~adv_q, 2'b11);
-  assign swap_left = add3_rem(swap_to_next, ~elapsed, ~adv_q, 2'b11);
-  assign elapsed_more = add_rem(elapsed, adv_q, 1'b0);
-  assign elapsed_less = add_rem(adv_q, ~remain, 1'b1);
+
+  // Lower the time left by the advance
+  assign remain_less = split_of(
+      add3(
+          low_of(remain.low), ~low_of(adv_q.low), '0, 2'b01
+      ),
+      add3_high(
+          high_of(
+              remain.high
+          ),
+          ~high_of(
+              adv_q.high
+          ),
+          carries(
+              remain.carry, 1'b0, adv_q.carry, 1'b1
+          ),
+          2'b01)
+  );
+  assign remain_new_less = split_of(
+      add3(
+          low_of(remain_new.low), ~low_of(adv_q.low), '0, 2'b01
+      ),
+      add3_high(
+          high_of(
+              remain_new.high
+          ),
+          ~high_of(
+              adv_q.high
+          ),
+          carries(
+              remain_new.carry, 1'b0, adv_q.carry, 1'b1
+          ),
+          2'b01)
+  );
+
+  // Add Tc at a boundary, and take away the step sum of a kept cycle
+  assign remain_with_tc = split_of(
+      add3(
+          low_of(remain.low), ~low_of(adv_q.low), low_of(tc_wide[REM_LOW_W-1:0]), 2'b01
+      ),
+      add4_high(
+          high_of(
+              remain.high
+          ),
+          ~high_of(
+              adv_q.high
+          ),
+          high_of(
+              tc_wide[REM_W-1:REM_LOW_W]
+          ),
+          carries(
+              remain.carry, 1'b0, adv_q.carry, 1'b1
+          ),
+          3'b001)
+  );
+  assign remain_cut = split_of(
+      add3(
+          low_of(remain.low), ~low_of(adv_q.low), ~low_of(step_acc[REM_LOW_W-1:0]), 2'b11
+      ),
+      add4_high(
+          high_of(
+              remain.high
+          ),
+          ~high_of(
+              adv_q.high
+          ),
+          ~high_of(
+              step_acc[REM_W-1:REM_LOW_W]
+          ),
+          carries(
+              remain.carry, 1'b0, adv_q.carry, 1'b1
+          ),
+          3'b011)
+  );
+
+  // Time left to a derived boundary, from the time elapsed since the snapshot
+  assign derived_left = split_of(
+      add3(
+          low_of(to_next[REM_LOW_W-1:0]), ~low_of(elapsed.low), ~low_of(adv_q.low), 2'b11
+      ),
+      add4_high(
+          high_of(
+              to_next[REM_W-1:REM_LOW_W]
+          ),
+          ~high_of(
+              elapsed.high
+          ),
+          ~high_of(
+              adv_q.high
+          ),
+          carries(
+              elapsed.carry, 1'b1, adv_q.carry, 1'b1
+          ),
+          3'b011)
+  );
+  assign swap_left = split_of(
+      add3(
+          low_of(swap_to_next[REM_LOW_W-1:0]), ~low_of(elapsed.low), ~low_of(adv_q.low), 2'b11
+      ),
+      add4_high(
+          high_of(
+              swap_to_next[REM_W-1:REM_LOW_W]
+          ),
+          ~high_of(
+              elapsed.high
+          ),
+          ~high_of(
+              adv_q.high
+          ),
+          carries(
+              elapsed.carry, 1'b1, adv_q.carry, 1'b1
+          ),
+          3'b011)
+  );
+
+  // Count the time elapsed since the snapshot
+  assign elapsed_more = split_of(
+      add3(
+          low_of(elapsed.low), low_of(adv_q.low), '0, 2'b00
+      ),
+      add3_high(
+          high_of(
+              elapsed.high
+          ),
+          high_of(
+              adv_q.high
+          ),
+          carries(
+              elapsed.carry, 1'b0, adv_q.carry, 1'b0
+          ),
+          2'b00)
+  );
+  assign elapsed_less = split_of(
+      add3(
+          low_of(adv_q.low), ~low_of(remain.low), '0, 2'b01
+      ),
+      add3_high(
+          high_of(
+              adv_q.high
+          ),
+          ~high_of(
+              remain.high
+          ),
+          carries(
+              adv_q.carry, 1'b0, remain.carry, 1'b1
+          ),
+          2'b01)
+  );
   assign elapsed_start = (start_swap && !step_start && !swap_now_based) ? elapsed_less : adv_q;
 
   // Follow the new grid while the divider works
@@ -803,15 +1081,22 @@ module gt_cycle_timer
   assign stat.resync = resync_event;
 
   // Time left, registered
-  logic                       step_cut;
   logic signed [   ACC_W-1:0] remain_view;
   logic        [REMAIN_W-1:0] remain_ns_q;
   logic        [REMAIN_W-1:0] remain_now_ns_q;
 
   // Show the time left in the new time base while a forward step is derived, because the
   // cycle in force ends no later than that whatever the derivation finds
-  assign step_cut = !step_acc[ACC_W-1];
-  assign remain_view = add_acc(ACC_W'(remain), ~(step_cut ? step_acc : '0), 1'b1);
+  assign remain_view = add3_acc(
+      ACC_W'(signed'({
+        remain.high, remain.low
+      })),
+      ACC_W'(signed'({
+        remain.carry, {REM_LOW_W{1'b0}}
+      })),
+      ~step_ahead,
+      2'b01
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -819,12 +1104,12 @@ module gt_cycle_timer
       remain_now_ns_q <= '0;
     end else begin
       if (!enabled || !running || bnd_valid || (skips != '0) || jump_pending || start_pending ||
-          remain[REM_W-1]) begin
+          remain_whole[REM_W-1]) begin
         remain_ns_q <= '0;
-      end else if (|remain[REM_W-2:FRAC_W+REMAIN_W]) begin
+      end else if (|remain_whole[REM_W-2:FRAC_W+REMAIN_W]) begin
         remain_ns_q <= '1;
       end else begin
-        remain_ns_q <= remain[FRAC_W+REMAIN_W-1:FRAC_W];
+        remain_ns_q <= remain_whole[FRAC_W+REMAIN_W-1:FRAC_W];
       end
       if (!enabled || !running || bnd_valid || (skips != '0) || jump_pending || start_pending ||
           remain_view[ACC_W-1]) begin
