@@ -2,33 +2,70 @@
 
 module gt_cycle_timer_checker
   import gt_pkg::*;
-(
-    input logic                clk,
-    input logic                rst_n,
-    input logic                port_enable,
-    input logic                enabled,
-    input logic                running,
-    input logic                bnd_valid,
-    input logic                accept,
-    input logic [BCOUNT_W-1:0] bcount,
-    input logic [ CYCLE_W-1:0] cur_id,
-    input logic [ CYCLE_W-1:0] bnd_id,
-    input logic [   MAX_N-1:0] bnd_mask,
-    input logic                bnd_resync,
-    input logic                bnd_swap,
-    input logic [     N_W-1:0] act_n,
-    input logic [     N_W-1:0] oth_n,
-    input logic [         3:0] div_state,
-    input logic [         1:0] div_kind,
-    input logic [        49:0] step_acc,
-    input logic                step_start,
-    input logic                step_seen,
-    input logic [         4:0] skips,
-    input logic [REMAIN_W-1:0] remain_ns,
-    input logic [REMAIN_W-1:0] remain_now_ns
+#(
+    parameter int REM_W   = 40,
+    parameter int SPLIT_W = REM_W + 3,
+    parameter int FULL_W  = TIME_W + FRAC_W
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       port_enable,
+    input logic                       enabled,
+    input logic                       running,
+    input logic                       bnd_valid,
+    input logic                       accept,
+    input logic        [BCOUNT_W-1:0] bcount,
+    input logic        [ CYCLE_W-1:0] cur_id,
+    input logic        [ CYCLE_W-1:0] bnd_id,
+    input logic        [   MAX_N-1:0] bnd_mask,
+    input logic                       bnd_resync,
+    input logic                       bnd_swap,
+    input logic        [     N_W-1:0] act_n,
+    input logic        [     N_W-1:0] oth_n,
+    input logic        [         3:0] div_state,
+    input logic        [         1:0] div_kind,
+    input logic        [        49:0] step_acc,
+    input logic                       step_start,
+    input logic                       step_seen,
+    input logic        [         4:0] skips,
+    input logic        [REMAIN_W-1:0] remain_ns,
+    input logic        [REMAIN_W-1:0] remain_now_ns,
+    input logic        [BCOUNT_W-1:0] bcount_next,
+    input logic        [BCOUNT_W-1:0] bcount_after,
+    input logic        [ SPLIT_W-1:0] remain,
+    input logic        [ SPLIT_W-1:0] remain_new,
+    input logic        [ SPLIT_W-1:0] elapsed,
+    input logic        [ SPLIT_W-1:0] adv_q,
+    input logic        [ SPLIT_W-1:0] remain_less,
+    input logic        [ SPLIT_W-1:0] remain_with_tc,
+    input logic        [ SPLIT_W-1:0] remain_cut,
+    input logic        [ SPLIT_W-1:0] remain_new_less,
+    input logic        [ SPLIT_W-1:0] derived_left,
+    input logic        [ SPLIT_W-1:0] swap_left,
+    input logic        [ SPLIT_W-1:0] elapsed_more,
+    input logic        [ SPLIT_W-1:0] elapsed_less,
+    input logic        [   REM_W-1:0] to_next,
+    input logic        [   REM_W-1:0] swap_to_next,
+    input logic        [   REM_W-1:0] tc_wide,
+    input logic                       due,
+    input logic        [        49:0] step_ahead,
+    input logic        [        49:0] distance,
+    input logic        [  FULL_W-1:0] ptp_q,
+    input logic        [  FULL_W-1:0] ptp_qq,
+    input logic        [        47:0] adv_last,
+    input logic        [  FULL_W-1:0] step_full,
+    input logic        [  FULL_W-1:0] div_time,
+    input logic        [   REM_W-1:0] div_offset,
+    input logic        [  TIME_W-1:0] div_phase,
+    input logic        [  TIME_W-1:0] dividend,
+    input logic        [  FRAC_W-1:0] div_frac,
+    input logic        [    TC_W-1:0] div_tc,
+    input logic signed [    TC_W+3:0] tc_multiple    [MAX_N+1]
 );
 
   localparam logic [3:0] DIV_FIRST = 4'd1;
+  localparam logic [3:0] DIV_START = 4'd4;
+  localparam logic [3:0] DIV_CLASSIFY = 4'd11;
   localparam logic [3:0] DIV_RESULT = 4'd7;
   localparam logic [1:0] KIND_STEP = 2'd1;
 
@@ -98,6 +135,148 @@ module gt_cycle_timer_checker
       !port_enable |-> (remain_ns == '0) && (remain_now_ns == '0))
   else $error("time left %0d offered with port_enable low", $sampled(remain_ns));
 
+  // Whole value of a time kept in halves: upper half plus its pending carry, then the lower half
+  function automatic logic signed [REM_W-1:0] whole(input logic [SPLIT_W-1:0] value);
+    return {
+      value[REM_W-1:REM_W/2] + (REM_W / 2)'($signed(value[SPLIT_W-1:REM_W])), value[REM_W/2-1:0]
+    };
+  endfunction
+
+  // The next boundary counts stay one and two ahead
+  a_bcount_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bcount_next == bcount + 1'b1) && (bcount_after == bcount + 32'd2))
+  else
+    $error(
+        "boundary counts ahead %0d and %0d do not follow %0d", bcount_next, bcount_after, bcount
+    );
+
+  // Every time kept in halves equals the sum taken on the whole values
+  a_split_remain_less :
+  assert property (@(posedge clk) disable iff (!rst_n) whole(
+      remain_less
+  ) == whole(
+      remain
+  ) - whole(
+      adv_q
+  ))
+  else $error("time left less the advance is wrong in halves");
+
+  a_split_remain_with_tc :
+  assert property (@(posedge clk) disable iff (!rst_n) whole(
+      remain_with_tc
+  ) == whole(
+      remain
+  ) - whole(
+      adv_q
+  ) + tc_wide)
+  else $error("time left plus Tc is wrong in halves");
+
+  a_split_remain_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) whole(
+      remain_cut
+  ) == whole(
+      remain
+  ) - whole(
+      adv_q
+  ) - step_acc[REM_W-1:0])
+  else $error("time left less the step sum is wrong in halves");
+
+  a_split_remain_new :
+  assert property (@(posedge clk) disable iff (!rst_n) whole(
+      remain_new_less
+  ) == whole(
+      remain_new
+  ) - whole(
+      adv_q
+  ))
+  else $error("new time left less the advance is wrong in halves");
+
+  a_split_derived :
+  assert property (@(posedge clk) disable iff (!rst_n) (whole(
+      derived_left
+  ) == to_next - whole(
+      elapsed
+  ) - whole(
+      adv_q
+  )) && (whole(
+      swap_left
+  ) == swap_to_next - whole(
+      elapsed
+  ) - whole(
+      adv_q
+  )))
+  else $error("time left to a derived boundary is wrong in halves");
+
+  a_split_elapsed :
+  assert property (@(posedge clk) disable iff (!rst_n) (whole(
+      elapsed_more
+  ) == whole(
+      elapsed
+  ) + whole(
+      adv_q
+  )) && (whole(
+      elapsed_less
+  ) == whole(
+      adv_q
+  ) - whole(
+      remain
+  )))
+  else $error("elapsed time is wrong in halves");
+
+  // A boundary falls due exactly when the whole time left is at or below zero
+  a_split_due :
+  assert property (@(posedge clk) disable iff (!rst_n) due == (whole(remain) <= 0))
+  else $error("due %0d against time left %0d", due, whole(remain));
+
+  // The forward part of the step sum follows the sum
+  a_step_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) step_ahead == ($signed(
+      step_acc
+  ) < 0 ? '0 : step_acc))
+  else $error("forward step sum %0d does not follow the sum %0d", step_ahead, $signed(step_acc));
+
+  // The step measured in slices equals the jump less the last advance
+  a_step_slices :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      rst_n, 2
+  ) |-> step_full == $past(
+      ptp_q - ptp_qq - FULL_W'(adv_last), 2
+  ))
+  else $error("step measured in slices is wrong");
+
+  // The dividend formed in slices equals the snapshot plus the offset less the phase
+  a_dividend_slices :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (div_state == DIV_START) |->
+      {dividend, div_frac} == div_time + FULL_W'($signed(
+      div_offset
+  )) - {div_phase, FRAC_W'(0)})
+  else $error("dividend formed in slices is wrong");
+
+  // The distance is the gap at the derivation's end plus the step sum, and the class multiples
+  // of Tc are in place when it is classified
+  a_distance :
+  assert property (@(posedge clk) disable iff (!rst_n) (div_state == DIV_CLASSIFY) |-> $signed(
+      distance
+  ) == 50'($past(
+      whole(remain_new), 3
+  )) - 50'($past(
+      whole(remain), 3
+  )) + $signed(
+      step_acc
+  ))
+  else $error("distance %0d is not the gap plus the step sum", $signed(distance));
+
+  a_class_multiples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (div_state == DIV_CLASSIFY) |->
+      (tc_multiple[0] == -(TC_W + 4)'(div_tc)) && (tc_multiple[1] == '0) &&
+      (tc_multiple[MAX_N] == (TC_W + 4)'(MAX_N - 1) * (TC_W + 4)'(div_tc)))
+  else $error("multiples of Tc not in place for the classification");
+
   c_divide_done :
   cover property (@(posedge clk) disable iff (!rst_n) div_state == DIV_RESULT);
 
@@ -115,27 +294,58 @@ module gt_cycle_timer_checker
 endmodule
 
 bind gt_cycle_timer gt_cycle_timer_checker u_gt_cycle_timer_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .port_enable  (cfg.global_cfg.port_enable[PORT]),
-    .enabled      (enabled),
-    .running      (running),
-    .bnd_valid    (bnd_valid),
-    .accept       (accept),
-    .bcount       (bcount),
-    .cur_id       (cur_id),
-    .bnd_id       (bnd_id),
-    .bnd_mask     (bnd_mask),
-    .bnd_resync   (bnd_resync),
-    .bnd_swap     (bnd_swap),
-    .act_n        (act_n),
-    .oth_n        (oth_n),
-    .div_state    (div_state),
-    .div_kind     (div_kind),
-    .step_acc     (step_acc),
-    .step_start   (step_start),
-    .step_seen    (step_seen),
-    .skips        (skips),
-    .remain_ns    (tmr.remain_ns),
-    .remain_now_ns(tmr.remain_now_ns)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .port_enable    (cfg.global_cfg.port_enable[PORT]),
+    .enabled        (enabled),
+    .running        (running),
+    .bnd_valid      (bnd_valid),
+    .accept         (accept),
+    .bcount         (bcount),
+    .cur_id         (cur_id),
+    .bnd_id         (bnd_id),
+    .bnd_mask       (bnd_mask),
+    .bnd_resync     (bnd_resync),
+    .bnd_swap       (bnd_swap),
+    .act_n          (act_n),
+    .oth_n          (oth_n),
+    .div_state      (div_state),
+    .div_kind       (div_kind),
+    .step_acc       (step_acc),
+    .step_start     (step_start),
+    .step_seen      (step_seen),
+    .skips          (skips),
+    .remain_ns      (tmr.remain_ns),
+    .remain_now_ns  (tmr.remain_now_ns),
+    .bcount_next    (bcount_next),
+    .bcount_after   (bcount_after),
+    .remain         (remain),
+    .remain_new     (remain_new),
+    .elapsed        (elapsed),
+    .adv_q          (adv_q),
+    .remain_less    (remain_less),
+    .remain_with_tc (remain_with_tc),
+    .remain_cut     (remain_cut),
+    .remain_new_less(remain_new_less),
+    .derived_left   (derived_left),
+    .swap_left      (swap_left),
+    .elapsed_more   (elapsed_more),
+    .elapsed_less   (elapsed_less),
+    .to_next        (to_next),
+    .swap_to_next   (swap_to_next),
+    .tc_wide        (tc_wide),
+    .due            (due),
+    .step_ahead     (step_ahead),
+    .distance       (distance),
+    .ptp_q          (ptp_q),
+    .ptp_qq         (ptp_qq),
+    .adv_last       (adv_last),
+    .step_full      (step_full),
+    .div_time       (div_time),
+    .div_offset     (div_offset),
+    .div_phase      (div_phase),
+    .dividend       (dividend),
+    .div_frac       (div_frac),
+    .div_tc         (div_tc),
+    .tc_multiple    (tc_multiple)
 );
