@@ -157,8 +157,8 @@ A step derivation takes 76 clocks from the clock that starts it to the clock
 its result takes effect: 4 clocks to form ``D``, 64 quotient clocks, and 8
 clocks to finish and classify. This is within the bound of 80 clocks for a
 derivation. The classification takes the gap between the old and the new time
-left on one clock and adds the step to it in two halves on the next two, so
-no carry has to run through 50 bits in one clock. The previous schedule keeps
+left on one clock and adds the step sum to it on the next two (see Datapath).
+The previous schedule keeps
 running meanwhile, in the time base it had before any step that started the
 derivation. A boundary of that schedule that falls due in the last 5 clocks
 of a step derivation is raised once the outcome has taken effect, up to 5
@@ -230,6 +230,97 @@ boundary cancels the swap and discards any prepared result.
 To change N without loss, you pick a target where both the old and the new ID
 sequences restart at 0. Frames queued for IDs at or above a smaller new N are
 flushed by the scheduler (see the egress page).
+
+Datapath
+--------
+
+The timer runs on the 400 MHz core clock. Its datapath is arranged so that a
+carry runs through at most about 32 bits in one clock, and comparisons and
+selects read registered values or the halves of one short sum. Every output
+changes on the same clock relative to node time as in the timing given
+above, so the datapath adds no latency at any port.
+
+Time kept in halves
+~~~~~~~~~~~~~~~~~~~
+
+The time left, the new time left that follows a derivation, the time
+elapsed since the snapshot and the advance are each 40 bits in units of
+2^-16 ns, kept as two 20-bit halves and a 3-bit signed carry. The carry out
+of the lower half of one clock's sum is registered and added to the upper
+half on the next clock, so the value is
+
+``(upper + carry) * 2^20 + lower``
+
+and no carry crosses the two halves within a clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Register
+     - Next value
+   * - ``remain``
+     - Lowered by the advance every clock. At a boundary it takes Tc, at a
+       start or an outcome the derived time left, at a kept cycle the step
+       sum less, and at a swap the swap result less the elapsed time.
+   * - ``remain_new``
+     - Lowered by the advance, and set to the derived time left when a
+       derivation ends.
+   * - ``elapsed``
+     - Raised by the advance, and set at a snapshot.
+   * - ``adv_q``
+     - The advance of the node time, or the last normal advance on a step
+       clock.
+
+Each candidate next value is formed beside the others from registered
+halves: the lower halves of up to three terms pass one carry-save layer into
+a 23-bit sum, whose top 3 bits become the new carry, and the upper halves
+and the carries of the terms pass one or two carry-save layers into a 20-bit
+sum. The select between candidates comes last.
+
+A boundary falls due when the time left is at or below zero. This is read
+from the halves without adding the carry: with a carry of ``k`` the time
+left is negative when the upper half is below ``-k``, and its upper part is
+zero when the upper half equals ``-k``. Both are found by comparing the
+upper half with small constants. ``remain_ns`` is taken from the whole time
+left, which adds the carry to the upper half in one chain ahead of the
+saturation.
+
+Derivation datapath
+~~~~~~~~~~~~~~~~~~~
+
+``D = Ts + offset - phase`` is formed over 80 bits by one carry-save layer
+and three slices of 28, 28 and 24 bits on three clocks, each slice taking the
+registered carry of the slice below. The quotient steps are as before. The
+time to the next grid boundary is split at the binary point, so the
+nanoseconds ``Tc - r - (f != 0)`` and the fraction ``-f`` are formed apart
+(``r`` is the remainder, ``f`` the fraction of ``D``, and ``r < Tc``).
+
+The classification keeps the gap between the new and the old time left in a
+20-bit lower half with its borrow and a 30-bit upper half that already holds
+the carries of both times. On the next clock the step sum is added to both
+halves at once, and on the one after that the borrow and the carry of the
+lower half are added to the upper half. The distance is then compared with
+the multiples ``j * Tc`` for ``j`` from -1 to 7, which are registered from
+the divider's Tc well before the classification.
+
+Step measurement
+~~~~~~~~~~~~~~~~
+
+The step ``T(t) - T(t-1) - a`` is measured over 80 bits on two clocks. On the
+first clock the three terms pass one carry-save layer and the pair is added
+in slices of 27, 27 and 26 bits at once, each without the carry of the slice
+below. On the second clock each slice takes the carry from below. A carry
+passes the middle slice only when the middle slice is all ones, so that
+carry is found by an AND of the slice rather than by its chain. The step sum
+is added with the same three-slice adder, and the forward part of the sum,
+which the view of ``remain_now_ns`` takes away, is registered beside it.
+
+Boundary count
+~~~~~~~~~~~~~~
+
+``b + 1`` and ``b + 2`` are kept in registers beside ``b``, so ``bcount`` and
+the swap target comparisons read registered values only.
 
 Where requests meet
 -------------------
