@@ -180,6 +180,11 @@ module gt_cycle_timer
   logic signed [           ACC_W-1:0] step_acc;
   logic        [           ACC_W-1:0] step_ahead;
   logic        [           ACC_W-1:0] acc_next;
+  logic        [       ACC_SLICE_W:0] acc_low_sum;
+  logic        [       ACC_SLICE_W:0] acc_mid_sum;
+  logic        [       ACC_TOP_W-1:0] acc_top_sum;
+  logic                               acc_top_carry;
+  logic                               acc_negative;
   logic                               acc_huge;
   logic        [       REM_LOW_W-1:0] gap_low;
   logic                               gap_borrow;
@@ -497,6 +502,16 @@ module gt_cycle_timer
   // Add a step to the sum
   assign acc_next = add_acc(step_acc, step_small, 1'b0);
 
+  // Find the sign of the new sum from the top slice taken without its carry, so that the select
+  // of the forward part waits for no chain but the top slice's own
+  assign acc_low_sum = {1'b0, step_acc[ACC_SLICE_W-1:0]} + {1'b0, step_small[ACC_SLICE_W-1:0]};
+  assign acc_mid_sum = {1'b0, step_acc[2*ACC_SLICE_W-1:ACC_SLICE_W]} +
+      {1'b0, step_small[2*ACC_SLICE_W-1:ACC_SLICE_W]};
+  assign acc_top_sum = step_acc[ACC_W-1:2*ACC_SLICE_W] + step_small[ACC_W-1:2*ACC_SLICE_W];
+  assign acc_top_carry = acc_mid_sum[ACC_SLICE_W] ||
+      (acc_low_sum[ACC_SLICE_W] && (&acc_mid_sum[ACC_SLICE_W-1:0]));
+  assign acc_negative = acc_top_sum[ACC_TOP_W-1] ^ (acc_top_carry && (&acc_top_sum[ACC_TOP_W-2:0]));
+
   // Take the offset and the phase from the derivation time through one carry-save layer
   assign offset_full = FULL_W'(div_offset);
   assign phase_minus = ~{div_phase, {FRAC_W{1'b0}}};
@@ -607,7 +622,7 @@ module gt_cycle_timer
           // adder needs no operand select behind the divider state.
           if (running) begin
             step_acc   <= $signed(acc_next);
-            step_ahead <= acc_next[ACC_W-1] ? '0 : acc_next;
+            step_ahead <= acc_negative ? '0 : acc_next;
             acc_huge   <= acc_huge || step_huge;
           end
         end else if (start_enable) begin
