@@ -36,7 +36,8 @@ module gt_cycle_timer
   localparam int CARRY_W = 3;
   localparam int SMALL_W = CARRY_W + 2;
   localparam int SUM_W = REM_LOW_W + CARRY_W;
-  localparam int SLICE_W = 27;
+  localparam int SLICE_W = 20;
+  localparam int STEP_SLICES = FULL_W / SLICE_W;
   localparam int FORM_SLICE_W = 28;
   localparam int ACC_SLICE_W = 17;
   localparam int ACC_TOP_W = ACC_W - 2 * ACC_SLICE_W;
@@ -79,142 +80,141 @@ module gt_cycle_timer
   } bkind_e;
 
   // Settings of both banks
-  logic        [             N_W-1:0] act_n;
-  logic        [            TC_W-1:0] act_tc;
-  logic        [          TIME_W-1:0] act_phase;
-  logic        [             N_W-1:0] oth_n;
-  logic        [            TC_W-1:0] oth_tc;
-  logic        [          TIME_W-1:0] oth_phase;
-  logic                               bank;
-  logic                               active_ok;
-  logic                               other_ok;
-  logic                               enabled;
+  logic        [        N_W-1:0] act_n;
+  logic        [       TC_W-1:0] act_tc;
+  logic        [     TIME_W-1:0] act_phase;
+  logic        [        N_W-1:0] oth_n;
+  logic        [       TC_W-1:0] oth_tc;
+  logic        [     TIME_W-1:0] oth_phase;
+  logic                          bank;
+  logic                          active_ok;
+  logic                          other_ok;
+  logic                          enabled;
 
   // Time pipeline
-  logic        [          FULL_W-1:0] ptp_q;
-  logic        [          FULL_W-1:0] ptp_qq;
-  logic        [          FULL_W-1:0] ptp_q3;
-  logic                               step_q;
-  logic                               step_qq;
-  logic        [                 1:0] warm;
-  split_t                             adv_raw;
-  logic        [            PART_W:0] adv_low_q;
-  logic        [      ADV_HIGH_W-1:0] adv_high_q;
-  logic        [      ADV_HIGH_W-1:0] adv_high_less_q;
-  logic                               adv_prev_ok;
-  logic        [           LOW_W-1:0] adv_prev;
-  logic        [           LOW_W-1:0] adv_hold;
-  logic        [           LOW_W-1:0] adv_last;
-  split_t                             adv_q;
-  logic        [          FULL_W-1:0] step_csa_a;
-  logic        [          FULL_W-1:0] step_csa_b;
-  logic        [          FULL_W-1:0] step_csa_c;
-  logic        [          FULL_W-1:0] step_csa_sum;
-  logic        [          FULL_W-1:0] step_csa_carry;
-  logic        [           SLICE_W:0] step_part_low;
-  logic        [           SLICE_W:0] step_part_mid;
-  logic        [FULL_W-2*SLICE_W-1:0] step_part_high;
-  logic                               step_mid_carry;
-  logic        [          FULL_W-1:0] step_full;
-  logic                               step_seen;
-  logic                               step_huge;
-  logic        [           ACC_W-1:0] step_small;
+  logic        [     FULL_W-1:0] ptp_q;
+  logic        [     FULL_W-1:0] ptp_qq;
+  logic        [     FULL_W-1:0] ptp_q3;
+  logic                          step_q;
+  logic                          step_qq;
+  logic        [            1:0] warm;
+  split_t                        adv_raw;
+  logic        [       PART_W:0] adv_low_q;
+  logic        [ ADV_HIGH_W-1:0] adv_high_q;
+  logic        [ ADV_HIGH_W-1:0] adv_high_less_q;
+  logic                          adv_prev_ok;
+  logic        [      LOW_W-1:0] adv_prev;
+  logic        [      LOW_W-1:0] adv_hold;
+  logic        [      LOW_W-1:0] adv_last;
+  split_t                        adv_q;
+  logic        [     FULL_W-1:0] step_csa_a;
+  logic        [     FULL_W-1:0] step_csa_b;
+  logic        [     FULL_W-1:0] step_csa_c;
+  logic        [     FULL_W-1:0] step_csa_sum;
+  logic        [     FULL_W-1:0] step_csa_carry;
+  logic        [      SLICE_W:0] step_part        [STEP_SLICES];
+  logic        [STEP_SLICES-1:0] step_slice_carry;
+  logic        [     FULL_W-1:0] step_full;
+  logic                          step_seen;
+  logic                          step_huge;
+  logic        [      ACC_W-1:0] step_small;
 
   // Schedule state
-  logic                               running;
-  split_t                             remain;
-  logic signed [           REM_W-1:0] remain_whole;
-  logic        [         CYCLE_W-1:0] cur_id;
-  logic        [        BCOUNT_W-1:0] bcount;
-  logic        [        BCOUNT_W-1:0] bcount_next;
-  logic        [        BCOUNT_W-1:0] bcount_after;
-  logic        [          SKIP_W-1:0] skips;
-  logic        [            SKIP_W:0] skip_total;
-  logic                               jump_pending;
-  logic                               start_pending;
-  logic        [         CYCLE_W-1:0] pending_id;
-  logic                               due;
+  logic                          running;
+  split_t                        remain;
+  logic signed [      REM_W-1:0] remain_whole;
+  logic        [    CYCLE_W-1:0] cur_id;
+  logic        [   BCOUNT_W-1:0] bcount;
+  logic        [   BCOUNT_W-1:0] bcount_next;
+  logic        [   BCOUNT_W-1:0] bcount_after;
+  logic        [     SKIP_W-1:0] skips;
+  logic        [       SKIP_W:0] skip_total;
+  logic                          jump_pending;
+  logic                          start_pending;
+  logic        [    CYCLE_W-1:0] pending_id;
+  logic                          due;
 
   // Held boundary
-  logic                               bnd_valid;
-  bkind_e                             bnd_kind;
-  logic                               bnd_swap;
-  logic        [         CYCLE_W-1:0] bnd_id;
-  logic        [           MAX_N-1:0] bnd_mask;
-  logic                               bnd_resync;
-  logic                               accept;
+  logic                          bnd_valid;
+  bkind_e                        bnd_kind;
+  logic                          bnd_swap;
+  logic        [    CYCLE_W-1:0] bnd_id;
+  logic        [      MAX_N-1:0] bnd_mask;
+  logic                          bnd_resync;
+  logic                          accept;
 
   // Candidates for the next time left, each formed in halves
-  split_t                             remain_less;
-  split_t                             remain_with_tc;
-  split_t                             remain_cut;
-  split_t                             remain_new_less;
-  split_t                             derived_left;
-  split_t                             swap_left;
-  split_t                             elapsed_more;
-  split_t                             elapsed_less;
-  split_t                             elapsed_start;
-  logic        [           REM_W-1:0] tc_wide;
+  split_t                        remain_less;
+  split_t                        remain_with_tc;
+  split_t                        remain_cut;
+  split_t                        remain_new_less;
+  split_t                        derived_left;
+  split_t                        swap_left;
+  split_t                        elapsed_more;
+  split_t                        elapsed_less;
+  split_t                        elapsed_start;
+  logic        [      REM_W-1:0] tc_wide;
 
   // Divider
-  div_state_e                         div_state;
-  div_kind_e                          div_kind;
-  logic        [          FULL_W-1:0] div_time;
-  logic signed [           REM_W-1:0] div_offset;
-  logic        [          FULL_W-1:0] offset_full;
-  logic        [          FULL_W-1:0] phase_minus;
-  logic        [          FULL_W-1:0] form_sum;
-  logic        [          FULL_W-1:0] form_carry;
-  logic                               sum_carry;
-  logic        [          TIME_W-1:0] dividend;
-  logic        [          FRAC_W-1:0] div_frac;
-  logic        [       DIV_REM_W-1:0] div_rem;
-  logic        [         CYCLE_W-1:0] div_id;
-  logic        [      STEP_CNT_W-1:0] div_count;
-  logic        [            TC_W-1:0] div_tc;
-  logic        [             N_W-1:0] div_n;
-  logic        [          TIME_W-1:0] div_phase;
-  logic signed [           REM_W-1:0] to_next;
-  split_t                             elapsed;
-  split_t                             remain_new;
-  logic signed [           ACC_W-1:0] step_acc;
-  logic        [           ACC_W-1:0] step_ahead;
-  logic        [           ACC_W-1:0] acc_next;
-  logic        [       ACC_SLICE_W:0] acc_low_sum;
-  logic        [       ACC_SLICE_W:0] acc_mid_sum;
-  logic        [       ACC_TOP_W-1:0] acc_top_sum;
-  logic                               acc_top_carry;
-  logic                               acc_negative;
-  logic                               acc_huge;
-  logic        [       REM_LOW_W-1:0] gap_low;
-  logic                               gap_borrow;
-  logic signed [                 1:0] distance_carry;
-  logic        [      GAP_HIGH_W-1:0] gap_high;
-  logic                               half_carry;
-  logic signed [           ACC_W-1:0] distance;
-  logic        [                 3:0] class_hit;
-  logic signed [                 4:0] class_j;
-  logic                               class_ok;
-  logic signed [                 4:0] class_j_q;
-  logic                               class_ok_q;
-  logic        [                 3:0] class_hit_q;
-  logic                               swap_ready;
-  logic        [         CYCLE_W-1:0] swap_id;
-  logic signed [           REM_W-1:0] swap_to_next;
-  logic                               swap_hit;
-  logic                               swap_hit_after;
-  logic                               swap_now_based;
-  logic                               div_busy;
-  logic                               start_enable;
-  logic                               start_swap;
-  logic                               step_start;
-  logic                               in_classify;
-  logic        [         DIV_REM_W:0] rem_shift;
-  logic                               quotient_bit;
-  logic        [               N_W:0] id_twice;
-  logic        [          FRAC_W-1:0] frac_rest;
-  logic        [            TC_W-1:0] grid_rest;
-  logic signed [      MULTIPLE_W-1:0] tc_multiple     [CLASS_COUNT];
+  div_state_e                    div_state;
+  div_kind_e                     div_kind;
+  logic        [     FULL_W-1:0] div_time;
+  logic signed [      REM_W-1:0] div_offset;
+  logic        [     FULL_W-1:0] offset_full;
+  logic        [     FULL_W-1:0] phase_minus;
+  logic        [     FULL_W-1:0] form_sum;
+  logic        [     FULL_W-1:0] form_carry;
+  logic                          sum_carry;
+  logic        [     TIME_W-1:0] dividend;
+  logic        [     FRAC_W-1:0] div_frac;
+  logic        [  DIV_REM_W-1:0] div_rem;
+  logic        [    CYCLE_W-1:0] div_id;
+  logic        [ STEP_CNT_W-1:0] div_count;
+  logic        [       TC_W-1:0] div_tc;
+  logic        [        N_W-1:0] div_n;
+  logic        [     TIME_W-1:0] div_phase;
+  logic signed [      REM_W-1:0] to_next;
+  split_t                        elapsed;
+  split_t                        remain_new;
+  logic signed [      ACC_W-1:0] step_acc;
+  logic        [      ACC_W-1:0] step_ahead;
+  logic        [      ACC_W-1:0] acc_next;
+  logic        [  ACC_SLICE_W:0] acc_low_sum;
+  logic        [  ACC_SLICE_W:0] acc_mid_sum;
+  logic        [  ACC_TOP_W-1:0] acc_top_sum;
+  logic                          acc_top_carry;
+  logic                          acc_negative;
+  logic                          acc_huge;
+  logic        [  REM_LOW_W-1:0] gap_low;
+  logic                          gap_borrow;
+  logic signed [            1:0] distance_carry;
+  logic        [ GAP_HIGH_W-1:0] gap_high;
+  logic        [ GAP_HIGH_W-1:0] distance_base;
+  logic                          half_carry;
+  logic signed [      ACC_W-1:0] distance;
+  logic        [            3:0] class_hit;
+  logic signed [            4:0] class_j;
+  logic                          class_ok;
+  logic signed [            4:0] class_j_q;
+  logic                          class_ok_q;
+  logic        [            3:0] class_hit_q;
+  logic                          swap_ready;
+  logic        [    CYCLE_W-1:0] swap_id;
+  logic signed [      REM_W-1:0] swap_to_next;
+  logic                          swap_hit;
+  logic                          swap_hit_after;
+  logic                          swap_now_based;
+  logic                          div_busy;
+  logic                          start_enable;
+  logic                          start_swap;
+  logic                          step_start;
+  logic                          in_classify;
+  logic        [    DIV_REM_W:0] rem_shift;
+  logic                          quotient_bit;
+  logic        [          N_W:0] id_twice;
+  logic        [     FRAC_W-1:0] frac_rest;
+  logic        [       TC_W-1:0] grid_rest;
+  logic signed [ MULTIPLE_W-1:0] tc_multiple      [CLASS_COUNT];
 
   // Add in three slices at once, each without the carry of the slice below, then add those
   // carries. A carry passes a slice only when the slice is all ones, so an AND of the slice
@@ -400,7 +400,7 @@ module gt_cycle_timer
   assign adv_last = adv_prev_ok ? adv_prev : adv_hold;
 
   // Measure a step as the jump less the normal advance, over two clocks
-  // Subtract both terms through one carry-save layer and add the pair in three slices at once,
+  // Subtract both terms through one carry-save layer and add the pair in four slices at once,
   // each without the carry of the slice below. The next clock adds those carries, which only
   // ripple through a slice that is all ones, so an AND of the slice stands in for its chain.
   assign step_csa_a = ptp_q;
@@ -413,29 +413,35 @@ module gt_cycle_timer
         (step_csa_b[FULL_W-2:0] & step_csa_c[FULL_W-2:0]),
     1'b1
   };
-  assign step_mid_carry = step_part_mid[SLICE_W] ||
-      (step_part_low[SLICE_W] && (&step_part_mid[SLICE_W-1:0]));
-  assign step_huge = !((&step_full[FULL_W-1:ACC_W-1]) || !(|step_full[FULL_W-1:ACC_W-1]));
+
+  // Find the carry into each slice from the slices below
+  always_comb begin
+    logic carry;
+    carry = 1'b0;
+    step_slice_carry = '0;
+    for (int slice = 1; slice < STEP_SLICES; slice++) begin
+      carry = step_part[slice-1][SLICE_W] || (carry && (&step_part[slice-1][SLICE_W-1:0]));
+      step_slice_carry[slice] = carry;
+    end
+  end
+
+  assign step_huge  = !((&step_full[FULL_W-1:ACC_W-1]) || !(|step_full[FULL_W-1:ACC_W-1]));
   assign step_small = step_full[ACC_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step_part_low  <= '0;
-      step_part_mid  <= '0;
-      step_part_high <= '0;
-      step_full      <= '0;
-      step_seen      <= 1'b0;
+      for (int slice = 0; slice < STEP_SLICES; slice++) begin
+        step_part[slice] <= '0;
+      end
+      step_full <= '0;
+      step_seen <= 1'b0;
     end else begin
-      step_part_low <= {1'b0, step_csa_sum[SLICE_W-1:0]} + {1'b0, step_csa_carry[SLICE_W-1:0]} +
-          (SLICE_W + 1)'(1'b1);
-      step_part_mid <= {1'b0, step_csa_sum[2*SLICE_W-1:SLICE_W]} +
-          {1'b0, step_csa_carry[2*SLICE_W-1:SLICE_W]};
-      step_part_high <= step_csa_sum[FULL_W-1:2*SLICE_W] + step_csa_carry[FULL_W-1:2*SLICE_W];
-      step_full <= {
-        step_part_high + (FULL_W - 2 * SLICE_W)'(step_mid_carry),
-        step_part_mid[SLICE_W-1:0] + SLICE_W'(step_part_low[SLICE_W]),
-        step_part_low[SLICE_W-1:0]
-      };
+      for (int slice = 0; slice < STEP_SLICES; slice++) begin
+        step_part[slice] <= {1'b0, step_csa_sum[slice*SLICE_W+:SLICE_W]} +
+            {1'b0, step_csa_carry[slice*SLICE_W+:SLICE_W]} + (SLICE_W + 1)'(slice == 0);
+        step_full[slice*SLICE_W+:SLICE_W] <= step_part[slice][SLICE_W-1:0] +
+            SLICE_W'(step_slice_carry[slice]);
+      end
       step_seen <= step_qq && (warm == 2'd3);
     end
   end
@@ -567,34 +573,35 @@ module gt_cycle_timer
   // Run the divider
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      div_state    <= DS_IDLE;
-      div_kind     <= DIV_ENABLE;
-      div_time     <= '0;
-      div_offset   <= '0;
-      sum_carry    <= 1'b0;
-      dividend     <= '0;
-      div_frac     <= '0;
-      div_rem      <= '0;
-      div_id       <= '0;
-      div_count    <= '0;
-      div_tc       <= '0;
-      div_n        <= '0;
-      div_phase    <= '0;
-      to_next      <= '0;
-      step_acc     <= '0;
-      step_ahead   <= '0;
-      acc_huge     <= 1'b0;
-      gap_low      <= '0;
-      gap_borrow   <= 1'b0;
-      gap_high     <= '0;
-      half_carry   <= 1'b0;
-      distance     <= '0;
-      class_ok_q   <= 1'b0;
-      class_j_q    <= '0;
-      class_hit_q  <= '0;
-      swap_ready   <= 1'b0;
-      swap_id      <= '0;
-      swap_to_next <= '0;
+      div_state     <= DS_IDLE;
+      div_kind      <= DIV_ENABLE;
+      div_time      <= '0;
+      div_offset    <= '0;
+      sum_carry     <= 1'b0;
+      dividend      <= '0;
+      div_frac      <= '0;
+      div_rem       <= '0;
+      div_id        <= '0;
+      div_count     <= '0;
+      div_tc        <= '0;
+      div_n         <= '0;
+      div_phase     <= '0;
+      to_next       <= '0;
+      step_acc      <= '0;
+      step_ahead    <= '0;
+      acc_huge      <= 1'b0;
+      gap_low       <= '0;
+      gap_borrow    <= 1'b0;
+      gap_high      <= '0;
+      distance_base <= '0;
+      half_carry    <= 1'b0;
+      distance      <= '0;
+      class_ok_q    <= 1'b0;
+      class_j_q     <= '0;
+      class_hit_q   <= '0;
+      swap_ready    <= 1'b0;
+      swap_id       <= '0;
+      swap_to_next  <= '0;
     end else if (!enabled) begin
       div_state  <= DS_IDLE;
       swap_ready <= 1'b0;
@@ -728,12 +735,11 @@ module gt_cycle_timer
           DS_SUM_LOW: begin
             {half_carry, distance[REM_LOW_W-1:0]} <= {1'b0, gap_low} +
                 {1'b0, step_acc[REM_LOW_W-1:0]};
-            distance[ACC_W-1:REM_LOW_W] <= gap_high + step_acc[ACC_W-1:REM_LOW_W];
+            distance_base <= gap_high + step_acc[ACC_W-1:REM_LOW_W];
             div_state <= DS_SUM_HIGH;
           end
           DS_SUM_HIGH: begin
-            distance[ACC_W-1:REM_LOW_W] <= distance[ACC_W-1:REM_LOW_W] +
-                GAP_HIGH_W'(distance_carry);
+            distance[ACC_W-1:REM_LOW_W] <= distance_base + GAP_HIGH_W'(distance_carry);
             div_state <= DS_CLASSIFY;
           end
           DS_CLASSIFY: begin
