@@ -309,12 +309,15 @@ Step measurement
 
 The step ``T(t) - T(t-1) - a`` is measured over 80 bits on two clocks. On the
 first clock the three terms pass one carry-save layer and the pair is added
-in slices of 27, 27 and 26 bits at once, each without the carry of the slice
-below. On the second clock each slice takes the carry from below. A carry
-passes the middle slice only when the middle slice is all ones, so that
-carry is found by an AND of the slice rather than by its chain. The step sum
-is added with the same three-slice adder, and the forward part of the sum,
-which the view of ``remain_now_ns`` takes away, is registered beside it.
+in four 20-bit slices at once, each without the carry of the slice below. On
+the second clock each slice takes the carry from below. A carry passes a
+slice only when the slice is all ones, so each carry is found from the carry
+out of the slice below and an AND of that slice rather than by its chain.
+
+The step sum is added in three slices of 17, 17 and 16 bits in the same way,
+within one clock. Its sign is found from the top slice taken without its
+carry, and the forward part of the sum, which the view of ``remain_now_ns``
+takes away, is registered beside the sum.
 
 Boundary count
 ~~~~~~~~~~~~~~
