@@ -673,6 +673,15 @@ Steps are placed in mid-cycle, at least several hundred nanoseconds from a
 boundary in both time bases, so that the outcome does not depend on clocks
 that the specification leaves free.
 
+The bound checker ``gt_cycle_timer_checker`` checks the split datapath on
+every clock of every test that includes the timer. Each candidate time kept
+in halves must equal the same sum taken on whole values, a boundary must fall
+due exactly when the whole time left is at or below zero, the step measured
+in slices must equal the jump less the last advance two clocks earlier, the
+dividend formed in slices must equal the snapshot plus the offset less the
+phase, the distance must equal the gap plus the step sum when it is
+classified, and ``b + 1`` and ``b + 2`` must follow ``b``.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
