@@ -284,14 +284,17 @@ left is negative when the upper half is below ``-k``, and its upper part is
 zero when the upper half equals ``-k``. Both are found by comparing the
 upper half with small constants. ``remain_ns`` is taken from the whole time
 left, which adds the carry to the upper half in one chain ahead of the
-saturation.
+saturation. ``remain_now_ns`` takes the halves, the pending carry and the
+forward part of the step sum through one carry-save layer into one 50-bit
+sum in three slices, ahead of its saturation.
 
 Derivation datapath
 ~~~~~~~~~~~~~~~~~~~
 
 ``D = Ts + offset - phase`` is formed over 80 bits by one carry-save layer
 and three slices of 28, 28 and 24 bits on three clocks, each slice taking the
-registered carry of the slice below. The quotient steps are as before. The
+registered carry of the slice below. The quotient is then formed as described
+under Derivation. The
 time to the next grid boundary is split at the binary point, so the
 nanoseconds ``Tc - r - (f != 0)`` and the fraction ``-f`` are formed apart
 (``r`` is the remainder, ``f`` the fraction of ``D``, and ``r < Tc``).
