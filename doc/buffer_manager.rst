@@ -538,10 +538,14 @@ reclaim walker (Verification, Formal proofs).
 
    * - Property
      - Checked by
-   * - No bank gets two accesses in one clock: a read lane never reads the
-       position its group is written at.
-     - ``a_bank_once``, and the ``read_position`` proof of one read lane
-       with two contexts
+   * - No bank gets two accesses in one clock: every lane reaches only the
+       group the rotation gives it, writes take the position of the clock,
+       a read lane never reads that position, and a group's link read port
+       serves its read lane or the walker, never both.
+     - ``a_bank_once``, ``a_write_pos_rotation``, ``a_bank_write_owner``,
+       ``a_bank_read_owner``, ``a_link_read_owner``,
+       ``a_walker_link_port``, the ``bank_access`` proof of the whole unit
+       and the ``read_position`` proofs of each read lane (unbounded)
    * - A free list hands out only rows that are free, and its count equals
        the rows it holds.
      - ``free_list_s2`` and ``free_list_s3`` proofs (four rows, two or three
@@ -562,7 +566,7 @@ reclaim walker (Verification, Formal proofs).
      - ``a_refill_owner``, ``a_take_owner``, ``a_place_owner``,
        ``a_commit_owner``, ``a_reclaim_owner``, ``a_free_owner``, the
        ``read_cells`` and ``reclaim_cells`` proofs (unbounded) and the
-       ``write_cells`` proof (19 clocks)
+       ``write_cells`` proof (20 clocks)
    * - No cell is lost: a read lane or the reclaim walker that holds no
        frame, commit or free owns no cell.
      - ``a_read_idle_empty``, ``a_walker_idle_empty``, and the
@@ -574,7 +578,9 @@ reclaim walker (Verification, Formal proofs).
 
 The hand-over of cells between the parts, a refill to the lane that owns
 the group and a free to the list of the cell's group, is checked in
-simulation only. No proof of the whole unit has been run.
+simulation only. The bank access proof takes the whole unit, with its lanes
+and walker replaced by stand-ins, and no proof of cell ownership across the
+whole unit has been run.
 
 Requests that meet
 ------------------

@@ -1296,11 +1296,12 @@ links point into the next group) stands in for the link RAM.
      - Unbounded (``abc pdr``): a row is handed out only while it is free,
        and the count equals the rows held.
      - 15 s, 33 s
-   * - ``read_position``
-     - ``gt_read_lane``, two contexts.
+   * - ``read_position``, ``read_position_l1`` to ``_l3``
+     - ``gt_read_lane`` as lane 0 to 3, two contexts.
      - Unbounded (``abc pdr``): the lane never reads the position its group
-       is written at.
-     - 6 s
+       is written at, and asks no data or link read from the second clock
+       of a reset on.
+     - 4 to 7 s each
    * - ``read_cells``
      - ``gt_read_lane``, two contexts, commits of up to 8 beats laid out as
        a write lane places them.
@@ -1317,32 +1318,67 @@ links point into the next group) stands in for the link RAM.
        clock.
      - Unbounded (k-induction of depth 2): as ``read_cells`` for dropped and
        discarded frames. The cell is in exactly one walk or queued free,
-       and the walker takes at most one frame a clock.
-     - 4 s
+       and the walker takes at most one frame a clock. The walker reads a
+       link only in a group whose ``link_idle`` is high, and none from the
+       second clock of a reset on.
+     - 3 s
    * - ``write_cells``
      - ``gt_write_lane`` (lane 0), pools of two cells, staging of 8 beats and
        4 frames, a cell list of 8 cells and 4 frames, 2 queues a port,
        frames of up to 6 beats.
-     - Bounded to 19 clocks after reset: the lane takes the chosen
+     - Bounded to the first 20 clocks (0 to 19), which reach the first
+       release of the chosen cell: the lane takes the chosen
        cell only from its pool, a link names it only while the pool holds
        it, the frame that wrote that link takes it next and no other frame
        takes it first, a record names it as head only for its own frame, a
        release returns it only from a refused long frame, and while the
        lane holds it, its pool, its frame's stage slot or the cell list is
        in use.
-     - 84 s
+     - 173 s
+   * - ``write_quiet``
+     - ``gt_write_lane`` as in ``write_cells``.
+     - Unbounded (``abc pdr``): the lane asks no bank write from the second
+       clock of a reset on.
+     - 3 s
+   * - ``bank_access``
+     - ``gt_buffer_manager`` with its four write lanes, four read lanes and
+       reclaim walker replaced by stand-ins, and RAMs whose reads return
+       any value.
+     - Unbounded (``abc pdr``): no bank is accessed twice in a clock. Every
+       lane gets the rotation count ``t`` of the specification, the unit
+       writes position ``t mod 4`` only, group ``g`` takes its write
+       exactly from write lane ``(g - m) mod 4`` and its reads exactly from
+       read lane ``(g - m - 2) mod 4``, no read falls on the written
+       position, and a group's link read port serves its read lane or the
+       walker, never both.
+     - 3 s
 
 Run times are the processor time of each task in ``make formal``, on a
 shared machine. Each proof has a cover task (``read_cells_cover``,
-``reclaim_cells_cover``, ``write_cells_cover``, 2 to 5 seconds each) that
+``reclaim_cells_cover``, ``write_cells_cover``, 2 to 30 seconds each) that
 must reach the chosen cell's round trip through the part: freed by the read lane (clock 6),
 freed by the walker from behind the head of its frame (clock 7), and placed
-in a frame (clock 8) and named by a link (clock 14) in the write lane.
-The write lane's bound falls one clock short of a release of the chosen
-cell, which first comes at clock 19 (a long frame refused after it is
-written), and a bound of 20 did not finish within 150 seconds of processor
-time. Releases rest on ``a_free_owner`` and the drain checks of the unit
-tests.
+in a frame (clock 8), named by a link (clock 14) and released after its long
+frame is refused (clock 19) in the write lane. The write lane's bound of 20
+clocks therefore holds the first release of the chosen cell, but not a
+second use of it after that release. Later releases rest on
+``a_free_owner`` and the drain checks of the unit tests.
+
+The ``bank_access`` proof composes the unit from its own routing and the
+proofs of its parts. Each stand-in drives every output from a free value,
+except for what the part's own proof above guarantees: a read lane never
+asks for the position of the clock (``read_position``), no part asks for
+a bank or link read or write from the second clock of a reset on
+(``read_position``, ``write_quiet``, ``reclaim_cells``), and the walker
+reads a link only where ``link_idle`` allows (``reclaim_cells``). The
+harness holds reset for two clocks. A proof of the unit with the real parts
+did not reach its solver within 25 minutes, because the 32 contexts of each
+read lane and the placement logic of each write lane stay in the cone of
+the bank enables. The read lane proofs take two contexts, so the guarantee of a lane
+with 32 contexts rests on that smaller proof and on ``a_read_off_write_pos``
+in simulation. The cover task ``bank_access_cover`` reaches a clock on which
+every bank is written or read and one on which the walker and a read lane
+both read links, each on the first clock after reset.
 
 The helper assertions that close the induction (the cell is held in exactly
 one place, pointers and counts of the FIFOs agree, a context or walk that
@@ -1352,9 +1388,13 @@ well, so they are part of what is proved.
 Together with the free lists these parts cover every hand-over of a cell:
 free list to pool, pool to frame, frame to the queues by its record, queues
 to a read lane or the walker by a commit or a drop, and back to the free
-list. The wiring between the parts (a refill goes to the lane that owns the
-group, a free to the list of its cell's group) and the bank rotation of the
-whole unit are checked in simulation only, by ``gt_buffer_manager_checker``.
+list. The wiring of cells between the parts (a refill goes to the lane that
+owns the group, a free to the list of its cell's group) is checked in
+simulation only, by ``gt_buffer_manager_checker``. Its bank properties
+(``a_write_pos_rotation``, ``a_bank_write_owner``, ``a_bank_read_owner``,
+``a_link_read_owner``, ``a_walker_link_port``, ``a_bank_once``,
+``a_link_port_once``) are those of ``bank_access`` and run in every
+simulation of the unit.
 A proof of the whole unit with one chosen cell does not fit the time of
 ``make formal``: a bounded run reached clock 17 in 300 seconds of solver
 time, each clock slower than the last, and a cover of the first round trip

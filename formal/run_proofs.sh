@@ -17,7 +17,8 @@ proofs=(
   "fifo flop_d3" "fifo flop_d4" "rmw_pipe d4_steal0" "rmw_pipe d4_steal2"
   "rmw_pipe d8_steal3" "secded w4" "secded w14" "secded w16"
   "buffer write_cells_cover" "buffer read_cells_cover" "buffer reclaim_cells" "buffer reclaim_cells_cover"
-  "queue k4_counts" "queue k4_reach"
+  "queue k4_counts" "queue k4_reach" "buffer bank_access" "buffer bank_access_cover"
+  "buffer read_position_l1" "buffer read_position_l2" "buffer read_position_l3" "buffer write_quiet"
 )
 
 mkdir -p "$out/src"

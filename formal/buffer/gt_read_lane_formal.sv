@@ -1,8 +1,9 @@
-// Read lane proof harness: the lane never reads the position its group is written at
+// Read lane proof harness: the lane never reads the position its group is written at, nor in reset
 
 module gt_read_lane_formal
   import gt_pkg::*;
 #(
+    parameter int LANE    = 0,
     parameter int NUM_CTX = 2
 ) (
     input logic                                           clk,
@@ -50,7 +51,7 @@ module gt_read_lane_formal
   end
 
   gt_read_lane #(
-      .LANE(0),
+      .LANE(LANE),
       .NUM_CTX(NUM_CTX)
   ) u_dut (
       .clk(clk),
@@ -97,6 +98,19 @@ module gt_read_lane_formal
   always_comb begin
     if (rst_n && started) begin
       assert (!read_valid[phase[1:0]]);
+    end
+  end
+
+  // Ask no read from the second clock of a reset on
+  logic reset_q;
+
+  always_ff @(posedge clk) begin
+    reset_q <= !rst_n;
+  end
+
+  always_comb begin
+    if (started && !rst_n && reset_q) begin
+      assert ((read_valid == '0) && !link_read_valid);
     end
   end
 `endif

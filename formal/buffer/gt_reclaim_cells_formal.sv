@@ -278,6 +278,22 @@ module gt_reclaim_cells_formal
       cover (free_fire && (free_cell == track_cell) && held && !held_head);
     end
   end
+  // Read a link only where the read lane leaves the port idle, and nothing from the second clock of
+  // a reset on
+  logic reset_q;
+
+  always_ff @(posedge clk) begin
+    reset_q <= !rst_n;
+  end
+
+  always_comb begin
+    if (started) begin
+      f_link_idle : assert ((link_read_valid & ~link_idle) == '0);
+      if (!rst_n && reset_q) begin
+        f_link_quiet : assert (link_read_valid == '0);
+      end
+    end
+  end
 `endif
 
 endmodule

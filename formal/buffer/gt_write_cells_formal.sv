@@ -257,11 +257,25 @@ module gt_write_cells_formal
     end
   end
 
-  // Reach a placed frame that holds the tracked cell, and a link that names it
+  // Ask no write from the second clock of a reset on
+  logic reset_q;
+
+  always_ff @(posedge clk) begin
+    reset_q <= !rst_n;
+  end
+
+  always_comb begin
+    if (started && !rst_n && reset_q) begin
+      f_write_quiet : assert (!write_valid);
+    end
+  end
+
+  // Reach a placed frame that holds the tracked cell, a link that names it and its release
   always_comb begin
     if (started && rst_n) begin
       cover (state == CELL_PLACED);
       cover (reserve_hit);
+      cover (release_hit);
     end
   end
 `endif

@@ -16,6 +16,12 @@ module gt_buffer_manager_checker
     input logic [NUM_GROUPS-1:0]                     reader_link,
     input logic [NUM_GROUPS-1:0]                     walk_link_valid,
 
+    // Accesses each lane and the walker ask for
+    input logic [ NUM_PIPES-1:0]                     lane_write_valid,
+    input logic [ NUM_PORTS-1:0][BEATS_PER_CELL-1:0] lane_read_valid,
+    input logic [ NUM_PORTS-1:0]                     lane_link_valid,
+    input logic [NUM_GROUPS-1:0]                     walker_link_valid,
+
     // Handshakes
     input logic [NUM_PIPES-1:0]             in_valid,
     input logic [NUM_PIPES-1:0]             in_ready,
@@ -46,26 +52,26 @@ module gt_buffer_manager_checker
 
     // Cell owners: the lane a refill goes to, links planned by the write lanes, placement records,
     // commits and drops
-    input logic    [NUM_GROUPS-1:0][GROUP_W-1:0] refill_lane,
-    input logic    [NUM_GROUPS-1:0]              link_write,
-    input logic    [NUM_GROUPS-1:0][  ROW_W-1:0] link_row,
-    input logic    [NUM_GROUPS-1:0][ CELL_W-1:0] link_cell,
-    input logic    [ NUM_PIPES-1:0]              place_valid,
-    input logic    [ NUM_PIPES-1:0]              place_release,
-    input logic    [ NUM_PIPES-1:0][ CELL_W-1:0] place_head,
-    input logic    [ NUM_PIPES-1:0][FRAME_CELLS_W-1:0] place_cells,
-    input logic    [ NUM_PORTS-1:0]              commit_valid,
-    input logic    [ NUM_PORTS-1:0][ CELL_W-1:0] commit_head,
-    input logic    [ NUM_PORTS-1:0][FRAME_CELLS_W-1:0] commit_cells,
-    input logic    [ NUM_PORTS-1:0]              commit_discard,
-    input logic                                  reclaim_valid,
-    input logic    [ CELL_W-1:0]                 reclaim_head,
-    input logic    [FRAME_CELLS_W-1:0]           reclaim_cells,
+    input logic [   NUM_GROUPS-1:0][      GROUP_W-1:0] refill_lane,
+    input logic [   NUM_GROUPS-1:0]                    link_write,
+    input logic [   NUM_GROUPS-1:0][        ROW_W-1:0] link_row,
+    input logic [   NUM_GROUPS-1:0][       CELL_W-1:0] link_cell,
+    input logic [    NUM_PIPES-1:0]                    place_valid,
+    input logic [    NUM_PIPES-1:0]                    place_release,
+    input logic [    NUM_PIPES-1:0][       CELL_W-1:0] place_head,
+    input logic [    NUM_PIPES-1:0][FRAME_CELLS_W-1:0] place_cells,
+    input logic [    NUM_PORTS-1:0]                    commit_valid,
+    input logic [    NUM_PORTS-1:0][       CELL_W-1:0] commit_head,
+    input logic [    NUM_PORTS-1:0][FRAME_CELLS_W-1:0] commit_cells,
+    input logic [    NUM_PORTS-1:0]                    commit_discard,
+    input logic                                        reclaim_valid,
+    input logic [       CELL_W-1:0]                    reclaim_head,
+    input logic [FRAME_CELLS_W-1:0]                    reclaim_cells,
 
     // Read lanes and the walker holding nothing: no frame, commit or free left
-    input logic    [ NUM_PORTS-1:0]              read_idle,
-    input logic    [ NUM_PORTS-1:0]              commit_queued,
-    input logic                                  walker_idle
+    input logic [NUM_PORTS-1:0] read_idle,
+    input logic [NUM_PORTS-1:0] commit_queued,
+    input logic                 walker_idle
 );
 
   // Bank access by the rotation
@@ -94,6 +100,48 @@ module gt_buffer_manager_checker
     assert property (@(posedge clk) disable iff (!rst_n)
                      !(bank_write_valid[g] && bank_read_valid[g][write_pos]))
     else $error("group %0d bank %0d written and read on one clock", g, write_pos);
+  end
+
+  // Every lane reaches only the group the rotation gives it in the current window, so no two lanes
+  // meet on a bank and the walker reads a link only where the read lane leaves the port idle
+  logic [        3:0] rotation_count;
+  logic [GROUP_W-1:0] rotation_window;
+  logic [  POS_W-1:0] rotation_pos;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rotation_count <= '0;
+    end else begin
+      rotation_count <= rotation_count + 1'b1;
+    end
+  end
+
+  assign rotation_window = rotation_count[3:2];
+  assign rotation_pos = rotation_count[1:0];
+
+  a_write_pos_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) write_pos == rotation_pos)
+  else $error("write position %0d, rotation position %0d", write_pos, rotation_pos);
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_rotation
+    a_bank_write_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bank_write_valid[g] == lane_write_valid[GROUP_W'(g)-rotation_window])
+    else $error("group %0d written by a lane that does not own it", g);
+
+    a_bank_read_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     bank_read_valid[g] == lane_read_valid[GROUP_W'(g)-rotation_window-GROUP_W'(2)])
+    else $error("group %0d read by a lane that does not own it", g);
+
+    a_link_read_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     reader_link[g] == lane_link_valid[GROUP_W'(g)-rotation_window-GROUP_W'(2)])
+    else $error("group %0d link read by a lane that does not own it", g);
+
+    a_walker_link_port :
+    assert property (@(posedge clk) disable iff (!rst_n) walk_link_valid[g] == walker_link_valid[g])
+    else $error("group %0d link read of the walker not on its port", g);
   end
 
   // Every cell is in exactly one place: the free list, a write-lane pool, or in use
@@ -214,7 +262,7 @@ module gt_buffer_manager_checker
           end
         end
         seen[k] = cursor;
-        cursor = link_of[cursor];
+        cursor  = link_of[cursor];
       end
     end
     return ok;
@@ -230,8 +278,7 @@ module gt_buffer_manager_checker
     for (int p = 0; p < NUM_PORTS; p++) begin
       commit_owned[p] = 1'b1;
       if (commit_fire[p]) begin
-        commit_owned[p] = chain_owned(commit_head[p], commit_cells[p],
-                                      OWN_QUEUE, '0, 1'b1);
+        commit_owned[p] = chain_owned(commit_head[p], commit_cells[p], OWN_QUEUE, '0, 1'b1);
       end
     end
     reclaim_owned = 1'b1;
@@ -525,6 +572,25 @@ bind gt_buffer_manager gt_buffer_manager_checker u_checker (
     .bank_read_valid(bank_read_valid),
     .reader_link(reader_link),
     .walk_link_valid(walk_link_valid),
+    .lane_write_valid({
+      g_write[3].u_lane.write_valid,
+      g_write[2].u_lane.write_valid,
+      g_write[1].u_lane.write_valid,
+      g_write[0].u_lane.write_valid
+    }),
+    .lane_read_valid({
+      g_read[3].u_lane.read_valid,
+      g_read[2].u_lane.read_valid,
+      g_read[1].u_lane.read_valid,
+      g_read[0].u_lane.read_valid
+    }),
+    .lane_link_valid({
+      g_read[3].u_lane.link_read_valid,
+      g_read[2].u_lane.link_read_valid,
+      g_read[1].u_lane.link_read_valid,
+      g_read[0].u_lane.link_read_valid
+    }),
+    .walker_link_valid(u_walker.link_read_valid),
     .in_valid({ingress[3].tvalid, ingress[2].tvalid, ingress[1].tvalid, ingress[0].tvalid}),
     .in_ready({ingress[3].tready, ingress[2].tready, ingress[1].tready, ingress[0].tready}),
     .in_last({ingress[3].tlast, ingress[2].tlast, ingress[1].tlast, ingress[0].tlast}),
@@ -569,9 +635,14 @@ bind gt_buffer_manager gt_buffer_manager_checker u_checker (
     .place_valid(store.place_valid),
     .place_release(store.place_release),
     .place_head({
-      store.place[3].head_cell, store.place[2].head_cell, store.place[1].head_cell, store.place[0].head_cell
+      store.place[3].head_cell,
+      store.place[2].head_cell,
+      store.place[1].head_cell,
+      store.place[0].head_cell
     }),
-    .place_cells({store.place[3].cells, store.place[2].cells, store.place[1].cells, store.place[0].cells}),
+    .place_cells({
+      store.place[3].cells, store.place[2].cells, store.place[1].cells, store.place[0].cells
+    }),
     .commit_valid(commit.valid),
     .commit_head({
       commit.commit[3].desc.head_cell,
@@ -586,7 +657,10 @@ bind gt_buffer_manager gt_buffer_manager_checker u_checker (
       commit.commit[0].desc.cells
     }),
     .commit_discard({
-      commit.commit[3].discard, commit.commit[2].discard, commit.commit[1].discard, commit.commit[0].discard
+      commit.commit[3].discard,
+      commit.commit[2].discard,
+      commit.commit[1].discard,
+      commit.commit[0].discard
     }),
     .reclaim_valid(reclaim.valid),
     .reclaim_head(reclaim.desc.head_cell),
