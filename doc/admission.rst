@@ -282,3 +282,30 @@ Reset
 Reset clears every account, the alignment delay and every output. A
 decision or record presented in the first clock after reset is handled
 normally.
+
+Properties checked
+------------------
+
+The bound checker ``gt_admission_accounts_checker`` keeps a ledger of every
+account from the unit's interfaces alone, following the timing of Charges
+and refunds and of Account moves, and asserts in every simulation that the
+unit's accounts equal it. The accounts are compared modulo 2 to the power
+of their width. The formal proofs (``make formal``) prove the same
+assertions at a small size (Verification, Formal proofs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Property
+     - Checked by
+   * - Every account equals the cells charged at the check, refunded at a
+       refusal, corrected at the enqueue, allocated, freed and moved.
+     - ``a_inflight_ledger``, ``a_reserve_ledger``, ``a_shared_ledger``,
+       ``a_class_ledger``, ``a_reclaim_ledger``, and the ``accounts_*``
+       proofs
+   * - Only a charged request is admitted.
+     - ``a_admit_charged`` and the ``answers`` proof
+   * - Every demotion gets exactly one answer, on the clock after it is
+       asked.
+     - ``a_demotion_answered`` and the ``answers`` proof

@@ -9,17 +9,19 @@ module gt_admission_accounts_checker
     input logic rst_n,
 
     // Requests
-    input logic      [NUM_PIPES-1:0] dec_valid,
-    input decision_t [NUM_PIPES-1:0] dec,
-    input logic      [NUM_PIPES-1:0] frame_valid,
-    input logic      [NUM_PORTS-1:0] port_enable,
-    input logic      [NUM_PIPES-1:0] admit_valid,
+    input logic         [NUM_PIPES-1:0] dec_valid,
+    input decision_t    [NUM_PIPES-1:0] dec,
+    input logic         [NUM_PIPES-1:0] frame_valid,
+    input logic         [NUM_PORTS-1:0] port_enable,
+    input logic         [NUM_PIPES-1:0] admit_valid,
+    input logic         [NUM_PIPES-1:0] drop_valid,
+    input drop_reason_e [NUM_PIPES-1:0] drop_reason,
 
     // Cell events
-    input logic  [   NUM_PIPES-1:0][1:0] alloc_cells,
-    input logic  [ 2*NUM_PIPES:0]        free_valid,
-    input acct_t [ 2*NUM_PIPES:0]        free_acct,
-    input logic  [ 2*NUM_PIPES:0][2:0]   free_cells,
+    input logic  [NUM_PIPES-1:0][1:0] alloc_cells,
+    input logic  [2*NUM_PIPES:0]      free_valid,
+    input acct_t [2*NUM_PIPES:0]      free_acct,
+    input logic  [2*NUM_PIPES:0][2:0] free_cells,
 
     // Account moves
     input logic                  move_req,
@@ -59,49 +61,50 @@ module gt_admission_accounts_checker
     value_t            cells;
   } entry_t;
 
-  logic   [NUM_PIPES-1:0][DELAY-1:0]                      frame_delay_q;
-  logic   [NUM_PORTS-1:0]                                 enable_q;
-  entry_t [NUM_PIPES-1:0]                                 request;
-  entry_t [NUM_PIPES-1:0]                                 check_q;
-  entry_t [NUM_PIPES-1:0]                                 verdict_q;
-  entry_t [NUM_PIPES-1:0]                                 excess;
-  logic                                                   demote_q;
-  logic   [PORT_W-1:0]                                    move_port_q;
-  logic   [BE_CLASS_W-1:0]                                move_cls_q;
-  value_t                                                 move_cells_q;
-  value_t                                                 move_value;
+  logic   [ NUM_PIPES-1:0][         DELAY-1:0] frame_delay_q;
+  logic   [ NUM_PORTS-1:0]                     enable_q;
+  entry_t [ NUM_PIPES-1:0]                     request;
+  entry_t [ NUM_PIPES-1:0]                     check_q;
+  entry_t [ NUM_PIPES-1:0]                     verdict_q;
+  entry_t [ NUM_PIPES-1:0]                     excess;
+  logic                                        demote_q;
+  logic   [    PORT_W-1:0]                     move_port_q;
+  logic   [BE_CLASS_W-1:0]                     move_cls_q;
+  value_t                                      move_cells_q;
+  value_t                                      move_value;
+  logic   [ NUM_PIPES-1:0]                     answered;
 
   // Account changes of one clock's events, applied on the next clock
-  value_t                                                 charge_inflight;
-  value_t [NUM_PORTS-1:0]                                 charge_reserve;
-  value_t                                                 charge_shared;
-  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             charge_class;
-  value_t                                                 charge_inflight_q;
-  value_t [NUM_PORTS-1:0]                                 charge_reserve_q;
-  value_t                                                 charge_shared_q;
-  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             charge_class_q;
-  value_t                                                 event_inflight;
-  value_t [NUM_PORTS-1:0]                                 event_reserve;
-  value_t                                                 event_shared;
-  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             event_class;
-  value_t [NUM_PORTS-1:0]                                 event_reclaim;
-  value_t                                                 event_inflight_q;
-  value_t [NUM_PORTS-1:0]                                 event_reserve_q;
-  value_t                                                 event_shared_q;
-  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             event_class_q;
-  value_t [NUM_PORTS-1:0]                                 event_reclaim_q;
+  value_t                                      charge_inflight;
+  value_t [ NUM_PORTS-1:0]                     charge_reserve;
+  value_t                                      charge_shared;
+  value_t [ NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] charge_class;
+  value_t                                      charge_inflight_q;
+  value_t [ NUM_PORTS-1:0]                     charge_reserve_q;
+  value_t                                      charge_shared_q;
+  value_t [ NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] charge_class_q;
+  value_t                                      event_inflight;
+  value_t [ NUM_PORTS-1:0]                     event_reserve;
+  value_t                                      event_shared;
+  value_t [ NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] event_class;
+  value_t [ NUM_PORTS-1:0]                     event_reclaim;
+  value_t                                      event_inflight_q;
+  value_t [ NUM_PORTS-1:0]                     event_reserve_q;
+  value_t                                      event_shared_q;
+  value_t [ NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] event_class_q;
+  value_t [ NUM_PORTS-1:0]                     event_reclaim_q;
 
   // Ledger of every account
-  value_t                                                 inflight_q;
-  value_t [NUM_PORTS-1:0]                                 reserve_q;
-  value_t                                                 shared_q;
-  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             class_q;
-  value_t [NUM_PORTS-1:0]                                 reclaim_q;
-  value_t                                                 inflight_d;
-  value_t [NUM_PORTS-1:0]                                 reserve_d;
-  value_t                                                 shared_d;
-  value_t [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0]             class_d;
-  value_t [NUM_PORTS-1:0]                                 reclaim_d;
+  value_t                                      inflight_q;
+  value_t [ NUM_PORTS-1:0]                     reserve_q;
+  value_t                                      shared_q;
+  value_t [ NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] class_q;
+  value_t [ NUM_PORTS-1:0]                     reclaim_q;
+  value_t                                      inflight_d;
+  value_t [ NUM_PORTS-1:0]                     reserve_d;
+  value_t                                      shared_d;
+  value_t [ NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] class_d;
+  value_t [ NUM_PORTS-1:0]                     reclaim_d;
 
   // Return the cells of a frame by its length alone, ceil((B + 3) / 4) for B beats over three
   function automatic value_t length_cells(input logic [LEN_W-1:0] length);
@@ -114,6 +117,21 @@ module gt_admission_accounts_checker
     end
     return value_t'(cells);
   endfunction
+
+  // Tell whether a refusal comes from the account checks
+  function automatic logic account_refusal(input drop_reason_e reason);
+    return (reason == DROP_RESERVE_FULL) || (reason == DROP_POOL_FULL) ||
+        (reason == DROP_CLASS_THRESHOLD);
+  endfunction
+
+  // Answer a charged request with an admission or a refusal for its accounts, and no other request
+  always_comb begin
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      answered[k] = verdict_q[k].valid ?
+          (admit_valid[k] != drop_valid[k]) && (!drop_valid[k] || account_refusal(drop_reason[k])) :
+          !admit_valid[k] && !(drop_valid[k] && account_refusal(drop_reason[k]));
+    end
+  end
 
   assign move_value = value_t'(move_cells);
 
@@ -147,21 +165,20 @@ module gt_admission_accounts_checker
   // Take back at enqueue what the charge held beyond the cells placed
   always_comb begin
     for (int k = 0; k < NUM_PIPES; k++) begin
-      excess[k].valid = enq_valid[k];
+      excess[k].valid  = enq_valid[k];
       excess[k].detnet = enq_desc[k].detnet;
-      excess[k].port = enq_qid[k].port;
-      excess[k].index = enq_qid[k].index;
-      excess[k].cells = length_cells(enq_desc[k].length) - value_t'(enq_desc[k].cells);
+      excess[k].port   = enq_qid[k].port;
+      excess[k].index  = enq_qid[k].index;
+      excess[k].cells  = length_cells(enq_desc[k].length) - value_t'(enq_desc[k].cells);
     end
   end
 
   // Add or take the cells of the entries on one account to start: DetNet on a port, best effort on
   // a port and class, either kind on the whole pool, or best effort on the whole pool
-  function automatic value_t entry_sum(input value_t start, input entry_t [NUM_PIPES-1:0] entries,
-                                       input logic [NUM_PIPES-1:0] taken, input logic take,
-                                       input logic any_kind, input logic detnet,
-                                       input logic whole_pool, input logic [PORT_W-1:0] port,
-                                       input logic [2:0] index);
+  function automatic value_t entry_sum(
+      input value_t start, input entry_t [NUM_PIPES-1:0] entries, input logic [NUM_PIPES-1:0] taken,
+      input logic take, input logic any_kind, input logic detnet, input logic whole_pool,
+      input logic [PORT_W-1:0] port, input logic [2:0] index);
     value_t sum;
     sum = start;
     for (int k = 0; k < NUM_PIPES; k++) begin
@@ -198,8 +215,8 @@ module gt_admission_accounts_checker
     for (int p = 0; p < NUM_PORTS; p++) begin
       charge_reserve[p] = entry_sum('0, request, every, 1'b0, 1'b0, 1'b1, 1'b0, PORT_W'(p), '0);
       for (int b = 0; b < NUM_BE_CLASSES; b++) begin
-        charge_class[p][b] = entry_sum('0, request, every, 1'b0, 1'b0, 1'b0, 1'b0, PORT_W'(p),
-                                       3'(b));
+        charge_class[p][b] =
+            entry_sum('0, request, every, 1'b0, 1'b0, 1'b0, 1'b0, PORT_W'(p), 3'(b));
       end
     end
   end
@@ -214,24 +231,35 @@ module gt_admission_accounts_checker
     for (int k = 0; k < NUM_PIPES; k++) begin
       event_inflight = event_inflight + value_t'(alloc_cells[k]);
     end
-    event_inflight = entry_sum(free_sum(event_inflight, ACCT_INFLIGHT, 1'b1, '0, '0), excess, every,
-                               1'b0, 1'b1, 1'b0, 1'b1, '0, '0);
+    event_inflight = entry_sum(
+      free_sum(
+        event_inflight, ACCT_INFLIGHT, 1'b1, '0, '0
+      ),
+      excess,
+      every,
+      1'b0,
+      1'b1,
+      1'b0,
+      1'b1,
+      '0,
+      '0
+    );
     event_shared = free_sum('0, ACCT_SHARED, 1'b1, '0, '0) -
         ((reclaim_move && move_from_shared) ? move_value : '0);
     event_shared = entry_sum(event_shared, excess, every, 1'b1, 1'b0, 1'b0, 1'b1, '0, '0);
     for (int p = 0; p < NUM_PORTS; p++) begin
       event_reserve[p] = free_sum('0, ACCT_RESERVE, 1'b0, PORT_W'(p), '0) -
           ((reclaim_move && !move_from_shared && (move_port == PORT_W'(p))) ? move_value : '0);
-      event_reserve[p] = entry_sum(event_reserve[p], excess, every, 1'b1, 1'b0, 1'b1, 1'b0,
-                                   PORT_W'(p), '0);
+      event_reserve[p] =
+          entry_sum(event_reserve[p], excess, every, 1'b1, 1'b0, 1'b1, 1'b0, PORT_W'(p), '0);
       event_reclaim[p] = free_sum('0, ACCT_RECLAIM, 1'b0, PORT_W'(p), '0) +
           ((reclaim_move && (move_port == PORT_W'(p))) ? move_value : '0);
       for (int b = 0; b < NUM_BE_CLASSES; b++) begin
         event_class[p][b] = free_sum('0, ACCT_SHARED, 1'b0, PORT_W'(p), BE_CLASS_W'(b)) -
             ((reclaim_move && move_from_shared && (move_port == PORT_W'(p)) &&
               (move_cls == BE_CLASS_W'(b))) ? move_value : '0);
-        event_class[p][b] = entry_sum(event_class[p][b], excess, every, 1'b1, 1'b0, 1'b0, 1'b0,
-                                      PORT_W'(p), 3'(b));
+        event_class[p][b] =
+            entry_sum(event_class[p][b], excess, every, 1'b1, 1'b0, 1'b0, 1'b0, PORT_W'(p), 3'(b));
       end
     end
   end
@@ -268,8 +296,8 @@ module gt_admission_accounts_checker
   end
 
   always_ff @(posedge clk) begin
-    move_port_q <= move_port;
-    move_cls_q <= move_cls;
+    move_port_q  <= move_port;
+    move_cls_q   <= move_cls;
     move_cells_q <= move_value;
   end
 
@@ -285,9 +313,8 @@ module gt_admission_accounts_checker
         entry_sum('0, verdict_q, refused, 1'b0, 1'b0, 1'b0, 1'b1, '0, '0) + event_shared_q -
         ((demote_q && move_deny) ? move_cells_q : '0);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      reserve_d[p] = reserve_q[p] + charge_reserve_q[p] -
-          entry_sum('0, verdict_q, refused, 1'b0, 1'b0, 1'b1, 1'b0, PORT_W'(p), '0) +
-          event_reserve_q[p] -
+      reserve_d[p] = reserve_q[p] + charge_reserve_q[p] - entry_sum(
+          '0, verdict_q, refused, 1'b0, 1'b0, 1'b1, 1'b0, PORT_W'(p), '0) + event_reserve_q[p] -
           ((demote_q && move_grant && (move_port_q == PORT_W'(p))) ? move_cells_q : '0);
       reclaim_d[p] = reclaim_q[p] + event_reclaim_q[p];
       for (int b = 0; b < NUM_BE_CLASSES; b++) begin
@@ -295,9 +322,8 @@ module gt_admission_accounts_checker
             ((move_req && !move_to_reclaim && (move_port == PORT_W'(p)) &&
               (move_cls == BE_CLASS_W'(b))) ? move_value : '0) -
             entry_sum('0, verdict_q, refused, 1'b0, 1'b0, 1'b0, 1'b0, PORT_W'(p), 3'(b)) +
-            event_class_q[p][b] -
-            ((demote_q && move_deny && (move_port_q == PORT_W'(p)) &&
-              (move_cls_q == BE_CLASS_W'(b))) ? move_cells_q : '0);
+            event_class_q[p][b] - ((demote_q && move_deny && (move_port_q == PORT_W'(p)) &&
+                                    (move_cls_q == BE_CLASS_W'(b))) ? move_cells_q : '0);
       end
     end
   end
@@ -319,29 +345,41 @@ module gt_admission_accounts_checker
   end
 
 `ifdef FORMAL
-  // Compare every account with the ledger
+  // Compare every account with the ledger, under labels a proof can pick
   always_comb begin
     if (rst_n) begin
-      assert (inflight_cells == inflight_q);
-      assert (shared_used == shared_q);
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        assert (reserve_used[p] == reserve_q[p]);
-        assert (reclaim_cells[p] == reclaim_q[p]);
-        for (int b = 0; b < NUM_BE_CLASSES; b++) begin
-          assert (class_used[p][b] == class_q[p][b]);
+      f_inflight_ledger : assert (inflight_cells == inflight_q);
+      f_shared_ledger : assert (shared_used == shared_q);
+      f_demotion_answered :
+      assert (((move_grant || move_deny) == demote_q) && !(move_grant && move_deny));
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_formal_port
+    always_comb begin
+      if (rst_n) begin
+        f_reserve_ledger : assert (reserve_used[p] == reserve_q[p]);
+        f_reclaim_ledger : assert (reclaim_cells[p] == reclaim_q[p]);
+      end
+    end
+
+    for (genvar b = 0; b < NUM_BE_CLASSES; b++) begin : g_class
+      always_comb begin
+        if (rst_n) begin
+          f_class_ledger : assert (class_used[p][b] == class_q[p][b]);
         end
       end
     end
   end
 
-  // Admit only a charged request, and answer every demotion once
-  always_comb begin
-    if (rst_n) begin
-      for (int k = 0; k < NUM_PIPES; k++) begin
-        assert (!admit_valid[k] || verdict_q[k].valid);
+  // Admit only a charged request, and answer every charged request, and only those, with an
+  // admission or a refusal for its accounts
+  for (genvar k = 0; k < NUM_PIPES; k++) begin : g_formal_lane
+    always_comb begin
+      if (rst_n) begin
+        f_admit_charged : assert (!admit_valid[k] || verdict_q[k].valid);
+        f_charged_answered : assert (answered[k]);
       end
-      assert ((move_grant || move_deny) == demote_q);
-      assert (!(move_grant && move_deny));
     end
   end
 `else
@@ -365,8 +403,8 @@ module gt_admission_accounts_checker
     for (genvar b = 0; b < NUM_BE_CLASSES; b++) begin : g_class
       a_class_ledger :
       assert property (@(posedge clk) disable iff (!rst_n) class_used[p][b] == class_q[p][b])
-      else $error("port %0d class %0d account %0d, ledger %0d", p, b, class_used[p][b],
-                  class_q[p][b]);
+      else
+        $error("port %0d class %0d account %0d, ledger %0d", p, b, class_used[p][b], class_q[p][b]);
     end
   end
 
@@ -374,6 +412,17 @@ module gt_admission_accounts_checker
     a_admit_charged :
     assert property (@(posedge clk) disable iff (!rst_n) admit_valid[k] |-> verdict_q[k].valid)
     else $error("lane %0d admitted a frame that was never charged", k);
+
+    a_charged_answered :
+    assert property (@(posedge clk) disable iff (!rst_n) answered[k])
+    else
+      $error(
+          "lane %0d answered %0b/%0b, charged %0b",
+          k,
+          admit_valid[k],
+          drop_valid[k],
+          verdict_q[k].valid
+      );
   end
 
   a_demotion_answered :
@@ -390,12 +439,12 @@ bind gt_admission gt_admission_accounts_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .dec_valid({decision[3].valid, decision[2].valid, decision[1].valid, decision[0].valid}),
-    .dec({
-      decision[3].decision, decision[2].decision, decision[1].decision, decision[0].decision
-    }),
+    .dec({decision[3].decision, decision[2].decision, decision[1].decision, decision[0].decision}),
     .frame_valid(store.frame_valid),
     .port_enable(cfg.global_cfg.port_enable),
     .admit_valid(admit_valid),
+    .drop_valid(drop_valid),
+    .drop_reason(drop_reason),
     .alloc_cells(cell_event.alloc_cells),
     .free_valid(cell_event.free_valid),
     .free_acct(cell_event.free_acct),
