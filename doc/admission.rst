@@ -302,10 +302,14 @@ assertions at a small size (Verification, Formal proofs).
    * - Every account equals the cells charged at the check, refunded at a
        refusal, corrected at the enqueue, allocated, freed and moved.
      - ``a_inflight_ledger``, ``a_reserve_ledger``, ``a_shared_ledger``,
-       ``a_class_ledger``, ``a_reclaim_ledger``, and the ``accounts_*``
-       proofs
-   * - Only a charged request is admitted.
-     - ``a_admit_charged`` and the ``answers`` proof
+       ``a_class_ledger``, ``a_reclaim_ledger``, the ``accounts_inflight``,
+       ``accounts_shared`` and ``accounts_reclaim`` proofs for traffic with
+       several events a clock, and the ``frames`` and ``moves`` proofs of
+       every account for restricted inputs
+   * - Every charged request, and no other, is admitted or refused for its
+       accounts.
+     - ``a_admit_charged``, ``a_charged_answered`` and the ``answers``
+       proof
    * - Every demotion gets exactly one answer, on the clock after it is
        asked.
      - ``a_demotion_answered`` and the ``answers`` proof

@@ -1107,8 +1107,8 @@ for every clock after reset. Their harnesses start in reset and then let
 reset, every input and the RAM contents take any value, within the interface
 rules of the unit's specification. The SECDED proofs are combinational and
 run on ``smtbmc bitwuzla``, which proves them for every data word and every
-pair of bit positions. The proofs together take about 13 minutes of
-processor time.
+pair of bit positions. The proofs together take about 24 minutes of
+processor time, most of it in the admission account tasks.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -1158,12 +1158,17 @@ processor time.
      - Every account (in flight, reserve, shared pool, class, reclaim)
        equals a ledger of the cells charged at the check, refunded at a
        refusal, corrected at the enqueue, allocated, freed and moved on the
-       unit's interfaces. Only a charged request is admitted, and every
-       demotion gets exactly one answer. Unbounded for frame traffic
-       (``frames``, k-induction of depth 6), bounded to the first 12 clocks
-       for account moves (``moves``), each within the inputs below.
-       Covers of a frame's round trip (``frames_reach``).
-     - 80 s (frames), 75 s (moves), 10 s (reach)
+       unit's interfaces. Every charged request, and no other, is admitted
+       or refused for its accounts, and every demotion gets exactly one
+       answer. Unbounded (k-induction of depth 6) for up to four decisions,
+       four enqueues and nine frees a clock, frames up to the frame limit,
+       account moves among them and any configuration: the in-flight,
+       shared pool and reclaim accounts and the answers. The reserve and
+       class accounts under these inputs are not decided within the time
+       limit, and are proved only for the restricted inputs of ``frames``
+       (unbounded) and ``moves`` (12 clocks). See the tasks below.
+     - 178 s (in flight), 399 s (shared), 10 s (reclaim), 7 s (answers),
+       13 s (reach), 56 s (frames), 45 s (moves)
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1226,53 +1231,70 @@ checker ``gt_admission_accounts_checker``, which follows the timing of the
 admission specification (Charges and refunds, Account moves) and runs in
 every simulation that contains admission (``a_inflight_ledger``,
 ``a_reserve_ledger``, ``a_shared_ledger``, ``a_class_ledger``,
-``a_reclaim_ledger``, ``a_admit_charged``, ``a_demotion_answered``). The
-accounts are compared modulo 2 to the power of the account width.
+``a_reclaim_ledger``, ``a_admit_charged``, ``a_charged_answered``,
+``a_demotion_answered``). The accounts are compared modulo 2 to the power
+of the account width.
 
 The admission proof runs on a copy of the common package with 2 ports, 2
 best-effort classes, ``LAT_DECISION`` of 4, ``PLACE_LIMIT`` of 2 and
 ``LAT_ENQUEUE`` of 9. An admitted frame then reaches its enqueue 5 clocks
 after its decision, and the enqueue schedule is short enough for an
-induction of depth 6. Each task also restricts the inputs as follows.
+induction of depth 6. At the full ``LAT_ENQUEUE`` an induction fails on the
+enqueue schedule, which only an assertion inside the unit could strengthen,
+and with ``LAT_ENQUEUE`` of 7 a depth of 5 is still too short. The four
+pipes, the nine free sources and the account moves are those of the full
+unit. The harness keeps two rules of the neighbouring units. Every free and
+every allocation is reported as one cell, as the buffer manager does, and
+no decision carries a refusal reason of the account checks, which only
+admission gives. Reports of several cells on one source and those reasons
+from the mapper are therefore checked in simulation only.
+
+Each task keeps the assertions of one kind of account and removes the
+others (``chformal`` on their labels), so that each task stays within the
+time limit of ``make formal`` and CI can run them side by side. An
+account's ledger depends only on the interfaces and on the unit's answers,
+so no task needs another's accounts. Every task also keeps
+``f_admit_charged``, ``f_charged_answered`` and ``f_demotion_answered``,
+which tie the answers seen on the interfaces to the ledger's own record of
+the charged requests and strengthen the induction.
 
 .. list-table:: Admission proof tasks
    :header-rows: 1
-   :widths: 12 60 28
+   :widths: 22 50 28
 
    * - Task
-     - Inputs
+     - Inputs and assertions
      - Result
+   * - ``accounts_inflight``, ``accounts_shared``, ``accounts_reclaim``
+     - Every input within the rules above. The ledger of that account.
+     - Unbounded
+   * - ``answers``
+     - As above. ``f_admit_charged``, ``f_charged_answered`` and
+       ``f_demotion_answered`` alone.
+     - Unbounded
+   * - ``accounts_reserve``, ``accounts_class``
+     - As above. The ledgers of the two reserves or of the four classes.
+     - Not decided in 7 minutes of processor time, so not in
+       ``make formal``
    * - ``frames``
      - At most one decision, one enqueue and one free a clock. Frames of at
        most 192 bytes, so each is charged one cell, with any placed cell
        count. Every port enabled, every ``alpha_log2`` code 6, no account
-       moves. Any reserve and shared pool size.
+       moves. Every assertion.
      - Unbounded
    * - ``moves``
      - No decisions and no frame ends. Any demotion or reclaim move each
-       clock, at most one free a clock, any configuration.
+       clock, at most one free a clock, any configuration. Every assertion.
      - Bounded to the first 12 clocks, reset included
 
-The cover task ``frames_reach`` shows that the inputs of ``frames`` still
-carry a frame through admission: an admission and a refusal for a full
-shared pool on clock 7, the enqueue of an admitted frame on clock 10 and a
-free of a shared-pool cell after it on clock 11.
-
-The restrictions are needed because the solvers cannot decide an account
-that many events change in the same clock. The ledger and the unit add the
-same terms in a different order, and a SAT solver does not prove two such
-sums equal in useful time. Without the restrictions the proof does not
-finish its fifth clock, and at the full ``LAT_ENQUEUE`` an
-induction fails on the enqueue schedule, which only an assertion inside the
-unit could strengthen. Several frees, decisions or enqueues in one clock,
-frames longer than 192 bytes, other alpha codes and disabled ports while
-frames flow, and moves mixed with frame traffic are therefore checked in
-simulation only, by the same checker. In the ``moves`` task a move can
-first be asked on clock 3, after reset. By the timing of Account moves in
-the admission specification, the window then holds its answer (clock 4),
-its effect on the accounts (clock 5), a free of the reclaimed cells
-reported on clock 5 (seen on clock 7), and moves on every clock up
-to clock 11.
+In the ``moves`` task a move can first be asked on clock 3, after reset. By
+the timing of Account moves in the admission specification, the window
+then holds its answer (clock 4), its effect on the accounts (clock 5), a
+free of the reclaimed cells reported on clock 5 (seen on clock 7), and
+moves on every clock up to clock 11. The reserve and class accounts with
+several events a clock, longer frames, other alpha codes, disabled ports
+and moves mixed with traffic are therefore checked in simulation only, by
+the same checker.
 
 The buffer manager proofs read the formal build of the package, 16 cells in
 four groups of four rows. Each takes one part of the unit, drives its

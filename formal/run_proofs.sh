@@ -10,10 +10,11 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 
 # Longest first, so that no long proof starts last
 proofs=(
-  "secded w52" "scheduler bmc" "buffer free_list_s3" "buffer write_cells"
-  "admission frames" "admission moves" "secded w64" "buffer free_list_s2"
-  "scheduler cover" "fifo ram_d2" "fifo ram_d5" "fifo ram_d4"
-  "buffer read_position" "queue k4_order" "buffer read_cells" "admission frames_reach"
+  "admission accounts_shared" "admission accounts_inflight" "buffer write_cells" "admission frames"
+  "secded w52" "scheduler bmc" "admission moves"
+  "buffer free_list_s3" "secded w64" "buffer free_list_s2" "admission traffic_reach"
+  "scheduler cover" "fifo ram_d2" "fifo ram_d5" "fifo ram_d4" "admission answers"
+  "buffer read_position" "queue k4_order" "buffer read_cells" "admission accounts_reclaim"
   "fifo flop_d3" "fifo flop_d4" "rmw_pipe d4_steal0" "rmw_pipe d4_steal2"
   "rmw_pipe d8_steal3" "secded w4" "secded w14" "secded w16"
   "buffer write_cells_cover" "buffer read_cells_cover" "buffer reclaim_cells" "buffer reclaim_cells_cover"

@@ -1,26 +1,48 @@
 [tasks]
+accounts_inflight : accounts
+accounts_shared : accounts
+accounts_reserve : accounts
+accounts_class : accounts
+accounts_reclaim : accounts
+answers : accounts
+traffic_reach
 frames
-frames_reach
 moves
 
 [options]
+accounts: mode prove
+accounts: depth 6
+traffic_reach: mode cover
+traffic_reach: depth 12
 frames: mode prove
 frames: depth 6
-frames_reach: mode cover
-frames_reach: depth 14
 moves: mode bmc
 moves: depth 12
 
 [engines]
+accounts: smtbmc bitwuzla
+traffic_reach: smtbmc yices
 frames: smtbmc yices
-frames_reach: smtbmc yices
 moves: smtbmc yices
 
 [script]
-frames: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=0 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
-frames_reach: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=0 -G REACH=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
-moves: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+accounts: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+traffic_reach: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G REACH=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+frames: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+moves: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=2 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
 prep -top gt_admission_formal
+accounts_inflight: select -assert-count 1 t:$check n:*.f_inflight_ledger %i
+accounts_inflight: chformal -assert -remove t:$check n:*.f_inflight_ledger n:*.f_admit_charged n:*.f_charged_answered n:*.f_demotion_answered %u %u %u %d
+accounts_shared: select -assert-count 1 t:$check n:*.f_shared_ledger %i
+accounts_shared: chformal -assert -remove t:$check n:*.f_shared_ledger n:*.f_admit_charged n:*.f_charged_answered n:*.f_demotion_answered %u %u %u %d
+accounts_reserve: select -assert-count 2 t:$check n:*.f_reserve_ledger %i
+accounts_reserve: chformal -assert -remove t:$check n:*.f_reserve_ledger n:*.f_admit_charged n:*.f_charged_answered n:*.f_demotion_answered %u %u %u %d
+accounts_class: select -assert-count 4 t:$check n:*.f_class_ledger %i
+accounts_class: chformal -assert -remove t:$check n:*.f_class_ledger n:*.f_admit_charged n:*.f_charged_answered n:*.f_demotion_answered %u %u %u %d
+accounts_reclaim: select -assert-count 2 t:$check n:*.f_reclaim_ledger %i
+accounts_reclaim: chformal -assert -remove t:$check n:*.f_reclaim_ledger n:*.f_admit_charged n:*.f_charged_answered n:*.f_demotion_answered %u %u %u %d
+answers: select -assert-count 9 t:$check n:*.f_admit_charged n:*.f_charged_answered n:*.f_demotion_answered %u %u %i
+answers: chformal -assert -remove t:$check n:*.f_admit_charged n:*.f_charged_answered n:*.f_demotion_answered %u %u %d
 
 [files]
 ../../build/formal/src/gt_pkg_admission.sv

@@ -1,6 +1,6 @@
 // Admission accounts proof harness
 
-// Every input of admission is a free input of the harness, within the environment of the task.
+// Every input of admission is a free input of the harness, within the rules of its interfaces.
 // The bound ledger checker asserts that every account equals the cells charged, refunded,
 // corrected at enqueue, allocated, freed and moved on the interfaces. The enqueue ring and the
 // placement record FIFOs are replaced by one-word stand-ins, so an enqueue takes any record and the
@@ -11,47 +11,47 @@ module gt_admission_formal
     parameter int SCOPE = 0,
     parameter bit REACH = 1'b0
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic        [NUM_PIPES-1:0]              in_dec_valid,
-    input decision_t   [NUM_PIPES-1:0]              in_dec,
-    input logic        [NUM_PIPES-1:0]              in_frame_valid,
-    input logic        [NUM_PIPES-1:0]              in_place_valid,
-    input logic        [NUM_PIPES-1:0]              in_place_release,
-    input wframe_t     [NUM_PIPES-1:0]              in_place,
-    input logic        [NUM_PIPES-1:0][        1:0] in_alloc_cells,
-    input logic        [2*NUM_PIPES:0]              in_free_valid,
-    input acct_t       [2*NUM_PIPES:0]              in_free_acct,
-    input logic        [2*NUM_PIPES:0][        2:0] in_free_cells,
-    input logic        [NUM_GROUPS-1:0][ROW_W:0]    in_group_free,
-    input logic                                     in_move_req,
-    input logic                                     in_move_to_reclaim,
-    input logic        [PORT_W-1:0]                 in_move_port,
-    input logic        [BE_CLASS_W-1:0]             in_move_cls,
-    input logic                                     in_move_from_shared,
-    input logic        [CELL_CNT_W-1:0]             in_move_cells,
-    input global_cfg_t                              in_global_cfg
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic        [ NUM_PIPES-1:0]          in_dec_valid,
+    input decision_t   [ NUM_PIPES-1:0]          in_dec,
+    input logic        [ NUM_PIPES-1:0]          in_frame_valid,
+    input logic        [ NUM_PIPES-1:0]          in_place_valid,
+    input logic        [ NUM_PIPES-1:0]          in_place_release,
+    input wframe_t     [ NUM_PIPES-1:0]          in_place,
+    input logic        [ NUM_PIPES-1:0][    1:0] in_alloc_cells,
+    input logic        [ 2*NUM_PIPES:0]          in_free_valid,
+    input acct_t       [ 2*NUM_PIPES:0]          in_free_acct,
+    input logic        [ 2*NUM_PIPES:0][    2:0] in_free_cells,
+    input logic        [NUM_GROUPS-1:0][ROW_W:0] in_group_free,
+    input logic                                  in_move_req,
+    input logic                                  in_move_to_reclaim,
+    input logic        [    PORT_W-1:0]          in_move_port,
+    input logic        [BE_CLASS_W-1:0]          in_move_cls,
+    input logic                                  in_move_from_shared,
+    input logic        [CELL_CNT_W-1:0]          in_move_cells,
+    input global_cfg_t                           in_global_cfg
 );
 
   localparam int ACCT_W = CELL_CNT_W + 2;
   localparam int RESET_CLOCKS = 3;
-  localparam int SCOPE_FRAMES = 0;
-  localparam int SCOPE_MOVES = 1;
+  localparam int SCOPE_FRAMES = 1;
+  localparam int SCOPE_MOVES = 2;
   localparam int SHORT_BYTES = 192;
   localparam int ALPHA_ONE = 6;
 
-  logic        [NUM_PIPES-1:0]                                 drop_valid;
-  logic        [NUM_PIPES-1:0][PORT_W-1:0]                     drop_port;
-  drop_reason_e [NUM_PIPES-1:0]                                drop_reason;
-  logic        [NUM_PIPES-1:0][ LEN_W-1:0]                     drop_bytes;
-  logic        [NUM_PIPES-1:0]                                 admit_valid;
-  logic signed [   ACCT_W-1:0]                                 inflight_cells;
-  logic        [NUM_PORTS-1:0][ACCT_W-1:0]                     reserve_used;
-  logic signed [   ACCT_W-1:0]                                 shared_used;
-  logic        [NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][ACCT_W-1:0] class_used;
-  logic        [NUM_PORTS-1:0][ACCT_W-1:0]                     reclaim_cells;
-  logic        [CELL_CNT_W-1:0]                                group_floor;
-  logic                                                        align_error;
+  logic         [ NUM_PIPES-1:0]                                 drop_valid;
+  logic         [ NUM_PIPES-1:0][        PORT_W-1:0]             drop_port;
+  drop_reason_e [ NUM_PIPES-1:0]                                 drop_reason;
+  logic         [ NUM_PIPES-1:0][         LEN_W-1:0]             drop_bytes;
+  logic         [ NUM_PIPES-1:0]                                 admit_valid;
+  logic signed  [    ACCT_W-1:0]                                 inflight_cells;
+  logic         [ NUM_PORTS-1:0][        ACCT_W-1:0]             reserve_used;
+  logic signed  [    ACCT_W-1:0]                                 shared_used;
+  logic         [ NUM_PORTS-1:0][NUM_BE_CLASSES-1:0][ACCT_W-1:0] class_used;
+  logic         [ NUM_PORTS-1:0][        ACCT_W-1:0]             reclaim_cells;
+  logic         [CELL_CNT_W-1:0]                                 group_floor;
+  logic                                                          align_error;
 
   gt_decision_if decision[NUM_PIPES] (
       .clk  (clk),
@@ -140,22 +140,36 @@ module gt_admission_formal
     end
   end
 
-  // Keep every decision within the frame limit and every best-effort class within the package
+  // Keep every decision within the frame limit, every best-effort class within the package, and
+  // the refusal reasons of the account checks to admission, since the mapper never gives them
   for (genvar k = 0; k < NUM_PIPES; k++) begin : g_length
     always_comb begin
       assume (in_dec[k].length <= LEN_W'(MAX_FRAME_BYTES));
       if (!in_dec[k].detnet) begin
         assume (in_dec[k].index < 3'(NUM_BE_CLASSES));
       end
+      assume (in_dec[k].drop != DROP_RESERVE_FULL);
+      assume (in_dec[k].drop != DROP_POOL_FULL);
+      assume (in_dec[k].drop != DROP_CLASS_THRESHOLD);
     end
   end
 
-  // Report at most one free a clock, because sums of several frees on one account defeat the solver
-  always_comb begin
-    assume ($countones(in_free_valid) <= 1);
+  // Report every free and every allocation as one cell, as the buffer manager does
+  for (genvar s = 0; s <= 2 * NUM_PIPES; s++) begin : g_free
+    always_comb begin
+      if (in_free_valid[s]) begin
+        assume (in_free_cells[s] == 3'd1);
+      end
+    end
   end
 
-  // Frames: one decision a clock, short frames, all ports enabled, alpha 1, no moves
+  for (genvar k = 0; k < NUM_PIPES; k++) begin : g_alloc
+    always_comb begin
+      assume (in_alloc_cells[k] <= 2'd1);
+    end
+  end
+
+  // Frames: one decision, enqueue and free a clock, short frames, ports enabled, alpha 1, no moves
   if (SCOPE == SCOPE_FRAMES) begin : g_frames
     for (genvar k = 0; k < NUM_PIPES; k++) begin : g_short
       always_comb begin
@@ -166,6 +180,7 @@ module gt_admission_formal
     always_comb begin
       assume ($countones(in_dec_valid) <= 1);
       assume ($countones(enq.valid) <= 1);
+      assume ($countones(in_free_valid) <= 1);
       assume (!in_move_req);
       assume (in_global_cfg.port_enable == '1);
       for (int b = 0; b < NUM_BE_CLASSES; b++) begin
@@ -174,36 +189,28 @@ module gt_admission_formal
     end
   end
 
-  // Reach an admission, a refusal, an enqueue after an admission and a free after an enqueue
-  if ((SCOPE == SCOPE_FRAMES) && REACH) begin : g_reach
-    logic admitted_q;
-    logic enqueued_q;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        admitted_q <= 1'b0;
-        enqueued_q <= 1'b0;
-      end else begin
-        admitted_q <= admitted_q || (admit_valid != '0);
-        enqueued_q <= enqueued_q || (admitted_q && (enq.valid != '0));
-      end
-    end
-
-    always_comb begin
-      if (rst_n) begin
-        cover (admit_valid != '0);
-        cover ((drop_valid != '0) && (drop_reason[0] == DROP_POOL_FULL));
-        cover (admitted_q && (enq.valid != '0));
-        cover (enqueued_q && (in_free_valid[0]) && (in_free_acct[0].kind == ACCT_SHARED));
-      end
-    end
-  end
-
-  // Moves: demotions and reclaim moves with frees, no frames
+  // Moves: demotions and reclaim moves with one free a clock, no frames
   if (SCOPE == SCOPE_MOVES) begin : g_moves
     always_comb begin
       assume (in_dec_valid == '0);
       assume (in_frame_valid == '0);
+      assume ($countones(in_free_valid) <= 1);
+    end
+  end
+
+  // Reach clocks with several events of a kind, a long frame enqueued, and moves among frames
+  if (REACH) begin : g_reach
+    always_comb begin
+      if (rst_n) begin
+        cover ($countones(admit_valid) >= 2);
+        cover ($countones(admit_valid | drop_valid) == NUM_PIPES);
+        cover ($countones(enq.valid) >= 2);
+        cover ($countones(in_free_valid) >= 3);
+        cover (enq.valid[0] && (enq.desc[0].length > LEN_W'(SHORT_BYTES)) &&
+               (enq.desc[0].cells > 1));
+        cover (acct_move.grant && (admit_valid != '0));
+        cover (in_move_req && in_move_to_reclaim && (in_free_valid != '0) && (admit_valid != '0));
+      end
     end
   end
 `endif
