@@ -1274,8 +1274,9 @@ the charged requests and strengthen the induction.
      - Unbounded
    * - ``accounts_reserve``, ``accounts_class``
      - As above. The ledgers of the two reserves or of the four classes.
-     - Not decided in 7 minutes of processor time, so not in
-       ``make formal``
+     - Not decided after 8 minutes of processor time (9 for the
+       classes, and 5 for each class account in a task of its own), so not
+       in ``make formal``
    * - ``frames``
      - At most one decision, one enqueue and one free a clock. Frames of at
        most 192 bytes, so each is charged one cell, with any placed cell
