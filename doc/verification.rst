@@ -1300,8 +1300,8 @@ for every clock after reset. Their harnesses start in reset and then let
 reset, every input and the RAM contents take any value, within the interface
 rules of the unit's specification. The SECDED proofs are combinational and
 run on ``smtbmc bitwuzla``, which proves them for every data word and every
-pair of bit positions. The proofs together take about 13 minutes of
-processor time.
+pair of bit positions. The proofs together take about 24 minutes of
+processor time, most of it in the admission account tasks.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -1355,12 +1355,17 @@ processor time.
      - Every account (in flight, reserve, shared pool, class, reclaim)
        equals a ledger of the cells charged at the check, refunded at a
        refusal, corrected at the enqueue, allocated, freed and moved on the
-       unit's interfaces. Only a charged request is admitted, and every
-       demotion gets exactly one answer. Unbounded for frame traffic
-       (``frames``, k-induction of depth 6), bounded to the first 12 clocks
-       for account moves (``moves``), each within the inputs below.
-       Covers of a frame's round trip (``frames_reach``).
-     - 80 s (frames), 75 s (moves), 10 s (reach)
+       unit's interfaces. Every charged request, and no other, is admitted
+       or refused for its accounts, and every demotion gets exactly one
+       answer. Unbounded (k-induction of depth 6) for up to four decisions,
+       four enqueues and nine frees a clock, frames up to the frame limit,
+       account moves among them and any configuration: the in-flight,
+       shared pool and reclaim accounts and the answers. The reserve and
+       class accounts under these inputs are not decided within the time
+       limit, and are proved only for the restricted inputs of ``frames``
+       (unbounded) and ``moves`` (12 clocks). See the tasks below.
+     - 178 s (in flight), 399 s (shared), 10 s (reclaim), 7 s (answers),
+       13 s (reach), 56 s (frames), 45 s (moves)
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1423,53 +1428,71 @@ checker ``gt_admission_accounts_checker``, which follows the timing of the
 admission specification (Charges and refunds, Account moves) and runs in
 every simulation that contains admission (``a_inflight_ledger``,
 ``a_reserve_ledger``, ``a_shared_ledger``, ``a_class_ledger``,
-``a_reclaim_ledger``, ``a_admit_charged``, ``a_demotion_answered``). The
-accounts are compared modulo 2 to the power of the account width.
+``a_reclaim_ledger``, ``a_admit_charged``, ``a_charged_answered``,
+``a_demotion_answered``). The accounts are compared modulo 2 to the power
+of the account width.
 
 The admission proof runs on a copy of the common package with 2 ports, 2
 best-effort classes, ``LAT_DECISION`` of 4, ``PLACE_LIMIT`` of 2 and
 ``LAT_ENQUEUE`` of 9. An admitted frame then reaches its enqueue 5 clocks
 after its decision, and the enqueue schedule is short enough for an
-induction of depth 6. Each task also restricts the inputs as follows.
+induction of depth 6. At the full ``LAT_ENQUEUE`` an induction fails on the
+enqueue schedule, which only an assertion inside the unit could strengthen,
+and with ``LAT_ENQUEUE`` of 7 a depth of 5 is still too short. The four
+pipes, the nine free sources and the account moves are those of the full
+unit. The harness keeps two rules of the neighbouring units. Every free and
+every allocation is reported as one cell, as the buffer manager does, and
+no decision carries a refusal reason of the account checks, which only
+admission gives. Reports of several cells on one source and those reasons
+from the mapper are therefore checked in simulation only.
+
+Each task keeps the assertions of one kind of account and removes the
+others (``chformal`` on their labels), so that each task stays within the
+time limit of ``make formal`` and CI can run them side by side. An
+account's ledger depends only on the interfaces and on the unit's answers,
+so no task needs another's accounts. Every task also keeps
+``f_admit_charged``, ``f_charged_answered`` and ``f_demotion_answered``,
+which tie the answers seen on the interfaces to the ledger's own record of
+the charged requests and strengthen the induction.
 
 .. list-table:: Admission proof tasks
    :header-rows: 1
-   :widths: 12 60 28
+   :widths: 22 50 28
 
    * - Task
-     - Inputs
+     - Inputs and assertions
      - Result
+   * - ``accounts_inflight``, ``accounts_shared``, ``accounts_reclaim``
+     - Every input within the rules above. The ledger of that account.
+     - Unbounded
+   * - ``answers``
+     - As above. ``f_admit_charged``, ``f_charged_answered`` and
+       ``f_demotion_answered`` alone.
+     - Unbounded
+   * - ``accounts_reserve``, ``accounts_class``
+     - As above. The ledgers of the two reserves or of the four classes.
+     - Not decided after 8 minutes of processor time (9 for the
+       classes, and 5 for each class account in a task of its own), so not
+       in ``make formal``
    * - ``frames``
      - At most one decision, one enqueue and one free a clock. Frames of at
        most 192 bytes, so each is charged one cell, with any placed cell
        count. Every port enabled, every ``alpha_log2`` code 6, no account
-       moves. Any reserve and shared pool size.
+       moves. Every assertion.
      - Unbounded
    * - ``moves``
      - No decisions and no frame ends. Any demotion or reclaim move each
-       clock, at most one free a clock, any configuration.
+       clock, at most one free a clock, any configuration. Every assertion.
      - Bounded to the first 12 clocks, reset included
 
-The cover task ``frames_reach`` shows that the inputs of ``frames`` still
-carry a frame through admission: an admission and a refusal for a full
-shared pool on clock 7, the enqueue of an admitted frame on clock 10 and a
-free of a shared-pool cell after it on clock 11.
-
-The restrictions are needed because the solvers cannot decide an account
-that many events change in the same clock. The ledger and the unit add the
-same terms in a different order, and a SAT solver does not prove two such
-sums equal in useful time. Without the restrictions the proof does not
-finish its fifth clock, and at the full ``LAT_ENQUEUE`` an
-induction fails on the enqueue schedule, which only an assertion inside the
-unit could strengthen. Several frees, decisions or enqueues in one clock,
-frames longer than 192 bytes, other alpha codes and disabled ports while
-frames flow, and moves mixed with frame traffic are therefore checked in
-simulation only, by the same checker. In the ``moves`` task a move can
-first be asked on clock 3, after reset. By the timing of Account moves in
-the admission specification, the window then holds its answer (clock 4),
-its effect on the accounts (clock 5), a free of the reclaimed cells
-reported on clock 5 (seen on clock 7), and moves on every clock up
-to clock 11.
+In the ``moves`` task a move can first be asked on clock 3, after reset. By
+the timing of Account moves in the admission specification, the window
+then holds its answer (clock 4), its effect on the accounts (clock 5), a
+free of the reclaimed cells reported on clock 5 (seen on clock 7), and
+moves on every clock up to clock 11. The reserve and class accounts with
+several events a clock, longer frames, other alpha codes, disabled ports
+and moves mixed with traffic are therefore checked in simulation only, by
+the same checker.
 
 The buffer manager proofs read the formal build of the package, 16 cells in
 four groups of four rows. Each takes one part of the unit, drives its
@@ -1493,11 +1516,12 @@ links point into the next group) stands in for the link RAM.
      - Unbounded (``abc pdr``): a row is handed out only while it is free,
        and the count equals the rows held.
      - 15 s, 33 s
-   * - ``read_position``
-     - ``gt_read_lane``, two contexts.
+   * - ``read_position``, ``read_position_l1`` to ``_l3``
+     - ``gt_read_lane`` as lane 0 to 3, two contexts.
      - Unbounded (``abc pdr``): the lane never reads the position its group
-       is written at.
-     - 6 s
+       is written at, and asks no data or link read from the second clock
+       of a reset on.
+     - 4 to 7 s each
    * - ``read_cells``
      - ``gt_read_lane``, two contexts, commits of up to 8 beats laid out as
        a write lane places them.
@@ -1514,32 +1538,67 @@ links point into the next group) stands in for the link RAM.
        clock.
      - Unbounded (k-induction of depth 2): as ``read_cells`` for dropped and
        discarded frames. The cell is in exactly one walk or queued free,
-       and the walker takes at most one frame a clock.
-     - 4 s
+       and the walker takes at most one frame a clock. The walker reads a
+       link only in a group whose ``link_idle`` is high, and none from the
+       second clock of a reset on.
+     - 3 s
    * - ``write_cells``
      - ``gt_write_lane`` (lane 0), pools of two cells, staging of 8 beats and
        4 frames, a cell list of 8 cells and 4 frames, 2 queues a port,
        frames of up to 6 beats.
-     - Bounded to 19 clocks after reset: the lane takes the chosen
+     - Bounded to the first 20 clocks (0 to 19), which reach the first
+       release of the chosen cell: the lane takes the chosen
        cell only from its pool, a link names it only while the pool holds
        it, the frame that wrote that link takes it next and no other frame
        takes it first, a record names it as head only for its own frame, a
        release returns it only from a refused long frame, and while the
        lane holds it, its pool, its frame's stage slot or the cell list is
        in use.
-     - 84 s
+     - 173 s
+   * - ``write_quiet``
+     - ``gt_write_lane`` as in ``write_cells``.
+     - Unbounded (``abc pdr``): the lane asks no bank write from the second
+       clock of a reset on.
+     - 3 s
+   * - ``bank_access``
+     - ``gt_buffer_manager`` with its four write lanes, four read lanes and
+       reclaim walker replaced by stand-ins, and RAMs whose reads return
+       any value.
+     - Unbounded (``abc pdr``): no bank is accessed twice in a clock. Every
+       lane gets the rotation count ``t`` of the specification, the unit
+       writes position ``t mod 4`` only, group ``g`` takes its write
+       exactly from write lane ``(g - m) mod 4`` and its reads exactly from
+       read lane ``(g - m - 2) mod 4``, no read falls on the written
+       position, and a group's link read port serves its read lane or the
+       walker, never both.
+     - 3 s
 
 Run times are the processor time of each task in ``make formal``, on a
 shared machine. Each proof has a cover task (``read_cells_cover``,
-``reclaim_cells_cover``, ``write_cells_cover``, 2 to 5 seconds each) that
+``reclaim_cells_cover``, ``write_cells_cover``, 2 to 30 seconds each) that
 must reach the chosen cell's round trip through the part: freed by the read lane (clock 6),
 freed by the walker from behind the head of its frame (clock 7), and placed
-in a frame (clock 8) and named by a link (clock 14) in the write lane.
-The write lane's bound falls one clock short of a release of the chosen
-cell, which first comes at clock 19 (a long frame refused after it is
-written), and a bound of 20 did not finish within 150 seconds of processor
-time. Releases rest on ``a_free_owner`` and the drain checks of the unit
-tests.
+in a frame (clock 8), named by a link (clock 14) and released after its long
+frame is refused (clock 19) in the write lane. The write lane's bound of 20
+clocks therefore holds the first release of the chosen cell, but not a
+second use of it after that release. Later releases rest on
+``a_free_owner`` and the drain checks of the unit tests.
+
+The ``bank_access`` proof composes the unit from its own routing and the
+proofs of its parts. Each stand-in drives every output from a free value,
+except for what the part's own proof above guarantees: a read lane never
+asks for the position of the clock (``read_position``), no part asks for
+a bank or link read or write from the second clock of a reset on
+(``read_position``, ``write_quiet``, ``reclaim_cells``), and the walker
+reads a link only where ``link_idle`` allows (``reclaim_cells``). The
+harness holds reset for two clocks. A proof of the unit with the real parts
+did not reach its solver within 25 minutes, because the 32 contexts of each
+read lane and the placement logic of each write lane stay in the cone of
+the bank enables. The read lane proofs take two contexts, so the guarantee of a lane
+with 32 contexts rests on that smaller proof and on ``a_read_off_write_pos``
+in simulation. The cover task ``bank_access_cover`` reaches a clock on which
+every bank is written or read and one on which the walker and a read lane
+both read links, each on the first clock after reset.
 
 The helper assertions that close the induction (the cell is held in exactly
 one place, pointers and counts of the FIFOs agree, a context or walk that
@@ -1549,9 +1608,13 @@ well, so they are part of what is proved.
 Together with the free lists these parts cover every hand-over of a cell:
 free list to pool, pool to frame, frame to the queues by its record, queues
 to a read lane or the walker by a commit or a drop, and back to the free
-list. The wiring between the parts (a refill goes to the lane that owns the
-group, a free to the list of its cell's group) and the bank rotation of the
-whole unit are checked in simulation only, by ``gt_buffer_manager_checker``.
+list. The wiring of cells between the parts (a refill goes to the lane that
+owns the group, a free to the list of its cell's group) is checked in
+simulation only, by ``gt_buffer_manager_checker``. Its bank properties
+(``a_write_pos_rotation``, ``a_bank_write_owner``, ``a_bank_read_owner``,
+``a_link_read_owner``, ``a_walker_link_port``, ``a_bank_once``,
+``a_link_port_once``) are those of ``bank_access`` and run in every
+simulation of the unit.
 A proof of the whole unit with one chosen cell does not fit the time of
 ``make formal``: a bounded run reached clock 17 in 300 seconds of solver
 time, each clock slower than the last, and a cover of the first round trip
