@@ -37,11 +37,11 @@ These work in the default build and are exercised by `make test`:
 - PE regulator with 1,024 flows a pipe, per-cycle byte and cell contracts in both banks, placement in the earliest cycle with room within the look-ahead, and epoch tags with a scrubber.
 - Admission with per-port DetNet reserves, the shared best-effort pool with per-class dynamic thresholds, the charge-then-refund rule for same-clock requests, a per-group floor, and an enqueue at a fixed 96 clocks after the last beat with the descriptor completed from the write lane's placement record.
 - Buffer manager with 16 banks on the four-clock window rotation, four write lanes and four read lanes, free lists, reclaim, SECDED on data, links and free-list entries, and error injection. Short frames (one to three beats) are staged until their verdict and spread over the banks by a per-(lane, queue) history, so every queue is read at line rate whatever bank its frames arrive for.
-- Queue manager with 64 queues of descriptor blocks, four enqueues a clock into any mix of queues, a shared write-back buffer, detach at boundaries, demotion merged one descriptor at a time, and reclaim of dropped lists. A queue that holds frames never reads as empty.
-- Cycle timer per port with phase, Tc from 2 to 20 us and N from 3 to 8, PTP step handling (stretch, skipped boundaries, resynchronization) and the shadow swap.
-- Egress scheduler per port with boundary ordering, a transmit time model that drains exactly at every accepted byte time and includes the MAC backlog, the guard and lead time, stale-head removal, and DWRR over eight best-effort classes in which a class passed over for time keeps its deficit and is credited its quantum.
-- Header rewriter per port with MPLS TC and DSCP marking, demotion marking, the incremental IPv4 checksum, departure checks and aborts, and MAC outputs driven from flops.
-- AXI4-Lite register block with both table banks, swap control, interrupts, error injection, 64-bit counters, buffer occupancy registers (free cells per group, reserve, shared, per-class and reclaim cells, cells in flight, descriptor blocks) and error causes with their counters and a health register. The register map is in [doc/interface.rst](doc/interface.rst) and the C header in [sw/gt_tcqf_regs.h](sw/gt_tcqf_regs.h).
+- Queue manager with 64 queues kept as chains of 8-descriptor blocks in the block RAM, with only pointers, counts, the tail block being filled and two head descriptors per visible queue in flops. Head blocks are cached in per-port head RAMs, and the write-back buffer keeps its block data in RAM. Four enqueues a clock go into any mix of queues, four into one queue included. A detach hands over pointers only, a merge re-appends through the target's tail block, and block reads are granted by urgency, so a queue that holds frames never reads as empty under four ports dequeuing every two clocks.
+- Cycle timer per port with phase, Tc from 2 to 20 us and N from 3 to 8, PTP step handling (stretch, skipped boundaries, resynchronization) and the shadow swap. Its running times are kept in halves with a registered carry, so no clock holds more than one carry chain of about 32 bits in front of a compare.
+- Egress scheduler per port with boundary ordering, a transmit time model that drains exactly at every accepted byte time and holds the egress latency allowance for a frame only until its first beat reaches the MAC, early commits of the next cycle queue held in the rewriter until the boundary, the guard and lead time, stale-head removal, and DWRR over eight best-effort classes in which a class passed over for time keeps its deficit and is credited its quantum. The read lanes serve committed frames in commit order ahead of reclaim, within a bound of 49 clocks that the allowance register's minimum (123 ns) covers.
+- Header rewriter per port with MPLS TC and DSCP marking from the bank active at release, demotion marking, the incremental IPv4 checksum, a departure check of every DetNet frame with the frames ahead that the MAC has not started, aborts, and MAC outputs driven from flops.
+- AXI4-Lite register block with both table banks, swap control, interrupts, error injection, 64-bit counters, buffer occupancy registers (free cells per group, reserve, shared, per-class and reclaim cells, cells in flight, descriptor blocks) and error causes with their counters and a health register, and a 64-bit over-contract counter for each of the 1,024 PE flows of every pipe, held in RAM behind an increment pipeline that takes one drop a clock per pipe. The register map is in [doc/interface.rst](doc/interface.rst) and the C header in [sw/gt_tcqf_regs.h](sw/gt_tcqf_regs.h).
 - The MPLS-only transit build (`rtl/gt_tcqf_mpls.f`) leaves out the PE regulator and IP support, and passes lint, elab and its tests.
 
 The specification is in `doc/`: one page per unit, the interface page, the verification plan and the design review table.
