@@ -112,8 +112,13 @@ and dropped on reads.
      - 4,096 x 576 takes 2 x 15 of ``fakeram7_2048x39``. 1,000 x 70 takes
        4 x 3 of ``fakeram7_256x32``.
    * - ``gt_ram_1r1w``
-     - ``fakeregfile_32x46``, ``64x64``, ``128x64`` (write mask tied high)
-     - 4,096 x 18 takes 32 x 1 of ``fakeregfile_128x64``.
+     - ``fakeregfile_32x46``, ``64x64`` (write mask tied high)
+     - 4,096 x 18 takes 64 x 1 of ``fakeregfile_64x64``.
+
+The wrapper does not use ``fakeregfile_128x64``. Its M4 supply stripes start
+24 nm from its signal pins, and the router left spacing faults at the vias on
+those pins, while ``fakeregfile_64x64`` keeps its stripes 72 nm away and routes
+clean.
 
 Behavioral models of these macros, with the macros' own pin names, are in
 ``rtl/common/macros``. They serve the simulation of a synthesized netlist and

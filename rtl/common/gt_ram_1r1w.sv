@@ -14,14 +14,15 @@ module gt_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data
 );
 
-  localparam int NUM_MACRO_KINDS = 3;
+  localparam int NUM_MACRO_KINDS = 2;
 
-  // ASAP7 register-file macros: depth, width, footprint with a 2 um halo (0.001 um^2)
+  // ASAP7 register-file macros: depth, width, footprint with a 2 um halo (0.001 um^2).
+  // fakeregfile_128x64 is left out because its M4 supply stripes start 24 nm from
+  // its pins, so the router leaves spacing faults at the via on each pin.
   function automatic int macro_depth(input int kind);
     case (kind)
       0: return 32;
-      1: return 64;
-      default: return 128;
+      default: return 64;
     endcase
   endfunction
 
@@ -35,8 +36,7 @@ module gt_ram_1r1w #(
   function automatic longint macro_footprint(input int kind);
     case (kind)
       0: return 209664;
-      1: return 395520;
-      default: return 464736;
+      default: return 395520;
     endcase
   endfunction
 
@@ -139,22 +139,9 @@ module gt_ram_1r1w #(
                 .wmask_in({MACRO_WIDTH{1'b1}})
             );
           end
-          1: begin : g_64x64
-            fakeregfile_64x64 u_macro (
-                .rclk(clk),
-                .ren_in(row_rd_en),
-                .raddr_in(macro_rd_addr),
-                .rdata_out(tile_rd_data),
-                .wclk(clk),
-                .wen_in(row_wr_en),
-                .waddr_in(macro_wr_addr),
-                .wdata_in(tile_wr_data),
-                .wmask_in({MACRO_WIDTH{1'b1}})
-            );
-          end
           default:
-          begin : g_128x64
-            fakeregfile_128x64 u_macro (
+          begin : g_64x64
+            fakeregfile_64x64 u_macro (
                 .rclk(clk),
                 .ren_in(row_rd_en),
                 .raddr_in(macro_rd_addr),
