@@ -20,11 +20,8 @@ export SYNTH_MEMORY_MAX_BITS = 4096
 MACRO_NAMES := $(basename $(notdir $(wildcard $(SYN_DIR)../rtl/common/macros/*.sv)))
 export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(FLOW_HOME)/platforms/$(PLATFORM)/lib/NLDM/$(m).lib)
 export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(FLOW_HOME)/platforms/$(PLATFORM)/lef/$(m).lef)
-# Leave 10 um beside the pin edge of each macro for the wires of its pins,
-# and put the pins on the routing tracks after macro placement
+# Leave 10 um beside the pin edge of each macro for the wires of its pins
 export MACRO_PLACE_HALO = 10 10
-export POST_MACRO_PLACE_TCL = $(abspath $(SYN_DIR)macro_snap.tcl)
-export POST_DETAIL_ROUTE_TCL = $(abspath $(SYN_DIR)route_again.tcl)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
