@@ -34,25 +34,32 @@ pnr:
 check:
 	@python3 syn/layout_report.py --reports $(REPORTS) --logs $(LOGS) --results $(RESULTS) --corners WC BC
 
-# Prove the routed netlist equal to the RTL; the checker wants its inputs one
-# folder below the folder it runs in
+# Prove the routed netlist equal to the RTL in two steps: the RTL against the
+# synthesized netlist, guided by the stages that synthesis kept, and that
+# netlist against the routed one with registers paired by name. The stages
+# name the nets of synthesis, which the layout buffers and resizes, so one job
+# from the RTL to the routed netlist can end with no answer. The checker wants
+# its inputs one folder below the folder it runs in.
 EQ = $(OUT)/equivalence
 LIBS = $(shell $(MAKE) -s -f tools/synth.mk print-libs FILELIST=$(FILELIST))
 DEFINES = $(patsubst +define+%,-D%,$(shell python3 dv/scripts/flist.py split $(FILELIST) /dev/stdout | grep '^+define+'))
+EQ_BUDGET ?= 1800
+EQ_THREADS ?= 4
 
 .PHONY: equivalence
 equivalence:
-	@echo "-- equivalence of the routed $(DESIGN_NAME) with its RTL, log in $(EQ)/check.log"
+	@echo "-- equivalence of the routed $(DESIGN_NAME) with its RTL, logs in $(EQ)"
 	@rm -rf $(EQ) && mkdir -p $(EQ)/in
 	@python3 dv/scripts/flist.py split $(FILELIST) $(EQ)/sources.f '$(MACRO_MODELS)'
 	@gatesyn ref --top $(DESIGN_NAME) -D GT_LAYOUT_BUILD $(DEFINES) $(addprefix --lib ,$(LIBS)) \
 	  -o $(EQ)/in/ref.v --findings $(EQ)/ref.found -f $(EQ)/sources.f > $(EQ)/ref.log 2>&1 \
 	  || { tail -n 20 $(EQ)/ref.log; exit 1; }
+	@cp $(OUT)/synth/$(DESIGN_NAME).v $(EQ)/in/synth.v
 	@cp $(RESULTS)/6_final.v $(EQ)/in/net.v
 	@cp -r $(OUT)/synth/stages $(EQ)/in/stages
 	@{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/synth.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(DESIGN_NAME)'"; \
 	  echo "verilog_design2_top: '$(DESIGN_NAME)'"; \
 	  echo "liberty_files: [$(foreach l,$(LIBS),'$(l)',)]" | sed 's/,]$$/]/'; \
@@ -63,9 +70,27 @@ equivalence:
 	  echo "reset: {rst_n: 0}"; \
 	  echo "reset_cycles: 1"; \
 	  echo "hints: ['in/stages']"; \
-	  echo "budget_wall_s: 1800"; } > $(EQ)/job.yaml
-	@cd $(EQ) && eqcheck --config job.yaml > check.log 2>&1; status=$$?; \
-	  grep -h 'Verdict' check.log | sed 's/.*Verdict/Verdict/' | cut -c 1-120; exit $$status
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_BUDGET)"; } > $(EQ)/rtl_synth.yaml
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/synth.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(DESIGN_NAME)'"; \
+	  echo "verilog_design2_top: '$(DESIGN_NAME)'"; \
+	  echo "liberty_files: [$(foreach l,$(LIBS),'$(l)',)]" | sed 's/,]$$/]/'; \
+	  echo "registers: paired"; \
+	  echo "mode: strict"; \
+	  echo "clock: ['clk']"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_BUDGET)"; } > $(EQ)/synth_routed.yaml
+	@cd $(EQ) && rm -f check.log && for step in rtl_synth synth_routed; do \
+	  start=$$(date +%s); \
+	  eqcheck --config $$step.yaml > $$step.log 2>&1; status=$$?; \
+	  verdict=$$(grep -h 'Verdict' $$step.log | tail -n 1 | sed -E 's/.*Verdict\W*([A-Za-z_ ]*[A-Za-z_]).*/\1/'); \
+	  echo "$$step: exit $$status after $$(( $$(date +%s) - start )) s, $${verdict:-no verdict}" | tee -a check.log; \
+	  if [ $$status -ne 0 ]; then echo "Verdict: $${verdict:-NO VERDICT} (step $$step, exit $$status)" | tee -a check.log; exit 1; fi; \
+	done; \
+	echo "Verdict: EQUIVALENT (both steps)" | tee -a check.log
 
 # Run the synthesized netlist from unknown state: the reset check and one
 # top-level test, with the kit's cell models and no timing
