@@ -448,6 +448,37 @@ is 0 from the second clock of reset applies there too.
        build of the netlist, 6.3 GB at its peak
      - ``make gatesim-run``
 
+Unit layouts
+------------
+
+The layout build is too large to lay out whole, so ``make pnr-units`` takes
+each unit of ``syn/units.list`` through synthesis and the stock
+OpenROAD-flow-scripts on ASAP7 as a top of its own, with the settings of
+``syn/config.mk`` and the constraints of ``syn/gt_tcqf.sdc`` and nothing given
+on the command line. A unit used once per pipe or port is laid out once. The
+die of each unit is sized for its pins as well as its cells, because a unit
+laid out alone has several thousand ports. The macros are placed by the flow's
+own macro placer with a 10 um halo.
+
+A unit passes when all of these hold on its final layout:
+
+* every net is routed and the router reports no DRC violation,
+* no setup or hold slack is negative at the slow (WC) or the fast (BC) corner,
+* every port but the clock has its own minimum and maximum delay,
+* the routed netlist is proved equal to the RTL.
+
+The proof is made in two steps. The synthesized netlist is first proved equal
+to the RTL from the end of a one-clock reset, guided by the inner stages that
+synthesis writes. The routed netlist is then proved equal to the synthesized
+one with every register paired by name, which covers the buffers, resized
+cells and hold fixes that the layout adds. Both steps must end with a proof.
+An undecided step fails the unit.
+
+You lay out one unit with ``make pnr-units PNR_UNITS=gt_mapper``. Each unit
+may use up to 4 cores (``PNR_CORES=4``), and its logs and results go to
+``build/pnr-units/<unit>``. ``make -f tools/pnr.mk check OUT=build/pnr-units/<unit>``
+reads the checks of a finished run again.
+
 Buffer manager unit testbench
 -----------------------------
 
