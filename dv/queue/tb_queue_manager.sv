@@ -4,9 +4,12 @@ module tb_queue_manager;
   import gt_pkg::*;
   import gt_qm_pkg::*;
 
-  localparam int OWNED_BLOCKS = 76;
-  localparam int MAX_BLOCKS_USED = BUF_CELLS / 8 + OWNED_BLOCKS;
-  localparam int BLOCK_SLACK = 8;
+  // Block counts of the specification: tail blocks owned when empty, and the blocks beyond one per
+  // eight descriptors (a partly read block per list, two per slot, the return queue)
+  localparam int OWNED_BLOCKS = 72;
+  localparam int BLOCK_SLACK = 72 + 8 + 52;
+  localparam int MAX_BLOCKS_USED = BUF_CELLS / 8 + OWNED_BLOCKS + BLOCK_SLACK;
+  localparam int UNSENT_BOUND = 66;
   localparam int HIDDEN_LIMIT = 64;
   localparam int MAX_CLOCKS = 400_000;
   localparam int STALL_CLOCKS = 20_000;
@@ -213,6 +216,7 @@ module tb_queue_manager;
   int                     flush_worst;
   bit     [          7:0] flush_mask_busy   [ NUM_PORTS];
   int                     last_deq_clock    [NUM_QUEUES];
+  int                     last_port_deq     [ NUM_PORTS];
   bit                     answer_pending;
   bit                     answer_grant;
   int                     grant_pct;
@@ -600,12 +604,18 @@ module tb_queue_manager;
     end
   end
 
+  // A port dequeues at most once every two clocks
+  function automatic bit port_ready(int port);
+    return last_port_deq[port] < clock - 1;
+  endfunction
+
   // Pick a queue of the port to dequeue, or -1
   function automatic int pick_dequeue(int port);
     int start;
     int index;
     int q;
     start = $urandom_range(QUEUES_PER_PORT - 1);
+    if (!port_ready(port)) return -1;
     for (int step = 0; step < QUEUES_PER_PORT; step++) begin
       index = (start + step) % QUEUES_PER_PORT;
       q = qnum(port, index);
@@ -697,6 +707,7 @@ module tb_queue_manager;
       else if (index < MAX_N && roll < drop_pct + demote_pct) op = DEQ_DEMOTE;
       cur_deq[port] = '{1'b1, index, op, id_of_cell[int'(dut_head[port][index].head_cell)]};
       last_deq_clock[qnum(port, index)] = clock;
+      last_port_deq[port] = clock;
     end
   endfunction
 
@@ -1084,7 +1095,8 @@ module tb_queue_manager;
         if (step == 0) enqueue(0, 0, 1'b0, cycle_id);
         if (step == 2) enqueue(1, 0, 1'b1, 3);
         if (step == period - 1 && !flush_busy[0]) flush(0, 8'(1) << cycle_id, 1'b1, 3);
-        deq_pct = (step == 5 && boundary % 3 != 0) ? 100 : 0;
+        // PAUSE holds the MAC for the first 2,200 cycles, so the class queue only grows
+        deq_pct = (step == 5 && boundary >= 2200 && boundary % 3 != 0) ? 100 : 0;
         random_dequeues();
         finish_clock();
       end
@@ -1164,6 +1176,7 @@ module tb_queue_manager;
     int index;
     int q;
     start = $urandom_range(MAX_N - 1);
+    if (!port_ready(port)) return 1'b0;
     for (int step = 0; step < MAX_N; step++) begin
       index = (start + step) % MAX_N;
       q = qnum(port, index);
@@ -1172,6 +1185,7 @@ module tb_queue_manager;
       if (!id_of_cell.exists(int'(dut_head[port][index].head_cell))) continue;
       cur_deq[port] = '{1'b1, index, DEQ_DEMOTE, id_of_cell[int'(dut_head[port][index].head_cell)]};
       last_deq_clock[q] = clock;
+      last_port_deq[port] = clock;
       return 1'b1;
     end
     return 1'b0;
@@ -1349,7 +1363,7 @@ module tb_queue_manager;
     drain();
   endtask
 
-  // Count detaches of a stale queue that meet its waiting block
+  // Count detaches of a stale list that meet a head redirected into it on the same clock
   int stale_detach_waiting;
 
   always @(posedge clk) begin
@@ -1358,17 +1372,16 @@ module tb_queue_manager;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (u_dut.detach[port*LISTS_PER_PORT+STALE_INDEX] &&
-            u_dut.waiting[port*LISTS_PER_PORT+STALE_INDEX])
+            u_dut.lane_valid[port*LISTS_PER_PORT+STALE_INDEX][REDIRECT_LANE])
           stale_detach_waiting <= stale_detach_waiting + 1;
       end
     end
   end
 
-  // Detach a stale queue on the clock a tail block behind its loaded next block waits for the
-  // write-back buffer. Each port merges a long demoted list while its stale queue collects 23
-  // heads (a full head block, a parked next block and seven in the tail), and the 24th head is
-  // demoted near the end of the merge, at an offset swept over the rounds, so the detach that
-  // follows the merge meets the waiting block.
+  // Detach a stale list on the clock a head is redirected into it. Each port merges a long demoted
+  // list while its stale list collects 23 heads (two full blocks in the chain and seven in the
+  // tail), and the 24th head is demoted near the end of the merge, at an offset swept over the
+  // rounds, so the detach that follows the merge meets the redirect.
   task automatic test_stale_detach_waiting();
     int length[NUM_PORTS];
     int long_queue[NUM_PORTS];
@@ -1457,15 +1470,15 @@ module tb_queue_manager;
             "round %0d: blocks_used %0d when empty, expected %0d", round, blocks_used, OWNED_BLOCKS
             ));
       if (round % 8 == 0) begin
-        $display("progress: stale detach round %0d, clock %0d, detaches on a waiting block %0d",
+        $display("progress: stale detach round %0d, clock %0d, detaches meeting a redirect %0d",
                  round, clock, stale_detach_waiting);
       end
     end
     drain();
 
-    // The sweep must have landed a detach on a waiting block at least once
-    $display("progress: stale detaches on a waiting block: %0d", stale_detach_waiting);
-    check(stale_detach_waiting > 0, "coverage: no stale queue was detached with a waiting block");
+    // The sweep must have landed a detach on a redirected head at least once
+    $display("progress: stale detaches meeting a redirect: %0d", stale_detach_waiting);
+    check(stale_detach_waiting > 0, "coverage: no stale list was detached as a head was redirected");
   endtask
 
   // Visible queue to list number
@@ -1482,124 +1495,373 @@ module tb_queue_manager;
   function automatic void drop_heads_round(int step);
     int index;
     for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!port_ready(port)) continue;
       for (int k = 0; k < MAX_N; k++) begin
         index = (step + k) % MAX_N;
         if (dut_nonempty[port][index] && last_deq_clock[qnum(port, index)] < clock - 1 &&
             id_of_cell.exists(int'(dut_head[port][index].head_cell))) begin
           cur_deq[port] = '{1'b1, index, DEQ_DROP, id_of_cell[int'(dut_head[port][index].head_cell)]};
           last_deq_clock[qnum(port, index)] = clock;
+          last_port_deq[port] = clock;
           break;
         end
       end
     end
   endfunction
 
-  // The write-back backlog of the specification: every list holds a full head, a loaded next
-  // block and seven descriptors in its active block, so each closed block must be taken. Then every
-  // enqueue lane closes a block or makes a waiting block urgent, and every port drops a head into
-  // its drop queue, on every clock, while reclaim is held
+  // The write-back backlog of the specification: every visible tail block and every drop list's
+  // tail block holds seven descriptors, then every enqueue lane completes a block on every clock
+  // and every port drops a head into its drop list every second clock, while reclaim is held
   task automatic test_wb_worst();
-    int sent_last[NUM_QUEUES];
-    int sent_now[NUM_QUEUES];
-    int active[NUM_QUEUES];
-    int lane;
-    int best;
-    int cost;
+    int placed[NUM_QUEUES];
+    int dropped[NUM_PORTS];
+    int order[$];
     int peak;
     int count;
-    list_state_t list;
+    int next;
     allow_deq = 1'b0;
     ready_pct = 0;
     peak = 0;
+    foreach (placed[q]) placed[q] = 0;
+    foreach (dropped[p]) dropped[p] = 0;
 
-    // Give every drop queue a full head, a next block and seven more descriptors
-    $display("progress: filling the drop queues");
-    for (int round = 0; round < 4; round++) begin
-      for (int q = 0; q < NUM_QUEUES; q += NUM_PIPES) begin
-        run_clock();
-        for (lane = 0; lane < NUM_PIPES; lane++) begin
-          if ((q + lane) % QUEUES_PER_PORT < MAX_N) enqueue_queue(lane, q + lane);
-        end
-        finish_clock();
-      end
-    end
-    for (int step = 0; step < 32; step++) begin
-      run_clock();
-      if (step < 25) drop_heads_round(step);
-      finish_clock();
-    end
-
-    // Bring every visible queue to 23 descriptors
+    // Bring every visible queue to 15 descriptors, seven of them in its tail block
     $display("progress: filling the visible queues");
-    for (int round = 0; round < 23; round++) begin
+    for (int round = 0; round < 15; round++) begin
       for (int q = 0; q < NUM_QUEUES; q += NUM_PIPES) begin
         run_clock();
-        for (lane = 0; lane < NUM_PIPES; lane++) begin
-          if (direct[q+lane].size() < 23) enqueue_queue(lane, q + lane);
+        for (int lane = 0; lane < NUM_PIPES; lane++) begin
+          enqueue_queue(lane, q + lane);
+          placed[q+lane]++;
         end
         finish_clock();
       end
     end
-    repeat (8) begin
+
+    // Drop seven heads of each port into its drop list, one every second clock
+    $display("progress: filling the drop lists");
+    for (int step = 0; step < 40; step++) begin
+      run_clock();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (dropped[port] < 7 && port_ready(port)) begin
+          drop_one(port, step);
+          dropped[port]++;
+        end
+      end
+      finish_clock();
+    end
+    repeat (70) begin
       run_clock();
       finish_clock();
     end
 
-    // Close blocks and make waiting blocks urgent with every lane, aimed by the lists' registered
-    // state and the lanes still on their way
-    $display("progress: closing blocks, write-back buffer %0d", u_dut.u_store.wb_count_q);
-    foreach (sent_last[q]) sent_last[q] = 0;
-    for (int step = 0; step < 600; step++) begin
+    // Complete four blocks a clock with the lanes, and a drop list's block every second clock
+    $display("progress: completing blocks, %0d unsent", u_dut.u_store.unsent_q);
+    for (int q = 0; q < NUM_QUEUES; q++) order.push_back(q);
+    order.shuffle();
+    next = 0;
+    for (int step = 0; step < 40; step++) begin
       run_clock();
-      foreach (sent_now[q]) sent_now[q] = 0;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        list = u_dut.state[list_of_queue(q)];
-        active[q] = int'(list.active_cnt) + sent_last[q];
+      for (int lane = 0; lane < NUM_PIPES && next < order.size(); lane++) begin
+        enqueue_queue(lane, order[next]);
+        placed[order[next]]++;
+        next++;
       end
-      lane = 0;
-      while (lane < NUM_PIPES) begin
-        // Make the waiting block that needs the fewest lanes urgent, if the lanes left suffice
-        best = -1;
-        for (int q = 0; q < NUM_QUEUES; q++) begin
-          list = u_dut.state[list_of_queue(q)];
-          cost = FAST_URGENT_FILL - active[q];
-          if (list.waiting && cost > 0 && cost <= NUM_PIPES - lane &&
-              (best < 0 || cost < FAST_URGENT_FILL - active[best]))
-            best = q;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port_ready(port)) begin
+          drop_one(port, step);
+          dropped[port]++;
         end
-        if (best >= 0) cost = FAST_URGENT_FILL - active[best];
-
-        // Otherwise close the fullest active block of a queue without a waiting block
-        if (best < 0) begin
-          for (int q = 0; q < NUM_QUEUES; q++) begin
-            list = u_dut.state[list_of_queue(q)];
-            if (!list.waiting && active[q] < BLOCK_DESCS && (best < 0 || active[q] > active[best]))
-              best = q;
-          end
-          cost = (best >= 0) ? BLOCK_DESCS - active[best] : 0;
-          if (cost > NUM_PIPES - lane) cost = NUM_PIPES - lane;
-        end
-        if (best < 0) break;
-        for (int k = 0; k < cost; k++) begin
-          enqueue_queue(lane, best);
-          lane++;
-        end
-        sent_now[best] += cost;
-        active[best] += cost;
       end
-      drop_heads_round(step);
       finish_clock();
-      sent_last = sent_now;
-      count = int'(u_dut.u_store.wb_count_q);
+      count = int'(u_dut.u_store.unsent_q);
       if (count > peak) peak = count;
-      if (step % 100 == 0)
-        $display("progress: clock %0d, write-back buffer %0d, peak %0d, held %0d", clock, count,
-                 peak, outstanding);
     end
-    $display("progress: write-back peak %0d blocks of %0d", peak, WB_DEPTH);
-    check(peak <= WB_DEPTH, $sformatf("write-back buffer peak %0d over its %0d entries", peak,
-                                      WB_DEPTH));
+    repeat (80) begin
+      run_clock();
+      finish_clock();
+      count = int'(u_dut.u_store.unsent_q);
+      if (count > peak) peak = count;
+    end
+    $display("progress: write-back peak %0d unsent blocks, bound %0d, %0d entries", peak,
+             UNSENT_BOUND, WB_DEPTH);
+    check(peak <= UNSENT_BOUND, $sformatf("write-back buffer peak %0d over its bound %0d", peak,
+                                          UNSENT_BOUND));
+    check(peak >= 48, $sformatf("write-back buffer peak %0d: the sequence did not build up", peak));
     ready_pct = 100;
+    drain();
+  endtask
+
+  // Drop the head of a cycle queue of the port
+  function automatic void drop_one(int port, int step);
+    int index;
+    for (int k = 0; k < MAX_N; k++) begin
+      index = (step + k) % MAX_N;
+      if (dut_nonempty[port][index] && last_deq_clock[qnum(port, index)] < clock - 1 &&
+          id_of_cell.exists(int'(dut_head[port][index].head_cell))) begin
+        cur_deq[port] = '{1'b1, index, DEQ_DROP, id_of_cell[int'(dut_head[port][index].head_cell)]};
+        last_deq_clock[qnum(port, index)] = clock;
+        last_port_deq[port] = clock;
+        return;
+      end
+    end
+  endfunction
+
+  // Dequeue queue q now if its port and the queue allow it
+  function automatic bit dequeue_now(int q, deq_op_e op);
+    int port;
+    int index;
+    port  = q / QUEUES_PER_PORT;
+    index = q % QUEUES_PER_PORT;
+    if (!port_ready(port) || !dut_nonempty[port][index] || last_deq_clock[q] >= clock - 1 ||
+        masked(q) || !id_of_cell.exists(int'(dut_head[port][index].head_cell)))
+      return 1'b0;
+    cur_deq[port] = '{1'b1, index, op, id_of_cell[int'(dut_head[port][index].head_cell)]};
+    last_deq_clock[q] = clock;
+    last_port_deq[port] = clock;
+    return 1'b1;
+  endfunction
+
+  // Design review (queue manager storage) case 15: short queues holding seven descriptors each
+  // fill their tail blocks on one clock, one queue of each port and then four queues of one port,
+  // while each port dequeues every second clock. The checker asserts on every clock that no queue
+  // holding frames reads as empty.
+  task automatic test_short_four();
+    int qs[NUM_PIPES];
+    int turn;
+    grant_pct = 100;
+    allow_deq = 1'b0;
+    for (int layout = 0; layout < 2; layout++) begin
+      $display("progress: short queues, %s", layout == 0 ? "four ports" : "one port");
+      for (int round = 0; round < 64; round++) begin
+        for (int k = 0; k < NUM_PIPES; k++) begin
+          qs[k] = (layout == 0) ? qnum(k, (round + 5 * k) % QUEUES_PER_PORT) :
+              qnum(round % NUM_PORTS, (round + 4 * k) % QUEUES_PER_PORT);
+        end
+
+        // Seven descriptors in each, and a pause for the heads to load
+        for (int n = 0; n < 7 + 8 * (round % 2); n++) begin
+          run_clock();
+          for (int k = 0; k < NUM_PIPES; k++) enqueue_queue(k, qs[k]);
+          finish_clock();
+        end
+        repeat (4) begin
+          run_clock();
+          finish_clock();
+        end
+
+        // Fill all four tail blocks on one clock and dequeue from the next clock on
+        run_clock();
+        for (int k = 0; k < NUM_PIPES; k++) enqueue_queue(k, qs[k]);
+        finish_clock();
+        turn = round;
+        for (int step = 0; step < 80; step++) begin
+          run_clock();
+          for (int k = 0; k < NUM_PIPES; k++) begin
+            if (dequeue_now(qs[(turn+k)%NUM_PIPES], DEQ_SEND)) begin
+              if (layout == 1) break;
+            end
+          end
+          if (layout == 1 && step % 4 == 3) turn++;
+          finish_clock();
+        end
+      end
+    end
+    drain();
+  endtask
+
+  // Count detaches that meet a block read in flight for their queue
+  int detach_in_flight;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_inflight
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        detach_in_flight <= 0;
+      end else if (u_dut.detach[(q/QUEUES_PER_PORT)*LISTS_PER_PORT+q%QUEUES_PER_PORT] &&
+                   (u_dut.g_port[q/QUEUES_PER_PORT].g_queue[q%QUEUES_PER_PORT].u_queue.st.inflight !=
+                    '0)) begin
+        detach_in_flight <= detach_in_flight + 1;
+      end
+    end
+  end
+
+  // Design review (queue manager storage) case 15: a detach while the queue's block read is in
+  // flight. Each round loads a cycle queue with chain blocks in the RAM, dequeues it until its
+  // first cached block is used up, and flushes it at an offset swept over the rounds.
+  task automatic test_detach_read();
+    int port;
+    int index;
+    int q;
+    int dequeued;
+    grant_pct = 50;
+    for (int round = 0; round < 96; round++) begin
+      port = round % NUM_PORTS;
+      index = (round / NUM_PORTS) % MAX_N;
+      q = qnum(port, index);
+      allow_deq = 1'b0;
+      for (int n = 0; n < 14; n++) begin
+        run_clock();
+        for (int k = 0; k < NUM_PIPES; k++) enqueue(k, port, 1'b0, index);
+        finish_clock();
+      end
+      repeat (12) begin
+        run_clock();
+        finish_clock();
+      end
+      dequeued = 0;
+      for (int step = 0; step < 60; step++) begin
+        run_clock();
+        if (dequeued < 8 + (round % 3) && dequeue_now(q, DEQ_SEND)) dequeued++;
+        if (dequeued == 8 + (round % 3) && step >= 16 + (round / 3) % 8 && !flush_busy[port] &&
+            last_deq_clock[q] < clock - 1) begin
+          flush(port, 8'(1) << index, round % 2 == 0, $urandom_range(DEMOTE_CLASS - 1));
+          dequeued++;
+        end
+        finish_clock();
+      end
+      allow_deq = 1'b1;
+      deq_pct = 100;
+      repeat (300) begin
+        run_clock();
+        random_dequeues();
+        finish_clock();
+      end
+    end
+    drain();
+    $display("progress: detaches with a block read in flight: %0d", detach_in_flight);
+    check(detach_in_flight > 0, "coverage: no detach met a block read in flight");
+  endtask
+
+  // A demotion of a partly dequeued list: the class queue receives exactly the frames left, in
+  // order, and every block comes back
+  task automatic test_demote_partial();
+    int port;
+    int index;
+    int q;
+    int length;
+    int taken;
+    int cls;
+    int held_before;
+    grant_pct = 100;
+    for (int round = 0; round < 60; round++) begin
+      port = round % NUM_PORTS;
+      index = round % MAX_N;
+      q = qnum(port, index);
+      cls = round % DEMOTE_CLASS;
+      length = 9 + (round * 7) % 40;
+      taken = 1 + round % 11;
+      allow_deq = 1'b0;
+      for (int n = 0; n < length; n++) begin
+        run_clock();
+        enqueue(n % NUM_PIPES, port, 1'b0, index);
+        finish_clock();
+      end
+      repeat (12) begin
+        run_clock();
+        finish_clock();
+      end
+      for (int n = 0; n < taken; n++) begin
+        run_clock();
+        while (!dequeue_now(q, DEQ_SEND)) begin
+          finish_clock();
+          run_clock();
+        end
+        finish_clock();
+      end
+      run_clock();
+      finish_clock();
+      held_before = int'(queue_frames[qnum(port, 8 + cls)]);
+      run_clock();
+      flush(port, 8'(1) << index, 1'b1, cls);
+      finish_clock();
+      for (int step = 0; step < 400 && flush_busy[port]; step++) begin
+        run_clock();
+        finish_clock();
+      end
+      repeat (200) begin
+        run_clock();
+        finish_clock();
+      end
+      check(int'(queue_frames[qnum(port, 8 + cls)]) == held_before + length - taken, $sformatf(
+            "round %0d: class queue holds %0d frames, expected %0d", round,
+            queue_frames[qnum(port, 8 + cls)], held_before + length - taken));
+      allow_deq = 1'b1;
+      deq_pct = 100;
+      repeat (200) begin
+        run_clock();
+        random_dequeues();
+        finish_clock();
+      end
+    end
+    drain();
+  endtask
+
+  // The worst legal read pattern of the urgency proof: every visible queue keeps blocks in the RAM
+  // behind a full cache, and every port dequeues every second clock, spread over its queues in
+  // turn, with stale removals, demotions and merges. The checker asserts on every clock that no
+  // queue holding frames reads as empty, and the lowest promised count of a queue waiting for a read
+  // is checked against the proof's bound of 18.
+  int least_promise;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      least_promise <= 99;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (u_dut.rd_want[q] && int'(u_dut.rd_promise[q]) < least_promise)
+          least_promise <= int'(u_dut.rd_promise[q]);
+      end
+    end
+  end
+
+  task automatic test_urgency();
+    int turn[NUM_PORTS];
+    int q;
+    int roll;
+    grant_pct = 70;
+    allow_deq = 1'b0;
+    $display("progress: loading every visible queue with 56 descriptors");
+    for (int round = 0; round < 56; round++) begin
+      for (int base = 0; base < NUM_QUEUES; base += NUM_PIPES) begin
+        run_clock();
+        for (int k = 0; k < NUM_PIPES; k++) enqueue_queue(k, base + k);
+        finish_clock();
+      end
+    end
+    repeat (100) begin
+      run_clock();
+      finish_clock();
+    end
+    foreach (turn[p]) turn[p] = p * 5;
+    least_promise = 99;
+    enq_pct = 35;
+    be_enq_pct = 50;
+    for (int step = 0; step < 12000; step++) begin
+      run_clock();
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (step % 400 == 100 + 50 * port && !flush_busy[port]) begin
+          flush(port, 8'(1) << ((step / 400 + port) % MAX_N), 1'b1, $urandom_range(DEMOTE_CLASS - 1));
+        end
+        for (int k = 0; k < QUEUES_PER_PORT; k++) begin
+          q = qnum(port, (turn[port] + k) % QUEUES_PER_PORT);
+          roll = $urandom_range(99);
+          if (dequeue_now(q, (q % QUEUES_PER_PORT < MAX_N && roll < 10) ? DEQ_DROP :
+                             (q % QUEUES_PER_PORT < MAX_N && roll < 20) ? DEQ_DEMOTE : DEQ_SEND)) begin
+            turn[port] = (turn[port] + k + 1) % QUEUES_PER_PORT;
+            break;
+          end
+        end
+      end
+      random_enqueues();
+      finish_clock();
+      if (step % 2000 == 0)
+        $display("progress: clock %0d, held %0d, least promised count waiting for a read %0d", clock,
+                 outstanding, least_promise);
+    end
+    $display("progress: least promised count of a queue waiting for a read %0d, bound 18",
+             least_promise);
+    check(least_promise >= 18, $sformatf("a queue waited for a read with %0d promised descriptors",
+                                         least_promise));
     drain();
   endtask
 
@@ -1612,6 +1874,7 @@ module tb_queue_manager;
       last_deq_clock[q] = -10;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
+      last_port_deq[port] = -10;
       drop_heads[port].delete();
       drop_lists[port].delete();
       stale[port].delete();
@@ -1707,6 +1970,10 @@ module tb_queue_manager;
       "detach_waiting": test_detach_waiting();
       "stale_detach_waiting": test_stale_detach_waiting();
       "wb_worst": test_wb_worst();
+      "short_four": test_short_four();
+      "detach_read": test_detach_read();
+      "demote_partial": test_demote_partial();
+      "urgency": test_urgency();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
