@@ -325,3 +325,94 @@ was then reviewed by another, who worked cases through it.
      - ``qm_random``, ``qm_urgency`` and ``qm_detach_read`` (reads of blocks
        still in the write-back buffer, every landed descriptor compared with
        the model). No test sweeps the read over each clock of a write.
+
+
+Review of the egress fill change
+--------------------------------
+
+The transmit model was changed so that the allowance covers a frame only
+until it reaches the MAC, and early commits were added near the boundary.
+The changed plan was reviewed by one reviewer who had only the requirements
+and the plan. The tests named below are top-level tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 30
+     - With a 100 ns guard, a 1,518-byte DetNet frame committed to end
+       100 ns before its boundary is delayed 150 ns by MAC backpressure on
+       the frame ahead and ends 50 ns into the next cycle.
+     - High
+     - Every DetNet frame, early or not, is checked as its first beat
+       enters the rewriter's last stage, with the frames ahead that the MAC
+       has not started counted in full. A frame that cannot end in its cycle
+       is dropped and counted as left at the boundary, and its time leaves
+       the model once the frames committed before the drop have reached
+       the MAC.
+     - ``top_mac_stall_last_detnet``
+   * - 31
+     - At 10 µs Tc the head F of the next cycle queue is committed early to
+       start at the boundary, and a -5 µs step stretches the cycle. A model
+       shifted by the step makes F look already on the wire, so best effort
+       and late DetNet frames of the old cycle are committed behind F and
+       leave after the boundary. A swap whose ID does not follow would send
+       F under the wrong cycle and the old bank's marking.
+     - High
+     - Early frames are tied to the boundary event. While frames are held
+       only the next cycle queue is committed. A step sets the model to the
+       later of its value and the new time to the boundary plus the held
+       frames. Held frames are dropped at a resynchronization, at a swap
+       whose ID does not follow and when a further boundary is taken before
+       their release, and their TC or DSCP is written at release from the
+       bank then active.
+     - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back``,
+       ``top_swap_early_commit``, ``top_mac_stall_held``
+   * - 32
+     - A presented DetNet frame of one to three beats leaves after its
+       boundary when the MAC holds ``tready`` low in front of its first beat
+       across the boundary, because every check of the frame was made
+       before it was presented.
+     - High
+     - The last beat of a DetNet frame is checked again as it is loaded into
+       the register that drives the MAC, and the frame is aborted there if
+       its boundary has passed or it can no longer end before it. A one-beat
+       frame, and a last beat held back after it was presented, cannot be
+       recalled, so the egress page states how long the MAC may hold a
+       presented beat.
+     - ``top_mac_stall_last_detnet``, and a known issue for one-beat frames
+   * - 33
+     - A PTP step reported near the boundary take could set the allowance
+       term from the next cycle's time left, and hand it to an early frame
+       that had already reached the MAC, so the next cycle's frames no
+       longer fit.
+     - High
+     - The held-frame update applies only from the first early commit until
+       the boundary is taken, and never after. The scheduler already worked
+       this way, and the egress page now says so.
+     - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back``
+   * - 34
+     - The early-commit table and the header rewrite section named different
+       banks for the marking of an early frame after a swap.
+     - Medium
+     - The header rewrite section marks every DetNet frame from the bank
+       active when its first beat leaves the third stage, which is the
+       bank of its own cycle for early and other frames alike.
+     - ``top_swap_early_commit``
+   * - 35
+     - The clock on which ingress sees a new cycle depends on when the queue
+       manager answers a detach, which the reference model cannot see, and
+       the egress page listed a prefetch condition that the queue manager
+       does not have.
+     - Medium
+     - The egress page now refers to the queue manager page for when the
+       detach is answered at ``t0+3`` and drops the prefetch condition.
+       A detach no longer waits for the write-back buffer (row 26). A flush
+       of several full queues still merges out at the rate of row 28.
+     - ``top_long_random`` (boundary timing against the model), the rate of
+       row 28 not tested
