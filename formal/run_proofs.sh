@@ -5,7 +5,10 @@ set -o pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${FORMAL_OUT:-$root/build/formal}
+# Each process of a proof may use this much processor time, so that a loaded
+# machine slows a proof without failing it; the wall-clock limit is a backstop
 limit=${FORMAL_TIMEOUT:-600}
+wall=$((limit * 4))
 jobs=${FORMAL_JOBS:-$(nproc)}
 
 # Longest first, so that no long proof starts last
@@ -23,7 +26,7 @@ proofs=(
 )
 
 mkdir -p "$out/src"
-echo "formal: running ${#proofs[@]} proofs, $jobs at a time, ${limit}s limit each"
+echo "formal: running ${#proofs[@]} proofs, $jobs at a time, ${limit}s of processor time for each process"
 
 # Spell out $onehot in a copy of the decoder, because the proof front end lacks it
 onehot=$(grep -c '\$onehot(' "$root/rtl/common/gt_secded_dec.sv")
@@ -69,13 +72,15 @@ fi
 run_one() {
   local proof=$1 task=$2 start status
   start=$(date +%s)
-  (cd "$root/formal/$proof" &&
-    timeout "$limit" sby -f "$proof.sby" "$task" -d "$out/${proof}_$task" > "$out/${proof}_$task.log" 2>&1)
+  (cd "$root/formal/$proof" && ulimit -t "$limit" &&
+    timeout "$wall" sby -f "$proof.sby" "$task" -d "$out/${proof}_$task" > "$out/${proof}_$task.log" 2>&1)
   status=$?
   if [ $status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$out/${proof}_$task.log"; then
     echo "PASS $proof $task $(($(date +%s) - start))s"
   elif [ $status -eq 124 ]; then
-    echo "FAIL $proof $task timed out after ${limit}s"
+    echo "FAIL $proof $task timed out after ${wall}s of wall-clock time"
+  elif [ $status -eq 152 ] || grep -q 'SIGXCPU\|CPU time limit' "$out/${proof}_$task.log"; then
+    echo "FAIL $proof $task used up ${limit}s of processor time"
   else
     echo "FAIL $proof $task, see $out/${proof}_$task.log"
   fi
