@@ -45,7 +45,7 @@ Output                   Width              Meaning
 ``queue_frames[64]``     15                 Frames held by each visible queue
 ``queue_cells[64]``      15                 Cells of those frames
 ``queue_bytes[64]``      23                 Bytes of those frames
-``peak_valid[4]``        1                  Event, a clock late: a cycle queue was detached
+``peak_valid[4]``        1                  Event, a clock late: a flushed cycle queue was taken
 ``peak_cycle[4]``        3                  Cycle queue of that event
 ``peak_cells[4]``        15                 Largest ``queue_cells`` since its last detach
 ``stale_drop_valid[4]``  1                  Event, a clock late: a head left by ``DEQ_DROP``
@@ -349,8 +349,13 @@ empty with a fresh tail block. The queue's cache and head descriptors are
 dropped and its generation advances, so a block read or head RAM read still
 in flight for it is discarded when it lands. Lanes placed in the queue on
 the clock of the move already belong to the emptied queue. A queue that
-holds no frame is not moved. ``flush_done`` is high for one clock after the
+holds no frame is not moved. It is taken on the clock it is picked, and its
+peak is still reported. ``flush_done`` is high for one clock after the
 last queue in the mask has moved.
+
+Every queue of the mask raises ``peak_valid`` once, a clock after it is
+moved or taken, with the largest ``queue_cells`` since its last report. The
+checker asserts that every masked queue reports its peak by ``flush_done``.
 
 ===============================  =======================================
 Event                            Clocks after ``flush_valid`` on clock t

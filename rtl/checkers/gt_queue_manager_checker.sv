@@ -14,6 +14,8 @@ module gt_queue_manager_checker
     input logic    [NUM_PORTS-1:0]             flush_valid,
     input logic    [NUM_PORTS-1:0][ MAX_N-1:0] flush_mask,
     input logic    [NUM_PORTS-1:0]             flush_done,
+    input logic    [NUM_PORTS-1:0]             peak_valid,
+    input logic    [NUM_PORTS-1:0][CYCLE_W-1:0] peak_cycle,
     input logic                                move_req,
     input logic                                move_to_reclaim,
     input logic                                move_from_shared,
@@ -198,6 +200,33 @@ module gt_queue_manager_checker
     a_done_after_flush :
     assert property (@(posedge clk) disable iff (!rst_n) flush_done[p] |-> flushing_q)
     else $error("port %0d flush_done without a flush", p);
+
+    // Track the masked queues whose peak is still to be reported
+    logic [MAX_N-1:0] peak_due_q;
+    logic [MAX_N-1:0] peak_seen;
+
+    assign peak_seen = peak_valid[p] ? (MAX_N'(1) << peak_cycle[p]) : '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        peak_due_q <= '0;
+      end else if (flush_valid[p]) begin
+        peak_due_q <= flush_mask[p];
+      end else begin
+        peak_due_q <= peak_due_q & ~peak_seen;
+      end
+    end
+
+    a_peak_of_masked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        peak_valid[p] |-> ((peak_due_q & peak_seen) != '0))
+    else $error("port %0d reported a peak of cycle queue %0d outside its flush", p, peak_cycle[p]);
+
+    a_peak_before_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flush_done[p] |-> ((peak_due_q & ~peak_seen) == '0))
+    else
+      $error("port %0d flush done without the peaks of queues 0x%02h", p, peak_due_q & ~peak_seen);
 
     a_no_pop_at_move :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -425,6 +454,8 @@ bind gt_queue_manager gt_queue_manager_checker u_queue_manager_checker (
     .flush_done({
       port_if[3].flush_done, port_if[2].flush_done, port_if[1].flush_done, port_if[0].flush_done
     }),
+    .peak_valid(peak_valid),
+    .peak_cycle(peak_cycle),
     .move_req(acct_move.req),
     .move_to_reclaim(acct_move.to_reclaim),
     .move_from_shared(acct_move.from_shared),

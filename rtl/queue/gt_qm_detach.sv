@@ -102,6 +102,8 @@ module gt_qm_detach
   /* verilator lint_on UNUSEDSIGNAL */
   detached_t   [ NUM_PORTS-1:0]                              moving;
   logic        [ NUM_PORTS-1:0][     MAX_N-1:0][COUNT_W-1:0] peak_q;
+  logic        [ NUM_PORTS-1:0]                              peak_report;
+  logic        [ NUM_PORTS-1:0][   CYCLE_W-1:0]              peak_index;
   logic                                                      slot_op_ok;
 
   // Merge reader, one staged block a slot
@@ -190,14 +192,17 @@ module gt_qm_detach
       end
     end
 
-    // Report the peak cells of a detached cycle queue
+    // Report the peak cells of a cycle queue of the mask, moved or found empty
+    assign peak_report[p] = (move_grant[p] && !slot_stale_q[p]) || skip_flush[p];
+    assign peak_index[p] = skip_flush[p] ? detach_index[p] : slot_local_q[p][CYCLE_W-1:0];
+
     for (genvar i = 0; i < MAX_N; i++) begin : g_peak
       logic [COUNT_W-1:0] current;
       assign current = list_state[LIST0+i].cells;
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           peak_q[p][i] <= '0;
-        end else if (move_grant[p] && !slot_stale_q[p] && (slot_local_q[p] == (QIDX_W + 1)'(i))) begin
+        end else if (peak_report[p] && (peak_index[p] == CYCLE_W'(i))) begin
           peak_q[p][i] <= '0;
         end else if (current > peak_q[p][i]) begin
           peak_q[p][i] <= current;
@@ -209,18 +214,18 @@ module gt_qm_detach
       if (!rst_n) begin
         peak_valid[p] <= 1'b0;
       end else begin
-        peak_valid[p] <= move_grant[p] && !slot_stale_q[p];
+        peak_valid[p] <= peak_report[p];
       end
     end
 
     // Register the report, its compare would otherwise reach the port
     always_ff @(posedge clk) begin
       logic [COUNT_W-1:0] found;
-      found = peak_q[p][slot_local_q[p][CYCLE_W-1:0]];
-      if (moving[p].cells > found) begin
-        found = moving[p].cells;
+      found = peak_q[p][peak_index[p]];
+      if (list_state[LIST0+int'(peak_index[p])].cells > found) begin
+        found = list_state[LIST0+int'(peak_index[p])].cells;
       end
-      peak_cycle[p] <= slot_local_q[p][CYCLE_W-1:0];
+      peak_cycle[p] <= peak_index[p];
       peak_cells[p] <= found;
     end
   end
