@@ -692,26 +692,27 @@ events on the same clock, the counter counts one.
 
 To reach bit 2 and the pointer error counter through the descriptor-block
 memory, the flipped bits must land in a block that the queue reads back from
-the RAM. A queue reads its first chained block as soon as it is written, so
-that block must be written before the injection is armed:
+the RAM. A cycle queue keeps its first four filled blocks in its head RAM and
+reads a later block from the RAM only when a cached block has emptied, so
+those four blocks must be written before the injection is armed:
 
 #. Enable port ``p`` with N of at least 4, a window with dmax of at least 2,
    a reserve of at least 40 cells, and an interface entry of the transit pipe
    with budgets that admit every frame below.
-#. Early in a cycle, send 16 DetNet-transit frames of 64 bytes to port
-   ``p``, all with an incoming cycle that gives d = 2. They fill the cycle
-   queue's head block and its first chained block.
+#. Early in a cycle, send 32 DetNet-transit frames of 64 bytes to port
+   ``p``, all with an incoming cycle that gives d = 2. They fill the four
+   blocks that the cycle queue caches.
 #. Once the last of them has been accepted (100 clocks later is enough),
    write ``INJECT`` with code 3 and bit 4 set (``0x17``), and send at least
-   24 more such frames within the same cycle. Frames 17 to 24 fill the next
-   block, which is written to the RAM with two bits flipped. No other queue
-   may write a block in between.
-#. When that cycle is sent, the queue's head block empties and the bad block
-   is read. ``ERROR_STATUS`` bit 2, ``IRQ_STATUS`` bit 10 and ``HEALTH`` bit
-   0 are set, and the pointer error counter counts one. The first 16 frames
-   leave and none of the later ones do. Their cells stay in
-   ``RESERVE_USED[p]`` and move to ``RECLAIM_USED[p]`` at the next
-   boundary, where they stay until reset.
+   8 more such frames within the same cycle. Frames 33 to 40 fill the fifth
+   block, which is written to the RAM with two bits flipped and is not
+   cached. No other queue may fill a block in between.
+#. When that cycle is sent, the first cached block empties and the bad block
+   is read into its place. ``ERROR_STATUS`` bit 2, ``IRQ_STATUS`` bit 10 and
+   ``HEALTH`` bit 0 are set, and the pointer error counter counts one. The
+   first 32 frames leave in order. The descriptors of the bad block are used
+   as they decode, so the frames after them can leave changed or not at
+   all, and the queues and accounts are unreliable until reset.
 
 With a single bit (``INJECT`` = ``0x07``) in step 3 the error is corrected:
 every frame leaves unchanged, ``IRQ_STATUS`` bit 8 is set and the corrected

@@ -553,6 +553,11 @@ Output               Cause                       State unreliable until reset
 
 When ``cfg.inject_valid`` is high with ``inject_mem`` equal to ``MEM_BLOCK``,
 one bit (two with ``inject_double``) of the next block write is flipped.
+The error is seen only when that block is read back from the block RAM. A
+block that a short queue caches is dequeued from the head RAM and never
+read back. A visible queue reads a block from the block RAM only if the
+block was filled while the queue's four slots were taken, for example the
+fifth block of a queue that nothing has dequeued yet.
 
 The head RAMs and the write-back RAMs hold block words without SECDED in
 this version. A flipped bit there changes a descriptor without an event,

@@ -2167,10 +2167,23 @@ module tb_regs;
     expect_occupancy(reserve_used, 0, class_used, reserve, 4 * group_cells(), "after the full buffer drained");
   endtask
 
-  // Frames of one cycle queue through the descriptor blocks
-  task automatic send_block_frames(int count, int mark, output int cycle);
+  // Frames of one cycle queue through the descriptor blocks, the injection armed once the cached
+  // blocks are written so that it lands in the first block read back from the RAM
+  localparam int CACHED_FRAMES = 32;
+  localparam int INJECTED_FRAMES = 8;
+  localparam int BLOCK_FRAMES = CACHED_FRAMES + INJECTED_FRAMES;
+
+  task automatic send_block_frames(bit [31:0] inject, int mark, output int cycle);
+    longint start;
     mid_cycle(0, cycle);
-    for (int k = 0; k < count; k++) offer(0, make_mpls(64, 0, 0, (cycle + 2) % 4, mark + k));
+    for (int k = 0; k < CACHED_FRAMES; k++) offer(0, make_mpls(64, 0, 0, (cycle + 2) % 4, mark + k));
+    start = clock;
+    while (pipes_busy() && clock - start < 2000) @(posedge clk);
+    check(!pipes_busy(), "frames of the cached blocks still waiting to be sent in");
+    wait_clocks(100);
+    write_ok(A_INJECT, inject);
+    for (int k = CACHED_FRAMES; k < BLOCK_FRAMES; k++)
+      offer(0, make_mpls(64, 0, 0, (cycle + 2) % 4, mark + k));
     wait_clocks(3 * 4000);
     drain(500);
   endtask
@@ -2239,11 +2252,10 @@ module tb_regs;
 
     // A single-bit error in a descriptor block is corrected
     $display("tb_regs: single-bit error in a descriptor block, clock %0d", clock);
-    write_ok(A_INJECT, 32'h07);
-    send_block_frames(40, 1100, cycle);
-    check(egress_count[0] == 40 && egress_aborts[0] == 0,
-          $sformatf("%0d of 40 frames left, %0d aborted, after a single-bit block error", egress_count[0],
-                    egress_aborts[0]));
+    send_block_frames(32'h07, 1100, cycle);
+    check(egress_count[0] == BLOCK_FRAMES && egress_aborts[0] == 0,
+          $sformatf("%0d of %0d frames left, %0d aborted, after a single-bit block error", egress_count[0],
+                    BLOCK_FRAMES, egress_aborts[0]));
     for (int k = 0; k < egress_frames[0].size(); k++) begin
       tb_frame frame = egress_frames[0][k];
       check(frame.data.size() == 64 && {frame.data[8], frame.data[9], frame.data[10], frame.data[11]} == 32'(1100 + k),
@@ -2258,8 +2270,7 @@ module tb_regs;
     // A double-bit error in a descriptor block stops the queue manager
     $display("tb_regs: double-bit error in a descriptor block, clock %0d", clock);
     clear_traffic_counts();
-    write_ok(A_INJECT, 32'h17);
-    send_block_frames(40, 1200, cycle);
+    send_block_frames(32'h17, 1200, cycle);
     read_ok(A_ERROR_STATUS, value);
     check(value == 32'h4, $sformatf("ERROR_STATUS 0x%01h after a double-bit block error", value));
     read_ok(A_IRQ_STATUS, value);
@@ -2267,11 +2278,11 @@ module tb_regs;
     expect_reg(A_HEALTH, '1, 32'h1, "HEALTH after a double-bit block error");
     expect_counter(A_CNT_ECC_FATAL, 1, "pointer errors after a double-bit block error");
     check(irq == 1, "irq low after a double-bit block error");
-    $display("tb_regs: %0d of 40 frames left after a double-bit block error", egress_count[0]);
-    check(egress_count[0] == 16,
-          $sformatf("%0d frames left, expected the 16 of the head block and its first chained block",
-                    egress_count[0]));
-    for (int k = 0; k < egress_frames[0].size(); k++) begin
+    $display("tb_regs: %0d of %0d frames left after a double-bit block error", egress_count[0], BLOCK_FRAMES);
+    check(egress_count[0] >= CACHED_FRAMES,
+          $sformatf("%0d frames left, expected at least the %0d of the cached blocks", egress_count[0],
+                    CACHED_FRAMES));
+    for (int k = 0; k < CACHED_FRAMES && k < egress_frames[0].size(); k++) begin
       tb_frame frame = egress_frames[0][k];
       check({frame.data[8], frame.data[9], frame.data[10], frame.data[11]} == 32'(1200 + k),
             $sformatf("frame %0d ahead of the bad block is out of order", k));
@@ -2304,8 +2315,7 @@ module tb_regs;
     clear_traffic_counts();
     drive_enable = 1;
     $display("tb_regs: double-bit error in a descriptor block, clock %0d", clock);
-    write_ok(A_INJECT, 32'h17);
-    send_block_frames(40, 1300, cycle);
+    send_block_frames(32'h17, 1300, cycle);
     expect_reg(A_HEALTH, '1, 32'h1, "HEALTH after a double-bit block error");
 
     // Clear the error cause, then check that only reset clears the health
