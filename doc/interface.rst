@@ -564,8 +564,10 @@ The accounts (``RESERVE_USED``, ``RECLAIM_USED``, ``SHARED_USED``,
 Only ``IN_FLIGHT`` is ever negative, and only for a few clocks. After
 initialization ``FREE_CELLS`` reads 4,096 in every group (256 in the layout
 build), ``GROUP_FLOOR`` reads the same while no reserve or pool is set, and
-``BLOCKS_USED`` reads 76, the blocks that the queue lists own after reset. Later, with nothing queued, ``BLOCKS_USED`` also counts the
-spare blocks that the lists keep for their next block write.
+``BLOCKS_USED`` reads 72, the tail blocks that the queue lists own after
+reset. Later, with nothing queued, it reads 72 again once the blocks freed by
+the last dequeues have returned to the free supply, a few clocks after the
+last frame leaves its queue.
 
 Cell occupancy
 ^^^^^^^^^^^^^^

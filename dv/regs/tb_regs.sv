@@ -1970,7 +1970,7 @@ module tb_regs;
   localparam bit [19:0] A_CNT_LOST_DESCRIPTOR = 20'h80560;
   localparam bit [19:0] A_CNT_BLOCK_OVERRUN = 20'h80568;
   localparam bit [19:0] A_CNT_PAIRING = 20'h80570;
-  localparam int BLOCKS_AFTER_RESET = 76;
+  localparam int BLOCKS_AFTER_RESET = 72;
 
   function automatic int group_cells();
 `ifdef GT_LAYOUT_BUILD
@@ -2070,12 +2070,15 @@ module tb_regs;
     check(egress_count[2] == 0, "DetNet frames left before their cycle");
     expect_occupancy(reserve_used, 0, class_used, reserve, 6000, "30 frames queued on port 2");
     read_ok(A_BLOCKS_USED, value);
-    check(value >= BLOCKS_AFTER_RESET, $sformatf("BLOCKS_USED reads %0d with frames queued", value));
+    // Full blocks of eight descriptors are chained ahead of the queue's own tail block
+    check(value == BLOCKS_AFTER_RESET + 30 / 8, $sformatf("BLOCKS_USED reads %0d with 30 frames queued, expected %0d",
+                                                        value, BLOCKS_AFTER_RESET + 30 / 8));
     wait_clocks(3 * 4000);
     drain(500);
     reserve_used[2] = 0;
     check(egress_count[2] == 30, $sformatf("%0d of 30 DetNet frames left", egress_count[2]));
     expect_occupancy(reserve_used, 0, class_used, reserve, 6000, "after the DetNet frames left");
+    expect_reg(A_BLOCKS_USED, '1, BLOCKS_AFTER_RESET, "BLOCKS_USED after the DetNet frames left");
 
     // Best effort behind a stalled MAC, then released
     $display("tb_regs: best effort behind a stalled MAC, clock %0d", clock);
