@@ -1193,17 +1193,21 @@ The testbench is made of these parts:
        leaves ``HEALTH`` and ``IRQ_STATUS`` alone. ``irq`` follows every mask
        and clear write of ``ERROR_STATUS`` and ``ERROR_MASK`` on the next
        clock, also while ``IRQ_STATUS`` is clear. Forty one-beat DetNet
-       frames through one cycle queue: after a single-bit block injection
-       all leave in order and bit 8 and the corrected counter show one
-       error, and after a double-bit injection only the 8 of the head block
-       leave, with ``ERROR_STATUS`` bit 2, ``IRQ_STATUS`` bit 10, ``HEALTH``
-       bit 0 and one pointer error. Reset clears them all.
+       frames through one cycle queue, with the injection armed once the
+       first 32 have filled the four blocks that the queue caches: after a
+       single-bit block injection all leave in order and bit 8 and the
+       corrected counter show one error, and after a double-bit injection
+       at least the 32 frames of the cached blocks leave in order, with
+       ``ERROR_STATUS`` bit 2, ``IRQ_STATUS`` bit 10, ``HEALTH`` bit 0 and
+       one pointer error. Reset clears them all.
    * - ``regs_occupancy``
      - Every occupancy register after initialization, unchanged by writes,
        with SLVERR on the unlisted addresses of the range. The group floor
        follows its formula from the settings and ``RESERVE_USED``. Thirty
        one-beat DetNet frames waiting for a later cycle are charged 30 cells
-       to their port's reserve and missing from the free cells. Best effort
+       to their port's reserve and missing from the free cells.
+       ``BLOCKS_USED`` reads 72 after initialization, 75 with the thirty
+       frames queued and 72 again once they have left. Best effort
        of one class behind a stalled MAC is charged equally to
        ``SHARED_USED`` and its ``CLASS_USED``, and the free cells make up
        the rest of the buffer. ``IN_FLIGHT`` reads 0 at every quiet point,
