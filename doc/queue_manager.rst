@@ -226,16 +226,18 @@ Ties go to the lowest queue. The grant is taken on clock c from the
 registered state of that clock, so it sees every dequeue up to clock
 c − 1.
 
-=============================================  =========================================
-Step of a read granted on clock c              Clock
-=============================================  =========================================
-Read block registered, write-back match        c + 1
-Block RAM or write-back data out               c + 2
-Word decoded and registered                    c + 3
-Block written into the head RAM (bank 4), the  c + 4
+==============================================  ========================================
+Step of a read granted on clock c               Clock
+==============================================  ========================================
+Block RAM read, write stages matched            c + 1
+Block RAM word out, write-back entries matched  c + 2
+against the registered block number
+Word decoded, or a hit entry's word read, and   c + 3
+registered
+Block written into the head RAM (bank 4), the   c + 4
 queue's slot ring, fetch block and the head
 descriptors updated
-=============================================  =========================================
+==============================================  ========================================
 
 A queue may be granted again on the port's next turn, c + 4, if it still
 asks once its read in flight is counted as landed (a slot left and an
@@ -298,12 +300,16 @@ buffer sends one live entry towards the block RAM: the entry that a block
 read hits on that clock, or otherwise the lowest-numbered live entry. Only
 one write-back RAM is read a clock. The entry is encoded on the next clock
 and written on the clock after, and it returns to the ring when it is
-written. A block read compares its block number with every unsent entry and
-with the two write stages. A hit on an unsent entry is read from its RAM, a
-hit on the entry in the encode stage takes that stage's word, and a hit on
-the entry in the write stage, on the clock of its write, takes the encoded
-word held in that stage for the clock. A block written on the clock before
-the read is read from the block RAM.
+written. On the clock of the block RAM read, the block number is compared
+with the two write stages: a hit on the encode stage takes that stage's
+word, and a hit on the write stage, on the clock of its write, takes the
+encoded word held in that stage. On the next clock the registered block
+number is compared with the encode stage again and with every unsent entry,
+because the block number arrives too late in its own clock to meet 68
+entries. A hit on the encode stage takes its word, and a hit on an unsent
+entry sends that entry, whose word is read from its RAM and registered on
+the clock after, in place of the decoded word. A block written on the clock
+before the RAM read is read from the block RAM.
 
 A freed block may be reused before its entry is written. The block number of
 each block that enters the free FIFO is therefore compared with the entries,

@@ -91,7 +91,6 @@ module gt_qm_block_store
 
   logic                                             read2_valid_q;
   logic        [     BLOCK_W-1:0]                   read2_block_q;
-  logic                                             read2_wb_q;
   logic                                             read2_raw_q;
   logic                                             read2_code_q;
   logic        [BLOCK_DATA_W-1:0]                   read2_raw_data_q;
@@ -99,6 +98,7 @@ module gt_qm_block_store
   logic        [BLOCK_CODE_W-1:0]                   ram_code;
   logic                                             read3_valid_q;
   logic        [     BLOCK_W-1:0]                   read3_block_q;
+  logic                                             read3_wb_q;
   logic                                             read3_raw_q;
   logic        [BLOCK_DATA_W-1:0]                   read3_raw_data_q;
   logic        [BLOCK_CODE_W-1:0]                   read3_code_q;
@@ -241,13 +241,14 @@ module gt_qm_block_store
     );
   end
 
-  // Serve a read from a live entry, or from the write stages
+  // Match the entries against the registered read block, a clock after the RAM read. The block
+  // number comes late from the queue select, so on its own clock it only meets the write stages
   always_comb begin
     hit_any   = 1'b0;
     hit_entry = '0;
     for (int e = WB_DEPTH - 1; e >= 0; e--) begin
-      if (live_q[e] && !sent_q[e] && (entry_block_q[e] == rd_block)) begin
-        hit_any   = rd_valid;
+      if (live_q[e] && !sent_q[e] && (entry_block_q[e] == read2_block_q)) begin
+        hit_any   = read2_valid_q;
         hit_entry = WB_INDEX_W'(e);
       end
     end
@@ -415,7 +416,7 @@ module gt_qm_block_store
       .rd_data(ram_code)
   );
 
-  // Track the read: RAM, a hit entry, or a block in one of the two write stages
+  // Track the read: RAM, a block in one of the two write stages, or a hit entry
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read2_valid_q <= 1'b0;
@@ -430,7 +431,6 @@ module gt_qm_block_store
 
   always_ff @(posedge clk) begin
     read2_block_q <= rd_block;
-    read2_wb_q <= hit_any;
     read2_raw_q <= write1_valid_q && (write1_block_q == rd_block);
     read2_code_q <= write2_valid_q && (write2_block_q == rd_block);
     read2_raw_data_q <= write1_data;
@@ -439,9 +439,12 @@ module gt_qm_block_store
 
   // Register the RAM word before decoding it, the macro rows' output mux takes the rest of the clock
   always_ff @(posedge clk) begin
+    logic write1_hit;
+    write1_hit = write1_valid_q && (write1_block_q == read2_block_q);
     read3_block_q <= read2_block_q;
-    read3_raw_q <= read2_wb_q || read2_raw_q;
-    read3_raw_data_q <= read2_wb_q ? write1_data : read2_raw_data_q;
+    read3_wb_q <= hit_any;
+    read3_raw_q <= write1_hit || read2_raw_q;
+    read3_raw_data_q <= write1_hit ? write1_data : read2_raw_data_q;
     read3_code_q <= read2_code_q ? read2_code_data_q : ram_code;
   end
 
@@ -462,9 +465,9 @@ module gt_qm_block_store
 
   always_ff @(posedge clk) begin
     read4_block_q  <= read3_block_q;
-    read4_data_q   <= read3_raw_q ? read3_raw_data_q : read_data;
-    read4_single_q <= !read3_raw_q && (|chunk_single);
-    read4_double_q <= !read3_raw_q && (|chunk_double);
+    read4_data_q   <= read3_wb_q ? write1_data : read3_raw_q ? read3_raw_data_q : read_data;
+    read4_single_q <= !read3_wb_q && !read3_raw_q && (|chunk_single);
+    read4_double_q <= !read3_wb_q && !read3_raw_q && (|chunk_double);
   end
 
   assign done_valid = read4_valid_q;
