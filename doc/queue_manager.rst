@@ -317,8 +317,10 @@ and a matching unsent entry is marked dead: it is retired without a write and
 never matches a read. A block already in the write stages is written before
 its number can come back from the free FIFO to a fill, so its write stays.
 
-Merges wait while more than one entry is unsent, so they only use writes that
-fills leave free. A detach does not wait. Between two clocks with at most one
+A merge is granted only while at most one entry is unsent and at most one
+block is pushed on the clock of the grant, so that at most one entry is
+unsent on the next clock, when the merge is placed. Merges therefore only
+use writes that fills leave free. A detach does not wait. Between two clocks with at most one
 unsent entry each port moves at most one list, because its slot must then
 be emptied by merges, so detaches add at most four entries to the bound
 below.
@@ -379,23 +381,30 @@ about 0.6 clocks a descriptor of the queues in the mask, 1,250 clocks for
 2,000 descriptors.
 
 One slot operation runs a clock, over all ports: a move first, in
-round-robin order over ports, then a merge. A move does not wait for the
+round-robin order over ports, then a merge. A merge is granted one clock
+before it is placed, and only when no slot will ask to move on the clock of
+its placement, so moves keep their clocks. A move does not wait for the
 write-back buffer, so a port whose slot is idle moves its first queue on
 t + 2 and signals ``flush_done`` on t + 3, plus one clock for each other
 port that moves on the same clocks (at most three). A merge waits while more
-than one write-back entry is unsent. Under the fill rates of the depth
+than one write-back entry is unsent, or while the clock of its grant pushes
+more than one block. Under the fill rates of the depth
 argument that wait can last about 260 clocks, because the unsent count falls
 only by one less the fill rate each clock.
 
 The merge reader empties a slot. It reads the slot's chain block by block
 into a one-block staging buffer of its own, frees each block as it lands, and
-merges
-the descriptors in order into the tail block of the target, up to four a
-clock and never past the end of the target's tail block, so a block it
-fills leaves the next merge short. It skips the descriptors of the first
-block before the slot's read index, and those of the last block from its
-fill on. A merge also waits on a clock on which a block read lands in the
-target's port, because both would write bank 4 of that head RAM. Its reads
+merges the descriptors in order into the tail block of the target, up to
+four a clock. The merge lanes are granted and registered on one clock and
+placed on the next, so that placement and the write-back allocation start
+from flops. A merge takes no more descriptors than the target's tail block
+had room for on the clock of its grant. Enqueues of that clock can move the
+target's fill, so a merge may complete the tail block and start the next
+one, which is a single fill. It skips the descriptors of the first block
+before the slot's read index, and those of the last block from its fill on.
+A merge is not granted when a block read will land in the target's port on
+the clock of its placement, because both would write bank 4 of that head
+RAM. The slot's frame count drops on the clock of the placement. Its reads
 use turns that no visible queue takes.
 
 A slot's target depends on its list.

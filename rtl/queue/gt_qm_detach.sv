@@ -20,7 +20,8 @@ module gt_qm_detach
     // Lists that can be detached or merged into
     input detached_t [NUM_QUEUE_LISTS-1:0] list_state,
     input logic      [     WB_COUNT_W-1:0] unsent,
-    input logic      [      NUM_PORTS-1:0] land_port,
+    input logic                            push_few,
+    input logic      [      NUM_PORTS-1:0] land_next,
 
     // Detach a list into its port's slot, writing its tail block
     output logic [NUM_QUEUE_LISTS-1:0] detach,
@@ -36,7 +37,7 @@ module gt_qm_detach
     input  logic [  BLOCK_W-1:0]                 land_link,
     output logic                                 land_free,
 
-    // Merge lane
+    // Merge lane, placed the clock after its grant
     output logic  [  NUM_PORTS-1:0] merge_grant,
     output logic  [     LIST_W-1:0] merge_target,
     output logic  [MERGE_LANES-1:0] merge_valid,
@@ -103,6 +104,7 @@ module gt_qm_detach
   detached_t   [ NUM_PORTS-1:0]                              moving;
   logic        [ NUM_PORTS-1:0][     MAX_N-1:0][COUNT_W-1:0] peak_q;
   logic                                                      slot_op_ok;
+  logic        [ NUM_PORTS-1:0]                              pick_next;
 
   // Merge reader, one staged block a slot
   logic        [ NUM_PORTS-1:0][   BLOCK_W-1:0]              next_block_q;
@@ -138,9 +140,14 @@ module gt_qm_detach
   logic        [    PORT_W-1:0]                              merge_port;
   logic        [ NUM_PORTS-1:0][    FILL_W-1:0]              merge_room;
   logic        [    FILL_W-1:0]                              merge_count;
+  logic                                                      merge_fire;
+  logic        [ NUM_PORTS-1:0]                              merge_take;
+  logic        [    FILL_W-1:0]                              merge_placed_q;
 
-  // Merges only use write-back writes that fills leave free
-  assign slot_op_ok = (unsent <= WB_COUNT_W'(UNSENT_LIMIT));
+  // Merges only use write-back writes that fills leave free. A merge is placed the clock after
+  // its grant, so the grant also needs at most one push now, which keeps the unsent count of the
+  // placing clock at the limit
+  assign slot_op_ok = (unsent <= WB_COUNT_W'(UNSENT_LIMIT)) && push_few;
 
   // Pick the list each port detaches next
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_pick
@@ -171,6 +178,10 @@ module gt_qm_detach
     // Move the picked list when the slot operation of a clock is its own. A move does not wait
     // for the write-back buffer, which is sized for one move a port between merges
     assign move_req[p] = (slot_state_q[p] == SLOT_PICK);
+
+    // Find the slots that will ask to move on the next clock, which no merge may meet
+    assign pick_next[p] = ((slot_state_q[p] == SLOT_IDLE) && (decide_flush[p] || decide_stale[p])) ||
+        ((slot_state_q[p] == SLOT_PICK) && !move_grant[p]);
 
     always_comb begin
       moving[p] = list_state[LIST0+STALE_INDEX];
@@ -386,9 +397,11 @@ module gt_qm_detach
         end else if (stage_valid_q[p] && (stage_rd_q[p] >= stage_end_q[p])) begin
           stage_valid_q[p] <= 1'b0;
         end
-        if (merge_grant[p]) begin
+        if (merge_take[p] && merge_fire) begin
           stage_rd_q[p] <= stage_rd_q[p] + merge_count;
-          slot_q[p].frames <= slot_q[p].frames - COUNT_W'(merge_count);
+        end
+        if (merge_grant[p]) begin
+          slot_q[p].frames <= slot_q[p].frames - COUNT_W'(merge_placed_q);
         end
       end
     end
@@ -499,7 +512,7 @@ module gt_qm_detach
     assign left = stage_end_q[p] - stage_rd_q[p];
 
     assign merge_req[p] = (slot_state_q[p] == SLOT_MERGE) && stage_valid_q[p] &&
-        (stage_rd_q[p] < stage_end_q[p]) && slot_op_ok && !move_any && !land_port[p];
+        (stage_rd_q[p] < stage_end_q[p]) && !(|pick_next) && !land_next[p];
 
     always_comb begin
       merge_room[p] = FILL_W'(BLOCK_DESCS) - target_fill;
@@ -518,18 +531,35 @@ module gt_qm_detach
       .clk(clk),
       .rst_n(rst_n),
       .req(merge_req),
-      .advance(1'b1),
+      .advance(slot_op_ok),
       .grant_valid(merge_any),
-      .grant(merge_grant),
+      .grant(merge_take),
       .grant_index(merge_port)
   );
+  assign merge_fire  = merge_any && slot_op_ok;
+  assign merge_count = merge_fire ? merge_room[merge_port] : '0;
 
-  always_comb begin
-    merge_target = slot_target_q[merge_port];
-    merge_count  = merge_any ? merge_room[merge_port] : '0;
+  // Register the merge lanes, so that placement and write-back allocation start from flops. The
+  // room was taken from the tail fill of the granting clock, and the enqueues of that clock may
+  // move the fill, so a merge can complete the target's tail block and start the next one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_grant <= '0;
+      merge_valid <= '0;
+      merge_placed_q <= '0;
+    end else begin
+      merge_grant <= merge_fire ? merge_take : '0;
+      merge_placed_q <= merge_count;
+      for (int j = 0; j < MERGE_LANES; j++) begin
+        merge_valid[j] <= (FILL_W'(j) < merge_count);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    merge_target <= slot_target_q[merge_port];
     for (int j = 0; j < MERGE_LANES; j++) begin
-      merge_valid[j] = (FILL_W'(j) < merge_count);
-      merge_desc[j]  = stage_q[merge_port][INDEX_W'(stage_rd_q[merge_port])+INDEX_W'(j)];
+      merge_desc[j] <= stage_q[merge_port][INDEX_W'(stage_rd_q[merge_port])+INDEX_W'(j)];
     end
   end
 

@@ -187,7 +187,8 @@ module gt_queue_manager
   logic                                           done_bad;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                           land_queue;
-  logic      [      NUM_PORTS-1:0]                land_port;
+  logic      [      NUM_PORTS-1:0]                land_next;
+  logic                                           push_few;
   logic      [    NUM_READERS-1:0]                land_reader;
 
   // Head RAMs
@@ -454,6 +455,9 @@ module gt_queue_manager
     end
   end
 
+  // Tell merges whether this clock pushes more than one block
+  assign push_few = ((push_valid & (push_valid - 1'b1)) == '0);
+
   // Write short queues' filled blocks, landing reads and short merges into the head RAMs
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_head_ram
     localparam int Q0 = p * QUEUES_PER_PORT;
@@ -592,10 +596,10 @@ module gt_queue_manager
 
   assign land_queue = tag_valid_q[2] && tag_queue_q[2];
   always_comb begin
-    land_port = '0;
+    land_next = '0;
     land_reader = '0;
-    if (land_queue) begin
-      land_port[tag_index_q[2][QUEUE_INDEX_W-1-:PORT_W]] = 1'b1;
+    if (tag_valid_q[1] && tag_queue_q[1]) begin
+      land_next[tag_index_q[1][QUEUE_INDEX_W-1-:PORT_W]] = 1'b1;
     end
     if (tag_valid_q[2] && !tag_queue_q[2]) begin
       land_reader[tag_index_q[2][READER_W-1:0]] = 1'b1;
@@ -646,7 +650,8 @@ module gt_queue_manager
       .stale_class(stale_class),
       .list_state(list_state),
       .unsent(unsent),
-      .land_port(land_port),
+      .push_few(push_few),
+      .land_next(land_next),
       .detach(detach),
       .detach_push(detach_push),
       .read_req(merge_read_req),
