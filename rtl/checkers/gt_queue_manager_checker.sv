@@ -54,6 +54,7 @@ module gt_queue_manager_checker
     input logic                      free_overrun,
     input logic [    WB_COUNT_W-1:0] unsent,
     input logic [    WB_COUNT_W-1:0] wb_free,
+    input logic [      WB_DEPTH-1:0] wb_hit,
     input logic [RETURN_COUNT_W-1:0] return_count
 );
 
@@ -136,6 +137,10 @@ module gt_queue_manager_checker
   a_unsent_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(unsent) <= UNSENT_BOUND)
   else $error("write-back buffer holds %0d unsent blocks, over %0d", unsent, UNSENT_BOUND);
+
+  a_wb_hit_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wb_hit))
+  else $error("a block read hits more than one write-back entry");
 
   a_return_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(return_count) <= RETURN_BOUND)
@@ -460,5 +465,6 @@ bind gt_queue_manager gt_queue_manager_checker u_queue_manager_checker (
     .free_overrun(free_overrun),
     .unsent(unsent),
     .wb_free(u_store.ring_count_q),
+    .wb_hit(u_store.hit_mark),
     .return_count(return_count)
 );

@@ -68,8 +68,10 @@ module gt_qm_block_store
   logic        [    WB_DEPTH-1:0][    SOURCE_W-1:0] push_mark_source;
 
   // Retire, write and read stages
+  logic        [    WB_DEPTH-1:0]                   unsent_mark;
+  logic        [    WB_DEPTH-1:0]                   hit_mark;
   logic                                             hit_any;
-  logic        [  WB_INDEX_W-1:0]                   hit_entry;
+  logic        [    WB_DEPTH-1:0]                   retire_mark;
   logic                                             retire_any;
   logic        [  WB_INDEX_W-1:0]                   retire_entry;
   logic        [    SOURCE_W-1:0]                   retire_source_q;
@@ -243,27 +245,24 @@ module gt_qm_block_store
 
   // Match the entries against the registered read block, a clock after the RAM read. The block
   // number comes late from the queue select, so on its own clock it only meets the write stages
+  assign unsent_mark = live_q & ~sent_q;
   always_comb begin
-    hit_any   = 1'b0;
-    hit_entry = '0;
-    for (int e = WB_DEPTH - 1; e >= 0; e--) begin
-      if (live_q[e] && !sent_q[e] && (entry_block_q[e] == read2_block_q)) begin
-        hit_any   = read2_valid_q;
-        hit_entry = WB_INDEX_W'(e);
-      end
+    for (int e = 0; e < WB_DEPTH; e++) begin
+      hit_mark[e] = read2_valid_q && unsent_mark[e] && (entry_block_q[e] == read2_block_q);
     end
   end
+  assign hit_any = |hit_mark;
 
-  // Send the hit entry, or else the lowest unsent one
+  // Send the hit entry, or else the lowest unsent one. An unsent block number is held by one
+  // entry only (the checker asserts it), so the hit needs no priority, and the send stays one-hot
+  // from the compare to the entry flags
+  assign retire_mark = hit_any ? hit_mark : (unsent_mark & (~unsent_mark + 1'b1));
+  assign retire_any = |unsent_mark;
   always_comb begin
-    retire_any   = hit_any;
-    retire_entry = hit_entry;
-    if (!hit_any) begin
-      for (int e = WB_DEPTH - 1; e >= 0; e--) begin
-        if (live_q[e] && !sent_q[e]) begin
-          retire_any   = 1'b1;
-          retire_entry = WB_INDEX_W'(e);
-        end
+    retire_entry = '0;
+    for (int e = 0; e < WB_DEPTH; e++) begin
+      if (retire_mark[e]) begin
+        retire_entry = retire_entry | WB_INDEX_W'(e);
       end
     end
   end
@@ -276,7 +275,7 @@ module gt_qm_block_store
     kill_entry = '0;
     for (int e = WB_DEPTH - 1; e >= 0; e--) begin
       if (return_out && live_q[e] && !sent_q[e] && (entry_block_q[e] == return_head_block) &&
-          !(retire_any && (retire_entry == WB_INDEX_W'(e)))) begin
+          !retire_mark[e]) begin
         kill = 1'b1;
         kill_entry = WB_INDEX_W'(e);
       end
@@ -286,7 +285,7 @@ module gt_qm_block_store
   for (genvar e = 0; e < WB_DEPTH; e++) begin : g_entry
     logic send;
     logic done;
-    assign send = retire_any && (retire_entry == WB_INDEX_W'(e));
+    assign send = retire_mark[e];
     assign done = (write2_valid_q && (write2_entry_q == WB_INDEX_W'(e))) ||
         (kill && (kill_entry == WB_INDEX_W'(e)));
 
