@@ -226,16 +226,18 @@ Ties go to the lowest queue. The grant is taken on clock c from the
 registered state of that clock, so it sees every dequeue up to clock
 c − 1.
 
-=============================================  =========================================
-Step of a read granted on clock c              Clock
-=============================================  =========================================
-Read block registered, write-back match        c + 1
-Block RAM or write-back data out               c + 2
-Word decoded and registered                    c + 3
-Block written into the head RAM (bank 4), the  c + 4
+==============================================  ========================================
+Step of a read granted on clock c               Clock
+==============================================  ========================================
+Block RAM read, write stages matched            c + 1
+Block RAM word out, write-back entries matched  c + 2
+against the registered block number
+Word decoded, or a hit entry's word read, and   c + 3
+registered
+Block written into the head RAM (bank 4), the   c + 4
 queue's slot ring, fetch block and the head
 descriptors updated
-=============================================  =========================================
+==============================================  ========================================
 
 A queue may be granted again on the port's next turn, c + 4, if it still
 asks once its read in flight is counted as landed (a slot left and an
@@ -298,12 +300,16 @@ buffer sends one live entry towards the block RAM: the entry that a block
 read hits on that clock, or otherwise the lowest-numbered live entry. Only
 one write-back RAM is read a clock. The entry is encoded on the next clock
 and written on the clock after, and it returns to the ring when it is
-written. A block read compares its block number with every unsent entry and
-with the two write stages. A hit on an unsent entry is read from its RAM, a
-hit on the entry in the encode stage takes that stage's word, and a hit on
-the entry in the write stage, on the clock of its write, takes the encoded
-word held in that stage for the clock. A block written on the clock before
-the read is read from the block RAM.
+written. On the clock of the block RAM read, the block number is compared
+with the two write stages: a hit on the encode stage takes that stage's
+word, and a hit on the write stage, on the clock of its write, takes the
+encoded word held in that stage. On the next clock the registered block
+number is compared with the encode stage again and with every unsent entry,
+because the block number arrives too late in its own clock to meet 68
+entries. A hit on the encode stage takes its word, and a hit on an unsent
+entry sends that entry, whose word is read from its RAM and registered on
+the clock after, in place of the decoded word. A block written on the clock
+before the RAM read is read from the block RAM.
 
 A freed block may be reused before its entry is written. The block number of
 each block that enters the free FIFO is therefore compared with the entries,
@@ -311,8 +317,10 @@ and a matching unsent entry is marked dead: it is retired without a write and
 never matches a read. A block already in the write stages is written before
 its number can come back from the free FIFO to a fill, so its write stays.
 
-Merges wait while more than one entry is unsent, so they only use writes that
-fills leave free. A detach does not wait. Between two clocks with at most one
+A merge is granted only while at most one entry is unsent and at most one
+block is pushed on the clock of the grant, so that at most one entry is
+unsent on the next clock, when the merge is placed. Merges therefore only
+use writes that fills leave free. A detach does not wait. Between two clocks with at most one
 unsent entry each port moves at most one list, because its slot must then
 be emptied by merges, so detaches add at most four entries to the bound
 below.
@@ -378,23 +386,30 @@ about 0.6 clocks a descriptor of the queues in the mask, 1,250 clocks for
 2,000 descriptors.
 
 One slot operation runs a clock, over all ports: a move first, in
-round-robin order over ports, then a merge. A move does not wait for the
+round-robin order over ports, then a merge. A merge is granted one clock
+before it is placed, and only when no slot will ask to move on the clock of
+its placement, so moves keep their clocks. A move does not wait for the
 write-back buffer, so a port whose slot is idle moves its first queue on
 t + 2 and signals ``flush_done`` on t + 3, plus one clock for each other
 port that moves on the same clocks (at most three). A merge waits while more
-than one write-back entry is unsent. Under the fill rates of the depth
+than one write-back entry is unsent, or while the clock of its grant pushes
+more than one block. Under the fill rates of the depth
 argument that wait can last about 260 clocks, because the unsent count falls
 only by one less the fill rate each clock.
 
 The merge reader empties a slot. It reads the slot's chain block by block
 into a one-block staging buffer of its own, frees each block as it lands, and
-merges
-the descriptors in order into the tail block of the target, up to four a
-clock and never past the end of the target's tail block, so a block it
-fills leaves the next merge short. It skips the descriptors of the first
-block before the slot's read index, and those of the last block from its
-fill on. A merge also waits on a clock on which a block read lands in the
-target's port, because both would write bank 4 of that head RAM. Its reads
+merges the descriptors in order into the tail block of the target, up to
+four a clock. The merge lanes are granted and registered on one clock and
+placed on the next, so that placement and the write-back allocation start
+from flops. A merge takes no more descriptors than the target's tail block
+had room for on the clock of its grant. Enqueues of that clock can move the
+target's fill, so a merge may complete the tail block and start the next
+one, which is a single fill. It skips the descriptors of the first block
+before the slot's read index, and those of the last block from its fill on.
+A merge is not granted when a block read will land in the target's port on
+the clock of its placement, because both would write bank 4 of that head
+RAM. The slot's frame count drops on the clock of the placement. Its reads
 use turns that no visible queue takes.
 
 A slot's target depends on its list.

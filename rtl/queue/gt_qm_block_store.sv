@@ -68,8 +68,10 @@ module gt_qm_block_store
   logic        [    WB_DEPTH-1:0][    SOURCE_W-1:0] push_mark_source;
 
   // Retire, write and read stages
+  logic        [    WB_DEPTH-1:0]                   unsent_mark;
+  logic        [    WB_DEPTH-1:0]                   hit_mark;
   logic                                             hit_any;
-  logic        [  WB_INDEX_W-1:0]                   hit_entry;
+  logic        [    WB_DEPTH-1:0]                   retire_mark;
   logic                                             retire_any;
   logic        [  WB_INDEX_W-1:0]                   retire_entry;
   logic        [    SOURCE_W-1:0]                   retire_source_q;
@@ -91,7 +93,6 @@ module gt_qm_block_store
 
   logic                                             read2_valid_q;
   logic        [     BLOCK_W-1:0]                   read2_block_q;
-  logic                                             read2_wb_q;
   logic                                             read2_raw_q;
   logic                                             read2_code_q;
   logic        [BLOCK_DATA_W-1:0]                   read2_raw_data_q;
@@ -99,6 +100,7 @@ module gt_qm_block_store
   logic        [BLOCK_CODE_W-1:0]                   ram_code;
   logic                                             read3_valid_q;
   logic        [     BLOCK_W-1:0]                   read3_block_q;
+  logic                                             read3_wb_q;
   logic                                             read3_raw_q;
   logic        [BLOCK_DATA_W-1:0]                   read3_raw_data_q;
   logic        [BLOCK_CODE_W-1:0]                   read3_code_q;
@@ -241,28 +243,26 @@ module gt_qm_block_store
     );
   end
 
-  // Serve a read from a live entry, or from the write stages
+  // Match the entries against the registered read block, a clock after the RAM read. The block
+  // number comes late from the queue select, so on its own clock it only meets the write stages
+  assign unsent_mark = live_q & ~sent_q;
   always_comb begin
-    hit_any   = 1'b0;
-    hit_entry = '0;
-    for (int e = WB_DEPTH - 1; e >= 0; e--) begin
-      if (live_q[e] && !sent_q[e] && (entry_block_q[e] == rd_block)) begin
-        hit_any   = rd_valid;
-        hit_entry = WB_INDEX_W'(e);
-      end
+    for (int e = 0; e < WB_DEPTH; e++) begin
+      hit_mark[e] = read2_valid_q && unsent_mark[e] && (entry_block_q[e] == read2_block_q);
     end
   end
+  assign hit_any = |hit_mark;
 
-  // Send the hit entry, or else the lowest unsent one
+  // Send the hit entry, or else the lowest unsent one. An unsent block number is held by one
+  // entry only (the checker asserts it), so the hit needs no priority, and the send stays one-hot
+  // from the compare to the entry flags
+  assign retire_mark = hit_any ? hit_mark : (unsent_mark & (~unsent_mark + 1'b1));
+  assign retire_any = |unsent_mark;
   always_comb begin
-    retire_any   = hit_any;
-    retire_entry = hit_entry;
-    if (!hit_any) begin
-      for (int e = WB_DEPTH - 1; e >= 0; e--) begin
-        if (live_q[e] && !sent_q[e]) begin
-          retire_any   = 1'b1;
-          retire_entry = WB_INDEX_W'(e);
-        end
+    retire_entry = '0;
+    for (int e = 0; e < WB_DEPTH; e++) begin
+      if (retire_mark[e]) begin
+        retire_entry = retire_entry | WB_INDEX_W'(e);
       end
     end
   end
@@ -275,7 +275,7 @@ module gt_qm_block_store
     kill_entry = '0;
     for (int e = WB_DEPTH - 1; e >= 0; e--) begin
       if (return_out && live_q[e] && !sent_q[e] && (entry_block_q[e] == return_head_block) &&
-          !(retire_any && (retire_entry == WB_INDEX_W'(e)))) begin
+          !retire_mark[e]) begin
         kill = 1'b1;
         kill_entry = WB_INDEX_W'(e);
       end
@@ -285,7 +285,7 @@ module gt_qm_block_store
   for (genvar e = 0; e < WB_DEPTH; e++) begin : g_entry
     logic send;
     logic done;
-    assign send = retire_any && (retire_entry == WB_INDEX_W'(e));
+    assign send = retire_mark[e];
     assign done = (write2_valid_q && (write2_entry_q == WB_INDEX_W'(e))) ||
         (kill && (kill_entry == WB_INDEX_W'(e)));
 
@@ -415,7 +415,7 @@ module gt_qm_block_store
       .rd_data(ram_code)
   );
 
-  // Track the read: RAM, a hit entry, or a block in one of the two write stages
+  // Track the read: RAM, a block in one of the two write stages, or a hit entry
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read2_valid_q <= 1'b0;
@@ -430,7 +430,6 @@ module gt_qm_block_store
 
   always_ff @(posedge clk) begin
     read2_block_q <= rd_block;
-    read2_wb_q <= hit_any;
     read2_raw_q <= write1_valid_q && (write1_block_q == rd_block);
     read2_code_q <= write2_valid_q && (write2_block_q == rd_block);
     read2_raw_data_q <= write1_data;
@@ -439,9 +438,12 @@ module gt_qm_block_store
 
   // Register the RAM word before decoding it, the macro rows' output mux takes the rest of the clock
   always_ff @(posedge clk) begin
+    logic write1_hit;
+    write1_hit = write1_valid_q && (write1_block_q == read2_block_q);
     read3_block_q <= read2_block_q;
-    read3_raw_q <= read2_wb_q || read2_raw_q;
-    read3_raw_data_q <= read2_wb_q ? write1_data : read2_raw_data_q;
+    read3_wb_q <= hit_any;
+    read3_raw_q <= write1_hit || read2_raw_q;
+    read3_raw_data_q <= write1_hit ? write1_data : read2_raw_data_q;
     read3_code_q <= read2_code_q ? read2_code_data_q : ram_code;
   end
 
@@ -462,9 +464,9 @@ module gt_qm_block_store
 
   always_ff @(posedge clk) begin
     read4_block_q  <= read3_block_q;
-    read4_data_q   <= read3_raw_q ? read3_raw_data_q : read_data;
-    read4_single_q <= !read3_raw_q && (|chunk_single);
-    read4_double_q <= !read3_raw_q && (|chunk_double);
+    read4_data_q   <= read3_wb_q ? write1_data : read3_raw_q ? read3_raw_data_q : read_data;
+    read4_single_q <= !read3_wb_q && !read3_raw_q && (|chunk_single);
+    read4_double_q <= !read3_wb_q && !read3_raw_q && (|chunk_double);
   end
 
   assign done_valid = read4_valid_q;
