@@ -52,44 +52,52 @@ Each figure below names the make target that measured it. All simulation figures
 
 | Requirement | Target | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DetNet at 50 %, best effort at 200 %, frames 64 to 9,216 bytes on four pipes | no admitted DetNet frame lost, last byte before its boundary | 2,782 admitted DetNet frames, none lost, worst margin 4,092 ns before the boundary | `make test`, `top_target_load` |
-| Three chained instances, Tc = 4 us, N = 4, link variation 0.45 Tc, 0 % best effort | latency spread at most 2 Tc plus one 9,216-byte serialization (8,739 ns) | 4,891 ns | `make test`, `top_chain_be0` |
-| The same at 200 % best effort | 8,739 ns | 4,729 ns | `make test`, `top_chain_be200` |
+| DetNet at 50 %, best effort at 200 %, frames 64 to 9,216 bytes on four pipes | no admitted DetNet frame lost, last byte before its boundary | 2,782 admitted DetNet frames, none lost, worst margin 4,162 ns before the boundary | `make test`, `top_target_load` |
+| Three chained instances, Tc = 4 us, N = 4, link variation 0.45 Tc, 0 % best effort | latency spread at most 2 Tc plus one 9,216-byte serialization (8,739 ns) | 4,900 ns | `make test`, `top_chain_be0` |
+| The same at 200 % best effort | 8,739 ns | 5,133 ns | `make test`, `top_chain_be200` |
 | Link variation 0.45 Tc, N = 4 | zero late frames | 0 late | `make test`, `top_variation_045` |
 | Link variation 0.6 Tc | late count equal to the model's | 14 and 14 | `make test`, `top_variation_060` |
 | One interface at twice its budget, one flow at three times its contract | others see zero loss and unchanged cycles | zero loss, every other frame in its chosen cycle | `make test`, `top_isolation_iface`, `top_isolation_flow` |
-| DWRR under saturation, frames up to 1,518 bytes | each class within 2 % of its share over 50 cycles | every class within 0.8 % of its share (worst class 3, 111,970 ppm against 111,111) | `make test`, `top_dwrr_share` |
-| The same with DetNet at 50 % on the port | each class within 2 % of its share | every class within 1.3 % of its share | `make test`, `top_dwrr_detnet` |
-| Best effort fills the time DetNet leaves free | at least 95 % | 95.0 % beside DetNet at 50 % (`top_dwrr_detnet`), 97.6 % of the wire busy with best effort alone (`top_dwrr_share`); 92.6 to 92.8 % in the one-bank patterns (missed, cause measured, see Known issues) | `make test`, `top_dwrr_detnet`, `top_dwrr_share`, `top_bank_pattern_64`, `_128`, `_133` |
+| DWRR under saturation, frames up to 1,518 bytes | each class within 2 % of its share over 50 cycles | every class within 1.1 % of its share (worst class 1, 54,970 ppm against 55,555) | `make test`, `top_dwrr_share` |
+| The same with DetNet at 50 % on the port | each class within 2 % of its share | every class within 1.3 % of its share (worst class 7, 219,374 ppm against 222,222) | `make test`, `top_dwrr_detnet` |
+| Best effort fills the time DetNet leaves free | at least 95 % at every frame size up to 1,518 bytes | 96.4 % beside DetNet at 50 % (`top_dwrr_detnet`); 96.6 % in the one-bank patterns of 64, 128 and 133 bytes and of random sizes from 64 to 1,518 bytes; 98.1 % of the wire busy with best effort alone (`top_dwrr_share`); 94.5 % with 1,518-byte frames (missed after two attempts, see Known issues) | `make test`, `top_dwrr_detnet`, `top_bank_pattern_64`, `_128`, `_133`, `_mix`, `_1518`, `top_dwrr_share` |
 | Short frames of one queue for one bank (design review cases 10 to 13) | each queue read at line rate | 600 64-byte frames of one queue read in 613 clocks against 1,612 of wire time; no admitted DetNet frame lost at the top level | `make test`, `bm_adversarial`, `bm_same_slot`, `top_round_robin_64`, `top_bank_pattern_64` |
+| Over-contract drops counted per PE flow | each flow's counter equals the model's, every other flow reads 0 | the offending flow counts 118 of 118 in `top_isolation_flow`, read 2,668 times during the traffic; counters on every pipe and in the layout build equal the model, and the register test carries a count past 32 bits | `make test`, `top_isolation_flow`, `top_flow_counters`, `top_layout_flow_counters`, `regs_flow_counters` |
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 97.9 % of lines (4,294 of 4,386) and 95.6 % of branches (1,225 of 1,282) over 32 tests, with the lines that only the MPLS-only build compiles counted as missed; register block 99.8 % and 100 %, statistics 99.2 % and 98.6 %, with no exclusion but ten constant functions; all 60 cover points hit | `make coverage` (in `make ci`) |
 | Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: 35 caught by their tests, 2 waived (one equivalent, one unreachable), which are checked for their line but not run | `make mutants` |
 | Formal proofs | proofs pass, bounded ones with their depth | 30 of 30 proofs pass, in 339 s on two cores. Unbounded: FIFO, RMW pipeline, buffer free lists, read position, cell ownership of the read lane and of the reclaim walker, queue counts, and admission accounts for restricted inputs (k-induction at depth 6). SECDED complete. Bounded: admission account moves at 12 clocks, write-lane cell ownership at 19, queue order at 8, scheduler at 24 | `make formal` |
-| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | missed by 52 ps by the layout estimate after two attempts (130 ps after the first). The four failing paths are all in the cycle timer: the remaining-time subtract of two ports (-52 and -44 ps), the gap from the remaining time (-41 ps) and the step sum (-39 ps); the next path has +106 ps. 2,266,908 cells, 348,671 registers, 2,234,144 um2, 1,637 macros, ideal-clock worst slack -6.0 ns and total -14,616 ns before buffering | `make synth` |
-| The same, MPLS-only build | no negative slack | missed by 64 ps by the layout estimate, on a tree before the last cycle timer fix: the timer's step sum (-64 ps), then a queue manager merge-lane net fanning out to 23 lists (-47 ps). 2,185,623 cells, 2,153,026 um2, 1,381 macros. Not synthesized again | `make synth BUILD=gt_tcqf_mpls` |
+| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | not run on the final tree. On the tree with the restructured cycle timer and the earlier queue manager it missed by 11 ps in the layout estimate (41 min on 3 threads), on the egress scheduler's transmit model (port 2, `drain_fraction` to `drain_accum`), with no cycle timer path among the latest: 2,265,771 cells, 348,828 registers, 2,235,098 um2, 1,637 macros, ideal-clock worst slack -6.1 ns and total -12,710 ns before buffering. The rebuilt queue manager alone misses by 277 ps (next row), so the final tree misses by at least that | `make synth` |
+| The same, MPLS-only build | no negative slack | met by 2 ps in the layout estimate on the same tree as the row above (23 min on 4 threads), latest path the egress scheduler's `lead_ns` to `conv_part`: 2,143,747 cells, 334,970 registers, 2,148,881 um2, 1,381 macros. Not run with the rebuilt queue manager | `make synth BUILD=gt_tcqf_mpls` |
+| The queue manager alone, full size | at most about 50,000 flops, synthesis within 20 minutes, no negative slack | 59,369 flops (missed), synthesis in about 8.5 minutes cold and 3.5 with the build cache (met), missed 400 MHz by 277 ps in the layout estimate after two attempts (586 ps after the first). 722,059 cells, 196,479 um2, 374 macros. Latest path from the dequeue port through the queue pop into the byte count, then the registered merge target fanning out to 72 list comparators | `make synth TOP=gt_queue_manager` |
 | CI on two cores | within 60 minutes | at the limit, not shown with margin. `.ci/run` of this tree passed from a clean clone with an empty HOME, pinned to two cores, in 60 min 11 s (105 CPU-minutes), while a second CI run shared the machine for its first 22 minutes: 98 passed and 3 known failures in the simulator, 32 tests under coverage, 30 proofs in 319 s, 35 mutants caught and 2 waived. An earlier run that also repeated the 32 coverage tests in the simulator took 59 min 24 s under heavier load. No run on an unshared two-core machine was made | `.ci/run` |
 
-The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to 2,174,918 cells, far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. The SDC gives every port but the clock its own minimum and maximum input or output delay, and the layout report checks this on the final layout. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Three of the eleven units pass every check, on the RTL before the last timing and queue manager changes:
+The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 2.2 million cells, far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. The SDC gives every port but the clock its own minimum and maximum input or output delay, and the layout report checks this on the final layout. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Seven of the eleven units pass every check:
 
 | Unit | Cells | Macros | Routed, DRC | Setup slack, slow corner | Hold slack, fast corner | Routed netlist against RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gt_cycle_timer` | 9,438 | 0 | yes, 0 | +179.2 ps | +15.8 ps | equivalent | passed |
+| `gt_cycle_timer` | 10,367 | 0 | yes, 0 | +191.2 ps | +11.3 ps | equivalent | passed, on the timer before its datapath was split |
 | `gt_parser` | 10,647 | 0 | yes, 0 | +195.2 ps | +16.3 ps | equivalent | passed |
-| `gt_pe_regulator` | 14,042 | 8 | yes, 0 | +124.8 ps | +14.2 ps | equivalent | passed |
-| `gt_mapper` | | 22 | 33 router spacing faults | | | | missed after two attempts |
-| `gt_header_rewriter` | 36,978 | 0 | yes, 0 | -8.6 ps | +11.9 ps | not run | missed after two attempts (input port to `room`) |
-| `gt_egress_scheduler` | 37,846 | 0 | yes, 0 | +45.3 ps | +14.8 ps | inconclusive twice | missed |
-| `gt_register_block`, `gt_statistics`, `gt_admission`, `gt_queue_manager`, `gt_buffer_manager` | | | | | | | not run |
+| `gt_pe_regulator` | 16,236 | 16 | yes, 0 | +87.2 ps | +12.2 ps | equivalent | passed |
+| `gt_mapper` | 19,614 | 44 | yes, 0 | +252.8 ps | +15.3 ps | equivalent | passed |
+| `gt_header_rewriter` | 38,020 | 0 | yes, 0 | +68.4 ps | +17.0 ps | equivalent | passed |
+| `gt_egress_scheduler` | 39,839 | 0 | yes, 0 | +32.2 ps | +17.5 ps | equivalent | passed |
+| `gt_register_block` | 84,592 | 8 | yes, 0 | +177.5 ps | +13.3 ps | equivalent | passed |
+| `gt_statistics` | 141,504 | 112 | yes, 0 | +162.5 ps | -0.06 ps | not run | missed after two attempts; before the per-flow counters' last read-path change it passed every check (138,848 cells, +198.9 ps, +13.0 ps, equivalent) |
+| `gt_admission` | 104,119 | 6 | yes, 0 | -7.2 ps | -110.0 ps (-235.6 ps at the slow corner) | not run | missed |
+| `gt_buffer_manager` | 474,577 | 916 | | | | | not finished: global placement at iteration 60 after 22 minutes |
+| `gt_queue_manager` | | | | | | | not run on the rebuilt queue manager |
 
-The synthesized netlist of the whole layout build, on the RTL before this round's changes, leaves reset with every control output known when started from X (1,801 checks) and passes the top-level transit test against the model (291 checks, 16,225 clocks, frames on every pipe and port), both by `make gatesim`. Synthesis of that netlist took 37 minutes and 8.0 GB, and its simulation about 10 minutes.
+The mapper's router spacing faults came from the `fakeregfile_128x64` macro, whose supply stripes start 24 nm from its pins. The 1R1W RAM wrapper now builds from the 32x46 and 64x64 register files only, and the project's own macro snap and reroute scripts were taken out of the layout config. The cycle timer, admission and buffer manager rows ran on the RTL before the timer's datapath change and the read lane's discard queue. Each unit run used four cores.
+
+The synthesized netlist of the whole layout build leaves reset with every control output known when started from X and passes the top-level transit test against the model, both by `make gatesim`, on the RTL before the queue manager rebuild and this round's egress, timer and counter changes. It was not repeated on this tree.
 
 ## Verification
 
 Unit testbenches check the buffer manager, queue manager, admission, cycle timer, PE regulator and egress scheduler against independent models written from their specification pages. The top-level testbench drives `gt_tcqf_top` through its ports and checks every frame against the C reference model in `dv/model/` over DPI, compares the occupancy registers with the model at quiet points, and decodes the egress pcap captures with tshark to check TC, DSCP, TTL and IPv4 checksums. Register and interrupt tests, the requirement cases (`dv/top/tb_top_cases.svh`), a three-node chain, a short run of the layout build, and egress and common-block benches complete the list. Every test starts the unit under test from a random state and runs with its bound checkers, including the top-level checker of cell conservation and reserve isolation and the buffer checker that tracks the owner of every cell. `make coverage` builds the register testbench (the whole top level), the egress and the cycle timer benches once each under Verilator and runs the tests of `dv/coverage/tests.list`. The lines that only the MPLS-only build compiles are counted as missed, because no MPLS-only top level is built for coverage. The test plan is [doc/verification.rst](doc/verification.rst). The tools that run each step are listed in [tools/README.rst](tools/README.rst).
 
-This is not release 1.0. These stand in the way: 400 MHz is missed by 52 ps in the cycle timer, eight of the eleven units of the layout build are not laid out clean, best effort falls short of 95 % in the one-bank patterns, the netlist test predates the last RTL changes, and several proofs hold only at small sizes, for restricted inputs or to a bounded depth (see Known issues).
+This is not release 1.0. These stand in the way: 400 MHz is missed on the full build (the rebuilt queue manager alone by 277 ps), four of the eleven units of the layout build are not laid out clean, best effort falls short of 95 % with 1,518-byte frames, the netlist test predates the last RTL changes, the queue manager's head and write-back RAMs have no SECDED, and several proofs hold only at small sizes, for restricted inputs or to a bounded depth (see Known issues).
 
 ## Known issues
 
