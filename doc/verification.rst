@@ -1326,8 +1326,11 @@ properties as immediate assertions under ``FORMAL``, because the proof front
 end reads only those. The same properties are written as concurrent
 assertions in the unit's bound checker, so every simulation that uses the
 unit runs them too. The script ``formal/run_proofs.sh`` runs one task per
-core, the longest first, gives each 600 seconds and fails unless every task ends in a pass,
-so a time-out, a crash or an undecided result fails the target. Results and
+core, the longest first, and fails unless every task ends in a pass, so a
+time-out, a crash or an undecided result fails the target. Each process of a
+task may use 600 seconds of processor time, and the task 2,400 seconds of wall
+time, so that the other CI streams sharing the cores slow a proof without
+failing it. Results and
 logs go to ``build/formal``.
 
 The FIFO and pipeline proofs are unbounded (``abc pdr``), so a pass holds
@@ -1671,7 +1674,9 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL, and the cover
-points below, under Verilator. It runs in ``make ci`` after ``make test``.
+points below, under Verilator. In ``make ci`` it runs beside ``make test``
+and beside the proofs and mutants, so that its long build of the register
+testbench overlaps the other work.
 It runs the tests of ``dv/coverage/tests.list``, a selection of
 ``dv/tests.list``. In ``make ci`` the test step leaves these tests out, so
 that each test runs once, and a failing test fails the coverage step. A

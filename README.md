@@ -66,8 +66,8 @@ Each figure below names the make target that measured it. All simulation figures
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 97.9 % of lines (4,294 of 4,386) and 95.6 % of branches (1,225 of 1,282) over 32 tests, with the lines that only the MPLS-only build compiles counted as missed; register block 99.8 % and 100 %, statistics 99.2 % and 98.6 %, with no exclusion but ten constant functions; all 60 cover points hit | `make coverage` (in `make ci`) |
-| Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: 35 caught by their tests, 2 waived (one equivalent, one unreachable), which are checked for their line but not run | `make mutants` |
-| Formal proofs | proofs pass, bounded ones with their depth | 30 of 30 proofs pass, in 339 s on two cores. Unbounded: FIFO, RMW pipeline, buffer free lists, read position, cell ownership of the read lane and of the reclaim walker, queue counts, and admission accounts for restricted inputs (k-induction at depth 6). SECDED complete. Bounded: admission account moves at 12 clocks, write-lane cell ownership at 19, queue order at 8, scheduler at 24 | `make formal` |
+| Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: 35 caught by their tests, 2 waived (one equivalent, one unreachable), which are checked for their line but not run | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the repository in `build/mutants/` and runs the test that should catch it, ending the run at its first error. A waived row is checked for its line but not run. Add `MUTANTS="m01 m02"` to run some rows only. |
+| Formal proofs | proofs pass, bounded ones with their depth | 30 of 30 proofs pass, in 339 s on two cores. Unbounded: FIFO, RMW pipeline, buffer free lists, read position, cell ownership of the read lane and of the reclaim walker, queue counts, and admission accounts for restricted inputs (k-induction at depth 6). SECDED complete. Bounded: admission account moves at 12 clocks, write-lane cell ownership at 19, queue order at 8, scheduler at 24 | `make formal` | Runs the SymbiYosys proofs listed in `formal/run_proofs.sh`, longest first, and fails on any proof that is not passed, an undecided one included. Each process of a proof may use 600 s of processor time (`FORMAL_TIMEOUT`), so a loaded machine slows a proof without failing it, and four times that in wall-clock time. |
 | Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | not run on the final tree. On the tree with the restructured cycle timer and the earlier queue manager it missed by 11 ps in the layout estimate (41 min on 3 threads), on the egress scheduler's transmit model (port 2, `drain_fraction` to `drain_accum`), with no cycle timer path among the latest: 2,265,771 cells, 348,828 registers, 2,235,098 um2, 1,637 macros, ideal-clock worst slack -6.1 ns and total -12,710 ns before buffering. The rebuilt queue manager alone misses by 277 ps (next row), so the final tree misses by at least that | `make synth` |
 | The same, MPLS-only build | no negative slack | met by 2 ps in the layout estimate on the same tree as the row above (23 min on 4 threads), latest path the egress scheduler's `lead_ns` to `conv_part`: 2,143,747 cells, 334,970 registers, 2,148,881 um2, 1,381 macros. Not run with the rebuilt queue manager | `make synth BUILD=gt_tcqf_mpls` |
 | The queue manager alone, full size | at most about 50,000 flops, synthesis within 20 minutes, no negative slack | 59,369 flops (missed), synthesis in about 8.5 minutes cold and 3.5 with the build cache (met), missed 400 MHz by 277 ps in the layout estimate after two attempts (586 ps after the first). 722,059 cells, 196,479 um2, 374 macros. Latest path from the dequeue port through the queue pop into the byte count, then the registered merge target fanning out to 72 list comparators | `make synth TOP=gt_queue_manager` |
@@ -103,22 +103,26 @@ This is not release 1.0. These stand in the way: 400 MHz is missed on the full b
 
 Each line names a failing test, a missed target, a limit or a part not built, with its reason.
 
-- `top_bank_pattern_64`, `_128` and `_133` fail one target, after two attempts. Each pipe sends one port a DetNet frame and three best-effort frames per period at fixed phases. No DetNet frame is lost and DetNet holds 50 % of the port, but best effort fills 92.6 to 92.8 % of the time DetNet leaves free, against 95 %. An idle monitor (`dv/top/tb_top_idle.f`) splits the idle 7.3 % into the guard (2.0), the 15-clock margin (0.75), the allowance that the transmit model's busy time keeps through the whole busy stretch (2.3 to 2.9), the restart after the boundary (1.4 to 1.6) and gaps in the first DetNet frames (up to 0.7). A transmit model that drops a frame's allowance once the frame reaches the MAC reached 95.1 to 95.7 % and passed its review, but it dropped one DetNet frame more than the model in `top_long_random`, so it was not taken.
-- `make synth` misses 400 MHz on the full default build by 52 ps in the layout estimate, after two attempts. All four failing paths are in the cycle timer (the remaining-time subtract, the gap derived from it and the step sum). The MPLS-only build missed by 64 ps on a tree before the last timer fix and was not synthesized again; its second path (-47 ps) is a queue manager merge-lane net with a fan-out of 23 lists.
-- Of the eleven units of the layout build, three pass `make pnr-units` (cycle timer, parser, PE regulator). The mapper stops with 33 router spacing faults at RAM macro pins, the header rewriter misses setup by 8.6 ps on an input port path, and the egress scheduler's routed netlist could not be proved equal to its RTL (inconclusive twice). The register block, statistics, admission, queue manager and buffer manager were not laid out: the queue manager's synthesis alone ran over 47 minutes without finishing. The unit layouts were run on the RTL before the last timing and queue manager changes.
-- The netlist test and the reset check from X (`make gatesim`) ran on the synthesized layout build of the RTL before the queue manager split and the statistics and timer timing changes, and were not repeated on this tree. Only the transit test is sized for the layout build.
-- The admission accounts proof decides only for restricted inputs: two ports, two best-effort classes, at most one decision, one enqueue and one free a clock, frames of one cell and every alpha code 6 (unbounded by k-induction at depth 6), and account moves alone bounded at 12 clocks. Several events in one clock, longer frames and moves mixed with traffic are checked by the same ledger checker in simulation only. The full-size proof did not finish.
-- The queue manager's order proof is bounded at 8 clocks, which reaches a detach, a merge and the first block write but not a block read back from the block memory (clock 10). The reclaim engine is not in its harness. The scheduler proofs are bounded at 24 clocks.
-- Cell ownership across the buffer manager is proved part by part at small size: the read lane and the reclaim walker unbounded, the write lane bounded at 19 clocks, one clock short of the first release of the tracked cell. The whole unit is not proved, and no bank accessed twice in a clock is proved for one read lane only. The buffer checker asserts ownership of every cell in simulation.
-- The egress bench found by probe, with seed 13 of `tb_egress_stale_heads`, 3,947 sent events against 3,948 frames sent. Seeds 11, 12 and 14 to 16 pass. Whether the testbench or the rewriter loses the event is not known, and seed 13 is not in the test list.
-- The departure check assumes a MAC that takes every beat of a frame without a pause once it has its first beat, and whose wire starts with that first beat. A MAC that pauses within a frame can send a DetNet frame after its boundary. A MAC that holds `tready` low before a first beat while its wire runs idle can leave a DetNet frame committed on a busy time that the departure check then refuses, so that frame is lost, not late. A store-and-forward MAC or a fixed latency before the medium must be added to the guard.
-- A queue holding frames reads as non-empty only while each block prefetch is granted within 10 clocks, which holds while at most ten visible queues wait for a read at once. No test goes beyond that.
+- `top_bank_pattern_1518` fails one target, after two attempts. No DetNet frame is lost and DetNet holds 49.2 % of the port, but best effort fills 94.5 % of the time DetNet leaves free, against 95 %. Of the 279 ns idle in each cycle, the guard takes 100, the 13-clock margin 32, the end of the cycle where the next 1,518-byte head no longer fits about 120 and the restart after the boundary 27, measured with the idle monitor of `dv/top/tb_top_idle.f`. The 64, 128, 133-byte and mixed patterns reach 96.6 %.
+- `make synth` was not run on the final tree. The rebuilt queue manager alone misses 400 MHz by 277 ps in the layout estimate after two attempts, from the dequeue port through the queue pop into the byte count, and from the registered merge target into the lists' lane selects. On the tree before the rebuild the full build missed by 11 ps on the egress scheduler's transmit model and the MPLS-only build met the clock by 2 ps.
+- The queue manager holds 59,369 flops against a budget of about 50,000, after two attempts. Its per-queue state (64 queues of about 700 flops) is most of it.
+- The queue manager's head RAMs and write-back RAMs hold descriptor blocks without SECDED (design review row 27). A bit flipped there changes a descriptor with no ECC event, and an injection into the block RAM is seen only in a block that is read back from it, not in the four blocks a queue caches.
+- A flush of several full cycle queues is merged out through one slot per port, about eight descriptors every five clocks, so `flush_done` can come thousands of clocks late after a resynchronization with full queues (design review row 28).
+- Of the eleven units of the layout build, seven pass `make pnr-units`. Statistics misses hold at the fast corner by 0.06 ps after two attempts. Admission misses hold at both corners (-110.0 ps fast, -235.6 ps slow) and setup by 7.2 ps, because its input ports are timed against an ideal clock while the clock tree reaches its registers at about 300 ps and hold repair stops at its buffer limit; timing the ports against the clock that reaches the neighbouring units' registers is a constraint change not yet made. The buffer manager (474,577 cells, 916 macros) did not finish global placement in 22 minutes, because the read lanes' context arrays are built from flops. The rebuilt queue manager was not laid out. The cycle timer was laid out before its datapath change.
+- The 1R1W RAM wrapper leaves out `fakeregfile_128x64`, whose pins route with spacing faults, so such arrays take twice as many 64x64 macros (the mapper 22 to 44, the buffer manager 288 to 576).
+- The equivalence proof of a routed unit takes x and undriven bits of the RTL reference as don't care, such as the slices of a shared interface that another unit drives.
+- The netlist test and the reset check from X (`make gatesim`) ran on the synthesized layout build before the queue manager rebuild and this round's egress, timer and counter changes, and were not repeated on this tree. Only the transit test is sized for the layout build.
+- The admission reserve and class accounts are proved only for restricted inputs (one event of each kind a clock, one-cell frames, alpha code 6, unbounded by k-induction at depth 6, and moves alone bounded at 12 clocks). Their proofs with several events a clock were undecided after 8 to 9 minutes of processor time and are not in `make formal`. The in-flight, shared and reclaim accounts are proved for several events a clock. Every admission proof assumes one-cell free and allocation reports and no admission refusal reason from the mapper.
+- The queue manager's proofs cover one visible queue with blocks of two descriptors, bounded at 13 clocks (order, no descriptor lost or duplicated) and 16 clocks (counts, and a head whenever the queue holds frames), which reach a block read back from the block RAM. Merges, drop and stale lists, reclaim and the write-back buffer are checked by the bound checker in simulation only. The scheduler proofs are bounded at 24 clocks.
+- Write-lane cell ownership is bounded at 20 clocks, which reaches the first release of the tracked cell but not its reuse. No bank accessed twice in a clock is proved for the whole buffer manager with its lanes as stand-ins, which rest on read-lane proofs with 2 contexts (32 in the unit). No proof of cell ownership across the whole unit has been run; the buffer checker asserts it for every cell in simulation.
+- A one-beat DetNet frame, or a last beat, that the MAC holds back after it is presented can leave after its boundary, because AXI4-Stream cannot withdraw a beat. The MAC must take a presented beat within the guard. A store-and-forward MAC or a fixed latency before the medium must be added to the guard.
+- The egress margin (13 clocks) and the 8-clock hold after a boundary rest on the cycle timer showing node time on its time-left output 4 clocks late and the new time left 2 clocks after a take, and the clock on which ingress sees a new cycle rests on the queue manager answering a detach at t0+3.
+- No test catches the loss of the frames-ahead term in the departure check or of the allowance owner in the transmit model: two such mutants, tried by hand, survived `top_mac_stall_last_detnet` and `top_bank_pattern_64`, and are not in the mutant table.
+- The per-flow over-contract counters keep a counter RAM and a read mirror per pipe, 64 more macros in the statistics unit of the default build (112 in all). The statistics unit's own synthesis meets 400 MHz by 16 ps (73 ps before), on the interface counter sum.
 - The write lanes stop taking beats when a group's free list falls below 152 rows, so the buffer headroom must be at least 4 x 152 cells plus the cells in flight, or a lane can stop while the accounts show room.
-- The queue manager's worst write-back sequence reaches 40 blocks in `qm_wb_worst`, against the derived bound of 76 and the 84-entry buffer. The lanes do not allow the full sequence to be driven.
+- `qm_wb_worst` reaches 56 unsent write-back entries against the derived bound of 66. No unit test flushes during that sequence, and none sweeps a block read across each clock of a write-back write.
 - The lost-descriptor, block-overrun and admission pairing errors cannot be reached by traffic or by a memory injection. Injection code 5 raises them to test the reporting path only.
-- Per-flow over-contract counters are not built. Over-contract drops are counted per port.
 - Stale heads are removed one every two clocks, not one a clock. The egress specification bounds the delay this adds.
-- A one-beat DetNet frame already offered to a MAC that then stops taking beats can still leave after its boundary, because AXI4-Stream cannot withdraw a beat.
 - A frame is enqueued 96 clocks (240 ns) after its last beat, to cover the longest wait of a staged short frame. A frame decided with the current cycle (d = 0) near the end of the cycle can reach its queue after the boundary and is then removed as a stale head.
 
 ## Running
@@ -127,7 +131,7 @@ The flow runs from the repository root with GNU make. It needs the simulator and
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | Runs `lint`, `elab`, `test`, `coverage`, `model-check`, `formal` and `mutants` in that order and ends with the regression summary. Its `test` step leaves out the 32 tests of `dv/coverage/tests.list`, because its `coverage` step runs them under Verilator with assertions on and fails on any of them that fails, so that each test runs once. |
+| `make ci` | Runs `lint` and `elab`, then three streams side by side (`dv/scripts/ci_streams.sh`): `test` followed by `model-check`, `coverage`, and `formal` followed by `mutants`. Each stream's lines are marked with its name as they come, and the run closes with the regression summary. Its `test` step leaves out the tests of `dv/coverage/tests.list`, because `coverage` runs them under Verilator with assertions on and fails on any of them that fails, so that each test runs once. It fails when any stream fails. |
 | `make lint` | Lints both builds (`rtl/gt_tcqf.f` and `rtl/gt_tcqf_mpls.f`), and the default build with its bound checkers, with Verilator `-Wall` and slang. Any warning fails unless `rtl/lint/` waives it with a reason. |
 | `make elab` | Elaborates both builds for synthesis and refuses latches, combinational loops, multiply driven nets, asynchronous resets and three-state drivers, and undriven nets once the top level is listed. |
 | `make test` | Runs every test of `dv/tests.list` in the simulator, with assertions on and a random start state in the unit under test. |
