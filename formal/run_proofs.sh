@@ -86,7 +86,7 @@ run_one() {
   fi
 }
 export -f run_one
-export root out limit
+export root out limit wall
 
 # Run the tasks in parallel and fail on any verdict but a pass
 start=$(date +%s)
