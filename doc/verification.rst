@@ -1104,6 +1104,11 @@ once as sent.
        time less the nine clocks of stale busy time that the egress page
        allows, one clock from a decision to the commit that the bench sees,
        and 1 ns of rounding.
+   * - ``tb_egress_pace_lead260``, ``tb_egress_pace_lead240``
+     - As ``tb_egress_pace_100g`` with the lead time set to 260 and 240 ns,
+       close to the allowance plus a long frame, where the allowance term of
+       the busy time decides when frames are committed. The same limits
+       apply around the lead time.
    * - ``tb_egress_depart_race``
      - One-beat frames after forward steps that land 400 ns before a
        boundary, so that departure drops meet MAC takes on the same clock.

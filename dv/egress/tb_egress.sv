@@ -8,7 +8,7 @@ module tb_egress;
   localparam int TC_NS = 10000;
   localparam int GUARD_NS = 300;
   localparam int ALLOW_NS = 150;
-  localparam int LEAD_NS = 1200;
+  localparam int DEFAULT_LEAD_NS = 1200;
   localparam int READ_LATENCY = 24;
   localparam int FLUSH_CLOCKS = 3;
   localparam int MAX_CLOCKS = 400000;
@@ -172,6 +172,7 @@ module tb_egress;
   real byte_ns;
   int errors;
   int scenario;
+  int lead_ns;
   int sent_detnet;
   int sent_best_effort;
   int sent_demoted;
@@ -1011,9 +1012,9 @@ module tb_egress;
     if (!pace_check) return;
     pace_sends++;
     checks++;
-    if (ahead >= real'(LEAD_NS) + PACE_ROUNDING_NS) begin
+    if (ahead >= real'(lead_ns) + PACE_ROUNDING_NS) begin
       fail($sformatf("frame %0d sent %0.1f ns ahead of its start, lead time %0d ns", id, ahead,
-                     LEAD_NS));
+                     lead_ns));
     end
     checks++;
     if (finish > to_boundary_ns() + now_ns() - real'(GUARD_NS) + PACE_ROUNDING_NS) begin
@@ -1027,9 +1028,9 @@ module tb_egress;
       checks++;
       if (ahead < pace_low) pace_low = ahead;
       if (ahead > pace_high) pace_high = ahead;
-      if (ahead < real'(LEAD_NS) - PACE_TOLERANCE_NS - PACE_ROUNDING_NS) begin
+      if (ahead < real'(lead_ns) - PACE_TOLERANCE_NS - PACE_ROUNDING_NS) begin
         fail($sformatf("frame %0d sent late, %0.1f ns ahead of its start against a lead of %0d ns",
-                       id, ahead, LEAD_NS));
+                       id, ahead, lead_ns));
       end
     end
   endtask
@@ -1066,7 +1067,7 @@ module tb_egress;
     cfg.port_cfg[PORT][bank].phase_ns = '0;
     cfg.port_cfg[PORT][bank].guard_ns = 16'(GUARD_NS);
     cfg.port_cfg[PORT][bank].allowance_ns = 16'(ALLOW_NS);
-    cfg.port_cfg[PORT][bank].lead_ns = 16'(LEAD_NS);
+    cfg.port_cfg[PORT][bank].lead_ns = 16'(lead_ns);
     cfg.port_cfg[PORT][bank].overhead_bytes = 8'(WIRE_OVERHEAD_BYTES);
     cfg.port_cfg[PORT][bank].byte_time_fs = BYTE_TIME_W'(byte_time_fs);
     cfg.port_cfg[PORT][bank].boundary_demote = 1'b0;
@@ -1132,6 +1133,7 @@ module tb_egress;
 
   initial begin
     if (!$value$plusargs("scenario=%d", scenario)) scenario = 0;
+    if (!$value$plusargs("lead_ns=%d", lead_ns)) lead_ns = DEFAULT_LEAD_NS;
     rst_n = 1'b0;
     time_fx = 80'd1_700_000_000_000_000_123 << FRAC_W;
     ptp_step = 1'b0;
