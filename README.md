@@ -65,13 +65,13 @@ Each figure below names the make target that measured it. All simulation figures
 | Over-contract drops counted per PE flow | each flow's counter equals the model's, every other flow reads 0 | the offending flow counts 118 of 118 in `top_isolation_flow`, read 2,668 times during the traffic; counters on every pipe and in the layout build equal the model, and the register test carries a count past 32 bits | `make test`, `top_isolation_flow`, `top_flow_counters`, `top_layout_flow_counters`, `regs_flow_counters` |
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 97.9 % of lines (4,294 of 4,386) and 95.6 % of branches (1,225 of 1,282) over 32 tests, with the lines that only the MPLS-only build compiles counted as missed; register block 99.8 % and 100 %, statistics 99.2 % and 98.6 %, with no exclusion but ten constant functions; all 60 cover points hit | `make coverage` (in `make ci`) |
-| Mutants | every one caught, at most two waived | 37 rows across every unit, 19 in control logic: 35 caught by their tests, 2 waived (one equivalent, one unreachable), which are checked for their line but not run | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the repository in `build/mutants/` and runs the test that should catch it, ending the run at its first error. A waived row is checked for its line but not run. Add `MUTANTS="m01 m02"` to run some rows only. |
-| Formal proofs | proofs pass, bounded ones with their depth | 30 of 30 proofs pass, in 339 s on two cores. Unbounded: FIFO, RMW pipeline, buffer free lists, read position, cell ownership of the read lane and of the reclaim walker, queue counts, and admission accounts for restricted inputs (k-induction at depth 6). SECDED complete. Bounded: admission account moves at 12 clocks, write-lane cell ownership at 19, queue order at 8, scheduler at 24 | `make formal` | Runs the SymbiYosys proofs listed in `formal/run_proofs.sh`, longest first, and fails on any proof that is not passed, an undecided one included. Each process of a proof may use 600 s of processor time (`FORMAL_TIMEOUT`), so a loaded machine slows a proof without failing it, and four times that in wall-clock time. |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 97.9 % of lines (4,888 of 4,992) and 95.6 % of branches (1,398 of 1,462) over 33 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 96.6 % and 94.1 %, egress 99.4 % and 96.6 %, register block 99.8 % and 100 %, statistics 99.4 % and 98.8 %, with no exclusion but ten constant functions; all 65 cover points hit | `make coverage` (in `make ci`) |
+| Mutants | every one caught, at most two waived | 42 rows across every unit, 23 in control logic: 40 caught by their tests, 2 waived (one equivalent, one unreachable), which are checked for their line but not run. Rows whose lines the queue manager rebuild removed left the table, and new rows were drawn on the new files | `make mutants` (in `make ci`) |
+| Formal proofs | proofs pass, bounded ones with their depth | 40 of 40 proofs pass, in 1,015 s on four jobs beside the other CI streams. Unbounded: FIFO, RMW pipeline, buffer free lists, read position of every read lane, write lane quiet in reset, no bank accessed twice in a clock across the whole buffer manager (lanes as stand-ins), cell ownership of the read lane and of the reclaim walker, admission in-flight, shared and reclaim accounts and answers for several events a clock, and every admission account for restricted inputs (k-induction at depth 6). SECDED complete. Bounded: write-lane cell ownership at 20 clocks (reaches the first release), admission account moves at 12, queue order at 13 and queue heads and counts at 16 (reach a block read back from the block RAM), scheduler at 24 | `make formal` (in `make ci`) |
 | Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | not run on the final tree. On the tree with the restructured cycle timer and the earlier queue manager it missed by 11 ps in the layout estimate (41 min on 3 threads), on the egress scheduler's transmit model (port 2, `drain_fraction` to `drain_accum`), with no cycle timer path among the latest: 2,265,771 cells, 348,828 registers, 2,235,098 um2, 1,637 macros, ideal-clock worst slack -6.1 ns and total -12,710 ns before buffering. The rebuilt queue manager alone misses by 277 ps (next row), so the final tree misses by at least that | `make synth` |
 | The same, MPLS-only build | no negative slack | met by 2 ps in the layout estimate on the same tree as the row above (23 min on 4 threads), latest path the egress scheduler's `lead_ns` to `conv_part`: 2,143,747 cells, 334,970 registers, 2,148,881 um2, 1,381 macros. Not run with the rebuilt queue manager | `make synth BUILD=gt_tcqf_mpls` |
 | The queue manager alone, full size | at most about 50,000 flops, synthesis within 20 minutes, no negative slack | 59,369 flops (missed), synthesis in about 8.5 minutes cold and 3.5 with the build cache (met), missed 400 MHz by 277 ps in the layout estimate after two attempts (586 ps after the first). 722,059 cells, 196,479 um2, 374 macros. Latest path from the dequeue port through the queue pop into the byte count, then the registered merge target fanning out to 72 list comparators | `make synth TOP=gt_queue_manager` |
-| CI on two cores | within 60 minutes | at the limit, not shown with margin. `.ci/run` of this tree passed from a clean clone with an empty HOME, pinned to two cores, in 60 min 11 s (105 CPU-minutes), while a second CI run shared the machine for its first 22 minutes: 98 passed and 3 known failures in the simulator, 32 tests under coverage, 30 proofs in 319 s, 35 mutants caught and 2 waived. An earlier run that also repeated the 32 coverage tests in the simulator took 59 min 24 s under heavier load. No run on an unshared two-core machine was made | `.ci/run` |
+| CI on two cores | within 45 minutes | missed. `.ci/run` of this tree passed from a clean clone with an empty HOME in 26 min 26 s on eight cores, using 143 CPU-minutes (116 passed and 2 known failures in the simulator, 293 model cases, 33 tests under coverage, 40 proofs, 40 mutants caught and 2 waived), so two cores need at least 72 minutes. The three streams of `make ci` now run side by side and each mutant's test ends at its first error, but the new tests and proofs added more than these saved. No run on an unshared two-core machine was made | `.ci/run` |
 
 The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 2.2 million cells, far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. The SDC gives every port but the clock its own minimum and maximum input or output delay, and the layout report checks this on the final layout. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Seven of the eleven units pass every check:
 
@@ -97,7 +97,7 @@ The synthesized netlist of the whole layout build leaves reset with every contro
 
 Unit testbenches check the buffer manager, queue manager, admission, cycle timer, PE regulator and egress scheduler against independent models written from their specification pages. The top-level testbench drives `gt_tcqf_top` through its ports and checks every frame against the C reference model in `dv/model/` over DPI, compares the occupancy registers with the model at quiet points, and decodes the egress pcap captures with tshark to check TC, DSCP, TTL and IPv4 checksums. Register and interrupt tests, the requirement cases (`dv/top/tb_top_cases.svh`), a three-node chain, a short run of the layout build, and egress and common-block benches complete the list. Every test starts the unit under test from a random state and runs with its bound checkers, including the top-level checker of cell conservation and reserve isolation and the buffer checker that tracks the owner of every cell. `make coverage` builds the register testbench (the whole top level), the egress and the cycle timer benches once each under Verilator and runs the tests of `dv/coverage/tests.list`. The lines that only the MPLS-only build compiles are counted as missed, because no MPLS-only top level is built for coverage. The test plan is [doc/verification.rst](doc/verification.rst). The tools that run each step are listed in [tools/README.rst](tools/README.rst).
 
-This is not release 1.0. These stand in the way: 400 MHz is missed on the full build (the rebuilt queue manager alone by 277 ps), four of the eleven units of the layout build are not laid out clean, best effort falls short of 95 % with 1,518-byte frames, the netlist test predates the last RTL changes, the queue manager's head and write-back RAMs have no SECDED, and several proofs hold only at small sizes, for restricted inputs or to a bounded depth (see Known issues).
+This is not release 1.0. These stand in the way: 400 MHz is missed on the full build (the rebuilt queue manager alone by 277 ps), four of the eleven units of the layout build are not laid out clean, best effort falls short of 95 % with 1,518-byte frames, the netlist test predates the last RTL changes, the queue manager's head and write-back RAMs have no SECDED, CI takes longer than 45 minutes on two cores, and several proofs hold only at small sizes, for restricted inputs or to a bounded depth (see Known issues).
 
 ## Known issues
 
@@ -106,6 +106,7 @@ Each line names a failing test, a missed target, a limit or a part not built, wi
 - `top_bank_pattern_1518` fails one target, after two attempts. No DetNet frame is lost and DetNet holds 49.2 % of the port, but best effort fills 94.5 % of the time DetNet leaves free, against 95 %. Of the 279 ns idle in each cycle, the guard takes 100, the 13-clock margin 32, the end of the cycle where the next 1,518-byte head no longer fits about 120 and the restart after the boundary 27, measured with the idle monitor of `dv/top/tb_top_idle.f`. The 64, 128, 133-byte and mixed patterns reach 96.6 %.
 - `tb_egress_pace_lead240` fails. With the lead time set to 240 ns, close to the allowance plus a long frame, the scheduler sends best-effort frames up to 47 ns further ahead of their start than the lead time allows by the bench's busy time. At 260, 300 and 1,200 ns it does not. Whether the scheduler or the bench's busy time is wrong in this range is not known.
 - Mutant m36 (the commit that makes a frame the owner of the allowance term) is not caught by the pacing tests at the default lead time, in which the owner term never decides a commit, so its row runs `tb_egress_pace_lead260`, which catches it.
+- `.ci/run` needs at least 72 minutes on two cores (143 CPU-minutes, 26 min 26 s on eight), against 45. The coverage build of the register testbench alone takes about 20 minutes of one core.
 - `make synth` was not run on the final tree. The rebuilt queue manager alone misses 400 MHz by 277 ps in the layout estimate after two attempts, from the dequeue port through the queue pop into the byte count, and from the registered merge target into the lists' lane selects. On the tree before the rebuild the full build missed by 11 ps on the egress scheduler's transmit model and the MPLS-only build met the clock by 2 ps.
 - The queue manager holds 59,369 flops against a budget of about 50,000, after two attempts. Its per-queue state (64 queues of about 700 flops) is most of it.
 - The queue manager's head RAMs and write-back RAMs hold descriptor blocks without SECDED (design review row 27). A bit flipped there changes a descriptor with no ECC event, and an injection into the block RAM is seen only in a block that is read back from it, not in the four blocks a queue caches.
