@@ -106,7 +106,7 @@ Each line names a failing test, a missed target, a limit or a part not built, wi
 - `top_bank_pattern_1518` fails one target, after two attempts. No DetNet frame is lost and DetNet holds 49.2 % of the port, but best effort fills 94.5 % of the time DetNet leaves free, against 95 %. Of the 279 ns idle in each cycle, the guard takes 100, the 13-clock margin 32, the end of the cycle where the next 1,518-byte head no longer fits about 120 and the restart after the boundary 27, measured with the idle monitor of `dv/top/tb_top_idle.f`. The 64, 128, 133-byte and mixed patterns reach 96.6 %.
 - `tb_egress_pace_lead240` fails. With the lead time set to 240 ns, close to the allowance plus a long frame, the scheduler sends best-effort frames up to 47 ns further ahead of their start than the lead time allows by the bench's busy time. At 260, 300 and 1,200 ns it does not. Whether the scheduler or the bench's busy time is wrong in this range is not known.
 - Mutant m36 (the commit that makes a frame the owner of the allowance term) is not caught by the pacing tests at the default lead time, in which the owner term never decides a commit, so its row runs `tb_egress_pace_lead260`, which catches it.
-- `.ci/run` needs at least 72 minutes on two cores (143 CPU-minutes, 26 min 26 s on eight), against 45. The coverage build of the register testbench alone takes about 20 minutes of one core.
+- `.ci/run` needs at least 72 minutes on two cores (143 CPU-minutes, 26 min 26 s on eight), against 45. The coverage build of the register testbench took 1,240 s of wall time beside the other streams.
 - `make synth` was not run on the final tree. The rebuilt queue manager alone misses 400 MHz by 277 ps in the layout estimate after two attempts, from the dequeue port through the queue pop into the byte count, and from the registered merge target into the lists' lane selects. On the tree before the rebuild the full build missed by 11 ps on the egress scheduler's transmit model and the MPLS-only build met the clock by 2 ps.
 - The queue manager holds 59,369 flops against a budget of about 50,000, after two attempts. Its per-queue state (64 queues of about 700 flops) is most of it.
 - The queue manager's head RAMs and write-back RAMs hold descriptor blocks without SECDED (design review row 27). A bit flipped there changes a descriptor with no ECC event, and an injection into the block RAM is seen only in a block that is read back from it, not in the four blocks a queue caches.
