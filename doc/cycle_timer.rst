@@ -240,6 +240,31 @@ selects read registered values or the halves of one short sum. Every output
 changes on the same clock relative to node time as in the timing given
 above, so the datapath adds no latency at any port.
 
+Modules
+~~~~~~~
+
+``gt_cycle_timer`` selects the settings of both banks and instances three
+parts, which exchange flat ports. The package ``gt_timer_pkg`` holds the
+time kept in halves, the divider states and the adders that the parts share.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contents
+   * - ``gt_timer_measure``
+     - Node time pipeline, the advance of each clock and the step
+       measurement. It drives ``step`` and ``step_delta_ns`` of the timer
+       interface.
+   * - ``gt_timer_derive``
+     - Start of each derivation, the divider, the step sum and the
+       classification of a step.
+   * - ``gt_timer_schedule``
+     - Time left and its candidates, the time elapsed since a snapshot, the
+       boundary count and the held boundary. It drives the rest of the timer
+       interface.
+
 Time kept in halves
 ~~~~~~~~~~~~~~~~~~~
 

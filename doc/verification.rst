@@ -813,8 +813,9 @@ Steps are placed in mid-cycle, at least several hundred nanoseconds from a
 boundary in both time bases, so that the outcome does not depend on clocks
 that the specification leaves free.
 
-The bound checker ``gt_cycle_timer_checker`` checks the split datapath on
-every clock of every test that includes the timer. Each candidate time kept
+The bound checkers ``gt_timer_measure_checker``, ``gt_timer_derive_checker``
+and ``gt_timer_schedule_checker`` check the split datapath on every clock of
+every test that includes the timer. Each candidate time kept
 in halves must equal the same sum taken on whole values, a boundary must fall
 due exactly when the whole time left is at or below zero, the step measured
 in slices must equal the jump less the last advance two clocks earlier, the
@@ -1875,13 +1876,13 @@ count as cover points too.
      - A frame's check holds the read lane.
    * - ``gt_header_rewriter_checker.c_abort``
      - The MAC takes a last beat with the abort flag.
-   * - ``gt_cycle_timer_checker.c_divide_done``
+   * - ``gt_timer_derive_checker.c_divide_done``
      - A step derivation reaches its result.
-   * - ``gt_cycle_timer_checker.c_resync``
+   * - ``gt_timer_schedule_checker.c_resync``
      - A boundary is accepted as a resynchronization without a swap.
-   * - ``gt_cycle_timer_checker.c_swap``
+   * - ``gt_timer_schedule_checker.c_swap``
      - A boundary is accepted with a bank swap.
-   * - ``gt_cycle_timer_checker.c_skips_stacked``
+   * - ``gt_timer_schedule_checker.c_skips_stacked``
      - Pending skipped boundaries reach N.
    * - ``gt_egress_scheduler_checker.c_stale``
      - The scheduler removes a head without sending it.

@@ -26,7 +26,9 @@ rtl/checkers/gt_admission_checker.sv
 rtl/checkers/gt_admission_accounts_checker.sv
 
 // Cycle timer, egress scheduler and header rewriter
-rtl/checkers/gt_cycle_timer_checker.sv
+rtl/checkers/gt_timer_measure_checker.sv
+rtl/checkers/gt_timer_derive_checker.sv
+rtl/checkers/gt_timer_schedule_checker.sv
 rtl/checkers/gt_egress_scheduler_checker.sv
 rtl/checkers/gt_header_rewriter_checker.sv
 

@@ -62,6 +62,10 @@ rtl/queue/gt_queue_manager.sv
 rtl/admission/gt_admission.sv
 
 // Cycle timer, egress scheduler and header rewriter
+rtl/timer/gt_timer_pkg.sv
+rtl/timer/gt_timer_measure.sv
+rtl/timer/gt_timer_derive.sv
+rtl/timer/gt_timer_schedule.sv
 rtl/timer/gt_cycle_timer.sv
 rtl/egress/gt_egress_divider.sv
 rtl/egress/gt_egress_tx_model.sv
