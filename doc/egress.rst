@@ -97,6 +97,33 @@ Rewriter (parameter ``PORT``):
      - ``gt_port_stat_if.rewriter``
      - Sent frames and bytes by kind, departure drops, aborts.
 
+Scheduler modules
+~~~~~~~~~~~~~~~~~
+
+``gt_egress_scheduler`` holds the settings in force, the look-ahead of the
+cycle queues and the decision, and instances the transmit model and three
+parts, which exchange flat ports and share the types of the package
+``gt_egress_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Contents
+   * - ``gt_egress_tx_model``
+     - Transmit model (see Transmit model below).
+   * - ``gt_egress_dwrr``
+     - Look-ahead of the best-effort heads, both DWRR searches, the pointer
+       and turn, and the deficits.
+   * - ``gt_egress_boundary``
+     - Boundary ordering with the flushes of ending and orphaned cycle
+       queues, the published cycle, the settling of the limit and the
+       limits of the departure check.
+   * - ``gt_egress_commit``
+     - Early commits, the owner of the allowance term, the commit buffer,
+       the commit log and the drop reports.
+
 Transmit model
 --------------
 

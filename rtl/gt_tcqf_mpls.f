@@ -65,6 +65,10 @@ rtl/timer/gt_timer_schedule.sv
 rtl/timer/gt_cycle_timer.sv
 rtl/egress/gt_egress_divider.sv
 rtl/egress/gt_egress_tx_model.sv
+rtl/egress/gt_egress_pkg.sv
+rtl/egress/gt_egress_dwrr.sv
+rtl/egress/gt_egress_boundary.sv
+rtl/egress/gt_egress_commit.sv
 rtl/egress/gt_egress_scheduler.sv
 rtl/egress/gt_header_rewriter.sv
 

@@ -161,19 +161,19 @@ module gt_tb_idle_monitor;
       end
 
       // Frames through the egress path
-      if (tb_top.dut.g_port[0].u_egress_scheduler.push_valid) begin
-        automatic longint w = wire_ps(longint'(tb_top.dut.g_port[0].u_egress_scheduler.push_entry.commit.desc.length));
+      if (tb_top.dut.g_port[0].u_egress_scheduler.u_commit.push_valid) begin
+        automatic longint w = wire_ps(longint'(tb_top.dut.g_port[0].u_egress_scheduler.u_commit.push_entry.commit.desc.length));
         push_clock.push_back(clock);
         flight_ps.push_back(w);
         in_flight_ps += w;
       end
       if (tb_top.dut.g_port[0].u_egress_scheduler.pop_valid &&
-          tb_top.dut.g_port[0].u_egress_scheduler.pop_ready &&
+          tb_top.dut.g_port[0].u_egress_scheduler.u_commit.pop_ready &&
           tb_top.dut.g_port[0].u_egress_scheduler.pop_discard) begin
         void'(push_clock.pop_front());
         in_flight_ps -= flight_ps.pop_front();
       end
-      if (tb_top.dut.g_port[0].u_egress_scheduler.log_push_valid) in_lane++;
+      if (tb_top.dut.g_port[0].u_egress_scheduler.u_commit.log_push_valid) in_lane++;
       if (tb_top.dut.g_port[0].u_header_rewriter.take && !tb_top.dut.g_port[0].u_header_rewriter.in_frame) begin
         in_lane--;
         in_rewriter++;

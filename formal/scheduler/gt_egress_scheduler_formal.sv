@@ -183,19 +183,19 @@ module gt_egress_scheduler_formal
       if (u_dut.sent_early_q) begin
         assert (queues.deq_queue[CYCLE_W-1:0] == u_dut.next_id);
         assert (queues.deq_op == DEQ_SEND);
-        assert (head[queues.deq_queue].tag == u_dut.cur_bcount[TAG_W-1:0] + 1'b1);
+        assert (head[queues.deq_queue].tag == u_dut.cur_tag + 1'b1);
       end else begin
         assert (queues.deq_queue[CYCLE_W-1:0] == u_dut.cur_id);
         if (queues.deq_op == DEQ_SEND) begin
-          assert (head[queues.deq_queue].tag == u_dut.cur_bcount[TAG_W-1:0]);
+          assert (head[queues.deq_queue].tag == u_dut.cur_tag);
         end
       end
     end
     if (rst_n && commit_lane.valid[0] && (commit_lane.commit[0].rewrite == REWRITE_CYCLE) &&
         !commit_lane.commit[0].discard) begin
-      assert ((commit_lane.commit[0].desc.tag == u_dut.cur_bcount[TAG_W-1:0]) ||
-              (u_dut.pop_entry.early &&
-               (commit_lane.commit[0].desc.tag == u_dut.cur_bcount[TAG_W-1:0] + 1'b1)));
+      assert ((commit_lane.commit[0].desc.tag == u_dut.cur_tag) ||
+              (u_dut.u_commit.pop_entry.early &&
+               (commit_lane.commit[0].desc.tag == u_dut.cur_tag + 1'b1)));
     end
   end
 
@@ -208,7 +208,7 @@ module gt_egress_scheduler_formal
   end
 
   // Follow one commit, picked at will, from its push to its handshake with the read lane
-  assign push_fire = u_dut.push_valid;
+  assign push_fire = u_dut.u_commit.push_valid;
   assign pop_fire  = commit_lane.valid[0] && commit_lane.ready[0];
 
   always_ff @(posedge clk) begin

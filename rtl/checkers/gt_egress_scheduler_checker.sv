@@ -154,8 +154,7 @@ module gt_egress_scheduler_checker
       (deq_queue == {1'b0, next_id}))
   else $error("queue %0d dequeued while early frames are held", deq_queue);
   a_early_budget :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      held_wire <= allow_u + MODEL_W'(MAX_WIRE))
+  assert property (@(posedge clk) disable iff (!rst_n) held_wire <= allow_u + MODEL_W'(MAX_WIRE))
   else $error("early frames hold %0d against an allowance of %0d", held_wire, allow_u);
   c_early :
   cover property (@(posedge clk) disable iff (!rst_n) deq_valid && deq_early);
@@ -252,7 +251,7 @@ bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_check
     .cur_id           (cur_id),
     .flush_valid      (queues.flush_valid),
     .flush_done       (queues.flush_done),
-    .cycle_boundary   (cycle_boundary),
+    .cycle_boundary   (u_boundary.cycle_boundary),
     .sent_q           (sent_q),
     .sent_queue_q     (sent_queue_q),
     .busy             (u_model.busy),
@@ -262,19 +261,19 @@ bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_check
     .commit_valid     (commit_lane.valid[PORT]),
     .commit_ready     (commit_lane.ready[PORT]),
     .commit_data      (commit_lane.commit[PORT]),
-    .log_push_valid   (log_push_valid),
+    .log_push_valid   (u_commit.log_push_valid),
     .log_push_ready   (log_push_ready),
-    .push_valid       (push_valid),
+    .push_valid       (u_commit.push_valid),
     .commit_push_ready(commit_push_ready),
-    .step_forward     (step_forward),
+    .step_forward     (u_boundary.step_forward),
     .check_hold       (depart.check_hold),
     .deq_head_tag     (queues.head[deq_queue].tag),
-    .cur_tag          (cur_bcount[TAG_W-1:0]),
+    .cur_tag          (cur_tag),
     .deq_early        (early_fire),
     .early_open       (early_open),
     .next_id          (next_id),
     .sent_early_q     (sent_early_q),
-    .commit_early     (pop_entry.early),
+    .commit_early     (u_commit.pop_entry.early),
     .held_wire        (held_wire),
     .allow_u          (allow_u)
 );
