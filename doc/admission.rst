@@ -98,6 +98,25 @@ decision arrives without the delayed ``frame_valid`` of its lane or the
 reverse, and when an enqueue finds no placement record. A ``frame_valid``
 without a decision is released. A decision without one gives no verdict.
 
+Modules
+~~~~~~~
+
+``gt_admission`` takes the decisions off their interfaces, presents the
+verdicts and the accounts, and instances three parts, which exchange flat
+ports. The package ``gt_admission_pkg`` gives the account width and type.
+
+=============================  ==============================================================
+Module                         Contents
+=============================  ==============================================================
+``gt_admission_verdict``       Pairing, request cells and prefix sums, the checks, the
+                               demotion answer, the verdict registers, the settings copies
+                               and the group floor
+``gt_admission_accounts``      Deltas of allocations, frees and moves, refunds, and the
+                               account registers
+``gt_admission_enqueue``       Enqueue delay ring, placement record FIFOs, enqueue excess
+                               and the ``enq`` requests
+=============================  ==============================================================
+
 Frame cells
 -----------
 

@@ -55,6 +55,10 @@ rtl/queue/gt_qm_detach.sv
 rtl/queue/gt_queue_manager.sv
 
 // Admission
+rtl/admission/gt_admission_pkg.sv
+rtl/admission/gt_admission_verdict.sv
+rtl/admission/gt_admission_accounts.sv
+rtl/admission/gt_admission_enqueue.sv
 rtl/admission/gt_admission.sv
 
 // Cycle timer, egress scheduler and header rewriter

@@ -26,10 +26,10 @@ frames: smtbmc yices
 moves: smtbmc yices
 
 [script]
-accounts: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
-traffic_reach: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G REACH=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
-frames: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
-moves: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=2 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+accounts: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission_pkg.sv gt_admission_verdict.sv gt_admission_accounts.sv gt_admission_enqueue.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+traffic_reach: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G REACH=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission_pkg.sv gt_admission_verdict.sv gt_admission_accounts.sv gt_admission_enqueue.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+frames: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission_pkg.sv gt_admission_verdict.sv gt_admission_accounts.sv gt_admission_enqueue.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+moves: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=2 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission_pkg.sv gt_admission_verdict.sv gt_admission_accounts.sv gt_admission_enqueue.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
 prep -top gt_admission_formal
 accounts_inflight: select -assert-count 1 t:$check n:*.f_inflight_ledger %i
 accounts_inflight: chformal -assert -remove t:$check n:*.f_inflight_ledger n:*.f_admit_charged n:*.f_charged_answered n:*.f_demotion_answered %u %u %u %d
@@ -52,6 +52,10 @@ answers: chformal -assert -remove t:$check n:*.f_admit_charged n:*.f_charged_ans
 ../../rtl/common/gt_acct_move_if.sv
 ../../rtl/common/gt_enq_if.sv
 ../../rtl/common/gt_cfg_if.sv
+../../rtl/admission/gt_admission_pkg.sv
+../../rtl/admission/gt_admission_verdict.sv
+../../rtl/admission/gt_admission_accounts.sv
+../../rtl/admission/gt_admission_enqueue.sv
 ../../rtl/admission/gt_admission.sv
 ../../rtl/checkers/gt_admission_accounts_checker.sv
 gt_ram_1r1w_word.sv

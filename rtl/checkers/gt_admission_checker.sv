@@ -165,9 +165,17 @@ bind gt_admission gt_admission_checker #(
     .enq_valid(enq.valid),
     .enq_due(enq_due),
     .place_held(place_held),
-    .charged_cells({hold_out[3].cells, hold_out[2].cells, hold_out[1].cells, hold_out[0].cells}),
+    .charged_cells({
+      u_enqueue.hold_out[3].cells,
+      u_enqueue.hold_out[2].cells,
+      u_enqueue.hold_out[1].cells,
+      u_enqueue.hold_out[0].cells
+    }),
     .placed_cells({
-      place_head[3].cells, place_head[2].cells, place_head[1].cells, place_head[0].cells
+      u_enqueue.place_head[3].cells,
+      u_enqueue.place_head[2].cells,
+      u_enqueue.place_head[1].cells,
+      u_enqueue.place_head[0].cells
     }),
     .drop_valid(drop_valid),
     .admit_valid(admit_valid),
