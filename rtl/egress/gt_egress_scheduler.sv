@@ -2,6 +2,7 @@
 
 module gt_egress_scheduler
   import gt_pkg::*;
+  import gt_egress_pkg::*;
 #(
     parameter int PORT = 0
 ) (
@@ -15,8 +16,6 @@ module gt_egress_scheduler
           gt_depart_if.sched     depart,
           gt_port_stat_if.sched  stat
 );
-
-  import gt_egress_pkg::*;
 
   localparam int AVAIL_W = LEN_W + 3;
   localparam int PEND_CASES = 8;

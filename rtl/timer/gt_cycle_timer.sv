@@ -2,6 +2,7 @@
 
 module gt_cycle_timer
   import gt_pkg::*;
+  import gt_timer_pkg::*;
 #(
     parameter int PORT = 0
 ) (
@@ -17,9 +18,6 @@ module gt_cycle_timer
     output logic                              swap_break,
     output logic                              resync_event
 );
-
-
-  import gt_timer_pkg::*;
 
   // Settings of both banks
   logic        [    N_W-1:0] act_n;
