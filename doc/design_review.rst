@@ -302,10 +302,16 @@ was then reviewed by another, who worked cases through it.
        are sent and freed. A write-back row is encoded only when it is sent,
        so the error also reaches the block RAM as a valid code word.
      - Medium
-     - Open. The head RAMs and write-back RAMs hold unprotected block words.
-       Encoding a block when it fills, keeping the code word in both RAMs and
-       decoding on the head RAM read is the planned fix.
-     - Open, listed under known issues
+     - A block is encoded once when it fills, and the same code word is kept
+       in the write-back RAMs, the head RAMs and the block RAM. Every read
+       of each RAM is decoded, and errors are reported through the block
+       RAM's events, cause and counters. Error injection reaches all three
+       RAMs.
+     - ``qm_ecc`` (a single and a double error in each RAM, descriptors,
+       event counts and ``fatal`` against the model), ``regs_qm_ecc`` (the
+       corrected and pointer error counters, ``ERROR_STATUS``,
+       ``IRQ_STATUS`` and ``HEALTH`` after head RAM and write-back
+       injections)
    * - 28
      - A mask of eight full cycle queues after a resynchronization is merged
        out through one slot a port, eight descriptors about every five

@@ -423,6 +423,13 @@ with bit 4 set, on the next write to the memory chosen by bits 3:1.
        ``ERROR_STATUS`` read as set, and their counters have counted one,
        from the second clock after that. Bit 4 is ignored, and nothing is
        left armed.
+   * - 6
+     - Head RAMs
+     - The next descriptor block written into a queue manager head RAM.
+   * - 7
+     - Write-back RAMs
+     - The next descriptor block written into the queue manager's
+       write-back buffer.
    * - 6, 7
      - None
      - Nothing is armed.
@@ -668,8 +675,9 @@ the bit set.
    * - 2
      - Queue manager fatal
      - Set on the clock the queue manager enters its fatal state, after an
-       uncorrectable error in a descriptor block or a block free-list entry,
-       or a block overrun. The state lasts until reset, so the bit is set
+       uncorrectable error in a descriptor block (read from the block RAM, a
+       head RAM or a write-back RAM) or a block free-list entry, or a block
+       overrun. The state lasts until reset, so the bit is set
        only once. A queue that read a bad block stops following its
        chain, so its later frames never leave and their cells and blocks are
        never freed. ``HEALTH`` bit 0 is set until reset.
@@ -684,6 +692,15 @@ An uncorrectable error in a cell link or a buffer free-list entry sets
 cells behind the pointer are lost until reset. An uncorrectable error in a
 descriptor block or a block free-list entry sets ``IRQ_STATUS`` bit 10 and
 ``ERROR_STATUS`` bit 2 and counts once in the pointer error counter.
+
+Descriptor blocks carry SECDED in all three queue manager memories: the
+block RAM, the head RAMs that cache the first blocks of each queue, and the
+write-back RAMs that hold filled blocks until they are written to the block
+RAM. A corrected error in any of them sets ``IRQ_STATUS`` bit 8 and counts
+in the corrected error counter, once for each block read from the block
+RAM, once for each write-back entry and once for each block written into a
+head RAM, however often the block is read. Errors that the queue manager
+finds on one clock count once.
 
 No traffic reaches bits 0, 1 and 3 in a correct design. The queue manager
 and admission are sized so that they cannot happen, and no memory injection
@@ -719,6 +736,26 @@ those four blocks must be written before the injection is armed:
 With a single bit (``INJECT`` = ``0x07``) in step 3 the error is corrected:
 every frame leaves unchanged, ``IRQ_STATUS`` bit 8 is set and the corrected
 error counter counts one.
+
+The head RAM and write-back RAM codes reach a block that is never read from
+the block RAM:
+
+* With ``INJECT`` code 6 (``0x0D``, or ``0x1D`` for two bits) written after
+  the first 8 frames of step 2 have been accepted, frames 9 to 16 fill the
+  second cached block with the flipped bits. The error is found when frame
+  9 reaches the head of the queue.
+* With ``INJECT`` code 7 (``0x0F``, or ``0x1F`` for two bits) written before
+  step 2, the first block that any queue fills is stored in the write-back
+  buffer with the flipped bits. The error is found when that entry is
+  written to the block RAM, a few clocks later. The copy in the head RAM
+  is not changed, so every frame leaves unchanged even with two bits.
+
+A single bit sets ``IRQ_STATUS`` bit 8 and the corrected error counter
+counts one, and every frame leaves unchanged. Two bits set ``ERROR_STATUS``
+bit 2, ``IRQ_STATUS`` bit 10 and ``HEALTH`` bit 0, and the pointer error
+counter counts one. With code 6 frame 9 is then handled from its descriptor
+as it decodes, with bits 0 and 1 flipped (its DetNet mark and the low bit of
+its tag location).
 
 Unit outputs left open
 ^^^^^^^^^^^^^^^^^^^^^^

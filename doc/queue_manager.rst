@@ -65,8 +65,8 @@ Output                   Width              Meaning
 ``blocks_used``          13                 Blocks outside the free supply
 ``tail_overflow``        1                  Event, a clock late: a block fill found no room
 ``block_overrun``        1                  Event, a clock late: a freed block found no room
-``ecc_single``           1                  Event: corrected error in a block or free entry
-``ecc_double``           1                  Event: uncorrectable error in a block or entry
+``ecc_single``           1                  Event: corrected error in a block word or free entry
+``ecc_double``           1                  Event: uncorrectable error in a word or entry
 ``fatal``                1                  Sticky after ``ecc_double`` or an overrun
 =======================  =================  ===============================================
 
@@ -109,10 +109,9 @@ Memory             Organization                            Use
 =================  ======================================  ===========================================
 Block RAM          ``BUF_CELLS / 8 + 288`` words of eight  Every block of every chain. One read and one
                    descriptors, a link and SECDED, 1R1W    write a clock.
-Head RAM           Per port five banks of 64 words, 1R1W   Cached blocks of the 16 visible queues, 4
-                                                           per queue. A word holds eight descriptors
-                                                           and the block's link.
-Write-back data    Nine RAMs of 68 words, 1R1W             Filled blocks on their way to the block
+Head RAM           Per port five banks of 64 block code    Cached blocks of the 16 visible queues, 4
+                   words, 1R1W                             per queue.
+Write-back data    Nine RAMs of 68 block code words, 1R1W  Filled blocks on their way to the block
                                                            RAM, one RAM per append source.
 Free FIFO          ``BUF_CELLS / 8 + 288`` block numbers   Blocks returned to the free supply
                    with SECDED, 1R1W
@@ -129,6 +128,45 @@ included, so the block RAM always holds every written block of every chain
 and the head RAM is only a cache. A block returns to the free supply when
 its last descriptor leaves the list (by a dequeue, a merge or reclaim), not
 when it is read.
+
+Block code
+~~~~~~~~~~
+
+A block is encoded once, on the clock it fills. A merge places its
+descriptors through the target's tail block, so a merged block is encoded
+in the same way. The code word covers the eight descriptors and the link.
+It is cut into seven parts, six of 64 bits and a last one of 44 bits (the
+last 32 descriptor bits and the link), and each part carries its own SECDED
+check bits, 483 bits in all. Code bit 0 is bit 0 of the block's first
+descriptor. The same code word is written into the block's write-back row,
+into a head RAM when the block is cached, and from the write-back buffer
+into the block RAM, so a block keeps its code from its fill to its last
+read.
+
+Every read of the three RAMs is decoded.
+
+==============  =======================================  ===========================================
+RAM             Read                                     Use of the decoded word
+==============  =======================================  ===========================================
+Head RAM        A queue's read of its next head          The corrected descriptors load the head
+                position, decoded on the clock the word  descriptors.
+                comes out
+Write-back      The read of the entry sent to the block  The corrected code word goes to the write
+                RAM, decoded on the clock the word       stage, and the corrected block to a block
+                comes out                                read that hit the entry.
+Block RAM       A block read, decoded on the clock       The corrected block lands.
+                after the word comes out
+==============  =======================================  ===========================================
+
+A word with a single error is passed on corrected, the bit in error put
+right whether it is a data or a check bit, so the error is not found again
+in a later copy. A word with a double error is passed on unchanged, so a
+later read of a copy made from it finds the error again. A block that lands
+from a block read is written into the head RAM as its corrected code word.
+
+Decoding adds no clock to any path. The head RAM word is decoded on the
+clock it comes out, and the block read timing below is unchanged, so the
+urgency argument holds as it stands.
 
 Enqueue
 -------
@@ -232,8 +270,8 @@ Step of a read granted on clock c               Clock
 Block RAM read, write stages matched            c + 1
 Block RAM word out, write-back entries matched  c + 2
 against the registered block number
-Word decoded, or a hit entry's word read, and   c + 3
-registered
+Word decoded, or a hit entry's word read and    c + 3
+decoded, and registered
 Block written into the head RAM (bank 4), the   c + 4
 queue's slot ring, fetch block and the head
 descriptors updated
@@ -293,23 +331,25 @@ Write-back buffer
 -----------------
 
 The write-back buffer has 68 entries. An entry holds in flops its block
-number, its source and whether it is live, and its block data lies in row e
-of its source's RAM, so that the nine fills of one clock never write one
-RAM. Free entries are handed out from a ring of entry numbers. Each clock the
-buffer sends one live entry towards the block RAM: the entry that a block
-read hits on that clock, or otherwise the lowest-numbered live entry. Only
-one write-back RAM is read a clock. The entry is encoded on the next clock
-and written on the clock after, and it returns to the ring when it is
-written. On the clock of the block RAM read, the block number is compared
-with the two write stages: a hit on the encode stage takes that stage's
-word, and a hit on the write stage, on the clock of its write, takes the
-encoded word held in that stage. On the next clock the registered block
-number is compared with the encode stage again and with every unsent entry,
-because the block number arrives too late in its own clock to meet 68
-entries. A hit on the encode stage takes its word, and a hit on an unsent
-entry sends that entry, whose word is read from its RAM and registered on
-the clock after, in place of the decoded word. A block written on the clock
-before the RAM read is read from the block RAM.
+number, its source and whether it is live, and its block code word lies in
+row e of its source's RAM, so that the nine fills of one clock never write
+one RAM. Free entries are handed out from a ring of entry numbers. Each
+clock the buffer sends one live entry towards the block RAM: the entry that
+a block read hits on that clock, or otherwise the lowest-numbered live
+entry. Only one write-back RAM is read a clock. The entry's code word comes
+out on the next clock, the decode stage, where it is decoded and corrected.
+It is written on the clock after, and the entry returns to the ring when it
+is written. On the clock of the block RAM read, the block number is
+compared with the two write stages: a hit on the decode stage takes that
+stage's corrected word, and a hit on the write stage, on the clock of its
+write, takes the code word held in that stage. On the next clock the
+registered block number is compared with the decode stage again and with
+every unsent entry, because the block number arrives too late in its own
+clock to meet 68 entries. A hit on the decode stage takes its corrected
+word, and a hit on an unsent entry sends that entry, whose word is read from
+its RAM, decoded and registered on the clock after, in place of the block
+RAM word. A block written on the clock before the RAM read is read from the
+block RAM.
 
 A freed block may be reused before its entry is written. The block number of
 each block that enters the free FIFO is therefore compared with the entries,
@@ -546,15 +586,17 @@ after its cause until reset. Nothing but reset clears the damage.
 ===================  ==========================  =============================================
 Output               Cause                       State unreliable until reset
 ===================  ==========================  =============================================
-``ecc_single``       A block word read from the  None, the data is corrected. Raised on the
-                     block RAM or a free FIFO    clock the block lands, or the clock the
-                     entry has a one-bit error   entry moves into the free buffer.
-``ecc_double``       The same with an            For a block, the landed block is used as it
-                     uncorrectable error         decodes, so its descriptors and its link can
-                                                 be wrong and the list that read it can be
-                                                 corrupted. For a free entry, a wrong block
-                                                 number is handed out and any list can be
-                                                 corrupted. Sets ``fatal``.
+``ecc_single``       A word read from the block  None, the word is corrected.
+                     RAM, a head RAM or a
+                     write-back RAM, or a free
+                     FIFO entry, has a one-bit
+                     error
+``ecc_double``       The same with an            The word is used as it decodes, so the
+                     uncorrectable error         descriptors and the link of a block can be
+                                                 wrong and the list that holds it can be
+                                                 corrupted. A wrong free entry hands out a
+                                                 wrong block and can corrupt any list. Sets
+                                                 ``fatal``.
 ``block_overrun``    A freed block finds the     The block never returns, so ``blocks_used``
                      return queue full, which    is one too high. Sets ``fatal``. Raised a
                      its bound rules out         clock later.
@@ -566,18 +608,70 @@ Output               Cause                       State unreliable until reset
                      overrun                     buffer's free cells.
 ===================  ==========================  =============================================
 
-When ``cfg.inject_valid`` is high with ``inject_mem`` equal to ``MEM_BLOCK``,
-one bit (two with ``inject_double``) of the next block write is flipped.
-The error is seen only when that block is read back from the block RAM. A
-block that a short queue caches is dequeued from the head RAM and never
-read back. A visible queue reads a block from the block RAM only if the
-block was filled while the queue's four slots were taken, for example the
-fifth block of a queue that nothing has dequeued yet.
+A single and a double error are both found by the decode of a read (see
+`Block code`_) and raised as below. Errors found on one clock raise each
+event once, so they count once.
 
-The head RAMs and the write-back RAMs hold block words without SECDED in
-this version. A flipped bit there changes a descriptor without an event,
-and a write-back row reaches the block RAM encoded as it is. Encoding each
-block when it fills and decoding on the head RAM read would close this.
+=================  ==============================================  ===============================
+Memory             Raised                                          How often
+=================  ==============================================  ===============================
+Block RAM          On the clock the block lands, c + 4 for a read  Once for every block read
+                   granted on clock c                              that finds the error
+Write-back RAM     Two clocks after the entry is sent, the clock   Once, when the entry is sent
+                   after its word is decoded
+Head RAM           Two clocks after the read, the clock after its  Once for every word written
+                   word is decoded                                 into the head RAM, on the first
+                                                                   read that finds the error
+Free FIFO          On the clock the entry moves into the free      Once for every entry
+                   buffer
+=================  ==============================================  ===============================
+
+A head RAM word is read for each descriptor it gives to the head
+descriptors, so one flipped bit would be found up to eight times. A flag for
+each word of each port, cleared when the word is written and set when a
+read finds an error in it, keeps the later reads of the word from raising
+the event again. The word is still corrected on every read.
+
+An entry that is retired unwritten, because its block was freed first, is
+never read, so an error in it is never seen. An uncorrectable write-back
+entry is written to the block RAM unchanged, so a later block read of that
+block raises ``ecc_double`` again.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+When ``cfg.inject_valid`` is high, one bit (two with ``inject_double``) of
+the next write to the memory chosen by ``inject_mem`` is flipped. The
+flipped bits are code bits 0 and 1, which are bits 0 and 1 of the block's
+first descriptor (``detnet`` and the low bit of ``tag_loc``). The injection
+stays armed until that write.
+
+=================  ==================================  ===========================================
+``inject_mem``     Next write                          When the error is seen
+=================  ==================================  ===========================================
+``MEM_BLOCK``      Block RAM                           When that block is read back from the block
+                                                       RAM
+``MEM_HEAD``       Head RAM, in the lowest port that   When a queue reads that word from the head
+                   writes its head RAM on that clock,  RAM
+                   and in it the lowest bank
+``MEM_WRITEBACK``  Write-back RAM, in the lowest       When the entry is sent towards the block
+                   source that pushes on that clock    RAM
+=================  ==================================  ===========================================
+
+A block that a short queue caches is dequeued from the head RAM and never
+read back from the block RAM. A visible queue reads a block from the block
+RAM only if the block was filled while the queue's four slots were taken,
+for example the fifth block of a queue that nothing has dequeued yet. A
+cached block is read from the head RAM for each descriptor that the head
+descriptors take from it after it was written. The two descriptors that a
+queue holds when its block fills were taken from the tail block, so the
+first descriptor of a queue's second block is the first one read from the
+head RAM that holds the flipped bits. A write-back entry is sent within a
+few clocks of its push unless fills keep the buffer busy.
+
+With a single error every descriptor leaves unchanged. With a double error
+the block's first descriptor leaves with bits 0 and 1 flipped when it is
+taken from the word in error, and the queue manager is fatal.
 
 Reset
 -----

@@ -34,6 +34,8 @@
 #define GT_MEM_BLOCK             3u
 #define GT_MEM_NONE              4u
 #define GT_MEM_ERROR_EVENTS      5u
+#define GT_MEM_HEAD              6u
+#define GT_MEM_WRITEBACK         7u
 
 /* Interrupt status bits */
 #define GT_IRQ_RESYNC(p)         (1u << (p))
