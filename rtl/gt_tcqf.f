@@ -51,6 +51,8 @@ rtl/queue/gt_qm_pkg.sv
 rtl/queue/gt_qm_rr_arbiter.sv
 rtl/queue/gt_qm_queue.sv
 rtl/queue/gt_qm_reclaim.sv
+rtl/queue/gt_qm_block_enc.sv
+rtl/queue/gt_qm_block_dec.sv
 rtl/queue/gt_qm_head_ram.sv
 rtl/queue/gt_qm_read_arbiter.sv
 rtl/queue/gt_qm_list.sv

@@ -362,11 +362,13 @@ package gt_pkg;
 
   // Memories that take error injection
   typedef enum logic [2:0] {
-    MEM_DATA  = 3'd0,
-    MEM_LINK  = 3'd1,
-    MEM_FREE  = 3'd2,
-    MEM_BLOCK = 3'd3,
-    MEM_TABLE = 3'd4
+    MEM_DATA      = 3'd0,
+    MEM_LINK      = 3'd1,
+    MEM_FREE      = 3'd2,
+    MEM_BLOCK     = 3'd3,
+    MEM_TABLE     = 3'd4,
+    MEM_HEAD      = 3'd6,
+    MEM_WRITEBACK = 3'd7
   } mem_sel_e;
 
   // Table access from the register block

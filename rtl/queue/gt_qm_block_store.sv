@@ -8,9 +8,10 @@ module gt_qm_block_store
     input logic rst_n,
 
     // Filled blocks of this clock, one per append source, each linked to its source's fresh block
-    input logic   [NUM_SOURCES-1:0]              push_valid,
-    input logic   [NUM_SOURCES-1:0][BLOCK_W-1:0] push_block,
-    input block_t [NUM_SOURCES-1:0]              push_data,
+    input  logic   [NUM_SOURCES-1:0]                   push_valid,
+    input  logic   [NUM_SOURCES-1:0][     BLOCK_W-1:0] push_block,
+    input  block_t [NUM_SOURCES-1:0]                   push_data,
+    output logic   [NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] push_code,
 
     // Fresh blocks: one per source for a fill, the last for a detach
     input  logic [NUM_TAKES-1:0]              take_valid,
@@ -27,14 +28,16 @@ module gt_qm_block_store
     input logic [BLOCK_W-1:0] rd_block,
 
     // Read result, three clocks after the block number
-    output logic                 done_valid,
-    output logic   [BLOCK_W-1:0] done_block,
-    output block_t               done_data,
-    output logic   [BLOCK_W-1:0] done_link,
-    output logic                 done_bad,
+    output logic                      done_valid,
+    output logic   [     BLOCK_W-1:0] done_block,
+    output block_t                    done_data,
+    output logic   [     BLOCK_W-1:0] done_link,
+    output logic   [BLOCK_CODE_W-1:0] done_code,
+    output logic                      done_bad,
 
-    // Error injection and status
-    input  logic             inject_valid,
+    // Error injection into the block RAM or the write-back RAMs, and status
+    input  logic             inject_block,
+    input  logic             inject_writeback,
     input  logic             inject_double,
     output logic [BLOCK_W:0] blocks_used,
     output logic             overflow,
@@ -48,6 +51,10 @@ module gt_qm_block_store
   localparam int FIFO_COUNT_W = $clog2(NUM_BLOCKS + 1);
   localparam int COUNTER_FILLS = 4;
   localparam int FILL_CNT_W = $clog2(COUNTER_FILLS + 1);
+  localparam int LAST_CODE_LO = (BLOCK_CHUNKS - 1) * CHUNK_CODE_W;
+  localparam int LAST_CHECK_W = LAST_CODE_W - LAST_CHUNK_W;
+  localparam int LINK_LO = LAST_CODE_LO + LAST_CHUNK_W - BLOCK_W;
+  localparam int LAST_CHECK_LO = LAST_CODE_LO + LAST_CHUNK_W;
 
   // Write-back entries
   logic        [    WB_DEPTH-1:0]                   live_q;
@@ -78,9 +85,17 @@ module gt_qm_block_store
   logic                                             write1_valid_q;
   logic        [  WB_INDEX_W-1:0]                   write1_entry_q;
   logic        [     BLOCK_W-1:0]                   write1_block_q;
-  logic        [ NUM_SOURCES-1:0][BLOCK_DATA_W-1:0] wb_rd_data;
+  logic        [ NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] wb_rd_data;
+  logic        [BLOCK_CODE_W-1:0]                   write1_code;
+  // The sent word is passed on as its corrected code word
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [BLOCK_DATA_W-1:0]                   write1_data;
-  logic        [BLOCK_CODE_W-1:0]                   write_code;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [BLOCK_CODE_W-1:0]                   write1_fixed;
+  logic                                             write1_single;
+  logic                                             write1_double;
+  logic                                             wb_single_q;
+  logic                                             wb_double_q;
   logic                                             write2_valid_q;
   logic        [  WB_INDEX_W-1:0]                   write2_entry_q;
   logic        [     BLOCK_W-1:0]                   write2_block_q;
@@ -88,28 +103,40 @@ module gt_qm_block_store
   logic        [BLOCK_CODE_W-1:0]                   write_flip;
   logic                                             inject_armed_q;
   logic                                             inject_double_q;
+  logic                                             wb_inject_q;
+  logic                                             wb_inject_double_q;
+  logic        [ NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] wb_flip;
+
+  // Block code of each fill, its link part coded from each fresh block ahead of the selection
+  logic        [ NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] desc_code;
+  logic        [   NUM_TAKES-1:0][LAST_CODE_W-1:0]  fresh_code;
+  logic        [   NUM_TAKES-1:0][LAST_CHECK_W-1:0] fresh_check;
+  logic        [ NUM_SOURCES-1:0][LAST_CHECK_W-1:0] link_check;
   logic                                             kill;
   logic        [  WB_INDEX_W-1:0]                   kill_entry;
 
   logic                                             read2_valid_q;
   logic        [     BLOCK_W-1:0]                   read2_block_q;
-  logic                                             read2_raw_q;
-  logic                                             read2_code_q;
-  logic        [BLOCK_DATA_W-1:0]                   read2_raw_data_q;
-  logic        [BLOCK_CODE_W-1:0]                   read2_code_data_q;
+  logic                                             read2_decode_q;
+  logic                                             read2_write_q;
+  logic        [BLOCK_CODE_W-1:0]                   read2_decode_code_q;
+  logic        [BLOCK_CODE_W-1:0]                   read2_write_code_q;
   logic        [BLOCK_CODE_W-1:0]                   ram_code;
   logic                                             read3_valid_q;
   logic        [     BLOCK_W-1:0]                   read3_block_q;
   logic                                             read3_wb_q;
-  logic                                             read3_raw_q;
-  logic        [BLOCK_DATA_W-1:0]                   read3_raw_data_q;
   logic        [BLOCK_CODE_W-1:0]                   read3_code_q;
+  // The corrected word carries the data bits, which are taken from it after the register
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [BLOCK_DATA_W-1:0]                   read_data;
-  logic        [BLOCK_CHUNKS-1:0]                   chunk_single;
-  logic        [BLOCK_CHUNKS-1:0]                   chunk_double;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [BLOCK_CODE_W-1:0]                   read_fixed;
+  logic                                             read_single;
+  logic                                             read_double;
   logic                                             read4_valid_q;
   logic        [     BLOCK_W-1:0]                   read4_block_q;
-  logic        [BLOCK_DATA_W-1:0]                   read4_data_q;
+  logic        [BLOCK_CODE_W-1:0]                   read4_code_q;
+  logic        [BLOCK_DATA_W-1:0]                   read4_data;
   logic                                             read4_single_q;
   logic                                             read4_double_q;
 
@@ -195,13 +222,69 @@ module gt_qm_block_store
       end
     end
     push_count = count;
+    link_check = '0;
     for (int k = 0; k < NUM_TAKES; k++) begin
       fresh_block[k] = fresh_next[taken];
+      if (k < NUM_SOURCES) begin
+        link_check[k] = fresh_check[taken];
+      end
       if (take_valid[k]) begin
         taken = taken + 1'b1;
       end
     end
     take_count = taken;
+  end
+
+  // Encode each fill once: the descriptors here, the link's share of the last check bits from
+  // every fresh block before the fills pick theirs, because the pick comes late in the clock
+  for (genvar k = 0; k < NUM_TAKES; k++) begin : g_fresh_code
+    gt_secded_enc #(
+        .DATA_W(LAST_CHUNK_W)
+    ) u_enc (
+        .data({fresh_next[k], {(LAST_CHUNK_W - BLOCK_W){1'b0}}}),
+        .code(fresh_code[k])
+    );
+    assign fresh_check[k] = fresh_code[k][LAST_CODE_W-1-:LAST_CHECK_W];
+  end
+
+  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_push_code
+    gt_qm_block_enc u_enc (
+        .data({BLOCK_W'(0), push_data[s]}),
+        .code(desc_code[s])
+    );
+
+    always_comb begin
+      push_code[s] = desc_code[s];
+      push_code[s][LINK_LO+:BLOCK_W] = fresh_block[s];
+      push_code[s][LAST_CHECK_LO+:LAST_CHECK_W] = desc_code[s][LAST_CHECK_LO+:LAST_CHECK_W] ^
+          link_check[s];
+    end
+  end
+
+  // Flip code bits 0 and 1 of the lowest source that pushes, once armed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_inject_q        <= 1'b0;
+      wb_inject_double_q <= 1'b0;
+    end else if (inject_writeback) begin
+      wb_inject_q        <= 1'b1;
+      wb_inject_double_q <= inject_double;
+    end else if (|push_valid) begin
+      wb_inject_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    logic found;
+    found   = 1'b0;
+    wb_flip = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      if (wb_inject_q && push_valid[s] && !found) begin
+        wb_flip[s][0] = 1'b1;
+        wb_flip[s][1] = wb_inject_double_q;
+        found = 1'b1;
+      end
+    end
   end
 
   always_comb begin
@@ -227,16 +310,16 @@ module gt_qm_block_store
   end
   assign overflow = lost_q;
 
-  // Write each filled block into its source's RAM, at the row of its entry
+  // Write each filled block's code word into its source's RAM, at the row of its entry
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_wb_ram
     gt_ram_1r1w #(
         .DEPTH(WB_DEPTH),
-        .WIDTH(BLOCK_DATA_W)
+        .WIDTH(BLOCK_CODE_W)
     ) u_wb_ram (
         .clk(clk),
         .wr_en(push_valid[s] && rst_n),
         .wr_addr(push_entry[s]),
-        .wr_data({fresh_block[s], push_data[s]}),
+        .wr_data(push_code[s] ^ wb_flip[s]),
         .rd_en(retire_any && rst_n),
         .rd_addr(retire_entry),
         .rd_data(wb_rd_data[s])
@@ -344,7 +427,7 @@ module gt_qm_block_store
   end
   assign unsent = unsent_q;
 
-  // Write the sent block: its RAM word comes out a clock later, then it is encoded
+  // Write the sent block: its RAM word comes out a clock later and is decoded, then written
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write1_valid_q <= 1'b0;
@@ -360,25 +443,31 @@ module gt_qm_block_store
     write1_entry_q  <= retire_entry;
     write1_block_q  <= entry_block_q[retire_entry];
   end
-  assign write1_data = wb_rd_data[retire_source_q];
+  assign write1_code = wb_rd_data[retire_source_q];
 
-  for (genvar c = 0; c < BLOCK_CHUNKS; c++) begin : g_enc
-    localparam int DATA_LO = c * ECC_DATA_W;
-    localparam int CODE_LO = c * CHUNK_CODE_W;
-    localparam int WIDTH = (c == BLOCK_CHUNKS - 1) ? LAST_CHUNK_W : ECC_DATA_W;
-    localparam int CODE_WIDTH = (c == BLOCK_CHUNKS - 1) ? LAST_CODE_W : CHUNK_CODE_W;
-    gt_secded_enc #(
-        .DATA_W(WIDTH)
-    ) u_enc (
-        .data(write1_data[DATA_LO+:WIDTH]),
-        .code(write_code[CODE_LO+:CODE_WIDTH])
-    );
-  end
+  gt_qm_block_dec u_write_dec (
+      .code(write1_code),
+      .data(write1_data),
+      .code_fixed(write1_fixed),
+      .error_single(write1_single),
+      .error_double(write1_double)
+  );
 
   always_ff @(posedge clk) begin
     write2_entry_q <= write1_entry_q;
     write2_block_q <= write1_block_q;
-    write2_code_q  <= write_code;
+    write2_code_q  <= write1_fixed;
+  end
+
+  // Report the sent entry's errors a clock after its decode
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_single_q <= 1'b0;
+      wb_double_q <= 1'b0;
+    end else begin
+      wb_single_q <= write1_valid_q && write1_single;
+      wb_double_q <= write1_valid_q && write1_double;
+    end
   end
 
   // Flip one or two bits of the next write when armed
@@ -386,7 +475,7 @@ module gt_qm_block_store
     if (!rst_n) begin
       inject_armed_q  <= 1'b0;
       inject_double_q <= 1'b0;
-    end else if (inject_valid) begin
+    end else if (inject_block) begin
       inject_armed_q  <= 1'b1;
       inject_double_q <= inject_double;
     end else if (write2_valid_q) begin
@@ -428,12 +517,13 @@ module gt_qm_block_store
     end
   end
 
+  // Forward the corrected word of the decode stage, or the word of the write stage
   always_ff @(posedge clk) begin
     read2_block_q <= rd_block;
-    read2_raw_q <= write1_valid_q && (write1_block_q == rd_block);
-    read2_code_q <= write2_valid_q && (write2_block_q == rd_block);
-    read2_raw_data_q <= write1_data;
-    read2_code_data_q <= write2_code_q;
+    read2_decode_q <= write1_valid_q && (write1_block_q == rd_block);
+    read2_write_q <= write2_valid_q && (write2_block_q == rd_block);
+    read2_decode_code_q <= write1_fixed;
+    read2_write_code_q <= write2_code_q;
   end
 
   // Register the RAM word before decoding it, the macro rows' output mux takes the rest of the clock
@@ -442,37 +532,46 @@ module gt_qm_block_store
     write1_hit = write1_valid_q && (write1_block_q == read2_block_q);
     read3_block_q <= read2_block_q;
     read3_wb_q <= hit_any;
-    read3_raw_q <= write1_hit || read2_raw_q;
-    read3_raw_data_q <= write1_hit ? write1_data : read2_raw_data_q;
-    read3_code_q <= read2_code_q ? read2_code_data_q : ram_code;
+    if (write1_hit) begin
+      read3_code_q <= write1_fixed;
+    end else if (read2_decode_q) begin
+      read3_code_q <= read2_decode_code_q;
+    end else if (read2_write_q) begin
+      read3_code_q <= read2_write_code_q;
+    end else begin
+      read3_code_q <= ram_code;
+    end
   end
 
-  for (genvar c = 0; c < BLOCK_CHUNKS; c++) begin : g_dec
+  gt_qm_block_dec u_read_dec (
+      .code(read3_code_q),
+      .data(read_data),
+      .code_fixed(read_fixed),
+      .error_single(read_single),
+      .error_double(read_double)
+  );
+
+  // Keep the corrected code word, a hit entry's one already decoded and reported when it was sent
+  always_ff @(posedge clk) begin
+    read4_block_q  <= read3_block_q;
+    read4_code_q   <= read3_wb_q ? write1_fixed : read_fixed;
+    read4_single_q <= !read3_wb_q && read_single;
+    read4_double_q <= !read3_wb_q && read_double;
+  end
+
+  // Take the data bits out of the corrected code word
+  for (genvar c = 0; c < BLOCK_CHUNKS; c++) begin : g_unpack
     localparam int DATA_LO = c * ECC_DATA_W;
     localparam int CODE_LO = c * CHUNK_CODE_W;
     localparam int WIDTH = (c == BLOCK_CHUNKS - 1) ? LAST_CHUNK_W : ECC_DATA_W;
-    localparam int CODE_WIDTH = (c == BLOCK_CHUNKS - 1) ? LAST_CODE_W : CHUNK_CODE_W;
-    gt_secded_dec #(
-        .DATA_W(WIDTH)
-    ) u_dec (
-        .code(read3_code_q[CODE_LO+:CODE_WIDTH]),
-        .data(read_data[DATA_LO+:WIDTH]),
-        .error_single(chunk_single[c]),
-        .error_double(chunk_double[c])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    read4_block_q  <= read3_block_q;
-    read4_data_q   <= read3_wb_q ? write1_data : read3_raw_q ? read3_raw_data_q : read_data;
-    read4_single_q <= !read3_wb_q && !read3_raw_q && (|chunk_single);
-    read4_double_q <= !read3_wb_q && !read3_raw_q && (|chunk_double);
+    assign read4_data[DATA_LO+:WIDTH] = read4_code_q[CODE_LO+:WIDTH];
   end
 
   assign done_valid = read4_valid_q;
   assign done_block = read4_block_q;
-  assign done_data  = read4_data_q[BLOCK_DESC_W-1:0];
-  assign done_link  = read4_data_q[BLOCK_DATA_W-1-:BLOCK_W];
+  assign done_data  = read4_data[BLOCK_DESC_W-1:0];
+  assign done_link  = read4_data[BLOCK_DATA_W-1-:BLOCK_W];
+  assign done_code  = read4_code_q;
   assign done_bad   = read4_double_q;
 
   // Take freed blocks into the return queue, and pass one a clock on to the free FIFO
@@ -582,9 +681,9 @@ module gt_qm_block_store
   end
 
   // Report errors and use
-  assign ecc_single = (read4_valid_q && read4_single_q) ||
+  assign ecc_single = (read4_valid_q && read4_single_q) || wb_single_q ||
       (free_pop_valid && free_pop_ready && free_single);
-  assign ecc_double = (read4_valid_q && read4_double_q) ||
+  assign ecc_double = (read4_valid_q && read4_double_q) || wb_double_q ||
       (free_pop_valid && free_pop_ready && free_double);
   // Report an overrun a clock late, its sum would otherwise reach the port from a dequeue
   always_ff @(posedge clk) begin

@@ -7,43 +7,197 @@ module gt_qm_head_ram
     input logic clk,
     input logic rst_n,
 
-    // One write a bank: enqueue lanes 0 to 3, then block reads and merges
-    input logic   [HEAD_BANKS-1:0]                  wr_valid,
-    input logic   [HEAD_BANKS-1:0][HEAD_ADDR_W-1:0] wr_addr,
-    input block_t [HEAD_BANKS-1:0]                  wr_data,
+    // Fills of the port's queues, short ones go into the cache
+    input logic [QUEUES_PER_PORT-1:0]               fill_valid,
+    input logic [QUEUES_PER_PORT-1:0]               fill_short,
+    input logic [QUEUES_PER_PORT-1:0][SOURCE_W-1:0] fill_source,
+    input logic [QUEUES_PER_PORT-1:0][  SLOT_W-1:0] fill_slot,
 
-    // One read a clock, the word of the given bank comes out on the next clock
-    input  logic                   rd_valid,
-    input  logic [HEAD_ADDR_W-1:0] rd_addr,
-    input  logic [     BANK_W-1:0] rd_bank,
-    output block_t                 rd_data
+    // Code words of the sources that write the banks, one bank each
+    input logic [HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] push_code,
+
+    // Block reads landing in the port's queues
+    input logic [QUEUES_PER_PORT-1:0]             land_valid,
+    input logic [QUEUES_PER_PORT-1:0][SLOT_W-1:0] land_slot,
+    input logic [          GEN_W-1:0]             land_gen,
+    input logic [   BLOCK_CODE_W-1:0]             land_code,
+
+    // Dequeue of the port and the read requests of its queues
+    input logic                                    deq_valid,
+    input logic [         QIDX_W-1:0]              deq_queue,
+    input logic [QUEUES_PER_PORT-1:0]              hr_req,
+    input logic [QUEUES_PER_PORT-1:0][ SLOT_W-1:0] hr_slot,
+    input logic [QUEUES_PER_PORT-1:0][INDEX_W-1:0] hr_index,
+    input logic [QUEUES_PER_PORT-1:0][ BANK_W-1:0] hr_bank,
+    input logic [QUEUES_PER_PORT-1:0][  GEN_W-1:0] gen,
+
+    // Read result a clock after the read, corrected, with the read's tags
+    output block_t                    rd_data,
+    output logic                      tag_valid,
+    output logic   [     QIDX_W-1:0]  tag_queue,
+    output logic   [     SLOT_W-1:0]  tag_slot,
+    output logic   [    INDEX_W-1:0]  tag_index,
+    output logic   [      GEN_W-1:0]  tag_gen,
+
+    // Error injection into the lowest bank written on this clock
+    output logic wr_any,
+    input  logic inject_take,
+    input  logic inject_double,
+
+    // Errors found by a read, a clock after the word comes out
+    output logic ecc_single,
+    output logic ecc_double
 );
 
-  logic   [HEAD_BANKS-1:0][BLOCK_DESC_W-1:0] bank_data;
-  logic   [    BANK_W-1:0]                   bank_q;
+  logic [HEAD_BANKS-1:0]                    wr_valid;
+  logic [HEAD_BANKS-1:0][  HEAD_ADDR_W-1:0] wr_addr;
+  logic [HEAD_BANKS-1:0][ BLOCK_CODE_W-1:0] wr_data;
+  logic [HEAD_BANKS-1:0][ BLOCK_CODE_W-1:0] wr_flip;
+  logic                                     rd_valid;
+  logic [ HEAD_ADDR_W-1:0]                  rd_addr;
+  logic [      BANK_W-1:0]                  rd_bank;
+  logic [HEAD_BANKS-1:0][ BLOCK_CODE_W-1:0] bank_data;
+  logic [      BANK_W-1:0]                  bank_q;
+  // The queues take only the descriptors of a word, and the corrected word is not written on
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BLOCK_DATA_W-1:0]                  word_data;
+  logic [BLOCK_CODE_W-1:0]                  word_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     word_single;
+  logic                                     word_double;
+  logic [  HEAD_WORDS-1:0]                  reported_q;
+  logic                                     report;
+
+  // Write short queues' filled blocks, landing reads and short merges
+  always_comb begin
+    wr_valid = '0;
+    wr_addr  = '0;
+    wr_data  = push_code;
+    for (int i = 0; i < QUEUES_PER_PORT; i++) begin
+      if (fill_valid[i] && fill_short[i]) begin
+        if (fill_source[i] < SOURCE_W'(NUM_PIPES)) begin
+          wr_valid[BANK_W'(fill_source[i])] = 1'b1;
+          wr_addr[BANK_W'(fill_source[i])]  = {QIDX_W'(i), fill_slot[i]};
+        end else begin
+          wr_valid[READ_BANK] = 1'b1;
+          wr_addr[READ_BANK]  = {QIDX_W'(i), fill_slot[i]};
+        end
+      end
+      // A read that lands after its queue moved to the slot must not write the new cache
+      if (land_valid[i] && (land_gen == gen[i])) begin
+        wr_valid[READ_BANK] = 1'b1;
+        wr_addr[READ_BANK]  = {QIDX_W'(i), land_slot[i]};
+        wr_data[READ_BANK]  = land_code;
+      end
+    end
+  end
+
+  assign wr_any = |wr_valid;
+
+  // Flip code bits 0 and 1 of the lowest bank written when the injection is taken
+  always_comb begin
+    logic found;
+    found   = 1'b0;
+    wr_flip = '0;
+    for (int b = 0; b < HEAD_BANKS; b++) begin
+      if (inject_take && wr_valid[b] && !found) begin
+        wr_flip[b][0] = 1'b1;
+        wr_flip[b][1] = inject_double;
+        found = 1'b1;
+      end
+    end
+  end
+
+  // Read for the dequeued queue first, else for the lowest queue that asks
+  always_comb begin
+    logic [QIDX_W-1:0] pick;
+    logic              any;
+    pick = deq_queue;
+    any  = deq_valid && hr_req[deq_queue];
+    for (int i = QUEUES_PER_PORT - 1; i >= 0; i--) begin
+      if (!(deq_valid && hr_req[deq_queue]) && hr_req[i]) begin
+        pick = QIDX_W'(i);
+        any  = 1'b1;
+      end
+    end
+    rd_valid = any;
+    rd_addr  = {pick, hr_slot[pick]};
+    rd_bank  = hr_bank[pick];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid <= 1'b0;
+    end else begin
+      tag_valid <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_queue <= rd_addr[HEAD_ADDR_W-1-:QIDX_W];
+    tag_slot  <= rd_addr[SLOT_W-1:0];
+    tag_index <= hr_index[rd_addr[HEAD_ADDR_W-1-:QIDX_W]];
+    tag_gen   <= gen[rd_addr[HEAD_ADDR_W-1-:QIDX_W]];
+  end
 
   for (genvar b = 0; b < HEAD_BANKS; b++) begin : g_bank
     gt_ram_1r1w #(
         .DEPTH(HEAD_WORDS),
-        .WIDTH(BLOCK_DESC_W)
+        .WIDTH(BLOCK_CODE_W)
     ) u_bank (
         .clk(clk),
         .wr_en(wr_valid[b] && rst_n),
         .wr_addr(wr_addr[b]),
-        .wr_data(wr_data[b]),
+        .wr_data(wr_data[b] ^ wr_flip[b]),
         .rd_en(rd_valid && rst_n),
         .rd_addr(rd_addr),
         .rd_data(bank_data[b])
     );
   end
 
-  // Select the bank of the read
+  // Select the bank of the read and decode its word
   always_ff @(posedge clk) begin
     if (rd_valid) begin
       bank_q <= rd_bank;
     end
   end
 
-  assign rd_data = block_t'(bank_data[bank_q]);
+  gt_qm_block_dec u_dec (
+      .code(bank_data[bank_q]),
+      .data(word_data),
+      .code_fixed(word_fixed),
+      .error_single(word_single),
+      .error_double(word_double)
+  );
+
+  assign rd_data = block_t'(word_data[BLOCK_DESC_W-1:0]);
+
+  // Report an error once for each written word: later reads of it still correct it but stay quiet
+  assign report = tag_valid && (word_single || word_double) && !reported_q[{tag_queue, tag_slot}];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reported_q <= '0;
+    end else begin
+      if (report) begin
+        reported_q[{tag_queue, tag_slot}] <= 1'b1;
+      end
+      for (int b = 0; b < HEAD_BANKS; b++) begin
+        if (wr_valid[b]) begin
+          reported_q[wr_addr[b]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_single <= 1'b0;
+      ecc_double <= 1'b0;
+    end else begin
+      ecc_single <= report && word_single;
+      ecc_double <= report && word_double;
+    end
+  end
 
 endmodule

@@ -63,8 +63,11 @@ module gt_queue_manager
   logic      [NUM_QUEUE_LISTS-1:0][ SOURCE_W-1:0] fill_source;
   logic      [NUM_QUEUE_LISTS-1:0][  BLOCK_W-1:0] fill_block;
   block_t    [NUM_QUEUE_LISTS-1:0]                fill_data;
+  // Drop and stale lists never fill a head RAM
+  /* verilator lint_off UNUSEDSIGNAL */
   logic      [NUM_QUEUE_LISTS-1:0]                fill_short;
   logic      [NUM_QUEUE_LISTS-1:0][   SLOT_W-1:0] fill_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [NUM_QUEUE_LISTS-1:0][  BLOCK_W-1:0] fresh_for;
   logic      [NUM_QUEUE_LISTS-1:0]                detach;
   detached_t [NUM_QUEUE_LISTS-1:0]                list_state;
@@ -148,6 +151,10 @@ module gt_queue_manager
   logic      [    NUM_SOURCES-1:0]                push_valid;
   logic      [    NUM_SOURCES-1:0][  BLOCK_W-1:0] push_block;
   block_t    [    NUM_SOURCES-1:0]                push_data;
+  // Redirect fills never go into a head RAM
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [    NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] push_code;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [      NUM_TAKES-1:0]                take_valid;
   logic      [      NUM_TAKES-1:0][  BLOCK_W-1:0] fresh_block;
   logic      [     WB_COUNT_W-1:0]                unsent;
@@ -182,6 +189,7 @@ module gt_queue_manager
   logic      [        BLOCK_W-1:0]                done_block;
   block_t                                         done_data;
   logic      [        BLOCK_W-1:0]                done_link;
+  logic      [   BLOCK_CODE_W-1:0]                done_code;
   // An uncorrectable word is reported through ecc_double and fatal
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                           done_bad;
@@ -192,13 +200,13 @@ module gt_queue_manager
   logic      [    NUM_READERS-1:0]                land_reader;
 
   // Head RAMs
-  logic      [      NUM_PORTS-1:0][HEAD_BANKS-1:0] head_wr_valid;
-  logic      [      NUM_PORTS-1:0][HEAD_BANKS-1:0][HEAD_ADDR_W-1:0] head_wr_addr;
-  block_t    [      NUM_PORTS-1:0][HEAD_BANKS-1:0] head_wr_data;
-  logic      [      NUM_PORTS-1:0]                head_rd_valid;
-  logic      [      NUM_PORTS-1:0][HEAD_ADDR_W-1:0] head_rd_addr;
-  logic      [      NUM_PORTS-1:0][   BANK_W-1:0] head_rd_bank;
   block_t    [      NUM_PORTS-1:0]                head_rd_data;
+  logic      [      NUM_PORTS-1:0]                head_wr_any;
+  logic      [      NUM_PORTS-1:0]                head_inject_take;
+  logic      [      NUM_PORTS-1:0]                head_single;
+  logic      [      NUM_PORTS-1:0]                head_double;
+  logic                                           head_inject_q;
+  logic                                           head_inject_double_q;
   logic      [      NUM_PORTS-1:0]                head_tag_valid_q;
   logic      [      NUM_PORTS-1:0][   QIDX_W-1:0] head_tag_queue_q;
   logic      [      NUM_PORTS-1:0][   SLOT_W-1:0] head_tag_slot_q;
@@ -458,79 +466,67 @@ module gt_queue_manager
   // Tell merges whether this clock pushes more than one block
   assign push_few = ((push_valid & (push_valid - 1'b1)) == '0);
 
-  // Write short queues' filled blocks, landing reads and short merges into the head RAMs
+  // Cache blocks in each port's head RAM
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_head_ram
     localparam int Q0 = p * QUEUES_PER_PORT;
     localparam int L0 = p * LISTS_PER_PORT;
 
-    always_comb begin
-      head_wr_valid[p] = '0;
-      head_wr_addr[p] = '0;
-      for (int b = 0; b < HEAD_BANKS; b++) begin
-        head_wr_data[p][b] = push_data[b];
-      end
-      for (int i = 0; i < QUEUES_PER_PORT; i++) begin
-        if (fill_valid[L0+i] && fill_short[L0+i]) begin
-          if (fill_source[L0+i] < SOURCE_W'(NUM_PIPES)) begin
-            head_wr_valid[p][BANK_W'(fill_source[L0+i])] = 1'b1;
-            head_wr_addr[p][BANK_W'(fill_source[L0+i])] = {QIDX_W'(i), fill_slot[L0+i]};
-          end else begin
-            head_wr_valid[p][READ_BANK] = 1'b1;
-            head_wr_addr[p][READ_BANK] = {QIDX_W'(i), fill_slot[L0+i]};
-          end
-        end
-        // A read that lands after its queue moved to the slot must not write the new cache
-        if (land_valid[Q0+i] && (tag_gen_q[2] == gen[Q0+i])) begin
-          head_wr_valid[p][READ_BANK] = 1'b1;
-          head_wr_addr[p][READ_BANK] = {QIDX_W'(i), land_slot[Q0+i]};
-          head_wr_data[p][READ_BANK] = done_data;
-        end
-      end
-    end
-
-    // Read for the dequeued queue first, else for the lowest queue that asks
-    always_comb begin
-      logic [QIDX_W-1:0] pick;
-      logic              any;
-      pick = deq_queue_q[p];
-      any = deq_valid_q[p] && hr_req[Q0+int'(deq_queue_q[p])];
-      for (int i = QUEUES_PER_PORT - 1; i >= 0; i--) begin
-        if (!(deq_valid_q[p] && hr_req[Q0+int'(deq_queue_q[p])]) && hr_req[Q0+i]) begin
-          pick = QIDX_W'(i);
-          any = 1'b1;
-        end
-      end
-      head_rd_valid[p] = any;
-      head_rd_addr[p] = {pick, hr_slot[Q0+int'(pick)]};
-      head_rd_bank[p] = hr_bank[Q0+int'(pick)];
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        head_tag_valid_q[p] <= 1'b0;
-      end else begin
-        head_tag_valid_q[p] <= head_rd_valid[p];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      head_tag_queue_q[p] <= head_rd_addr[p][HEAD_ADDR_W-1-:QIDX_W];
-      head_tag_slot_q[p]  <= head_rd_addr[p][SLOT_W-1:0];
-      head_tag_index_q[p] <= hr_index[Q0+int'(head_rd_addr[p][HEAD_ADDR_W-1-:QIDX_W])];
-      head_tag_gen_q[p]   <= gen[Q0+int'(head_rd_addr[p][HEAD_ADDR_W-1-:QIDX_W])];
-    end
-
     gt_qm_head_ram u_head_ram (
         .clk(clk),
         .rst_n(rst_n),
-        .wr_valid(head_wr_valid[p]),
-        .wr_addr(head_wr_addr[p]),
-        .wr_data(head_wr_data[p]),
-        .rd_valid(head_rd_valid[p]),
-        .rd_addr(head_rd_addr[p]),
-        .rd_bank(head_rd_bank[p]),
-        .rd_data(head_rd_data[p])
+        .fill_valid(fill_valid[L0+:QUEUES_PER_PORT]),
+        .fill_short(fill_short[L0+:QUEUES_PER_PORT]),
+        .fill_source(fill_source[L0+:QUEUES_PER_PORT]),
+        .fill_slot(fill_slot[L0+:QUEUES_PER_PORT]),
+        .push_code(push_code[HEAD_BANKS-1:0]),
+        .land_valid(land_valid[Q0+:QUEUES_PER_PORT]),
+        .land_slot(land_slot[Q0+:QUEUES_PER_PORT]),
+        .land_gen(tag_gen_q[2]),
+        .land_code(done_code),
+        .deq_valid(deq_valid_q[p]),
+        .deq_queue(deq_queue_q[p]),
+        .hr_req(hr_req[Q0+:QUEUES_PER_PORT]),
+        .hr_slot(hr_slot[Q0+:QUEUES_PER_PORT]),
+        .hr_index(hr_index[Q0+:QUEUES_PER_PORT]),
+        .hr_bank(hr_bank[Q0+:QUEUES_PER_PORT]),
+        .gen(gen[Q0+:QUEUES_PER_PORT]),
+        .rd_data(head_rd_data[p]),
+        .tag_valid(head_tag_valid_q[p]),
+        .tag_queue(head_tag_queue_q[p]),
+        .tag_slot(head_tag_slot_q[p]),
+        .tag_index(head_tag_index_q[p]),
+        .tag_gen(head_tag_gen_q[p]),
+        .wr_any(head_wr_any[p]),
+        .inject_take(head_inject_take[p]),
+        .inject_double(head_inject_double_q),
+        .ecc_single(head_single[p]),
+        .ecc_double(head_double[p])
     );
+  end
+
+  // Arm head RAM injection until the next clock that writes a head RAM, then take the lowest port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_inject_q        <= 1'b0;
+      head_inject_double_q <= 1'b0;
+    end else if (cfg.inject_valid && (cfg.inject_mem == MEM_HEAD)) begin
+      head_inject_q        <= 1'b1;
+      head_inject_double_q <= cfg.inject_double;
+    end else if (|head_wr_any) begin
+      head_inject_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    head_inject_take = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (head_inject_q && head_wr_any[p] && !found) begin
+        head_inject_take[p] = 1'b1;
+        found = 1'b1;
+      end
+    end
   end
 
   // Grant one block read a clock, each port on its own turn
@@ -707,6 +703,7 @@ module gt_queue_manager
       .push_valid(push_valid),
       .push_block(push_block),
       .push_data(push_data),
+      .push_code(push_code),
       .take_valid(take_valid),
       .fresh_block(fresh_block),
       .unsent(unsent),
@@ -719,8 +716,10 @@ module gt_queue_manager
       .done_block(done_block),
       .done_data(done_data),
       .done_link(done_link),
+      .done_code(done_code),
       .done_bad(done_bad),
-      .inject_valid(cfg.inject_valid && (cfg.inject_mem == MEM_BLOCK)),
+      .inject_block(cfg.inject_valid && (cfg.inject_mem == MEM_BLOCK)),
+      .inject_writeback(cfg.inject_valid && (cfg.inject_mem == MEM_WRITEBACK)),
       .inject_double(cfg.inject_double),
       .blocks_used(blocks_used),
       .overflow(store_overflow),
@@ -733,15 +732,15 @@ module gt_queue_manager
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fatal_q <= 1'b0;
-    end else if (store_double || free_overrun) begin
+    end else if (ecc_double || free_overrun) begin
       fatal_q <= 1'b1;
     end
   end
 
   assign tail_overflow = store_overflow;
   assign block_overrun = free_overrun;
-  assign ecc_single = store_single;
-  assign ecc_double = store_double;
+  assign ecc_single = store_single || (|head_single);
+  assign ecc_double = store_double || (|head_double);
   assign fatal = fatal_q;
 
 endmodule
