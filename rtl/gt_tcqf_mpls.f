@@ -49,11 +49,14 @@ rtl/queue/gt_qm_queue.sv
 rtl/queue/gt_qm_reclaim.sv
 rtl/queue/gt_qm_block_enc.sv
 rtl/queue/gt_qm_block_dec.sv
+rtl/queue/gt_qm_fill_code.sv
 rtl/queue/gt_qm_head_ram.sv
 rtl/queue/gt_qm_read_arbiter.sv
 rtl/queue/gt_qm_list.sv
 rtl/queue/gt_qm_block_store.sv
 rtl/queue/gt_qm_detach.sv
+rtl/queue/gt_qm_errors.sv
+rtl/queue/gt_qm_read_track.sv
 rtl/queue/gt_queue_manager.sv
 
 // Admission

@@ -21,10 +21,10 @@ module gt_qm_block_dec
     localparam int CODE_WIDTH = (c == BLOCK_CHUNKS - 1) ? LAST_CODE_W : CHUNK_CODE_W;
     localparam int CHECK_WIDTH = CODE_WIDTH - WIDTH;
 
-    logic [CODE_WIDTH-1:0] raw;
+    logic [ CODE_WIDTH-1:0] raw;
     // Only the check bits of the recomputed word are compared
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [CODE_WIDTH-1:0] recoded;
+    logic [ CODE_WIDTH-1:0] recoded;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [CHECK_WIDTH-1:0] syndrome;
     logic [CHECK_WIDTH-1:0] check_flip;
@@ -49,12 +49,13 @@ module gt_qm_block_dec
         .code(recoded)
     );
     assign syndrome = recoded[CODE_WIDTH-1:WIDTH] ^ raw[CODE_WIDTH-1:WIDTH];
-    assign check_flip = $onehot(syndrome) ? syndrome : '0;
 
-    // Put the corrected word together. A double error has an even-weight syndrome, which neither
-    // flips a data bit nor is one-hot, so the word passes on unchanged and is found again later
-    assign code_fixed[CODE_LO+:CODE_WIDTH] = {raw[CODE_WIDTH-1:WIDTH] ^ check_flip,
-                                              data[DATA_LO+:WIDTH]};
+    // Recode a double error's data as it stands, so its copies count it no more
+    assign check_flip = ($onehot(syndrome) || chunk_double[c]) ? syndrome : '0;
+
+    assign code_fixed[CODE_LO+:CODE_WIDTH] = {
+      raw[CODE_WIDTH-1:WIDTH] ^ check_flip, data[DATA_LO+:WIDTH]
+    };
   end
 
   assign error_single = |chunk_single;

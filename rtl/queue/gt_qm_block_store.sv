@@ -51,10 +51,6 @@ module gt_qm_block_store
   localparam int FIFO_COUNT_W = $clog2(NUM_BLOCKS + 1);
   localparam int COUNTER_FILLS = 4;
   localparam int FILL_CNT_W = $clog2(COUNTER_FILLS + 1);
-  localparam int LAST_CODE_LO = (BLOCK_CHUNKS - 1) * CHUNK_CODE_W;
-  localparam int LAST_CHECK_W = LAST_CODE_W - LAST_CHUNK_W;
-  localparam int LINK_LO = LAST_CODE_LO + LAST_CHUNK_W - BLOCK_W;
-  localparam int LAST_CHECK_LO = LAST_CODE_LO + LAST_CHUNK_W;
 
   // Write-back entries
   logic        [    WB_DEPTH-1:0]                   live_q;
@@ -106,12 +102,7 @@ module gt_qm_block_store
   logic                                             wb_inject_q;
   logic                                             wb_inject_double_q;
   logic        [ NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] wb_flip;
-
-  // Block code of each fill, its link part coded from each fresh block ahead of the selection
-  logic        [ NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] desc_code;
-  logic        [   NUM_TAKES-1:0][LAST_CODE_W-1:0]  fresh_code;
-  logic        [   NUM_TAKES-1:0][LAST_CHECK_W-1:0] fresh_check;
-  logic        [ NUM_SOURCES-1:0][LAST_CHECK_W-1:0] link_check;
+  logic        [ NUM_SOURCES-1:0][FREE_COUNT_W-1:0] fresh_pick;
   logic                                             kill;
   logic        [  WB_INDEX_W-1:0]                   kill_entry;
 
@@ -222,11 +213,10 @@ module gt_qm_block_store
       end
     end
     push_count = count;
-    link_check = '0;
     for (int k = 0; k < NUM_TAKES; k++) begin
       fresh_block[k] = fresh_next[taken];
       if (k < NUM_SOURCES) begin
-        link_check[k] = fresh_check[taken];
+        fresh_pick[k] = taken;
       end
       if (take_valid[k]) begin
         taken = taken + 1'b1;
@@ -235,31 +225,14 @@ module gt_qm_block_store
     take_count = taken;
   end
 
-  // Encode each fill once: the descriptors here, the link's share of the last check bits from
-  // every fresh block before the fills pick theirs, because the pick comes late in the clock
-  for (genvar k = 0; k < NUM_TAKES; k++) begin : g_fresh_code
-    gt_secded_enc #(
-        .DATA_W(LAST_CHUNK_W)
-    ) u_enc (
-        .data({fresh_next[k], {(LAST_CHUNK_W - BLOCK_W){1'b0}}}),
-        .code(fresh_code[k])
-    );
-    assign fresh_check[k] = fresh_code[k][LAST_CODE_W-1-:LAST_CHECK_W];
-  end
-
-  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_push_code
-    gt_qm_block_enc u_enc (
-        .data({BLOCK_W'(0), push_data[s]}),
-        .code(desc_code[s])
-    );
-
-    always_comb begin
-      push_code[s] = desc_code[s];
-      push_code[s][LINK_LO+:BLOCK_W] = fresh_block[s];
-      push_code[s][LAST_CHECK_LO+:LAST_CHECK_W] = desc_code[s][LAST_CHECK_LO+:LAST_CHECK_W] ^
-          link_check[s];
-    end
-  end
+  // Encode each fill once, with its link
+  gt_qm_fill_code u_fill_code (
+      .fresh_next(fresh_next),
+      .fresh_pick(fresh_pick),
+      .fresh_block(fresh_block[NUM_SOURCES-1:0]),
+      .push_data(push_data),
+      .push_code(push_code)
+  );
 
   // Flip code bits 0 and 1 of the lowest source that pushes, once armed
   always_ff @(posedge clk) begin

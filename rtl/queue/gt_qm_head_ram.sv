@@ -32,12 +32,12 @@ module gt_qm_head_ram
     input logic [QUEUES_PER_PORT-1:0][  GEN_W-1:0] gen,
 
     // Read result a clock after the read, corrected, with the read's tags
-    output block_t                    rd_data,
-    output logic                      tag_valid,
-    output logic   [     QIDX_W-1:0]  tag_queue,
-    output logic   [     SLOT_W-1:0]  tag_slot,
-    output logic   [    INDEX_W-1:0]  tag_index,
-    output logic   [      GEN_W-1:0]  tag_gen,
+    output block_t               rd_data,
+    output logic                 tag_valid,
+    output logic   [ QIDX_W-1:0] tag_queue,
+    output logic   [ SLOT_W-1:0] tag_slot,
+    output logic   [INDEX_W-1:0] tag_index,
+    output logic   [  GEN_W-1:0] tag_gen,
 
     // Error injection into the lowest bank written on this clock
     output logic wr_any,
@@ -49,24 +49,24 @@ module gt_qm_head_ram
     output logic ecc_double
 );
 
-  logic [HEAD_BANKS-1:0]                    wr_valid;
-  logic [HEAD_BANKS-1:0][  HEAD_ADDR_W-1:0] wr_addr;
-  logic [HEAD_BANKS-1:0][ BLOCK_CODE_W-1:0] wr_data;
-  logic [HEAD_BANKS-1:0][ BLOCK_CODE_W-1:0] wr_flip;
-  logic                                     rd_valid;
-  logic [ HEAD_ADDR_W-1:0]                  rd_addr;
-  logic [      BANK_W-1:0]                  rd_bank;
-  logic [HEAD_BANKS-1:0][ BLOCK_CODE_W-1:0] bank_data;
-  logic [      BANK_W-1:0]                  bank_q;
+  logic [  HEAD_BANKS-1:0]                   wr_valid;
+  logic [  HEAD_BANKS-1:0][ HEAD_ADDR_W-1:0] wr_addr;
+  logic [  HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] wr_data;
+  logic [  HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] wr_flip;
+  logic                                      rd_valid;
+  logic [ HEAD_ADDR_W-1:0]                   rd_addr;
+  logic [      BANK_W-1:0]                   rd_bank;
+  logic [  HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] bank_data;
+  logic [      BANK_W-1:0]                   bank_q;
   // The queues take only the descriptors of a word, and the corrected word is not written on
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [BLOCK_DATA_W-1:0]                  word_data;
-  logic [BLOCK_CODE_W-1:0]                  word_fixed;
+  logic [BLOCK_DATA_W-1:0]                   word_data;
+  logic [BLOCK_CODE_W-1:0]                   word_fixed;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                     word_single;
-  logic                                     word_double;
-  logic [  HEAD_WORDS-1:0]                  reported_q;
-  logic                                     report;
+  logic                                      word_single;
+  logic                                      word_double;
+  logic [  HEAD_WORDS-1:0]                   reported_q;
+  logic                                      report;
 
   // Write short queues' filled blocks, landing reads and short merges
   always_comb begin
@@ -173,7 +173,7 @@ module gt_qm_head_ram
   assign rd_data = block_t'(word_data[BLOCK_DESC_W-1:0]);
 
   // Report an error once for each written word: later reads of it still correct it but stay quiet
-  assign report = tag_valid && (word_single || word_double) && !reported_q[{tag_queue, tag_slot}];
+  assign report  = tag_valid && (word_single || word_double) && !reported_q[{tag_queue, tag_slot}];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

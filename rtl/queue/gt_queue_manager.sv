@@ -50,7 +50,6 @@ module gt_queue_manager
 );
 
   localparam int QUEUE_INDEX_W = $clog2(NUM_QUEUES);
-  localparam int READER_W = $clog2(NUM_READERS);
   localparam int DETACH_TAKE = NUM_TAKES - 1;
 
   // Lanes into the lists
@@ -165,7 +164,6 @@ module gt_queue_manager
   logic                                           store_single;
   logic                                           store_double;
   logic                                           free_overrun;
-  logic                                           fatal_q;
 
   // Block reads
   logic      [    NUM_READERS-1:0]                reader_req;
@@ -173,15 +171,10 @@ module gt_queue_manager
   logic                                           grant_valid;
   logic                                           grant_queue;
   logic      [  QUEUE_INDEX_W-1:0]                grant_index;
-  logic                                           issue_valid_q;
-  logic                                           issue_queue_q;
-  logic      [  QUEUE_INDEX_W-1:0]                issue_index_q;
-  logic      [          GEN_W-1:0]                issue_gen_q;
+  logic                                           issue_valid;
   logic      [        BLOCK_W-1:0]                issue_block;
-  logic      [                2:0]                tag_valid_q;
-  logic      [                2:0]                tag_queue_q;
-  logic      [                2:0][QUEUE_INDEX_W-1:0] tag_index_q;
-  logic      [                2:0][    GEN_W-1:0] tag_gen_q;
+  logic      [  QUEUE_INDEX_W-1:0]                land_index;
+  logic      [          GEN_W-1:0]                land_gen;
   // Reads are followed by their own tags, the store's valid is watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                           done_valid;
@@ -205,8 +198,9 @@ module gt_queue_manager
   logic      [      NUM_PORTS-1:0]                head_inject_take;
   logic      [      NUM_PORTS-1:0]                head_single;
   logic      [      NUM_PORTS-1:0]                head_double;
-  logic                                           head_inject_q;
-  logic                                           head_inject_double_q;
+  logic                                           head_inject_double;
+  logic                                           inject_block;
+  logic                                           inject_writeback;
   logic      [      NUM_PORTS-1:0]                head_tag_valid_q;
   logic      [      NUM_PORTS-1:0][   QIDX_W-1:0] head_tag_queue_q;
   logic      [      NUM_PORTS-1:0][   SLOT_W-1:0] head_tag_slot_q;
@@ -318,7 +312,7 @@ module gt_queue_manager
       localparam int Q = p * QUEUES_PER_PORT + i;
 
       assign hr_valid[Q] = head_tag_valid_q[p] && (head_tag_queue_q[p] == QIDX_W'(i));
-      assign land_valid[Q] = land_queue && (tag_index_q[2] == QUEUE_INDEX_W'(Q));
+      assign land_valid[Q] = land_queue && (land_index == QUEUE_INDEX_W'(Q));
 
       gt_qm_queue u_queue (
           .clk(clk),
@@ -354,7 +348,7 @@ module gt_queue_manager
           .rd_grant(rd_grant[Q]),
           .fetch_block(fetch_block[Q]),
           .land_valid(land_valid[Q]),
-          .land_gen(tag_gen_q[2]),
+          .land_gen(land_gen),
           .land_data(done_data),
           .land_link(done_link),
           .land_block(done_block),
@@ -481,7 +475,7 @@ module gt_queue_manager
         .push_code(push_code[HEAD_BANKS-1:0]),
         .land_valid(land_valid[Q0+:QUEUES_PER_PORT]),
         .land_slot(land_slot[Q0+:QUEUES_PER_PORT]),
-        .land_gen(tag_gen_q[2]),
+        .land_gen(land_gen),
         .land_code(done_code),
         .deq_valid(deq_valid_q[p]),
         .deq_queue(deq_queue_q[p]),
@@ -498,35 +492,10 @@ module gt_queue_manager
         .tag_gen(head_tag_gen_q[p]),
         .wr_any(head_wr_any[p]),
         .inject_take(head_inject_take[p]),
-        .inject_double(head_inject_double_q),
+        .inject_double(head_inject_double),
         .ecc_single(head_single[p]),
         .ecc_double(head_double[p])
     );
-  end
-
-  // Arm head RAM injection until the next clock that writes a head RAM, then take the lowest port
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_inject_q        <= 1'b0;
-      head_inject_double_q <= 1'b0;
-    end else if (cfg.inject_valid && (cfg.inject_mem == MEM_HEAD)) begin
-      head_inject_q        <= 1'b1;
-      head_inject_double_q <= cfg.inject_double;
-    end else if (|head_wr_any) begin
-      head_inject_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    head_inject_take = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (head_inject_q && head_wr_any[p] && !found) begin
-        head_inject_take[p] = 1'b1;
-        found = 1'b1;
-      end
-    end
   end
 
   // Grant one block read a clock, each port on its own turn
@@ -548,59 +517,25 @@ module gt_queue_manager
       .grant_index(grant_index)
   );
 
-  // Register the grant, and take the block number from the state of the next clock, where a
-  // landing of the clock before has moved the fetch block on
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issue_valid_q <= 1'b0;
-    end else begin
-      issue_valid_q <= grant_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    issue_queue_q <= grant_queue;
-    issue_index_q <= grant_index;
-    issue_gen_q   <= gen[grant_index];
-  end
-
-  always_comb begin
-    issue_block = fetch_block[issue_index_q];
-    if (!issue_queue_q) begin
-      if (int'(issue_index_q) < NUM_PORTS) begin
-        issue_block = reclaim_read_block[issue_index_q[PORT_W-1:0]];
-      end else begin
-        issue_block = merge_read_block[issue_index_q[PORT_W-1:0]];
-      end
-    end
-  end
-
-  // Follow each read to its landing
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_valid_q <= '0;
-    end else begin
-      tag_valid_q <= {tag_valid_q[1:0], issue_valid_q};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tag_queue_q <= {tag_queue_q[1:0], issue_queue_q};
-    tag_index_q <= {tag_index_q[1:0], issue_index_q};
-    tag_gen_q   <= {tag_gen_q[1:0], issue_gen_q};
-  end
-
-  assign land_queue = tag_valid_q[2] && tag_queue_q[2];
-  always_comb begin
-    land_next = '0;
-    land_reader = '0;
-    if (tag_valid_q[1] && tag_queue_q[1]) begin
-      land_next[tag_index_q[1][QUEUE_INDEX_W-1-:PORT_W]] = 1'b1;
-    end
-    if (tag_valid_q[2] && !tag_queue_q[2]) begin
-      land_reader[tag_index_q[2][READER_W-1:0]] = 1'b1;
-    end
-  end
+  // Issue the granted read and follow it to its landing
+  gt_qm_read_track u_read_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .grant_valid(grant_valid),
+      .grant_queue(grant_queue),
+      .grant_index(grant_index),
+      .gen(gen),
+      .fetch_block(fetch_block),
+      .reclaim_read_block(reclaim_read_block),
+      .merge_read_block(merge_read_block),
+      .issue_valid(issue_valid),
+      .issue_block(issue_block),
+      .land_queue(land_queue),
+      .land_index(land_index),
+      .land_gen(land_gen),
+      .land_next(land_next),
+      .land_reader(land_reader)
+  );
 
   // Hand drop list heads to the buffer manager
   gt_qm_reclaim u_reclaim (
@@ -710,7 +645,7 @@ module gt_queue_manager
       .return_valid(return_valid),
       .return_block(return_block),
       .return_count(return_count),
-      .rd_valid(issue_valid_q),
+      .rd_valid(issue_valid),
       .rd_block(issue_block),
       .done_valid(done_valid),
       .done_block(done_block),
@@ -718,8 +653,8 @@ module gt_queue_manager
       .done_link(done_link),
       .done_code(done_code),
       .done_bad(done_bad),
-      .inject_block(cfg.inject_valid && (cfg.inject_mem == MEM_BLOCK)),
-      .inject_writeback(cfg.inject_valid && (cfg.inject_mem == MEM_WRITEBACK)),
+      .inject_block(inject_block),
+      .inject_writeback(inject_writeback),
       .inject_double(cfg.inject_double),
       .blocks_used(blocks_used),
       .overflow(store_overflow),
@@ -728,19 +663,29 @@ module gt_queue_manager
       .free_overrun(free_overrun)
   );
 
-  // Report health
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fatal_q <= 1'b0;
-    end else if (ecc_double || free_overrun) begin
-      fatal_q <= 1'b1;
-    end
-  end
-
-  assign tail_overflow = store_overflow;
-  assign block_overrun = free_overrun;
-  assign ecc_single = store_single || (|head_single);
-  assign ecc_double = store_double || (|head_double);
-  assign fatal = fatal_q;
+  // Report errors and inject them
+  gt_qm_errors u_errors (
+      .clk(clk),
+      .rst_n(rst_n),
+      .inject_valid(cfg.inject_valid),
+      .inject_mem(cfg.inject_mem),
+      .inject_double(cfg.inject_double),
+      .inject_block(inject_block),
+      .inject_writeback(inject_writeback),
+      .head_wr_any(head_wr_any),
+      .head_inject_take(head_inject_take),
+      .head_inject_double(head_inject_double),
+      .store_single(store_single),
+      .store_double(store_double),
+      .head_single(head_single),
+      .head_double(head_double),
+      .store_overflow(store_overflow),
+      .free_overrun(free_overrun),
+      .tail_overflow(tail_overflow),
+      .block_overrun(block_overrun),
+      .ecc_single(ecc_single),
+      .ecc_double(ecc_double),
+      .fatal(fatal)
+  );
 
 endmodule
