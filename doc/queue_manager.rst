@@ -159,10 +159,12 @@ Block RAM       A block read, decoded on the clock       The corrected block lan
 ==============  =======================================  ===========================================
 
 A word with a single error is passed on corrected, the bit in error put
-right whether it is a data or a check bit, so the error is not found again
-in a later copy. A word with a double error is passed on unchanged, so a
-later read of a copy made from it finds the error again. A block that lands
-from a block read is written into the head RAM as its corrected code word.
+right whether it is a data or a check bit. A word with a double error is
+passed on as it decodes, with its check bits computed afresh, so its
+descriptors stay wrong but its copies hold a valid code word. Either way an
+error is found only in the RAM where it arose, and counts once. A block that
+lands from a block read is written into the head RAM as its corrected code
+word.
 
 Decoding adds no clock to any path. The head RAM word is decoded on the
 clock it comes out, and the block read timing below is unchanged, so the
@@ -633,9 +635,10 @@ read finds an error in it, keeps the later reads of the word from raising
 the event again. The word is still corrected on every read.
 
 An entry that is retired unwritten, because its block was freed first, is
-never read, so an error in it is never seen. An uncorrectable write-back
-entry is written to the block RAM unchanged, so a later block read of that
-block raises ``ecc_double`` again.
+never read, so an error in it is never seen. A block RAM word is read again
+by a second block read of the same block, for example by the merge reader
+after the queue that had read it into its cache was detached, and each such
+read counts its error again.
 
 Error injection
 ~~~~~~~~~~~~~~~

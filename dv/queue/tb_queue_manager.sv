@@ -236,6 +236,11 @@ module tb_queue_manager;
   // Longest stale list demoted per port
   int                     stale_peak        [ NUM_PORTS];
 
+  // ECC events, counted instead of failing while an injection test expects them
+  bit                     ecc_expected;
+  int                     ecc_single_seen;
+  int                     ecc_double_seen;
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -584,7 +589,13 @@ module tb_queue_manager;
       serve_move();
       serve_reclaim();
       check(!tail_overflow, "tail_overflow: a descriptor was lost");
-      check(!ecc_single && !ecc_double && !fatal, "ECC event without injection");
+      if (ecc_expected) begin
+        check(!$isunknown({ecc_single, ecc_double, fatal}), "ECC outputs unknown");
+        if (ecc_single) ecc_single_seen++;
+        if (ecc_double) ecc_double_seen++;
+      end else begin
+        check(!ecc_single && !ecc_double && !fatal, "ECC event without injection");
+      end
       check(int'(blocks_used) <= MAX_BLOCKS_USED, $sformatf(
             "blocks_used %0d over %0d", blocks_used, MAX_BLOCKS_USED));
       check(int'(blocks_used) <= OWNED_BLOCKS + outstanding / 8 + BLOCK_SLACK, $sformatf(
@@ -1865,6 +1876,133 @@ module tb_queue_manager;
     drain();
   endtask
 
+  // Design review (queue manager storage) case 27: a single and a double error in each RAM kind
+  // that holds descriptor blocks. Each case starts from reset. The flipped code bits 0 and 1 are
+  // bits 0 and 1 of the injected block's first descriptor, which a double error leaves flipped.
+  // Head RAM: the second cached block of a queue, whose first descriptor the queue reads from the
+  //   head RAM word; the error counts once however often the word is read.
+  // Write-back RAM: the fifth block of a queue, sent to the block RAM with a valid code, so the
+  //   block read finds no error in it.
+  // Block RAM: the fifth block, found when the queue reads it back.
+  task automatic test_ecc();
+    mem_sel_e mems[3] = '{MEM_HEAD, MEM_WRITEBACK, MEM_BLOCK};
+    string names[3] = '{"head RAM", "write-back RAM", "block RAM"};
+    int port;
+    int index;
+    int q;
+    int held_blocks;
+    int target;
+    int want_single;
+    int want_double;
+    bit double_bit;
+    grant_pct = 100;
+    allow_deq = 1'b0;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int bits = 1; bits <= 2; bits++) begin
+        double_bit = (bits == 2);
+        port  = (2 * kind + bits) % NUM_PORTS;
+        index = (kind + 3 * bits) % QUEUES_PER_PORT;
+        q = qnum(port, index);
+        $display("progress: %0d-bit error in the %s, queue %0d", bits, names[kind], q);
+
+        // Start from reset, so the fatal state and the counts of the last case are gone
+        run_clock();
+        finish_clock();
+        rst_n = 1'b0;
+        repeat (3) begin
+          run_clock();
+          finish_clock();
+        end
+        model_reset();
+        ecc_expected = 1'b1;
+        ecc_single_seen = 0;
+        ecc_double_seen = 0;
+        run_clock();
+        rst_n = 1'b1;
+        finish_clock();
+
+        // Blocks written before the injection: one cached block for the head RAM, four otherwise
+        held_blocks = (kind == 0) ? 1 : 4;
+        for (int n = 0; n < 8 * held_blocks; n++) begin
+          run_clock();
+          enqueue_queue(0, q);
+          finish_clock();
+        end
+        repeat (10) begin
+          run_clock();
+          finish_clock();
+        end
+        check(int'(queue_frames[q]) == 8 * held_blocks, $sformatf(
+              "queue %0d holds %0d frames before the injection, expected %0d", q, queue_frames[q],
+              8 * held_blocks));
+
+        // Arm the injection for one clock, then fill the block that takes it
+        run_clock();
+        cfg.inject_valid = 1'b1;
+        cfg.inject_mem = mems[kind];
+        cfg.inject_double = double_bit;
+        finish_clock();
+        run_clock();
+        cfg.inject_valid = 1'b0;
+        finish_clock();
+        target = -1;
+        for (int n = 0; n < 8; n++) begin
+          run_clock();
+          enqueue_queue(0, q);
+          if (n == 0) target = id_of_cell[int'(cur_enq_desc[0].head_cell)];
+          finish_clock();
+        end
+
+        // A double error leaves bits 0 and 1 of the block's first descriptor flipped
+        if (double_bit) desc_of[target] = desc_t'(DESC_W'(desc_of[target]) ^ DESC_W'(3));
+
+        // Dequeue every descriptor, the heads are compared with the model on every clock
+        for (int step = 0; step < 2000 && outstanding > 0; step++) begin
+          run_clock();
+          void'(dequeue_now(q, DEQ_SEND));
+          finish_clock();
+        end
+        repeat (20) begin
+          run_clock();
+          finish_clock();
+        end
+
+        // Every error counts once, where it arose
+        want_single = double_bit ? 0 : 1;
+        want_double = double_bit ? 1 : 0;
+        check(outstanding == 0, $sformatf("%0d descriptors left after the %s case", outstanding,
+                                          names[kind]));
+        check(int'(blocks_used) == OWNED_BLOCKS, $sformatf(
+              "blocks_used %0d after the %s case, expected %0d", blocks_used, names[kind],
+              OWNED_BLOCKS));
+        check(ecc_single_seen == want_single && ecc_double_seen == want_double, $sformatf(
+              "%0d-bit error in the %s: %0d single and %0d double events, expected %0d and %0d",
+              bits, names[kind], ecc_single_seen, ecc_double_seen, want_single, want_double));
+        check(fatal == double_bit, $sformatf("%0d-bit error in the %s: fatal %0b", bits, names[kind],
+                                             fatal));
+      end
+    end
+
+    // End clean: reset, then traffic without injection must raise no event
+    run_clock();
+    finish_clock();
+    rst_n = 1'b0;
+    repeat (3) begin
+      run_clock();
+      finish_clock();
+    end
+    model_reset();
+    ecc_expected = 1'b0;
+    run_clock();
+    rst_n = 1'b1;
+    finish_clock();
+    enq_pct = 60;
+    deq_pct = 60;
+    allow_deq = 1'b1;
+    traffic(3000, 0, 0, 1'b0);
+    drain();
+  endtask
+
   function automatic void model_reset();
     for (int q = 0; q < NUM_QUEUES; q++) begin
       direct[q].delete();
@@ -1927,6 +2065,9 @@ module tb_queue_manager;
     deq_only_queue = -1;
     quiet_port = -1;
     foreach (stale_peak[p]) stale_peak[p] = 0;
+    ecc_expected = 1'b0;
+    ecc_single_seen = 0;
+    ecc_double_seen = 0;
     model_reset();
     cfg.port_cfg = '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -1974,6 +2115,7 @@ module tb_queue_manager;
       "detach_read": test_detach_read();
       "demote_partial": test_demote_partial();
       "urgency": test_urgency();
+      "ecc": test_ecc();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
