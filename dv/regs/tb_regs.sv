@@ -2306,6 +2306,85 @@ module tb_regs;
     check(irq == 0, "irq after reset");
   endtask
 
+  // Frames of one cycle queue, the injection written once the first `ahead` frames are in
+  task automatic send_queue_frames(bit [31:0] inject, int ahead, int total, int mark, output int cycle);
+    longint start;
+    mid_cycle(0, cycle);
+    if (ahead == 0) write_ok(A_INJECT, inject);
+    for (int k = 0; k < ahead; k++) offer(0, make_mpls(64, 0, 0, (cycle + 2) % 4, mark + k));
+    if (ahead > 0) begin
+      start = clock;
+      while (pipes_busy() && clock - start < 2000) @(posedge clk);
+      check(!pipes_busy(), "frames ahead of the injection still waiting to be sent in");
+      wait_clocks(100);
+      write_ok(A_INJECT, inject);
+    end
+    for (int k = ahead; k < total; k++) offer(0, make_mpls(64, 0, 0, (cycle + 2) % 4, mark + k));
+    wait_clocks(3 * 4000);
+    drain(500);
+  endtask
+
+  // Test 15: a single and a double error in a queue manager head RAM and write-back RAM, through
+  // the corrected and pointer error counters, the error and interrupt causes and the health.
+  // Head RAM: the second cached block of a cycle queue (frames 9 to 16), read from the head RAM
+  // from frame 9 on. Write-back RAM: the first block, whose head RAM copy stays intact.
+  localparam int QM_FRAMES = 16;
+
+  task automatic test_qm_ecc();
+    bit [31:0] codes[2] = '{32'h0D, 32'h0F};
+    string names[2] = '{"head RAM", "write-back RAM"};
+    bit [31:0] inject;
+    bit [31:0] value;
+    int cycle;
+    int intact;
+    for (int target = 0; target < 2; target++) begin
+      for (int bits = 1; bits <= 2; bits++) begin
+        $display("tb_regs: %0d-bit error in a queue manager %s, clock %0d", bits, names[target], clock);
+        if (target + bits > 1) reset_dut(8);
+        wait_init();
+        setup_ports(4, 10000, 0, 3);
+        for (int b = 0; b < 2; b++) write_entry(b, 0, 0, 32'h3FFF_0001, 32'h00FF_FFFF);
+        write_ok(A_IRQ_STATUS, IRQ_ALL);
+        write_ok(A_ERROR_STATUS, 32'hF);
+        write_ok(A_IRQ_MASK, 32'h0);
+        write_ok(A_ERROR_MASK, 32'h0);
+        clear_traffic_counts();
+        drive_enable = 1;
+        inject = codes[target] | (bits == 2 ? 32'h10 : 32'h0);
+        send_queue_frames(inject, target == 0 ? 8 : 0, QM_FRAMES, 1500 + 100 * (2 * target + bits), cycle);
+
+        // Frames: all intact, except the first of the damaged head RAM block with two bits
+        intact = (target == 0 && bits == 2) ? 8 : QM_FRAMES;
+        check(egress_count[0] >= intact && egress_aborts[0] == 0, $sformatf(
+              "%0d of %0d frames left, %0d aborted, after a %0d-bit %s error", egress_count[0], QM_FRAMES,
+              egress_aborts[0], bits, names[target]));
+        if (intact == QM_FRAMES)
+          check(egress_count[0] == QM_FRAMES, $sformatf("%0d of %0d frames left after a %0d-bit %s error",
+                                                        egress_count[0], QM_FRAMES, bits, names[target]));
+        for (int k = 0; k < intact && k < egress_frames[0].size(); k++) begin
+          tb_frame frame = egress_frames[0][k];
+          check(frame.data.size() == 64 &&
+                {frame.data[8], frame.data[9], frame.data[10], frame.data[11]} == 32'(1500 + 100 * (2 * target + bits) + k),
+                $sformatf("frame %0d after a %0d-bit %s error is out of order or changed", k, bits, names[target]));
+        end
+
+        // Causes, counters and health
+        read_ok(A_IRQ_STATUS, value);
+        check(value[8] == (bits == 1) && value[10] == (bits == 2), $sformatf(
+              "IRQ_STATUS 0x%03h after a %0d-bit %s error", value, bits, names[target]));
+        expect_counter(A_CNT_ECC_CORRECTED, bits == 1 ? 1 : 0,
+                       $sformatf("corrected errors after a %0d-bit %s error", bits, names[target]));
+        expect_counter(A_CNT_ECC_FATAL, bits == 2 ? 1 : 0,
+                       $sformatf("pointer errors after a %0d-bit %s error", bits, names[target]));
+        expect_reg(A_ERROR_STATUS, '1, bits == 2 ? 32'h4 : 32'h0,
+                   $sformatf("ERROR_STATUS after a %0d-bit %s error", bits, names[target]));
+        expect_reg(A_HEALTH, '1, bits == 2 ? 32'h1 : 32'h0,
+                   $sformatf("HEALTH after a %0d-bit %s error", bits, names[target]));
+        check(irq == 1, $sformatf("irq low after a %0d-bit %s error", bits, names[target]));
+      end
+    end
+  endtask
+
   // Test 11: health stays set from a double-bit descriptor-block error until reset
   task automatic test_health();
     int cycle;
@@ -2902,6 +2981,7 @@ module tb_regs;
       "regs_boundary": test_boundary();
       "regs_counter_high": test_counter_high();
       "regs_flow_counters": test_flow_counters();
+      "regs_qm_ecc": test_qm_ecc();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
