@@ -134,7 +134,11 @@ Block code
 
 A block is encoded once, on the clock it fills. A merge places its
 descriptors through the target's tail block, so a merged block is encoded
-in the same way. The code word covers the eight descriptors and the link.
+in the same way. A block that a redirected head completes is registered on
+the clock it fills and encoded on the next clock, because the redirected
+descriptor comes from the dequeue port through the head select late in the
+clock. Such a block is never cached in a head RAM, and its write-back row is
+written a clock later than the others. The code word covers the eight descriptors and the link.
 It is cut into seven parts, six of 64 bits and a last one of 44 bits (the
 last 32 descriptor bits and the link), and each part carries its own SECDED
 check bits, 483 bits in all. Code bit 0 is bit 0 of the block's first
@@ -352,6 +356,12 @@ word, and a hit on an unsent entry sends that entry, whose word is read from
 its RAM, decoded and registered on the clock after, in place of the block
 RAM word. A block written on the clock before the RAM read is read from the
 block RAM.
+
+A redirect fill's row is written on the clock after its push. If its entry
+is sent on that clock, the RAM read misses the write, so the code word being
+written is registered and taken in place of the RAM word. A block read can
+not hit such an entry before the row is written, because a read of a block
+filled on clock t reaches its entry match on t + 3 at the earliest.
 
 A freed block may be reused before its entry is written. The block number of
 each block that enters the free FIFO is therefore compared with the entries,

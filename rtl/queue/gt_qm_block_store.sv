@@ -102,7 +102,19 @@ module gt_qm_block_store
   logic                                             wb_inject_q;
   logic                                             wb_inject_double_q;
   logic        [ NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] wb_flip;
-  logic        [ NUM_SOURCES-1:0][FREE_COUNT_W-1:0] fresh_pick;
+  logic        [SRC_REDIRECT0-1:0][FREE_COUNT_W-1:0] fresh_pick;
+
+  // Redirect fills, written into their RAMs a clock late with their code
+  logic        [ NUM_SOURCES-1:0]                   wb_write;
+  logic        [ NUM_SOURCES-1:0][  WB_INDEX_W-1:0] wb_write_entry;
+  logic        [ NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] wb_write_code;
+  logic        [ NUM_SOURCES-1:SRC_REDIRECT0]                   late_valid_q;
+  logic        [ NUM_SOURCES-1:SRC_REDIRECT0][  WB_INDEX_W-1:0] late_entry_q;
+  logic        [ NUM_SOURCES-1:SRC_REDIRECT0][BLOCK_CODE_W-1:0] late_flip_q;
+  logic                                             bypass;
+  logic        [BLOCK_CODE_W-1:0]                   bypass_code;
+  logic                                             bypass_q;
+  logic        [BLOCK_CODE_W-1:0]                   bypass_code_q;
   logic                                             kill;
   logic        [  WB_INDEX_W-1:0]                   kill_entry;
 
@@ -215,7 +227,7 @@ module gt_qm_block_store
     push_count = count;
     for (int k = 0; k < NUM_TAKES; k++) begin
       fresh_block[k] = fresh_next[taken];
-      if (k < NUM_SOURCES) begin
+      if (k < SRC_REDIRECT0) begin
         fresh_pick[k] = taken;
       end
       if (take_valid[k]) begin
@@ -227,9 +239,11 @@ module gt_qm_block_store
 
   // Encode each fill once, with its link
   gt_qm_fill_code u_fill_code (
+      .clk(clk),
       .fresh_next(fresh_next),
       .fresh_pick(fresh_pick),
       .fresh_block(fresh_block[NUM_SOURCES-1:0]),
+      .push_valid(push_valid),
       .push_data(push_data),
       .push_code(push_code)
   );
@@ -283,16 +297,40 @@ module gt_qm_block_store
   end
   assign overflow = lost_q;
 
-  // Write each filled block's code word into its source's RAM, at the row of its entry
+  // Write each filled block's code word into its source's RAM, at the row of its entry, a
+  // redirect fill's on the next clock, once it is coded
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_wb_ram
+    if (s < SRC_REDIRECT0) begin : g_now
+      assign wb_write[s] = push_valid[s];
+      assign wb_write_entry[s] = push_entry[s];
+      assign wb_write_code[s] = push_code[s] ^ wb_flip[s];
+    end else begin : g_late
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          late_valid_q[s] <= 1'b0;
+        end else begin
+          late_valid_q[s] <= push_valid[s];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        late_entry_q[s] <= push_entry[s];
+        late_flip_q[s]  <= wb_flip[s];
+      end
+
+      assign wb_write[s] = late_valid_q[s];
+      assign wb_write_entry[s] = late_entry_q[s];
+      assign wb_write_code[s] = push_code[s] ^ late_flip_q[s];
+    end
+
     gt_ram_1r1w #(
         .DEPTH(WB_DEPTH),
         .WIDTH(BLOCK_CODE_W)
     ) u_wb_ram (
         .clk(clk),
-        .wr_en(push_valid[s] && rst_n),
-        .wr_addr(push_entry[s]),
-        .wr_data(push_code[s] ^ wb_flip[s]),
+        .wr_en(wb_write[s] && rst_n),
+        .wr_addr(wb_write_entry[s]),
+        .wr_data(wb_write_code[s]),
         .rd_en(retire_any && rst_n),
         .rd_addr(retire_entry),
         .rd_data(wb_rd_data[s])
@@ -416,7 +454,25 @@ module gt_qm_block_store
     write1_entry_q  <= retire_entry;
     write1_block_q  <= entry_block_q[retire_entry];
   end
-  assign write1_code = wb_rd_data[retire_source_q];
+  // Take a redirect entry sent on the clock of its late write from that write, which the RAM read
+  // of the same clock misses
+  always_comb begin
+    bypass = 1'b0;
+    bypass_code = '0;
+    for (int s = SRC_REDIRECT0; s < NUM_SOURCES; s++) begin
+      if (retire_any && late_valid_q[s] && (late_entry_q[s] == retire_entry)) begin
+        bypass = 1'b1;
+        bypass_code = bypass_code | wb_write_code[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bypass_q      <= bypass;
+    bypass_code_q <= bypass_code;
+  end
+
+  assign write1_code = bypass_q ? bypass_code_q : wb_rd_data[retire_source_q];
 
   gt_qm_block_dec u_write_dec (
       .code(write1_code),

@@ -6,12 +6,17 @@ module gt_qm_fill_code
 #(
     localparam int PICK_W = $clog2(FREE_DEPTH + 1)
 ) (
+    input logic clk,
+
     // Fresh blocks at the head of the free buffer, and the one each source takes as its link
     input logic [  NUM_TAKES-1:0][BLOCK_W-1:0] fresh_next,
-    input logic [NUM_SOURCES-1:0][ PICK_W-1:0] fresh_pick,
+    input logic [SRC_REDIRECT0-1:0][ PICK_W-1:0] fresh_pick,
     input logic [NUM_SOURCES-1:0][BLOCK_W-1:0] fresh_block,
 
-    // Filled blocks and their code words
+    // Filled blocks and their code words, those of the redirects a clock later
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic   [NUM_SOURCES-1:0]                   push_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  block_t [NUM_SOURCES-1:0]                   push_data,
     output logic   [NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] push_code
 );
@@ -26,7 +31,7 @@ module gt_qm_fill_code
   logic [  NUM_TAKES-1:0][ LAST_CODE_W-1:0] fresh_code;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [  NUM_TAKES-1:0][LAST_CHECK_W-1:0] fresh_check;
-  logic [NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] desc_code;
+  logic [SRC_REDIRECT0-1:0][BLOCK_CODE_W-1:0] desc_code;
 
   // Code the link's share of the last check bits from every fresh block, because the pick of a
   // fill's link comes late in the clock and SECDED is linear
@@ -41,7 +46,7 @@ module gt_qm_fill_code
   end
 
   // Code the descriptors with a zero link, then add the picked link and its share
-  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
+  for (genvar s = 0; s < SRC_REDIRECT0; s++) begin : g_source
     gt_qm_block_enc u_enc (
         .data({BLOCK_W'(0), push_data[s]}),
         .code(desc_code[s])
@@ -53,6 +58,23 @@ module gt_qm_fill_code
       push_code[s][LAST_CHECK_LO+:LAST_CHECK_W] = desc_code[s][LAST_CHECK_LO+:LAST_CHECK_W] ^
           fresh_check[fresh_pick[s]];
     end
+  end
+
+  // Register a redirect fill and code it on the next clock. Its descriptor comes from the dequeue
+  // port through the head select, which leaves no time for the code in the clock of the fill
+  for (genvar s = SRC_REDIRECT0; s < NUM_SOURCES; s++) begin : g_redirect
+    logic [BLOCK_DATA_W-1:0] data_q;
+
+    always_ff @(posedge clk) begin
+      if (push_valid[s]) begin
+        data_q <= {fresh_block[s], push_data[s]};
+      end
+    end
+
+    gt_qm_block_enc u_enc (
+        .data(data_q),
+        .code(push_code[s])
+    );
   end
 
 endmodule
