@@ -1884,9 +1884,20 @@ module tb_queue_manager;
   // Write-back RAM: the fifth block of a queue, sent to the block RAM with a valid code, so the
   //   block read finds no error in it.
   // Block RAM: the fifth block, found when the queue reads it back.
+  // Redirect fill: a drop list's block completed by dropped heads, coded and written a clock late,
+  //   with its entry sent on that clock. Reclaim is held until the block is written, and its
+  //   staging buffer takes the block's first two descriptors from the tail beforehand, so even a
+  //   double error leaves the reclaimed descriptors unchanged.
+  int late_sends;
+
+  always @(posedge clk) begin
+    if (!rst_n) late_sends <= 0;
+    else if (u_dut.u_store.bypass_q) late_sends <= late_sends + 1;
+  end
+
   task automatic test_ecc();
-    mem_sel_e mems[3] = '{MEM_HEAD, MEM_WRITEBACK, MEM_BLOCK};
-    string names[3] = '{"head RAM", "write-back RAM", "block RAM"};
+    mem_sel_e mems[4] = '{MEM_HEAD, MEM_WRITEBACK, MEM_BLOCK, MEM_WRITEBACK};
+    string names[4] = '{"head RAM", "write-back RAM", "block RAM", "write-back RAM by a redirect"};
     int port;
     int index;
     int q;
@@ -1897,11 +1908,11 @@ module tb_queue_manager;
     bit double_bit;
     grant_pct = 100;
     allow_deq = 1'b0;
-    for (int kind = 0; kind < 3; kind++) begin
+    for (int kind = 0; kind < 4; kind++) begin
       for (int bits = 1; bits <= 2; bits++) begin
         double_bit = (bits == 2);
         port  = (2 * kind + bits) % NUM_PORTS;
-        index = (kind + 3 * bits) % QUEUES_PER_PORT;
+        index = (kind + 3 * bits) % (kind == 3 ? MAX_N : QUEUES_PER_PORT);
         q = qnum(port, index);
         $display("progress: %0d-bit error in the %s, queue %0d", bits, names[kind], q);
 
@@ -1922,7 +1933,8 @@ module tb_queue_manager;
         finish_clock();
 
         // Blocks written before the injection: one cached block for the head RAM, four otherwise
-        held_blocks = (kind == 0) ? 1 : 4;
+        held_blocks = (kind == 0) ? 1 : (kind == 3) ? 2 : 4;
+        ready_pct = (kind == 3) ? 0 : 100;
         for (int n = 0; n < 8 * held_blocks; n++) begin
           run_clock();
           enqueue_queue(0, q);
@@ -1946,15 +1958,29 @@ module tb_queue_manager;
         cfg.inject_valid = 1'b0;
         finish_clock();
         target = -1;
-        for (int n = 0; n < 8; n++) begin
-          run_clock();
-          enqueue_queue(0, q);
-          if (n == 0) target = id_of_cell[int'(cur_enq_desc[0].head_cell)];
-          finish_clock();
+        if (kind < 3) begin
+          for (int n = 0; n < 8; n++) begin
+            run_clock();
+            enqueue_queue(0, q);
+            if (n == 0) target = id_of_cell[int'(cur_enq_desc[0].head_cell)];
+            finish_clock();
+          end
+        end else begin
+          for (int n = 0; n < 8;) begin
+            run_clock();
+            if (dequeue_now(q, DEQ_DROP)) n++;
+            finish_clock();
+          end
+          repeat (20) begin
+            run_clock();
+            finish_clock();
+          end
+          check(late_sends > 0, "coverage: no redirect entry was sent on the clock of its late write");
+          ready_pct = 100;
         end
 
         // A double error leaves bits 0 and 1 of the block's first descriptor flipped
-        if (double_bit) desc_of[target] = desc_t'(DESC_W'(desc_of[target]) ^ DESC_W'(3));
+        if (double_bit && target >= 0) desc_of[target] = desc_t'(DESC_W'(desc_of[target]) ^ DESC_W'(3));
 
         // Dequeue every descriptor, the heads are compared with the model on every clock
         for (int step = 0; step < 2000 && outstanding > 0; step++) begin
