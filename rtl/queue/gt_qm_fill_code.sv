@@ -9,8 +9,8 @@ module gt_qm_fill_code
     input logic clk,
 
     // Fresh blocks at the head of the free buffer, and the one each source takes as its link
-    input logic [  NUM_TAKES-1:0][BLOCK_W-1:0] fresh_next,
-    input logic [SRC_REDIRECT0-1:0][ PICK_W-1:0] fresh_pick,
+    input logic [NUM_TAKES-1:0][BLOCK_W-1:0] fresh_next,
+    input logic [SRC_REDIRECT0-1:0][PICK_W-1:0] fresh_pick,
     input logic [NUM_SOURCES-1:0][BLOCK_W-1:0] fresh_block,
 
     // Filled blocks and their code words, those of the redirects a clock later
@@ -28,9 +28,9 @@ module gt_qm_fill_code
 
   // Only the check bits of a link's own code word are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  NUM_TAKES-1:0][ LAST_CODE_W-1:0] fresh_code;
+  logic [NUM_TAKES-1:0][LAST_CODE_W-1:0] fresh_code;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [  NUM_TAKES-1:0][LAST_CHECK_W-1:0] fresh_check;
+  logic [NUM_TAKES-1:0][LAST_CHECK_W-1:0] fresh_check;
   logic [SRC_REDIRECT0-1:0][BLOCK_CODE_W-1:0] desc_code;
 
   // Code the link's share of the last check bits from every fresh block, because the pick of a
