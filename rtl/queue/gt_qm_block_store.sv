@@ -243,7 +243,6 @@ module gt_qm_block_store
       .fresh_next(fresh_next),
       .fresh_pick(fresh_pick),
       .fresh_block(fresh_block[NUM_SOURCES-1:0]),
-      .push_valid(push_valid),
       .push_data(push_data),
       .push_code(push_code)
   );

@@ -14,9 +14,6 @@ module gt_qm_fill_code
     input logic [NUM_SOURCES-1:0][BLOCK_W-1:0] fresh_block,
 
     // Filled blocks and their code words, those of the redirects a clock later
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic   [NUM_SOURCES-1:0]                   push_valid,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  block_t [NUM_SOURCES-1:0]                   push_data,
     output logic   [NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] push_code
 );
@@ -65,10 +62,9 @@ module gt_qm_fill_code
   for (genvar s = SRC_REDIRECT0; s < NUM_SOURCES; s++) begin : g_redirect
     logic [BLOCK_DATA_W-1:0] data_q;
 
+    // Load on every clock: an enable would put the late fill flag on every bit
     always_ff @(posedge clk) begin
-      if (push_valid[s]) begin
-        data_q <= {fresh_block[s], push_data[s]};
-      end
+      data_q <= {fresh_block[s], push_data[s]};
     end
 
     gt_qm_block_enc u_enc (
