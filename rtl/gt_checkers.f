@@ -20,6 +20,7 @@ rtl/checkers/gt_register_block_checker.sv
 
 // Queue manager
 rtl/checkers/gt_queue_manager_checker.sv
+rtl/checkers/gt_qm_block_code_checker.sv
 
 // Admission
 rtl/checkers/gt_admission_checker.sv
