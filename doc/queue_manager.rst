@@ -134,11 +134,7 @@ Block code
 
 A block is encoded once, on the clock it fills. A merge places its
 descriptors through the target's tail block, so a merged block is encoded
-in the same way. A block that a redirected head completes is registered on
-the clock it fills and encoded on the next clock, because the redirected
-descriptor comes from the dequeue port through the head select late in the
-clock. Such a block is never cached in a head RAM, and its write-back row is
-written a clock later than the others. The code word covers the eight descriptors and the link.
+in the same way. The code word covers the eight descriptors and the link.
 It is cut into seven parts, six of 64 bits and a last one of 44 bits (the
 last 32 descriptor bits and the link), and each part carries its own SECDED
 check bits, 483 bits in all. Code bit 0 is bit 0 of the block's first
@@ -146,6 +142,12 @@ descriptor. The same code word is written into the block's write-back row,
 into a head RAM when the block is cached, and from the write-back buffer
 into the block RAM, so a block keeps its code from its fill to its last
 read.
+
+A block that a redirected head completes is registered on the clock it
+fills and encoded on the next clock, because the redirected descriptor comes
+from the dequeue port through the head select late in the clock. Such a
+block is never cached in a head RAM, and its write-back row is written a
+clock later than the others (see `Write-back buffer`_).
 
 Every read of the three RAMs is decoded.
 
@@ -674,13 +676,13 @@ stays armed until that write.
 A block that a short queue caches is dequeued from the head RAM and never
 read back from the block RAM. A visible queue reads a block from the block
 RAM only if the block was filled while the queue's four slots were taken,
-for example the fifth block of a queue that nothing has dequeued yet. A
-cached block is read from the head RAM for each descriptor that the head
-descriptors take from it after it was written. The two descriptors that a
-queue holds when its block fills were taken from the tail block, so the
-first descriptor of a queue's second block is the first one read from the
-head RAM that holds the flipped bits. A write-back entry is sent within a
-few clocks of its push unless fills keep the buffer busy.
+for example the fifth block of a queue that nothing has dequeued yet. Any
+read of a head RAM word finds its error. The flipped bits belong to the
+block's first descriptor, which a queue takes from the head RAM only if it
+reaches the block after the block was cached, for example in its second
+block. The first descriptors of a queue's first block are taken from the
+tail block before it fills. A write-back entry is sent within a few clocks
+of its push unless fills keep the buffer busy.
 
 With a single error every descriptor leaves unchanged. With a double error
 the block's first descriptor leaves with bits 0 and 1 flipped when it is
