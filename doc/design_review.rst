@@ -307,11 +307,13 @@ was then reviewed by another, who worked cases through it.
        of each RAM is decoded, and errors are reported through the block
        RAM's events, cause and counters. Error injection reaches all three
        RAMs.
-     - ``qm_ecc`` (a single and a double error in each RAM, descriptors,
-       event counts and ``fatal`` against the model), ``regs_qm_ecc`` (the
-       corrected and pointer error counters, ``ERROR_STATUS``,
-       ``IRQ_STATUS`` and ``HEALTH`` after head RAM and write-back
-       injections)
+     - ``qm_ecc`` (a single and a double error in each RAM, and in a
+       redirect fill's write-back entry sent on the clock of its late write,
+       with descriptors, event counts and ``fatal`` against the model), the
+       block code checker (every fill written as a valid code word of its
+       block), ``regs_qm_ecc`` (the corrected and pointer error counters,
+       ``ERROR_STATUS``, ``IRQ_STATUS`` and ``HEALTH`` after head RAM and
+       write-back injections)
    * - 28
      - A mask of eight full cycle queues after a resynchronization is merged
        out through one slot a port, eight descriptors about every five
