@@ -53,6 +53,7 @@ rtl/queue/gt_qm_fill_code.sv
 rtl/queue/gt_qm_head_ram.sv
 rtl/queue/gt_qm_read_arbiter.sv
 rtl/queue/gt_qm_list.sv
+rtl/queue/gt_qm_wb_ram.sv
 rtl/queue/gt_qm_block_store.sv
 rtl/queue/gt_qm_detach.sv
 rtl/queue/gt_qm_errors.sv

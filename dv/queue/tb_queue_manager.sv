@@ -1892,7 +1892,7 @@ module tb_queue_manager;
 
   always @(posedge clk) begin
     if (!rst_n) late_sends <= 0;
-    else if (u_dut.u_store.bypass_q) late_sends <= late_sends + 1;
+    else if (u_dut.u_store.u_wb_ram.bypass_q) late_sends <= late_sends + 1;
   end
 
   task automatic test_ecc();

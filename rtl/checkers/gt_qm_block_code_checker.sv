@@ -71,7 +71,7 @@ bind gt_qm_block_store gt_qm_block_code_checker u_block_code_checker (
     .push_code(push_code),
     .fresh_block(fresh_block[NUM_SOURCES-1:0]),
     .push_data(push_data),
-    .late_valid_q(late_valid_q),
+    .late_valid_q(u_wb_ram.late_valid_q),
     .hit_mark(hit_mark),
-    .late_entry_q(late_entry_q)
+    .late_entry_q(u_wb_ram.late_entry_q)
 );

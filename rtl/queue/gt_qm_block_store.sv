@@ -77,11 +77,9 @@ module gt_qm_block_store
   logic        [    WB_DEPTH-1:0]                   retire_mark;
   logic                                             retire_any;
   logic        [  WB_INDEX_W-1:0]                   retire_entry;
-  logic        [    SOURCE_W-1:0]                   retire_source_q;
   logic                                             write1_valid_q;
   logic        [  WB_INDEX_W-1:0]                   write1_entry_q;
   logic        [     BLOCK_W-1:0]                   write1_block_q;
-  logic        [ NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] wb_rd_data;
   logic        [BLOCK_CODE_W-1:0]                   write1_code;
   // The sent word is passed on as its corrected code word
   /* verilator lint_off UNUSEDSIGNAL */
@@ -99,22 +97,8 @@ module gt_qm_block_store
   logic        [BLOCK_CODE_W-1:0]                   write_flip;
   logic                                             inject_armed_q;
   logic                                             inject_double_q;
-  logic                                             wb_inject_q;
-  logic                                             wb_inject_double_q;
-  logic        [ NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] wb_flip;
   logic        [SRC_REDIRECT0-1:0][FREE_COUNT_W-1:0] fresh_pick;
 
-  // Redirect fills, written into their RAMs a clock late with their code
-  logic        [ NUM_SOURCES-1:0]                   wb_write;
-  logic        [ NUM_SOURCES-1:0][  WB_INDEX_W-1:0] wb_write_entry;
-  logic        [ NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] wb_write_code;
-  logic        [ NUM_SOURCES-1:SRC_REDIRECT0]                   late_valid_q;
-  logic        [ NUM_SOURCES-1:SRC_REDIRECT0][  WB_INDEX_W-1:0] late_entry_q;
-  logic        [ NUM_SOURCES-1:SRC_REDIRECT0][BLOCK_CODE_W-1:0] late_flip_q;
-  logic                                             bypass;
-  logic        [BLOCK_CODE_W-1:0]                   bypass_code;
-  logic                                             bypass_q;
-  logic        [BLOCK_CODE_W-1:0]                   bypass_code_q;
   logic                                             kill;
   logic        [  WB_INDEX_W-1:0]                   kill_entry;
 
@@ -247,32 +231,6 @@ module gt_qm_block_store
       .push_code(push_code)
   );
 
-  // Flip code bits 0 and 1 of the lowest source that pushes, once armed
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wb_inject_q        <= 1'b0;
-      wb_inject_double_q <= 1'b0;
-    end else if (inject_writeback) begin
-      wb_inject_q        <= 1'b1;
-      wb_inject_double_q <= inject_double;
-    end else if (|push_valid) begin
-      wb_inject_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    logic found;
-    found   = 1'b0;
-    wb_flip = '0;
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (wb_inject_q && push_valid[s] && !found) begin
-        wb_flip[s][0] = 1'b1;
-        wb_flip[s][1] = wb_inject_double_q;
-        found = 1'b1;
-      end
-    end
-  end
-
   always_comb begin
     push_mark = '0;
     push_mark_block = '0;
@@ -296,45 +254,20 @@ module gt_qm_block_store
   end
   assign overflow = lost_q;
 
-  // Write each filled block's code word into its source's RAM, at the row of its entry, a
-  // redirect fill's on the next clock, once it is coded
-  for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_wb_ram
-    if (s < SRC_REDIRECT0) begin : g_now
-      assign wb_write[s] = push_valid[s];
-      assign wb_write_entry[s] = push_entry[s];
-      assign wb_write_code[s] = push_code[s] ^ wb_flip[s];
-    end else begin : g_late
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          late_valid_q[s] <= 1'b0;
-        end else begin
-          late_valid_q[s] <= push_valid[s];
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        late_entry_q[s] <= push_entry[s];
-        late_flip_q[s]  <= wb_flip[s];
-      end
-
-      assign wb_write[s] = late_valid_q[s];
-      assign wb_write_entry[s] = late_entry_q[s];
-      assign wb_write_code[s] = push_code[s] ^ late_flip_q[s];
-    end
-
-    gt_ram_1r1w #(
-        .DEPTH(WB_DEPTH),
-        .WIDTH(BLOCK_CODE_W)
-    ) u_wb_ram (
-        .clk(clk),
-        .wr_en(wb_write[s] && rst_n),
-        .wr_addr(wb_write_entry[s]),
-        .wr_data(wb_write_code[s]),
-        .rd_en(retire_any && rst_n),
-        .rd_addr(retire_entry),
-        .rd_data(wb_rd_data[s])
-    );
-  end
+  // Keep each fill's code word until its entry is sent
+  gt_qm_wb_ram u_wb_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(push_valid),
+      .push_entry(push_entry),
+      .push_code(push_code),
+      .inject_writeback(inject_writeback),
+      .inject_double(inject_double),
+      .rd_valid(retire_any),
+      .rd_entry(retire_entry),
+      .rd_source(entry_source_q[retire_entry]),
+      .rd_code(write1_code)
+  );
 
   // Match the entries against the registered read block, a clock after the RAM read. The block
   // number comes late from the queue select, so on its own clock it only meets the write stages
@@ -449,30 +382,9 @@ module gt_qm_block_store
   end
 
   always_ff @(posedge clk) begin
-    retire_source_q <= entry_source_q[retire_entry];
-    write1_entry_q  <= retire_entry;
-    write1_block_q  <= entry_block_q[retire_entry];
+    write1_entry_q <= retire_entry;
+    write1_block_q <= entry_block_q[retire_entry];
   end
-  // Take a redirect entry sent on the clock of its late write from that write, which the RAM read
-  // of the same clock misses
-  always_comb begin
-    bypass = 1'b0;
-    bypass_code = '0;
-    for (int s = SRC_REDIRECT0; s < NUM_SOURCES; s++) begin
-      if (retire_any && late_valid_q[s] && (late_entry_q[s] == retire_entry)) begin
-        bypass = 1'b1;
-        bypass_code = bypass_code | wb_write_code[s];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    bypass_q      <= bypass;
-    bypass_code_q <= bypass_code;
-  end
-
-  assign write1_code = bypass_q ? bypass_code_q : wb_rd_data[retire_source_q];
-
   gt_qm_block_dec u_write_dec (
       .code(write1_code),
       .data(write1_data),
