@@ -61,28 +61,24 @@ module gt_qm_list
     logic [BYTES_W-1:0] bytes;
   } list_state_t;
 
-  list_state_t                                    st;
-  list_state_t                                    nx;
-  desc_t       [2*BLOCK_DESCS-1:0]                view;
-  logic        [      POS_SUM_W-1:0]              end_pos;
-  logic        [        COUNT_W-1:0]              add_cells;
-  logic        [        BYTES_W-1:0]              add_bytes;
-  logic        [     LANE_CNT_W-1:0]              placed;
-  logic        [      NUM_LANES-1:0][POS_SUM_W-1:0] lane_pos;
-  logic                                           filled;
-  logic        [     LANE_CNT_W-1:0]              last_lane;
+  list_state_t                           st;
+  list_state_t                           nx;
+  logic        [        NUM_LANES-1:0]   early_valid;
+  // The fill is worked out after the redirected head, so that of the early lanes is left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  placement_t                            early;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  late;
+  desc_t                                 late_desc;
+  logic                                  late_last;
+  desc_t       [2*BLOCK_DESCS-1:0]       view;
+  logic        [        POS_SUM_W-1:0]   end_pos;
+  logic                                  filled;
+  logic        [       LANE_CNT_W-1:0]   last_lane;
 
   // Next state
   always_comb begin
     nx = st;
-    view = '0;
-    end_pos = '0;
-    add_cells = '0;
-    add_bytes = '0;
-    placed = '0;
-    lane_pos = '0;
-    filled = 1'b0;
-    last_lane = '0;
 
     // Restart empty at a detach, the old contents go to the slot
     if (detach) begin
@@ -111,37 +107,35 @@ module gt_qm_list
       end
     end
 
-    // Place lanes after the last descriptor of the tail block, each position taking the lane
-    // whose place it is
-    end_pos = POS_SUM_W'(nx.tail_fill);
-    for (int k = 0; k < NUM_LANES; k++) begin
-      lane_pos[k] = end_pos;
-      if (lane_valid[k]) begin
-        add_cells = add_cells + COUNT_W'(lane_desc[k].cells);
-        add_bytes = add_bytes + BYTES_W'(lane_desc[k].length);
-        placed = placed + 1'b1;
-        end_pos = end_pos + 1'b1;
-      end
-    end
+    // Place the merge lanes, then the redirected head at the position they leave. The head comes
+    // from the port's dequeue late in the clock, so it only selects at the end of each step
+    early_valid = lane_valid;
+    early_valid[REDIRECT_LANE] = 1'b0;
+    early = place_lanes(nx.tail, nx.tail_fill, early_valid, lane_desc);
+    late = lane_valid[REDIRECT_LANE];
+    late_desc = lane_desc[REDIRECT_LANE];
+    view = {early.high, early.low};
     for (int j = 0; j < 2 * BLOCK_DESCS; j++) begin
-      view[j] = (j < BLOCK_DESCS) ? nx.tail[j%BLOCK_DESCS] : '0;
-      for (int k = 0; k < NUM_LANES; k++) begin
-        if (lane_valid[k] && (lane_pos[k] == POS_SUM_W'(j))) begin
-          view[j] = lane_desc[k];
-        end
+      if (late && (early.end_pos == POS_SUM_W'(j))) begin
+        view[j] = late_desc;
       end
     end
-    for (int k = 0; k < NUM_LANES; k++) begin
-      if (lane_valid[k] && (lane_pos[k] == POS_SUM_W'(BLOCK_DESCS - 1))) begin
-        last_lane = LANE_CNT_W'(k);
-      end
+    end_pos = early.end_pos + POS_SUM_W'(late);
+    late_last = late && (early.end_pos == POS_SUM_W'(BLOCK_DESCS - 1));
+    filled = early.filled || late_last;
+    last_lane = late_last ? LANE_CNT_W'(REDIRECT_LANE) : early.last_lane;
+
+    // Count the placed lanes
+    nx.frames = nx.frames + COUNT_W'(early.placed);
+    nx.cells = nx.cells + early.add_cells;
+    nx.bytes = nx.bytes + early.add_bytes;
+    if (late) begin
+      nx.frames = nx.frames + 1'b1;
+      nx.cells = nx.cells + COUNT_W'(late_desc.cells);
+      nx.bytes = nx.bytes + BYTES_W'(late_desc.length);
     end
-    nx.frames = nx.frames + COUNT_W'(placed);
-    nx.cells = nx.cells + add_cells;
-    nx.bytes = nx.bytes + add_bytes;
 
     // Hand a filled tail block to the write-back buffer, it joins the chain
-    filled = (end_pos >= POS_SUM_W'(BLOCK_DESCS));
     if (filled) begin
       nx.tail = view[2*BLOCK_DESCS-1:BLOCK_DESCS];
       nx.tail_fill = FILL_W'(end_pos - POS_SUM_W'(BLOCK_DESCS));

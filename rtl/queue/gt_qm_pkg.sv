@@ -104,6 +104,70 @@ package gt_qm_pkg;
     READ_MERGE   = 2'd2
   } read_kind_e;
 
+  // Tail block after one clock's placements
+  typedef struct packed {
+    block_t                             low;
+    block_t                             high;
+    logic [POS_SUM_W-1:0]               end_pos;
+    logic                               filled;
+    logic [FILL_W-1:0]                  fill;
+    logic [LANE_CNT_W-1:0]              placed;
+    logic [LANE_CNT_W-1:0]              last_lane;
+    logic [COUNT_W-1:0]                 add_cells;
+    logic [BYTES_W-1:0]                 add_bytes;
+  } placement_t;
+
+  // Place lanes after the last descriptor of a tail block, each position taking the lane whose
+  // place it is. The first eight positions are the tail block before a fill, the next eight the
+  // block that a fill starts
+  function automatic placement_t place_lanes(input block_t tail, input logic [FILL_W-1:0] fill,
+                                             input logic [NUM_LANES-1:0] lane_valid,
+                                             input desc_t [NUM_LANES-1:0] lane_desc);
+    placement_t                                out;
+    desc_t      [2*BLOCK_DESCS-1:0]            view;
+    logic       [    NUM_LANES-1:0][POS_SUM_W-1:0] lane_pos;
+    logic       [    POS_SUM_W-1:0]            end_pos;
+    out = '0;
+    view = '0;
+    lane_pos = '0;
+
+    // Number the valid lanes from the tail fill on
+    end_pos = POS_SUM_W'(fill);
+    for (int k = 0; k < NUM_LANES; k++) begin
+      lane_pos[k] = end_pos;
+      if (lane_valid[k]) begin
+        out.add_cells = out.add_cells + COUNT_W'(lane_desc[k].cells);
+        out.add_bytes = out.add_bytes + BYTES_W'(lane_desc[k].length);
+        out.placed = out.placed + 1'b1;
+        end_pos = end_pos + 1'b1;
+      end
+    end
+
+    // Fill each position from the old tail or its lane
+    for (int j = 0; j < 2 * BLOCK_DESCS; j++) begin
+      view[j] = (j < BLOCK_DESCS) ? tail[j%BLOCK_DESCS] : '0;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (lane_valid[k] && (lane_pos[k] == POS_SUM_W'(j))) begin
+          view[j] = lane_desc[k];
+        end
+      end
+    end
+
+    // Name the lane that completes the block
+    for (int k = 0; k < NUM_LANES; k++) begin
+      if (lane_valid[k] && (lane_pos[k] == POS_SUM_W'(BLOCK_DESCS - 1))) begin
+        out.last_lane = LANE_CNT_W'(k);
+      end
+    end
+
+    out.low = view[BLOCK_DESCS-1:0];
+    out.high = view[2*BLOCK_DESCS-1:BLOCK_DESCS];
+    out.end_pos = end_pos;
+    out.filled = (end_pos >= POS_SUM_W'(BLOCK_DESCS));
+    out.fill = out.filled ? FILL_W'(end_pos - POS_SUM_W'(BLOCK_DESCS)) : FILL_W'(end_pos);
+    return out;
+  endfunction
+
   // Return the list number of a queue of a port
   function automatic logic [LIST_W-1:0] list_of(input int port, input int index);
     return LIST_W'(port * LISTS_PER_PORT + index);

@@ -95,24 +95,25 @@ module gt_qm_queue
   queue_state_t nx;
 
   // Placement
+  placement_t                                   placement;
   desc_t       [2*BLOCK_DESCS-1:0]              view;
-  logic        [      POS_SUM_W-1:0]            end_pos;
-  logic        [         FILL_W-1:0]            spill;
-  logic        [      COUNT_W-1:0]              add_cells;
-  logic        [      BYTES_W-1:0]              add_bytes;
-  logic        [     LANE_CNT_W-1:0]            placed;
-  logic        [      NUM_LANES-1:0][POS_SUM_W-1:0] lane_pos;
-  logic                                         filled;
-  logic        [     LANE_CNT_W-1:0]            last_lane;
   logic                                         short_fill;
   logic        [         SLOT_W-1:0]            short_slot;
   logic                                         landed;
   logic        [         SLOT_W-1:0]            landed_slot;
+  logic                                         take_pop;
   logic                                         finished;
   logic        [        BLOCK_W-1:0]            finished_block;
 
+  // Counts with and without this clock's dequeue
+  logic        [        COUNT_W-1:0]            frames_keep;
+  logic        [        COUNT_W-1:0]            frames_pop;
+  logic        [        COUNT_W-1:0]            cells_keep;
+  logic        [        COUNT_W-1:0]            cells_pop;
+  logic        [        BYTES_W-1:0]            bytes_keep;
+  logic        [        BYTES_W-1:0]            bytes_pop;
+
   // Head loading
-  logic        [       HEAD_N_W-1:0]            want;
   logic                                         target_tail;
   logic                                         target_slot;
   logic        [         SLOT_W-1:0]            target_ring;
@@ -120,6 +121,13 @@ module gt_qm_queue
   block_t                                       source_data;
   logic                                         source_valid;
   logic        [      POS_SUM_W-1:0]            tail_index;
+  logic        [       NUM_HEAD-1:0]            next_ok;
+  desc_t       [       NUM_HEAD-1:0]            next_desc;
+  desc_t       [       NUM_HEAD-1:0]            head_keep;
+  desc_t       [       NUM_HEAD-1:0]            head_moved;
+  desc_t       [       NUM_HEAD-1:0]            head_pop;
+  logic        [       HEAD_N_W-1:0]            head_n_keep;
+  logic        [       HEAD_N_W-1:0]            head_n_pop;
 
   // Registered-state view of the next head position, for the head RAM read
   logic        [        FILL_W:0]               reg_offset;
@@ -151,28 +159,35 @@ module gt_qm_queue
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Append the next descriptors after the heads held, as far as they are wanted and found in order
+  function automatic void load_heads(input desc_t [NUM_HEAD-1:0] head_in,
+                                     input logic [HEAD_N_W-1:0] n_in,
+                                     input logic [NUM_HEAD-1:0] ok,
+                                     input desc_t [NUM_HEAD-1:0] next,
+                                     output desc_t [NUM_HEAD-1:0] head_out,
+                                     output logic [HEAD_N_W-1:0] n_out);
+    logic [HEAD_N_W-1:0] want;
+    logic [HEAD_N_W-1:0] loaded;
+    head_out = head_in;
+    want = HEAD_N_W'(NUM_HEAD) - n_in;
+    loaded = '0;
+    for (int m = 0; m < NUM_HEAD; m++) begin
+      if ((HEAD_N_W'(m) < want) && ok[m] && (loaded == HEAD_N_W'(m))) begin
+        head_out[n_in+HEAD_N_W'(m)] = next[m];
+        loaded = loaded + 1'b1;
+      end
+    end
+    n_out = n_in + loaded;
+  endfunction
+
   // Next state
   always_comb begin
-    logic [COUNT_W-1:0] pop_cells;
-    logic [BYTES_W-1:0] pop_bytes;
-    logic [HEAD_N_W-1:0] loaded;
     nx = st;
-    view = '0;
-    end_pos = '0;
-    spill = '0;
-    add_cells = '0;
-    add_bytes = '0;
-    placed = '0;
-    lane_pos = '0;
-    filled = 1'b0;
-    last_lane = '0;
     short_fill = 1'b0;
     short_slot = '0;
     landed = 1'b0;
     landed_slot = st.land_ptr;
-    finished = 1'b0;
     finished_block = st.slot_block[st.first];
-    want = '0;
     target_tail = 1'b0;
     target_slot = 1'b0;
     target_ring = '0;
@@ -180,18 +195,14 @@ module gt_qm_queue
     source_data = '0;
     source_valid = 1'b0;
     tail_index = '0;
-    pop_cells = '0;
-    pop_bytes = '0;
-    loaded = '0;
+    next_ok = '0;
+    next_desc = '0;
 
     // Restart empty at a detach, the old contents go to the slot
+    take_pop = pop && !detach;
     if (detach) begin
       nx.tail_fill = '0;
       nx.read_index = '0;
-      nx.frames = '0;
-      nx.cells = '0;
-      nx.bytes = '0;
-      nx.head_n = '0;
       nx.occ = '0;
       nx.slot_valid = '0;
       nx.inflight = '0;
@@ -220,68 +231,35 @@ module gt_qm_queue
       nx.uncached = nx.uncached - 1'b1;
     end
 
-    // Remove the dequeued head, and free its block when it was the block's last
-    if (pop && !detach) begin
-      pop_cells = COUNT_W'(st.head[0].cells);
-      pop_bytes = BYTES_W'(st.head[0].length);
-      nx.head[0] = st.head[1];
-      nx.head_n = st.head_n - 1'b1;
-      nx.frames = st.frames - 1'b1;
-      nx.cells = st.cells - pop_cells;
-      nx.bytes = st.bytes - pop_bytes;
+    // Advance the read position past the dequeued head, and free its block when it was the
+    // block's last
+    finished = take_pop && (st.occ != '0) && (st.read_index == INDEX_W'(BLOCK_DESCS - 1));
+    if (take_pop) begin
       nx.read_index = st.read_index + 1'b1;
-      if ((st.occ != '0) && (st.read_index == INDEX_W'(BLOCK_DESCS - 1))) begin
-        finished = 1'b1;
-        nx.slot_valid[st.first] = 1'b0;
-        nx.first = st.first + 1'b1;
-        nx.occ = nx.occ - 1'b1;
-      end
+    end
+    if (finished) begin
+      nx.slot_valid[st.first] = 1'b0;
+      nx.first = st.first + 1'b1;
+      nx.occ = nx.occ - 1'b1;
     end
 
-    // Place lanes after the last descriptor of the tail block, each position taking the lane
-    // whose place it is
-    end_pos = POS_SUM_W'(nx.tail_fill);
-    for (int k = 0; k < NUM_LANES; k++) begin
-      lane_pos[k] = end_pos;
-      if (lane_valid[k]) begin
-        add_cells = add_cells + COUNT_W'(lane_desc[k].cells);
-        add_bytes = add_bytes + BYTES_W'(lane_desc[k].length);
-        placed = placed + 1'b1;
-        end_pos = end_pos + 1'b1;
-      end
-    end
-    for (int j = 0; j < 2 * BLOCK_DESCS; j++) begin
-      view[j] = (j < BLOCK_DESCS) ? nx.tail[j%BLOCK_DESCS] : '0;
-      for (int k = 0; k < NUM_LANES; k++) begin
-        if (lane_valid[k] && (lane_pos[k] == POS_SUM_W'(j))) begin
-          view[j] = lane_desc[k];
-        end
-      end
-    end
-    for (int k = 0; k < NUM_LANES; k++) begin
-      if (lane_valid[k] && (lane_pos[k] == POS_SUM_W'(BLOCK_DESCS - 1))) begin
-        last_lane = LANE_CNT_W'(k);
-      end
-    end
-    nx.frames = nx.frames + COUNT_W'(placed);
-    nx.cells = nx.cells + add_cells;
-    nx.bytes = nx.bytes + add_bytes;
+    // Append the lanes
+    placement = place_lanes(nx.tail, nx.tail_fill, lane_valid, lane_desc);
+    view = {placement.high, placement.low};
+    nx.tail = placement.filled ? placement.high : placement.low;
+    nx.tail_fill = placement.fill;
 
     // Hand a filled tail block on, to the cache as well while the queue is short
-    filled = (end_pos >= POS_SUM_W'(BLOCK_DESCS));
-    if (filled) begin
-      spill = FILL_W'(end_pos - POS_SUM_W'(BLOCK_DESCS));
-      nx.tail = view[2*BLOCK_DESCS-1:BLOCK_DESCS];
-      nx.tail_fill = spill;
+    if (placement.filled) begin
       // Decide from the registered cache, so no dequeue reaches the fill; a block freed by this
       // clock's dequeue leaves the ring position of the next slot unchanged
       if ((st.uncached == '0) && (st.occ < OCC_W'(HEAD_SLOTS)) && !detach) begin
         short_fill = 1'b1;
         short_slot = st.first + SLOT_W'(st.occ);
         nx.slot_valid[short_slot] = 1'b1;
-        nx.slot_bank[short_slot] = ((last_lane >= LANE_CNT_W'(ENQ_LANE0)) &&
-                                    (last_lane < LANE_CNT_W'(REDIRECT_LANE))) ?
-            BANK_W'(last_lane - LANE_CNT_W'(ENQ_LANE0)) : BANK_W'(READ_BANK);
+        nx.slot_bank[short_slot] = ((placement.last_lane >= LANE_CNT_W'(ENQ_LANE0)) &&
+                                    (placement.last_lane < LANE_CNT_W'(REDIRECT_LANE))) ?
+            BANK_W'(placement.last_lane - LANE_CNT_W'(ENQ_LANE0)) : BANK_W'(READ_BANK);
         nx.slot_block[short_slot] = st.tail_block;
         nx.occ = nx.occ + 1'b1;
       end else begin
@@ -290,14 +268,21 @@ module gt_qm_queue
         end
         nx.uncached = nx.uncached + 1'b1;
       end
-    end else begin
-      nx.tail = view[BLOCK_DESCS-1:0];
-      nx.tail_fill = FILL_W'(end_pos);
     end
 
-    // Load the next head descriptors from the block that holds them, found from the registered
-    // state: a dequeue leaves the next position unchanged, and after a detach it is the first lane
-    want = HEAD_N_W'(NUM_HEAD) - nx.head_n;
+    // Count both ways and let the dequeue, which arrives late in the clock, only select
+    frames_keep = (detach ? '0 : st.frames) + COUNT_W'(placement.placed);
+    cells_keep = (detach ? '0 : st.cells) + placement.add_cells;
+    bytes_keep = (detach ? '0 : st.bytes) + placement.add_bytes;
+    frames_pop = st.frames - 1'b1 + COUNT_W'(placement.placed);
+    cells_pop = st.cells - COUNT_W'(st.head[0].cells) + placement.add_cells;
+    bytes_pop = st.bytes - BYTES_W'(st.head[0].length) + placement.add_bytes;
+    nx.frames = take_pop ? frames_pop : frames_keep;
+    nx.cells = take_pop ? cells_pop : cells_keep;
+    nx.bytes = take_pop ? bytes_pop : bytes_keep;
+
+    // Find the next head descriptors in the block that holds them, from the registered state: a
+    // dequeue leaves the next position unchanged, and after a detach it is the first lane
     if (detach) begin
       target_tail = 1'b1;
       target_slot = 1'b0;
@@ -314,24 +299,28 @@ module gt_qm_queue
       source_data = land_data;
     end else if (target_slot && short_fill && (target_ring == short_slot)) begin
       source_valid = 1'b1;
-      source_data = view[BLOCK_DESCS-1:0];
+      source_data = placement.low;
     end else if (target_slot && reg_match && st.slot_valid[target_ring]) begin
       source_valid = 1'b1;
       source_data = hr_word;
     end
     for (int m = 0; m < NUM_HEAD; m++) begin
-      if (HEAD_N_W'(m) < want) begin
-        if (target_tail && (tail_index + POS_SUM_W'(m) < end_pos) && (loaded == HEAD_N_W'(m))) begin
-          nx.head[nx.head_n+HEAD_N_W'(m)] = view[tail_index+POS_SUM_W'(m)];
-          loaded = loaded + 1'b1;
-        end else if (source_valid && ((FILL_W)'(target_index) + FILL_W'(m) < FULL) &&
-                     (loaded == HEAD_N_W'(m))) begin
-          nx.head[nx.head_n+HEAD_N_W'(m)] = source_data[target_index+INDEX_W'(m)];
-          loaded = loaded + 1'b1;
-        end
+      if (target_tail && (tail_index + POS_SUM_W'(m) < placement.end_pos)) begin
+        next_ok[m] = 1'b1;
+        next_desc[m] = view[tail_index+POS_SUM_W'(m)];
+      end else if (source_valid && ((FILL_W)'(target_index) + FILL_W'(m) < FULL)) begin
+        next_ok[m] = 1'b1;
+        next_desc[m] = source_data[target_index+INDEX_W'(m)];
       end
     end
-    nx.head_n = nx.head_n + loaded;
+
+    // Load the heads both ways, the dequeue moves the second head up first
+    head_moved = st.head;
+    head_moved[0] = st.head[1];
+    load_heads(st.head, detach ? '0 : st.head_n, next_ok, next_desc, head_keep, head_n_keep);
+    load_heads(head_moved, st.head_n - 1'b1, next_ok, next_desc, head_pop, head_n_pop);
+    nx.head = take_pop ? head_pop : head_keep;
+    nx.head_n = take_pop ? head_n_pop : head_n_keep;
   end
 
   // Ask the head RAM for the next head position from the registered state, which a dequeue
@@ -368,7 +357,7 @@ module gt_qm_queue
       st.gen <= '0;
     end else begin
       st.tail_fill <= nx.tail_fill;
-      st.tail_block <= (detach || filled) ? fresh_block : nx.tail_block;
+      st.tail_block <= (detach || placement.filled) ? fresh_block : nx.tail_block;
       st.read_index <= nx.read_index;
       st.frames <= nx.frames;
       st.cells <= nx.cells;
@@ -393,10 +382,10 @@ module gt_qm_queue
   end
 
   // Outputs
-  assign fill_valid = filled;
-  assign fill_lane = last_lane;
+  assign fill_valid = placement.filled;
+  assign fill_lane = placement.last_lane;
   assign fill_block = st.tail_block;
-  assign fill_data = view[BLOCK_DESCS-1:0];
+  assign fill_data = placement.low;
   assign fill_short = short_fill;
   assign fill_slot = short_slot;
 
