@@ -42,6 +42,8 @@ module gt_qm_detach
     output logic  [     LIST_W-1:0] merge_target,
     output logic  [MERGE_LANES-1:0] merge_valid,
     output desc_t [MERGE_LANES-1:0] merge_desc,
+    output logic  [NUM_QUEUE_LISTS-1:0] merge_hit,
+    output desc_t [NUM_PORTS-1:0][MERGE_LANES-1:0] merge_lane_desc,
     output logic  [  NUM_PORTS-1:0] slot_busy,
     output logic  [  NUM_PORTS-1:0][COUNT_W-1:0] slot_frames,
 
@@ -94,9 +96,12 @@ module gt_qm_detach
   logic        [ NUM_PORTS-1:0]                              decide_stale;
   logic        [ NUM_PORTS-1:0]                              skip_flush;
   logic        [ NUM_PORTS-1:0][   CYCLE_W-1:0]              detach_index;
-  logic        [ NUM_PORTS-1:0]                              move_req;
+  logic        [ NUM_PORTS-1:0][    QIDX_W:0]                local_next;
+  logic                                                      move_any_next;
+  logic        [ NUM_PORTS-1:0]                              move_grant_next;
   logic                                                      move_any;
   logic        [ NUM_PORTS-1:0]                              move_grant;
+  logic        [NUM_QUEUE_LISTS-1:0]                         detach_q;
   // The one-hot grant selects the slot, so the index is left unread
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [    PORT_W-1:0]                              move_port;
@@ -177,13 +182,17 @@ module gt_qm_detach
     assign decide_stale[p] = stale_ready;
     assign detach_index[p] = flush_index;
 
-    // Move the picked list when the slot operation of a clock is its own. A move does not wait
-    // for the write-back buffer, which is sized for one move a port between merges
-    assign move_req[p] = (slot_state_q[p] == SLOT_PICK);
-
     // Find the slots that will ask to move on the next clock, which no merge may meet
     assign pick_next[p] = ((slot_state_q[p] == SLOT_IDLE) && (decide_flush[p] || decide_stale[p])) ||
         ((slot_state_q[p] == SLOT_PICK) && !move_grant[p]);
+
+    // Name the list of the slot on the next clock
+    always_comb begin
+      local_next[p] = slot_local_q[p];
+      if ((slot_state_q[p] == SLOT_IDLE) && (decide_flush[p] || decide_stale[p])) begin
+        local_next[p] = decide_stale[p] ? (QIDX_W + 1)'(STALE_INDEX) : (QIDX_W + 1)'(detach_index[p]);
+      end
+    end
 
     always_comb begin
       moving[p] = list_state[LIST0+STALE_INDEX];
@@ -194,12 +203,18 @@ module gt_qm_detach
       end
     end
 
-    // Only cycle queues and the stale list are ever detached
+    // Only cycle queues and the stale list are ever detached, each by a flop of its own
     for (genvar i = 0; i < LISTS_PER_PORT; i++) begin : g_detach
       if ((i < MAX_N) || (i == STALE_INDEX)) begin : g_can
-        assign detach[LIST0+i] = move_grant[p] && (slot_local_q[p] == (QIDX_W + 1)'(i));
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            detach_q[LIST0+i] <= 1'b0;
+          end else begin
+            detach_q[LIST0+i] <= move_grant_next[p] && (local_next[p] == (QIDX_W + 1)'(i));
+          end
+        end
       end else begin : g_never
-        assign detach[LIST0+i] = 1'b0;
+        assign detach_q[LIST0+i] = 1'b0;
       end
     end
 
@@ -241,18 +256,32 @@ module gt_qm_detach
     end
   end
 
-  // One move a clock over the ports
+  // One move a clock over the ports. A slot asks to move on every clock it waits in SLOT_PICK,
+  // which is known a clock ahead, so the grant is chosen from the slots that will wait and
+  // registered, and no arbiter sits before the detach
   gt_qm_rr_arbiter #(
       .NUM(NUM_PORTS)
   ) u_move_arbiter (
       .clk(clk),
       .rst_n(rst_n),
-      .req(move_req),
+      .req(pick_next),
       .advance(1'b1),
-      .grant_valid(move_any),
-      .grant(move_grant),
+      .grant_valid(move_any_next),
+      .grant(move_grant_next),
       .grant_index(move_port)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      move_any <= 1'b0;
+      move_grant <= '0;
+    end else begin
+      move_any <= move_any_next;
+      move_grant <= move_grant_next;
+    end
+  end
+
+  assign detach = detach_q;
   assign detach_push = move_any;
 
   // Track flushes and slots
@@ -310,6 +339,7 @@ module gt_qm_detach
         slot_target_q[p] <= '0;
         slot_local_q[p]  <= '0;
       end else begin
+        slot_local_q[p] <= local_next[p];
         case (slot_state_q[p])
           SLOT_IDLE: begin
             if (decide_flush[p] || decide_stale[p]) begin
@@ -317,8 +347,6 @@ module gt_qm_detach
               slot_stale_q[p]  <= decide_stale[p];
               slot_class_q[p]  <= decide_stale[p] ? stale_class[p] : flush_class_q[p];
               slot_demote_q[p] <= decide_stale[p] || flush_demote_q[p];
-              slot_local_q[p]  <= decide_stale[p] ? (QIDX_W + 1)'(STALE_INDEX) :
-                  (QIDX_W + 1)'(detach_index[p]);
             end
           end
           SLOT_PICK: begin
@@ -510,10 +538,19 @@ module gt_qm_detach
 
   // Merge one slot a clock into its target, within the room of the target's tail block
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_merge_req
+    localparam int LIST0 = p * LISTS_PER_PORT;
     logic [FILL_W-1:0] target_fill;
     logic [FILL_W-1:0] left;
 
-    assign target_fill = list_state[slot_target_q[p]].last_fill;
+    // Read the fill of the target among the port's own lists that merges reach
+    always_comb begin
+      target_fill = list_state[LIST0+DROP_INDEX].last_fill;
+      for (int i = NUM_BE_CLASSES; i < DROP_INDEX; i++) begin
+        if (slot_target_q[p] == LIST_W'(LIST0 + i)) begin
+          target_fill = list_state[LIST0+i].last_fill;
+        end
+      end
+    end
     assign left = stage_end_q[p] - stage_rd_q[p];
 
     assign merge_req[p] = (slot_state_q[p] == SLOT_MERGE) && stage_valid_q[p] &&
@@ -565,6 +602,35 @@ module gt_qm_detach
     merge_target <= slot_target_q[merge_port];
     for (int j = 0; j < MERGE_LANES; j++) begin
       merge_desc[j] <= stage_q[merge_port][INDEX_W'(stage_rd_q[merge_port])+INDEX_W'(j)];
+    end
+  end
+
+  // Flag the target list by a flop of its own, and copy the lanes per port, so that no list
+  // compares a broadcast list number and no lane drives every list of the unit
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_merge_out
+    localparam int LIST0 = p * LISTS_PER_PORT;
+
+    for (genvar i = 0; i < LISTS_PER_PORT; i++) begin : g_hit
+      if ((i >= NUM_BE_CLASSES) && (i <= DROP_INDEX)) begin : g_target
+        always_ff @(posedge clk) begin
+          if (!rst_n) begin
+            merge_hit[LIST0+i] <= 1'b0;
+          end else begin
+            merge_hit[LIST0+i] <= merge_fire && merge_take[p] &&
+                (slot_target_q[p] == LIST_W'(LIST0 + i));
+          end
+        end
+      end else begin : g_never
+        assign merge_hit[LIST0+i] = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (merge_fire && merge_take[p]) begin
+        for (int j = 0; j < MERGE_LANES; j++) begin
+          merge_lane_desc[p][j] <= stage_q[p][INDEX_W'(stage_rd_q[p])+INDEX_W'(j)];
+        end
+      end
     end
   end
 

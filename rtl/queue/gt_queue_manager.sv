@@ -135,9 +135,14 @@ module gt_queue_manager
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [      NUM_PORTS-1:0]                merge_grant;
   /* verilator lint_on UNUSEDSIGNAL */
+  // The broadcast merge target and lanes are watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic      [         LIST_W-1:0]                merge_target;
-  logic      [    MERGE_LANES-1:0]                merge_valid;
   desc_t     [    MERGE_LANES-1:0]                merge_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [    MERGE_LANES-1:0]                merge_valid;
+  logic      [NUM_QUEUE_LISTS-1:0]                merge_hit;
+  desc_t     [      NUM_PORTS-1:0][MERGE_LANES-1:0] merge_lane_desc;
   // Slot state is watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [      NUM_PORTS-1:0]                slot_busy;
@@ -263,8 +268,8 @@ module gt_queue_manager
         // Merge lanes reach best-effort queues and the drop list
         if ((i >= NUM_BE_CLASSES) && (i <= DROP_INDEX)) begin
           for (int j = 0; j < MERGE_LANES; j++) begin
-            lane_valid[L][MERGE_LANE0+j] = merge_valid[j] && (merge_target == LIST_W'(L));
-            lane_desc[L][MERGE_LANE0+j]  = merge_desc[j];
+            lane_valid[L][MERGE_LANE0+j] = merge_valid[j] && merge_hit[L];
+            lane_desc[L][MERGE_LANE0+j]  = merge_lane_desc[p][j];
           end
         end
 
@@ -666,6 +671,8 @@ module gt_queue_manager
       .merge_target(merge_target),
       .merge_valid(merge_valid),
       .merge_desc(merge_desc),
+      .merge_hit(merge_hit),
+      .merge_lane_desc(merge_lane_desc),
       .slot_busy(slot_busy),
       .slot_frames(slot_frames),
       .drop_new(drop_new),
