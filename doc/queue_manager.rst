@@ -151,12 +151,20 @@ the tail block fills, on the same clock:
 * for a short visible queue, the filled block is also written into a free
   slot of the queue's head RAM, in the bank of the lane that completed it.
 
+A drop or stale list holds a redirected head in a register for one clock,
+because the dequeue that redirects it arrives late in its clock. The head is
+written into the tail block on the next clock ahead of that clock's merge
+lanes, so the list keeps the order of its requests, and it counts in the
+list from the clock after its dequeue like any other placement. A detach on
+the clock it waits takes it with the list, as the last descriptor of the
+list's last block, which is then full if the tail block held seven.
+
 A visible queue is short while it has no uncached chain block and a slot
 that neither a cached block nor a read in flight takes, so that the filled
 block is the next block after its cache. A list
 fills at most one block a clock, because it holds at most seven descriptors
-before the clock and takes at most eight (four merged and four enqueued) on
-it. The clock's fills are numbered by their source (enqueue lanes 0 to 3,
+before the clock and takes at most eight (four merged and four enqueued, or
+a held head and four merged) on it. The clock's fills are numbered by their source (enqueue lanes 0 to 3,
 the slot operation, the redirect of ports 0 to 3), which picks their
 write-back data RAM.
 
@@ -332,8 +340,9 @@ clock, and only fills push. Enqueue fills need the seven descriptors that
 each of the 64 visible tail blocks may hold at t0 plus four enqueues a
 clock, and a lane completes at most one block a clock, so at most
 min(4n, 56 + n/2) of them. Redirect fills come from at most one dequeue a
-port every two clocks into the 8 internal lists, which hold at most seven
-descriptors each at t0, so at most min(4n, 8 + n/4). Their sum less n is
+port every two clocks into the 8 internal lists, which hold at most eight
+descriptors each at t0 (seven in the tail block and a held redirected head),
+so at most min(4n, 8 + n/4). Their sum less n is
 largest at n = 16, where it is 64 + 12 − 16 = 60. So U never passes
 1 + 1 + 60 + 4 = 66, and with the two sent entries not yet written, at most
 68 entries are held. The free supply keeps one block for every fill (see

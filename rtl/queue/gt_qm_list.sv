@@ -56,38 +56,37 @@ module gt_qm_list
     logic [BLOCK_W-1:0] read_block;
     logic [INDEX_W-1:0] read_index;
     logic [CHAIN_W-1:0] chain;
-    logic [COUNT_W-1:0] frames;
-    logic [COUNT_W-1:0] cells;
-    logic [BYTES_W-1:0] bytes;
+    counts_t            counted;
+    count_step_t        step;
   } list_state_t;
 
-  list_state_t                           st;
-  list_state_t                           nx;
-  logic        [        NUM_LANES-1:0]   early_valid;
-  // The fill is worked out after the redirected head, so that of the early lanes is left unread
+  list_state_t                             st;
+  list_state_t                             nx;
+  logic                                    held_valid_q;
+  desc_t                                   held_q;
+  logic                                    held;
+  block_t                                  held_tail;
+  logic        [           FILL_W-1:0]     held_fill;
+  logic        [        NUM_LANES-1:0]     place_valid;
+  // A list loads no heads from its placements, so the end position is left unread
   /* verilator lint_off UNUSEDSIGNAL */
-  placement_t                            early;
+  placement_t                              placement;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  late;
-  desc_t                                 late_desc;
-  logic                                  late_last;
-  desc_t       [2*BLOCK_DESCS-1:0]       view;
-  logic        [        POS_SUM_W-1:0]   end_pos;
-  logic                                  filled;
-  logic        [       LANE_CNT_W-1:0]   last_lane;
+  logic        [       LANE_CNT_W-1:0]     last_lane;
+  counts_t                                 stepped;
+  counts_t                                 counts;
 
   // Next state
   always_comb begin
     nx = st;
 
-    // Restart empty at a detach, the old contents go to the slot
+    // Restart empty at a detach, the old contents and a held head go to the slot
+    nx.counted = detach ? '0 : counts;
+    nx.step = '0;
     if (detach) begin
       nx.tail_fill = '0;
       nx.read_index = '0;
       nx.chain = '0;
-      nx.frames = '0;
-      nx.cells = '0;
-      nx.bytes = '0;
     end
 
     // Move past a chain block that reclaim has staged
@@ -99,51 +98,53 @@ module gt_qm_list
 
     // Remove a reclaimed descriptor
     if (pop && !detach) begin
-      nx.frames = nx.frames - 1'b1;
-      nx.cells = nx.cells - COUNT_W'(pop_desc.cells);
-      nx.bytes = nx.bytes - BYTES_W'(pop_desc.length);
+      nx.step.take = 1'b1;
+      nx.step.take_cells = pop_desc.cells;
+      nx.step.take_bytes = pop_desc.length;
       if (pop_tail) begin
         nx.read_index = nx.read_index + 1'b1;
       end
     end
 
-    // Place the merge lanes, then the redirected head at the position they leave. The head comes
-    // from the port's dequeue late in the clock, so it only selects at the end of each step
-    early_valid = lane_valid;
-    early_valid[REDIRECT_LANE] = 1'b0;
-    early = place_lanes(nx.tail, nx.tail_fill, early_valid, lane_desc);
-    late = lane_valid[REDIRECT_LANE];
-    late_desc = lane_desc[REDIRECT_LANE];
-    view = {early.high, early.low};
-    for (int j = 0; j < 2 * BLOCK_DESCS; j++) begin
-      if (late && (early.end_pos == POS_SUM_W'(j))) begin
-        view[j] = late_desc;
-      end
+    // Write the head redirected on the clock before, then place this clock's merge lanes after
+    // it. This clock's redirected head waits in its register
+    held = held_valid_q && !detach;
+    held_tail = nx.tail;
+    held_fill = nx.tail_fill;
+    if (held) begin
+      held_tail[st.tail_fill[INDEX_W-1:0]] = held_q;
+      held_fill = st.tail_fill + 1'b1;
     end
-    end_pos = early.end_pos + POS_SUM_W'(late);
-    late_last = late && (early.end_pos == POS_SUM_W'(BLOCK_DESCS - 1));
-    filled = early.filled || late_last;
-    last_lane = late_last ? LANE_CNT_W'(REDIRECT_LANE) : early.last_lane;
+    place_valid = lane_valid;
+    place_valid[REDIRECT_LANE] = 1'b0;
+    placement = place_lanes(held_tail, held_fill, place_valid, lane_desc);
+    last_lane = (held && (st.tail_fill == FILL_W'(BLOCK_DESCS - 1))) ?
+        LANE_CNT_W'(REDIRECT_LANE) : placement.last_lane;
 
-    // Count the placed lanes
-    nx.frames = nx.frames + COUNT_W'(early.placed);
-    nx.cells = nx.cells + early.add_cells;
-    nx.bytes = nx.bytes + early.add_bytes;
-    if (late) begin
-      nx.frames = nx.frames + 1'b1;
-      nx.cells = nx.cells + COUNT_W'(late_desc.cells);
-      nx.bytes = nx.bytes + BYTES_W'(late_desc.length);
-    end
+    // Register this clock's placements, to be counted from the next clock on
+    nx.step.add_frames = placement.placed;
+    nx.step.add_cells = placement.add_cells;
+    nx.step.add_bytes = placement.add_bytes;
 
     // Hand a filled tail block to the write-back buffer, it joins the chain
-    if (filled) begin
-      nx.tail = view[2*BLOCK_DESCS-1:BLOCK_DESCS];
-      nx.tail_fill = FILL_W'(end_pos - POS_SUM_W'(BLOCK_DESCS));
+    nx.tail = placement.filled ? placement.high : placement.low;
+    nx.tail_fill = placement.fill;
+    if (placement.filled) begin
       nx.chain = nx.chain + 1'b1;
-    end else begin
-      nx.tail = view[BLOCK_DESCS-1:0];
-      nx.tail_fill = FILL_W'(end_pos);
     end
+  end
+
+  // Hold a redirected head for a clock
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else begin
+      held_valid_q <= lane_valid[REDIRECT_LANE];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_q <= lane_desc[REDIRECT_LANE];
   end
 
   // Register the list, descriptor storage keeps its value in reset
@@ -154,18 +155,16 @@ module gt_qm_list
       st.read_block <= reset_block;
       st.read_index <= '0;
       st.chain <= '0;
-      st.frames <= '0;
-      st.cells <= '0;
-      st.bytes <= '0;
+      st.counted <= '0;
+      st.step <= '0;
     end else begin
       st.tail_fill <= nx.tail_fill;
-      st.tail_block <= (detach || filled) ? fresh_block : nx.tail_block;
+      st.tail_block <= (detach || placement.filled) ? fresh_block : nx.tail_block;
       st.read_block <= detach ? fresh_block : nx.read_block;
       st.read_index <= nx.read_index;
       st.chain <= nx.chain;
-      st.frames <= nx.frames;
-      st.cells <= nx.cells;
-      st.bytes <= nx.bytes;
+      st.counted <= nx.counted;
+      st.step <= nx.step;
     end
   end
 
@@ -174,19 +173,37 @@ module gt_qm_list
   end
 
   // Outputs
-  assign fill_valid = filled;
+  assign fill_valid = placement.filled;
   assign fill_lane = last_lane;
   assign fill_block = st.tail_block;
-  assign fill_data = view[BLOCK_DESCS-1:0];
+  assign fill_data = placement.low;
+
+  // Count the registered placements and a held head
+  always_comb begin
+    stepped = apply_step(st.counted, st.step);
+    counts = stepped;
+    if (held_valid_q) begin
+      counts.frames = stepped.frames + 1'b1;
+      counts.cells = stepped.cells + COUNT_W'(held_q.cells);
+      counts.bytes = stepped.bytes + BYTES_W'(held_q.length);
+    end
+  end
+
+  // Hand a detach the tail block with the held head written
+  always_comb begin
+    tail_data = st.tail;
+    if (held_valid_q) begin
+      tail_data[st.tail_fill[INDEX_W-1:0]] = held_q;
+    end
+  end
 
   assign detached.read_block = st.read_block;
   assign detached.read_index = st.read_index;
   assign detached.last_block = st.tail_block;
-  assign detached.last_fill = st.tail_fill;
-  assign detached.frames = st.frames;
-  assign detached.cells = st.cells;
-  assign detached.bytes = st.bytes;
-  assign tail_data = st.tail;
+  assign detached.last_fill = st.tail_fill + FILL_W'(held_valid_q);
+  assign detached.frames = counts.frames;
+  assign detached.cells = counts.cells;
+  assign detached.bytes = counts.bytes;
 
   assign head = st.tail[st.read_index];
   assign head_valid = (st.chain == '0) && (FILL_W'(st.read_index) < st.tail_fill);
@@ -194,8 +211,8 @@ module gt_qm_list
   assign read_block = st.read_block;
   assign read_index = st.read_index;
 
-  assign frames = st.frames;
-  assign cells = st.cells;
-  assign bytes = st.bytes;
+  assign frames = counts.frames;
+  assign cells = counts.cells;
+  assign bytes = counts.bytes;
 
 endmodule

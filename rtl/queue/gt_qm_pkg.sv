@@ -104,6 +104,10 @@ package gt_qm_pkg;
     READ_MERGE   = 2'd2
   } read_kind_e;
 
+  // Sums of one clock's placements
+  localparam int LANE_CELLS_W = FRAME_CELLS_W + $clog2(NUM_LANES);
+  localparam int LANE_BYTES_W = LEN_W + $clog2(NUM_LANES);
+
   // Tail block after one clock's placements
   typedef struct packed {
     block_t                             low;
@@ -113,8 +117,8 @@ package gt_qm_pkg;
     logic [FILL_W-1:0]                  fill;
     logic [LANE_CNT_W-1:0]              placed;
     logic [LANE_CNT_W-1:0]              last_lane;
-    logic [COUNT_W-1:0]                 add_cells;
-    logic [BYTES_W-1:0]                 add_bytes;
+    logic [LANE_CELLS_W-1:0]            add_cells;
+    logic [LANE_BYTES_W-1:0]            add_bytes;
   } placement_t;
 
   // Place lanes after the last descriptor of a tail block, each position taking the lane whose
@@ -136,8 +140,8 @@ package gt_qm_pkg;
     for (int k = 0; k < NUM_LANES; k++) begin
       lane_pos[k] = end_pos;
       if (lane_valid[k]) begin
-        out.add_cells = out.add_cells + COUNT_W'(lane_desc[k].cells);
-        out.add_bytes = out.add_bytes + BYTES_W'(lane_desc[k].length);
+        out.add_cells = out.add_cells + LANE_CELLS_W'(lane_desc[k].cells);
+        out.add_bytes = out.add_bytes + LANE_BYTES_W'(lane_desc[k].length);
         out.placed = out.placed + 1'b1;
         end_pos = end_pos + 1'b1;
       end
@@ -165,6 +169,32 @@ package gt_qm_pkg;
     out.end_pos = end_pos;
     out.filled = (end_pos >= POS_SUM_W'(BLOCK_DESCS));
     out.fill = out.filled ? FILL_W'(end_pos - POS_SUM_W'(BLOCK_DESCS)) : FILL_W'(end_pos);
+    return out;
+  endfunction
+
+  // Counts of a list
+  typedef struct packed {
+    logic [COUNT_W-1:0] frames;
+    logic [COUNT_W-1:0] cells;
+    logic [BYTES_W-1:0] bytes;
+  } counts_t;
+
+  // Change of the counts on one clock: the descriptors placed and the one taken
+  typedef struct packed {
+    logic [LANE_CNT_W-1:0]    add_frames;
+    logic [LANE_CELLS_W-1:0]  add_cells;
+    logic [LANE_BYTES_W-1:0]  add_bytes;
+    logic                     take;
+    logic [FRAME_CELLS_W-1:0] take_cells;
+    logic [LEN_W-1:0]         take_bytes;
+  } count_step_t;
+
+  // Apply a registered change to the counts before it
+  function automatic counts_t apply_step(input counts_t base, input count_step_t step);
+    counts_t out;
+    out.frames = base.frames + COUNT_W'(step.add_frames) - COUNT_W'(step.take);
+    out.cells = base.cells + COUNT_W'(step.add_cells) - COUNT_W'(step.take_cells);
+    out.bytes = base.bytes + BYTES_W'(step.add_bytes) - BYTES_W'(step.take_bytes);
     return out;
   endfunction
 

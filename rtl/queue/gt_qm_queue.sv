@@ -74,9 +74,8 @@ module gt_qm_queue
     logic [FILL_W-1:0]                     tail_fill;
     logic [BLOCK_W-1:0]                    tail_block;
     logic [INDEX_W-1:0]                    read_index;
-    logic [COUNT_W-1:0]                    frames;
-    logic [COUNT_W-1:0]                    cells;
-    logic [BYTES_W-1:0]                    bytes;
+    counts_t                               counted;
+    count_step_t                           step;
     desc_t [NUM_HEAD-1:0]                  head;
     logic [HEAD_N_W-1:0]                   head_n;
     logic [SLOT_W-1:0]                     first;
@@ -105,13 +104,8 @@ module gt_qm_queue
   logic                                         finished;
   logic        [        BLOCK_W-1:0]            finished_block;
 
-  // Counts with and without this clock's dequeue
-  logic        [        COUNT_W-1:0]            frames_keep;
-  logic        [        COUNT_W-1:0]            frames_pop;
-  logic        [        COUNT_W-1:0]            cells_keep;
-  logic        [        COUNT_W-1:0]            cells_pop;
-  logic        [        BYTES_W-1:0]            bytes_keep;
-  logic        [        BYTES_W-1:0]            bytes_pop;
+  // Counts of this clock
+  counts_t                                      counts;
 
   // Head loading
   logic                                         target_tail;
@@ -270,16 +264,15 @@ module gt_qm_queue
       end
     end
 
-    // Count both ways and let the dequeue, which arrives late in the clock, only select
-    frames_keep = (detach ? '0 : st.frames) + COUNT_W'(placement.placed);
-    cells_keep = (detach ? '0 : st.cells) + placement.add_cells;
-    bytes_keep = (detach ? '0 : st.bytes) + placement.add_bytes;
-    frames_pop = st.frames - 1'b1 + COUNT_W'(placement.placed);
-    cells_pop = st.cells - COUNT_W'(st.head[0].cells) + placement.add_cells;
-    bytes_pop = st.bytes - BYTES_W'(st.head[0].length) + placement.add_bytes;
-    nx.frames = take_pop ? frames_pop : frames_keep;
-    nx.cells = take_pop ? cells_pop : cells_keep;
-    nx.bytes = take_pop ? bytes_pop : bytes_keep;
+    // Register this clock's change of the counts, to be added on the next clock, so that neither
+    // the sums of the lanes nor the dequeue, which arrives late, meet the counts' carry chains
+    nx.counted = detach ? '0 : counts;
+    nx.step.add_frames = placement.placed;
+    nx.step.add_cells = placement.add_cells;
+    nx.step.add_bytes = placement.add_bytes;
+    nx.step.take = take_pop;
+    nx.step.take_cells = take_pop ? st.head[0].cells : '0;
+    nx.step.take_bytes = take_pop ? st.head[0].length : '0;
 
     // Find the next head descriptors in the block that holds them, from the registered state: a
     // dequeue leaves the next position unchanged, and after a detach it is the first lane
@@ -344,9 +337,8 @@ module gt_qm_queue
       st.tail_fill <= '0;
       st.tail_block <= reset_block;
       st.read_index <= '0;
-      st.frames <= '0;
-      st.cells <= '0;
-      st.bytes <= '0;
+      st.counted <= '0;
+      st.step <= '0;
       st.head_n <= '0;
       st.first <= '0;
       st.occ <= '0;
@@ -359,9 +351,8 @@ module gt_qm_queue
       st.tail_fill <= nx.tail_fill;
       st.tail_block <= (detach || placement.filled) ? fresh_block : nx.tail_block;
       st.read_index <= nx.read_index;
-      st.frames <= nx.frames;
-      st.cells <= nx.cells;
-      st.bytes <= nx.bytes;
+      st.counted <= nx.counted;
+      st.step <= nx.step;
       st.head_n <= nx.head_n;
       st.first <= nx.first;
       st.occ <= nx.occ;
@@ -399,9 +390,9 @@ module gt_qm_queue
     detached.read_index = st.read_index;
     detached.last_block = st.tail_block;
     detached.last_fill = st.tail_fill;
-    detached.frames = st.frames;
-    detached.cells = st.cells;
-    detached.bytes = st.bytes;
+    detached.frames = counts.frames;
+    detached.cells = counts.cells;
+    detached.bytes = counts.bytes;
   end
   assign tail_data = st.tail;
 
@@ -418,8 +409,9 @@ module gt_qm_queue
   assign free_valid = finished;
   assign free_block = finished_block;
 
-  assign frames = st.frames;
-  assign cells = st.cells;
-  assign bytes = st.bytes;
+  assign counts = apply_step(st.counted, st.step);
+  assign frames = counts.frames;
+  assign cells = counts.cells;
+  assign bytes = counts.bytes;
 
 endmodule
