@@ -1,17 +1,20 @@
 [tasks]
-accounts_inflight : accounts
-accounts_shared : accounts
-accounts_reserve : accounts
-accounts_class : accounts
-accounts_reclaim : accounts
-answers : accounts
+accounts_lemmas : accounts
+accounts_inflight : accounts ledger
+accounts_shared : accounts ledger
+accounts_reserve : accounts ledger
+accounts_class : accounts ledger
+accounts_reclaim : accounts ledger
+answers
 traffic_reach
 frames
 moves
 
 [options]
 accounts: mode prove
-accounts: depth 6
+accounts: depth 2
+answers: mode prove
+answers: depth 6
 traffic_reach: mode cover
 traffic_reach: depth 12
 frames: mode prove
@@ -21,16 +24,26 @@ moves: depth 12
 
 [engines]
 accounts: smtbmc bitwuzla
+answers: smtbmc bitwuzla
 traffic_reach: smtbmc yices
 frames: smtbmc yices
 moves: smtbmc yices
 
 [script]
 accounts: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+answers: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
 traffic_reach: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G REACH=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
 frames: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
 moves: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=2 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
 prep -top gt_admission_formal
+accounts_lemmas: select -assert-min 20 t:$check n:*f_lemma_* %i
+accounts_lemmas: chformal -assert -remove t:$check n:*f_lemma_* %d
+ledger: chformal -assert2assume t:$check n:*f_lemma_* %i
+ledger: chformal -assert2assume t:$check n:*.f_admit_charged n:*.f_charged_answered n:*.f_demotion_answered %u %u %i
+traffic_reach: chformal -remove t:$check n:*f_lemma_* %i
+frames: chformal -remove t:$check n:*f_lemma_* %i
+moves: chformal -remove t:$check n:*f_lemma_* %i
+answers: chformal -remove t:$check n:*f_lemma_* %i
 accounts_inflight: select -assert-count 1 t:$check n:*.f_inflight_ledger %i
 accounts_inflight: chformal -assert -remove t:$check n:*.f_inflight_ledger n:*.f_admit_charged n:*.f_charged_answered n:*.f_demotion_answered %u %u %u %d
 accounts_shared: select -assert-count 1 t:$check n:*.f_shared_ledger %i

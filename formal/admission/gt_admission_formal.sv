@@ -198,6 +198,179 @@ module gt_admission_formal
     end
   end
 
+  // Lemmas for the ledger proofs. Each ties a stage of admission to the ledger checker's copy of
+  // it, so that every account's ledger follows in one step of induction once the lemmas are
+  // assumed. The lemma proof asserts them alone, and a ledger proof never asserts them.
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+
+  typedef logic [ACCT_W-1:0] value_t;
+
+  // Enqueue ring word, as admission packs it
+  typedef struct packed {
+    qid_t                     qid;
+    logic [LEN_W-1:0]         length;
+    logic [TAG_W-1:0]         tag;
+    tag_loc_t                 tag_loc;
+    logic                     detnet;
+    logic [FRAME_CELLS_W-1:0] cells;
+  } hold_t;
+
+  hold_t [NUM_PIPES-1:0] ring_word;
+  logic  [1:0]           up_q = '0;
+  logic                  warm;
+
+  assign ring_word = u_dut.u_hold.word;
+  assign warm = (reset_count == 2'(RESET_CLOCKS));
+
+  // Count the clocks since reset was last asserted, up to two
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_q <= '0;
+    end else if (up_q != 2'd2) begin
+      up_q <= up_q + 1'b1;
+    end
+  end
+
+  // Return the cells of a frame by its length, in the ledger's own terms
+  function automatic value_t cells_of(input logic [LEN_W-1:0] length);
+    logic [LEN_W:0] beats;
+    beats = ((LEN_W + 1)'(length) + (LEN_W + 1)'(BEAT_BYTES - 1)) >> BEAT_SHIFT;
+    if (beats <= (LEN_W + 1)'(3)) begin
+      return value_t'(1);
+    end
+    return value_t'((beats + (LEN_W + 1)'(3 + BEATS_PER_CELL - 1)) >> $clog2(BEATS_PER_CELL));
+  endfunction
+
+  // Settings, demotion answers and per-lane stage contents
+  always_comb begin
+    if (warm) begin
+      f_lemma_enable : assert (u_dut.port_enable_q == u_dut.u_admission_accounts_checker.enable_q);
+      f_lemma_answer :
+      assert ((u_dut.answer_port_q == u_dut.u_admission_accounts_checker.move_port_q) &&
+              (u_dut.answer_cls_q == u_dut.u_admission_accounts_checker.move_cls_q) &&
+              (u_dut.answer_cells_q == u_dut.u_admission_accounts_checker.move_cells_q));
+    end
+  end
+
+  for (genvar k = 0; k < NUM_PIPES; k++) begin : g_lemma_lane
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      always_comb begin
+        if (warm) begin
+          f_lemma_reserve_hot :
+          assert (u_dut.s2_reserve_hot_q[k][p] ==
+                  (u_dut.s2_detnet_q[k] && (u_dut.s2_dec_q[k].port == PORT_W'(p))));
+        end
+      end
+
+      for (genvar b = 0; b < NUM_BE_CLASSES; b++) begin : g_class
+        always_comb begin
+          if (warm) begin
+            f_lemma_class_hot :
+            assert (u_dut.s2_class_hot_q[k][p][b] ==
+                    (!u_dut.s2_detnet_q[k] && (u_dut.s2_dec_q[k].port == PORT_W'(p)) &&
+                     (u_dut.s2_dec_q[k].index == 3'(b))));
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (warm) begin
+        f_lemma_cells :
+        assert ((u_dut.s1_dec_q[k].length <= LEN_W'(MAX_FRAME_BYTES)) &&
+                (u_dut.s2_dec_q[k].length <= LEN_W'(MAX_FRAME_BYTES)) &&
+                (u_dut.s1_cells_q[k] == cells_of(u_dut.s1_dec_q[k].length)) &&
+                (u_dut.s2_cells_q[k] == cells_of(u_dut.s2_dec_q[k].length)) &&
+                (u_dut.s1_detnet_q[k] == u_dut.s1_dec_q[k].detnet) &&
+                (u_dut.s2_detnet_q[k] == u_dut.s2_dec_q[k].detnet));
+      end
+      if (warm && (up_q != '0)) begin
+        f_lemma_ring_word : assert (value_t'(ring_word[k].cells) == cells_of(ring_word[k].length));
+      end
+      if (warm && (up_q == 2'd2)) begin
+        f_lemma_ring_read :
+        assert (value_t'(u_dut.hold_out[k].cells) == cells_of(u_dut.hold_out[k].length));
+      end
+      if (warm && (up_q != 2'd2)) begin
+        f_lemma_ring_quiet : assert ((u_dut.enq_due_q[k] == '0) && ((up_q != '0) || !u_dut.s2_admit_q[k]));
+      end
+      if (rst_n) begin
+        f_lemma_record :
+        assert (u_dut.record_valid_q[k] == u_dut.u_admission_accounts_checker.frame_delay_q[k]);
+        f_lemma_check :
+        assert ((u_dut.s1_charged_q[k] == u_dut.u_admission_accounts_checker.check_q[k].valid) &&
+                (!u_dut.s1_charged_q[k] ||
+                 ((u_dut.s1_detnet_q[k] == u_dut.u_admission_accounts_checker.check_q[k].detnet) &&
+                  (u_dut.s1_dec_q[k].port == u_dut.u_admission_accounts_checker.check_q[k].port) &&
+                  (u_dut.s1_dec_q[k].index == u_dut.u_admission_accounts_checker.check_q[k].index) &&
+                  (u_dut.s1_cells_q[k] == u_dut.u_admission_accounts_checker.check_q[k].cells))));
+        f_lemma_verdict :
+        assert ((u_dut.u_admission_accounts_checker.verdict_q[k].valid ==
+                 (u_dut.s2_refund_q[k] || u_dut.s2_admit_q[k])) &&
+                !(u_dut.s2_refund_q[k] && u_dut.s2_admit_q[k]) &&
+                (!u_dut.u_admission_accounts_checker.verdict_q[k].valid ||
+                 ((u_dut.s2_detnet_q[k] == u_dut.u_admission_accounts_checker.verdict_q[k].detnet) &&
+                  (u_dut.s2_dec_q[k].port == u_dut.u_admission_accounts_checker.verdict_q[k].port) &&
+                  (u_dut.s2_dec_q[k].index == u_dut.u_admission_accounts_checker.verdict_q[k].index) &&
+                  (u_dut.s2_cells_q[k] == u_dut.u_admission_accounts_checker.verdict_q[k].cells))));
+      end
+    end
+  end
+
+  // Charges, events and enqueue corrections waiting to reach the accounts
+  always_comb begin
+    value_t inflight;
+    value_t shared;
+    inflight = '0;
+    shared   = '0;
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      inflight = inflight + u_dut.excess_q[k];
+      if (u_dut.excess_shared_q[k]) begin
+        shared = shared + u_dut.excess_q[k];
+      end
+    end
+    if (rst_n) begin
+      f_lemma_charge :
+      assert ((u_dut.s1_charge_total_q == u_dut.u_admission_accounts_checker.charge_inflight_q) &&
+              (u_dut.s1_charge_shared_q == u_dut.u_admission_accounts_checker.charge_shared_q) &&
+              (u_dut.s1_charge_reserve_q == u_dut.u_admission_accounts_checker.charge_reserve_q) &&
+              (u_dut.s1_charge_class_q == u_dut.u_admission_accounts_checker.charge_class_q));
+      f_lemma_event :
+      assert ((u_dut.u_admission_accounts_checker.event_inflight_q == u_dut.delta_inflight_q) &&
+              (u_dut.u_admission_accounts_checker.event_shared_q == u_dut.delta_shared_q) &&
+              (u_dut.u_admission_accounts_checker.event_reserve_q == u_dut.delta_reserve_q) &&
+              (u_dut.u_admission_accounts_checker.event_class_q == u_dut.delta_class_q) &&
+              (u_dut.u_admission_accounts_checker.event_reclaim_q == u_dut.delta_reclaim_q));
+      f_lemma_returned_pool :
+      assert ((u_dut.u_admission_accounts_checker.returned_inflight_q == inflight) &&
+              (u_dut.u_admission_accounts_checker.returned_shared_q == shared));
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_lemma_port
+    always_comb begin
+      value_t reserve;
+      value_t [NUM_BE_CLASSES-1:0] cls;
+      reserve = '0;
+      cls = '0;
+      for (int k = 0; k < NUM_PIPES; k++) begin
+        if (u_dut.excess_reserve_hot_q[k][p]) begin
+          reserve = reserve + u_dut.excess_q[k];
+        end
+        for (int b = 0; b < NUM_BE_CLASSES; b++) begin
+          if (u_dut.excess_class_hot_q[k][p][b]) begin
+            cls[b] = cls[b] + u_dut.excess_q[k];
+          end
+        end
+      end
+      if (rst_n) begin
+        f_lemma_returned_port :
+        assert ((u_dut.u_admission_accounts_checker.returned_reserve_q[p] == reserve) &&
+                (u_dut.u_admission_accounts_checker.returned_class_q[p] == cls));
+      end
+    end
+  end
+
   // Reach clocks with several events of a kind, a long frame enqueued, and moves among frames
   if (REACH) begin : g_reach
     always_comb begin

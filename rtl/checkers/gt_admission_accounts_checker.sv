@@ -93,6 +93,14 @@ module gt_admission_accounts_checker
   value_t                                      event_shared_q;
   value_t [ NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] event_class_q;
   value_t [ NUM_PORTS-1:0]                     event_reclaim_q;
+  value_t                                      returned_inflight;
+  value_t [ NUM_PORTS-1:0]                     returned_reserve;
+  value_t                                      returned_shared;
+  value_t [ NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] returned_class;
+  value_t                                      returned_inflight_q;
+  value_t [ NUM_PORTS-1:0]                     returned_reserve_q;
+  value_t                                      returned_shared_q;
+  value_t [ NUM_PORTS-1:0][NUM_BE_CLASSES-1:0] returned_class_q;
 
   // Ledger of every account
   value_t                                      inflight_q;
@@ -221,45 +229,41 @@ module gt_admission_accounts_checker
     end
   end
 
-  // Sum allocations, frees, reclaim moves and enqueue corrections of this clock on each account
+  // Sum allocations, frees and reclaim moves of this clock on each account
   always_comb begin
-    logic [NUM_PIPES-1:0] every;
-    logic                 reclaim_move;
-    every = '1;
+    logic reclaim_move;
     reclaim_move = move_req && move_to_reclaim;
     event_inflight = '0;
     for (int k = 0; k < NUM_PIPES; k++) begin
       event_inflight = event_inflight + value_t'(alloc_cells[k]);
     end
-    event_inflight = entry_sum(
-      free_sum(
-        event_inflight, ACCT_INFLIGHT, 1'b1, '0, '0
-      ),
-      excess,
-      every,
-      1'b0,
-      1'b1,
-      1'b0,
-      1'b1,
-      '0,
-      '0
-    );
+    event_inflight = free_sum(event_inflight, ACCT_INFLIGHT, 1'b1, '0, '0);
     event_shared = free_sum('0, ACCT_SHARED, 1'b1, '0, '0) -
         ((reclaim_move && move_from_shared) ? move_value : '0);
-    event_shared = entry_sum(event_shared, excess, every, 1'b1, 1'b0, 1'b0, 1'b1, '0, '0);
     for (int p = 0; p < NUM_PORTS; p++) begin
       event_reserve[p] = free_sum('0, ACCT_RESERVE, 1'b0, PORT_W'(p), '0) -
           ((reclaim_move && !move_from_shared && (move_port == PORT_W'(p))) ? move_value : '0);
-      event_reserve[p] =
-          entry_sum(event_reserve[p], excess, every, 1'b1, 1'b0, 1'b1, 1'b0, PORT_W'(p), '0);
       event_reclaim[p] = free_sum('0, ACCT_RECLAIM, 1'b0, PORT_W'(p), '0) +
           ((reclaim_move && (move_port == PORT_W'(p))) ? move_value : '0);
       for (int b = 0; b < NUM_BE_CLASSES; b++) begin
         event_class[p][b] = free_sum('0, ACCT_SHARED, 1'b0, PORT_W'(p), BE_CLASS_W'(b)) -
             ((reclaim_move && move_from_shared && (move_port == PORT_W'(p)) &&
               (move_cls == BE_CLASS_W'(b))) ? move_value : '0);
-        event_class[p][b] =
-            entry_sum(event_class[p][b], excess, every, 1'b1, 1'b0, 1'b0, 1'b0, PORT_W'(p), 3'(b));
+      end
+    end
+  end
+
+  // Sum the enqueue corrections of this clock on each account
+  always_comb begin
+    logic [NUM_PIPES-1:0] every;
+    every = '1;
+    returned_inflight = entry_sum('0, excess, every, 1'b0, 1'b1, 1'b0, 1'b1, '0, '0);
+    returned_shared = entry_sum('0, excess, every, 1'b0, 1'b0, 1'b0, 1'b1, '0, '0);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      returned_reserve[p] = entry_sum('0, excess, every, 1'b0, 1'b0, 1'b1, 1'b0, PORT_W'(p), '0);
+      for (int b = 0; b < NUM_BE_CLASSES; b++) begin
+        returned_class[p][b] =
+            entry_sum('0, excess, every, 1'b0, 1'b0, 1'b0, 1'b0, PORT_W'(p), 3'(b));
       end
     end
   end
@@ -279,6 +283,10 @@ module gt_admission_accounts_checker
       event_shared_q <= '0;
       event_class_q <= '0;
       event_reclaim_q <= '0;
+      returned_inflight_q <= '0;
+      returned_reserve_q <= '0;
+      returned_shared_q <= '0;
+      returned_class_q <= '0;
     end else begin
       check_q <= request;
       verdict_q <= check_q;
@@ -292,6 +300,10 @@ module gt_admission_accounts_checker
       event_shared_q <= event_shared;
       event_class_q <= event_class;
       event_reclaim_q <= event_reclaim;
+      returned_inflight_q <= returned_inflight;
+      returned_reserve_q <= returned_reserve;
+      returned_shared_q <= returned_shared;
+      returned_class_q <= returned_class;
     end
   end
 
@@ -301,29 +313,35 @@ module gt_admission_accounts_checker
     move_cells_q <= move_value;
   end
 
-  // Apply charges, refunds of refused requests, events and demotions to the ledger
+  // Apply charges, then what returns to each account (refunds of refused requests, enqueue
+  // corrections and demotion answers), then events. The terms are grouped as admission groups its
+  // own update, which keeps the proof of the ledger to one step of induction.
   always_comb begin
     logic [NUM_PIPES-1:0] refused;
     refused = ~admit_valid;
 
     inflight_d = inflight_q - charge_inflight_q +
-        entry_sum('0, verdict_q, refused, 1'b0, 1'b1, 1'b0, 1'b1, '0, '0) + event_inflight_q;
+        (entry_sum('0, verdict_q, refused, 1'b0, 1'b1, 1'b0, 1'b1, '0, '0) + returned_inflight_q) +
+        event_inflight_q;
     shared_d = shared_q + charge_shared_q +
         ((move_req && !move_to_reclaim) ? move_value : '0) -
-        entry_sum('0, verdict_q, refused, 1'b0, 1'b0, 1'b0, 1'b1, '0, '0) + event_shared_q -
-        ((demote_q && move_deny) ? move_cells_q : '0);
+        (entry_sum('0, verdict_q, refused, 1'b0, 1'b0, 1'b0, 1'b1, '0, '0) + returned_shared_q +
+         ((demote_q && move_deny) ? move_cells_q : '0)) + event_shared_q;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      reserve_d[p] = reserve_q[p] + charge_reserve_q[p] - entry_sum(
-          '0, verdict_q, refused, 1'b0, 1'b0, 1'b1, 1'b0, PORT_W'(p), '0) + event_reserve_q[p] -
-          ((demote_q && move_grant && (move_port_q == PORT_W'(p))) ? move_cells_q : '0);
+      reserve_d[p] = reserve_q[p] + charge_reserve_q[p] -
+          (entry_sum('0, verdict_q, refused, 1'b0, 1'b0, 1'b1, 1'b0, PORT_W'(p), '0) +
+           returned_reserve_q[p] +
+           ((demote_q && move_grant && (move_port_q == PORT_W'(p))) ? move_cells_q : '0)) +
+          event_reserve_q[p];
       reclaim_d[p] = reclaim_q[p] + event_reclaim_q[p];
       for (int b = 0; b < NUM_BE_CLASSES; b++) begin
         class_d[p][b] = class_q[p][b] + charge_class_q[p][b] +
             ((move_req && !move_to_reclaim && (move_port == PORT_W'(p)) &&
               (move_cls == BE_CLASS_W'(b))) ? move_value : '0) -
-            entry_sum('0, verdict_q, refused, 1'b0, 1'b0, 1'b0, 1'b0, PORT_W'(p), 3'(b)) +
-            event_class_q[p][b] - ((demote_q && move_deny && (move_port_q == PORT_W'(p)) &&
-                                    (move_cls_q == BE_CLASS_W'(b))) ? move_cells_q : '0);
+            (entry_sum('0, verdict_q, refused, 1'b0, 1'b0, 1'b0, 1'b0, PORT_W'(p), 3'(b)) +
+             returned_class_q[p][b] +
+             ((demote_q && move_deny && (move_port_q == PORT_W'(p)) &&
+               (move_cls_q == BE_CLASS_W'(b))) ? move_cells_q : '0)) + event_class_q[p][b];
       end
     end
   end
