@@ -3,7 +3,11 @@
 module gt_queue_manager_checker
   import gt_pkg::*;
   import gt_qm_pkg::*;
-(
+#(
+    // Follow only descriptors whose masked bits match, so that a proof can mark one descriptor
+    parameter desc_t TRACK_MASK  = '0,
+    parameter desc_t TRACK_MATCH = '0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -116,6 +120,30 @@ module gt_queue_manager_checker
     end
   end
 
+`ifdef FORMAL
+  logic [SUM_W-1:0] frames_expect_q;
+
+  // Expect last clock's count, less what left and with what came in
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frames_expect_q <= '0;
+    end else begin
+      frames_expect_q <= frames_total + frames_in - frames_out;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      f_no_tail_overflow : assert (!tail_overflow);
+      f_frames_conserved : assert (frames_total == frames_expect_q);
+      f_block_bound : assert (int'(blocks_used) <= MAX_BLOCKS_USED);
+      f_free_fifo_room : assert (!free_overrun);
+      f_unsent_bound : assert (int'(unsent) <= UNSENT_BOUND);
+      f_wb_hit_one : assert ($countones(wb_hit) <= 1);
+      f_return_bound : assert (int'(return_count) <= RETURN_BOUND);
+    end
+  end
+`else
   // Descriptors are neither lost nor duplicated
   a_no_tail_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !tail_overflow)
@@ -160,6 +188,8 @@ module gt_queue_manager_checker
 
   final $display("queue manager: write-back buffer peak %0d of %0d blocks", wb_peak_q, WB_DEPTH);
 
+`endif
+
   // Scheduler side of each port
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [MAX_N-1:0] masked_q;
@@ -178,6 +208,7 @@ module gt_queue_manager_checker
       end
     end
 
+`ifndef FORMAL
     a_deq_nonempty :
     assert property (@(posedge clk) disable iff (!rst_n) deq_valid_q[p] |-> deq_fire[p])
     else $error("port %0d dequeued an empty queue", p);
@@ -205,6 +236,7 @@ module gt_queue_manager_checker
     a_done_after_flush :
     assert property (@(posedge clk) disable iff (!rst_n) flush_done[p] |-> flushing_q)
     else $error("port %0d flush_done without a flush", p);
+`endif
 
     // Track the masked queues whose peak is still to be reported
     logic [MAX_N-1:0] peak_due_q;
@@ -222,6 +254,18 @@ module gt_queue_manager_checker
       end
     end
 
+`ifdef FORMAL
+    always_comb begin
+      if (rst_n) begin
+        f_done_after_flush : assert (!flush_done[p] || flushing_q);
+        f_peak_of_masked : assert (!peak_valid[p] || ((peak_due_q & peak_seen) != '0));
+        f_peak_before_done : assert (!flush_done[p] || ((peak_due_q & ~peak_seen) == '0));
+        f_no_pop_at_move :
+        assert (!(|(detach[p*LISTS_PER_PORT+:QUEUES_PER_PORT] &
+                    pop[p*QUEUES_PER_PORT+:QUEUES_PER_PORT])));
+      end
+    end
+`else
     a_peak_of_masked :
     assert property (@(posedge clk) disable iff (!rst_n)
         peak_valid[p] |-> ((peak_due_q & peak_seen) != '0))
@@ -237,6 +281,7 @@ module gt_queue_manager_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         !(|(detach[p*LISTS_PER_PORT+:QUEUES_PER_PORT] & pop[p*QUEUES_PER_PORT+:QUEUES_PER_PORT])))
     else $error("port %0d dequeued a queue on the clock it moved", p);
+`endif
   end
 
   // Reference frame count of every visible queue, from its requests alone
@@ -274,6 +319,16 @@ module gt_queue_manager_checker
       end
 
       // No queue that holds frames reads as empty
+`ifdef FORMAL
+      always_comb begin
+        if (rst_n && !fatal) begin
+          f_never_hidden : assert (nonempty[p][i] == (ref_frames_q != '0));
+        end
+        if (rst_n) begin
+          f_frames_match : assert (list_frames[L] == ref_frames_q);
+        end
+      end
+`else
       a_never_hidden :
       assert property (@(posedge clk) disable iff (!rst_n || fatal)
           nonempty[p][i] == (ref_frames_q != '0))
@@ -283,6 +338,7 @@ module gt_queue_manager_checker
       a_frames_match :
       assert property (@(posedge clk) disable iff (!rst_n) list_frames[L] == ref_frames_q)
       else $error("queue %0d counts %0d frames, %0d placed", Q, list_frames[L], ref_frames_q);
+`endif
     end
   end
 
@@ -312,7 +368,9 @@ module gt_queue_manager_checker
     logic  [   COUNT_W-1:0] pick_pos;
     logic  [LIST_IDX_W-1:0] lane_list;
     logic  [   COUNT_W-1:0] lane_pos;
-    int                     lane_hits;
+    logic  [           1:0] lane_hits;
+    logic                   tracked_stale;
+    logic  [LIST_IDX_W-1:0] tracked_slot;
     logic  [   COUNT_W-1:0] ahead;
     popped = 1'b0;
     pop_wrong = 1'b0;
@@ -322,8 +380,17 @@ module gt_queue_manager_checker
     pick_pos = '0;
     lane_list = NOWHERE;
     lane_pos = '0;
-    lane_hits = 0;
+    lane_hits = '0;
+    tracked_stale = 1'b0;
+    tracked_slot = NOWHERE;
     for (int l = 0; l < NUM_LISTS; l++) begin
+      // Name the tracked list's kind and the slot of its port with constants, not a divider
+      if (LIST_IDX_W'(l) == tracked_list_q) begin
+        tracked_stale = (l < NUM_QUEUE_LISTS) && ((l % LISTS_PER_PORT) == STALE_INDEX);
+        tracked_slot  = LIST_IDX_W'(SLOT_LIST0 + l / LISTS_PER_PORT);
+      end
+
+
       // Pops give the tracked descriptor only at its place in its list
       for (int i = 0; i < MAX_POP; i++) begin
         if (tracked_in && (POP_W'(i) < pop_count[l])) begin
@@ -342,11 +409,12 @@ module gt_queue_manager_checker
         for (int k = 0; k < NUM_LANES; k++) begin
           if (lane_valid[l][k]) begin
             if (tracked_in && (lane_desc[l][k] == tracked_q)) begin
-              lane_hits++;
+              if (lane_hits != 2'd2) lane_hits = lane_hits + 1'b1;
               lane_list = LIST_IDX_W'(l);
               lane_pos  = ahead;
             end
-            if (!pick && (k >= ENQ_LANE0) && (k < REDIRECT_LANE)) begin
+            if (!pick && (k >= ENQ_LANE0) && (k < REDIRECT_LANE) &&
+                ((lane_desc[l][k] & TRACK_MASK) == TRACK_MATCH)) begin
               pick = 1'b1;
               pick_desc = lane_desc[l][k];
               pick_list = LIST_IDX_W'(l);
@@ -367,20 +435,19 @@ module gt_queue_manager_checker
       left_wrong_q   <= 1'b0;
     end else begin
       pop_wrong_q <= pop_wrong;
-      lane_extra_q <= (lane_hits > 1) || ((lane_hits == 1) && !popped);
-      left_wrong_q <= popped && (lane_hits == 0) &&
-          ((tracked_list_q >= LIST_IDX_W'(NUM_QUEUE_LISTS)) ||
-           ((int'(tracked_list_q) % LISTS_PER_PORT) == STALE_INDEX));
+      lane_extra_q <= (lane_hits == 2'd2) || ((lane_hits == 2'd1) && !popped);
+      left_wrong_q <= popped && (lane_hits == '0) &&
+          ((tracked_list_q >= LIST_IDX_W'(NUM_QUEUE_LISTS)) || tracked_stale);
 
       // Move with a merge or a redirect, leave, follow a detach, or pick the next one
       if (tracked_in) begin
-        if (popped && (lane_hits == 1)) begin
+        if (popped && (lane_hits == 2'd1)) begin
           tracked_list_q <= lane_list;
           tracked_pos_q  <= lane_pos;
         end else if (popped) begin
           tracked_list_q <= NOWHERE;
         end else if (moved[tracked_list_q]) begin
-          tracked_list_q <= LIST_IDX_W'(SLOT_LIST0 + int'(tracked_list_q) / LISTS_PER_PORT);
+          tracked_list_q <= tracked_slot;
         end else begin
           tracked_pos_q <= tracked_pos_q - COUNT_W'(pop_count[tracked_list_q]);
         end
@@ -392,6 +459,42 @@ module gt_queue_manager_checker
     end
   end
 
+`ifdef FORMAL
+  logic                 reclaim_wait_q;
+  desc_t                reclaim_desc_q;
+  logic  [PORT_W-1:0]   reclaim_port_q;
+
+  // Remember an offer that was not taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reclaim_wait_q <= 1'b0;
+    end else begin
+      reclaim_wait_q <= reclaim_valid && !reclaim_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reclaim_desc_q <= reclaim_desc;
+    reclaim_port_q <= reclaim_port;
+  end
+
+  always_comb begin
+    if (rst_n && !fatal) begin
+      f_order_pop : assert (!pop_wrong_q);
+      f_order_lane : assert (!lane_extra_q);
+      f_order_left : assert (!left_wrong_q);
+      f_order_held : assert (!tracked_in || (tracked_pos_q < frames[tracked_list_q]));
+    end
+    if (rst_n) begin
+      f_merge_one : assert ($countones(merge_grant) <= 1);
+      f_move_no_shared : assert (!move_req || !move_from_shared);
+      f_reclaim_hold :
+      assert (!reclaim_wait_q ||
+              (reclaim_valid && (reclaim_desc == reclaim_desc_q) &&
+               (reclaim_port == reclaim_port_q)));
+    end
+  end
+`else
   a_order_pop :
   assert property (@(posedge clk) disable iff (!rst_n || fatal) !pop_wrong_q)
   else $error("a followed descriptor left a list out of order or twice");
@@ -437,6 +540,8 @@ module gt_queue_manager_checker
       reclaim_port
   )))
   else $error("reclaim offer dropped or changed ahead ready");
+
+`endif
 
 endmodule
 
