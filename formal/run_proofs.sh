@@ -13,7 +13,8 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 
 # Longest first, so that no long proof starts last
 proofs=(
-  "admission accounts_shared" "queue k2_heads" "queue k2_order" "admission accounts_inflight"
+  "queue k2_heads" "queue k2_order" "admission accounts_class" "admission accounts_lemmas"
+  "admission accounts_reserve" "admission accounts_shared" "admission accounts_inflight"
   "buffer write_cells" "admission frames" "secded w52" "scheduler bmc" "admission moves"
   "buffer free_list_s3" "secded w64" "buffer free_list_s2" "admission traffic_reach"
   "scheduler cover" "fifo ram_d2" "fifo ram_d5" "fifo ram_d4" "admission answers"
@@ -24,6 +25,11 @@ proofs=(
   "buffer bank_access" "buffer bank_access_cover"
   "buffer read_position_l1" "buffer read_position_l2" "buffer read_position_l3" "buffer write_quiet"
 )
+
+# Pick some of the proofs, given as "proof task" pairs split by commas
+if [ -n "${FORMAL_PROOFS:-}" ]; then
+  IFS=',' read -r -a proofs <<< "$FORMAL_PROOFS"
+fi
 
 mkdir -p "$out/src"
 echo "formal: running ${#proofs[@]} proofs, $jobs at a time, ${limit}s of processor time for each process"
@@ -49,6 +55,17 @@ if [ "$(grep -cE 'BLOCK_DESCS = 2;|NUM_BLOCKS = 16;|COUNT_W = 6;|BYTES_W = 6;' "
   exit 1
 fi
 
+# Shrink ports, queues, the descriptor and the block size for the queue manager proof, in
+# copies, and take the checker without its bind, which names four ports
+python3 "$root/formal/queue/small_qm.py" "$out/src/gt_pkg_small_desc.sv" "$out/src/gt_pkg_qm.sv" \
+  "$root/rtl/queue/gt_qm_pkg.sv" "$out/src/gt_qm_pkg_qm.sv" || exit 1
+sed '/^bind gt_queue_manager gt_queue_manager_checker/,/^);/d' \
+  "$root/rtl/checkers/gt_queue_manager_checker.sv" > "$out/src/gt_queue_manager_checker_unbound.sv"
+if grep -q '^bind' "$out/src/gt_queue_manager_checker_unbound.sv"; then
+  echo "formal: cannot prepare the queue manager checker"
+  exit 1
+fi
+
 # Shrink ports, classes and the enqueue latency for the admission proof, in a copy
 sed -e 's/NUM_PORTS = 4;/NUM_PORTS = 2;/' -e 's/ PORT_W = 2;/ PORT_W = 1;/' \
   -e 's/NUM_BE_CLASSES = 8;/NUM_BE_CLASSES = 2;/' -e 's/BE_CLASS_W = 3;/BE_CLASS_W = 1;/' \
@@ -68,15 +85,20 @@ if [ "$(grep -cE 'STAGE_BEATS = 8;|STAGE_FRAMES = 4;|QUEUES_PER_PORT = 2;|QIDX_W
   exit 1
 fi
 
-# Run one proof task in its own folder and print its verdict
+# Run one proof task in its own folder and print its verdict with its wall and processor time
 run_one() {
-  local proof=$1 task=$2 start status
+  local proof=$1 task=$2 start status cpu
   start=$(date +%s)
   (cd "$root/formal/$proof" && ulimit -t "$limit" &&
-    timeout "$wall" sby -f "$proof.sby" "$task" -d "$out/${proof}_$task" > "$out/${proof}_$task.log" 2>&1)
+    timeout "$wall" sby -f "$proof.sby" "$task" -d "$out/${proof}_$task" > "$out/${proof}_$task.log" 2>&1
+    status=$?
+    times > "$out/${proof}_$task.cpu"
+    exit $status)
   status=$?
+  cpu=$(awk 'END { split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%d", u[1] * 60 + u[2] + s[1] * 60 + s[2] }' \
+    "$out/${proof}_$task.cpu")
   if [ $status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$out/${proof}_$task.log"; then
-    echo "PASS $proof $task $(($(date +%s) - start))s"
+    echo "PASS $proof $task $(($(date +%s) - start))s, ${cpu}s of processor time"
   elif [ $status -eq 124 ]; then
     echo "FAIL $proof $task timed out after ${wall}s of wall-clock time"
   elif [ $status -eq 152 ] || grep -q 'SIGXCPU\|CPU time limit' "$out/${proof}_$task.log"; then
