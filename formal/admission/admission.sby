@@ -30,11 +30,11 @@ frames: smtbmc yices
 moves: smtbmc yices
 
 [script]
-accounts: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
-answers: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
-traffic_reach: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G REACH=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
-frames: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
-moves: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=2 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+accounts: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission_pkg.sv gt_admission_verdict.sv gt_admission_accounts.sv gt_admission_enqueue.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+answers: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission_pkg.sv gt_admission_verdict.sv gt_admission_accounts.sv gt_admission_enqueue.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+traffic_reach: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G REACH=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission_pkg.sv gt_admission_verdict.sv gt_admission_accounts.sv gt_admission_enqueue.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+frames: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=1 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission_pkg.sv gt_admission_verdict.sv gt_admission_accounts.sv gt_admission_enqueue.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
+moves: read_slang -D FORMAL -D GT_FORMAL_BUILD -U SYNTHESIS -G SCOPE=2 --top gt_admission_formal gt_pkg_admission.sv gt_decision_if.sv gt_store_if.sv gt_cell_event_if.sv gt_acct_move_if.sv gt_enq_if.sv gt_cfg_if.sv gt_ram_1r1w_word.sv gt_fifo_one.sv gt_admission_pkg.sv gt_admission_verdict.sv gt_admission_accounts.sv gt_admission_enqueue.sv gt_admission.sv gt_admission_accounts_checker.sv gt_admission_formal.sv
 prep -top gt_admission_formal
 accounts_lemmas: select -assert-min 20 t:$check n:*f_lemma_* %i
 accounts_lemmas: chformal -assert -remove t:$check n:*f_lemma_* %d
@@ -65,6 +65,10 @@ answers: chformal -assert -remove t:$check n:*.f_admit_charged n:*.f_charged_ans
 ../../rtl/common/gt_acct_move_if.sv
 ../../rtl/common/gt_enq_if.sv
 ../../rtl/common/gt_cfg_if.sv
+../../rtl/admission/gt_admission_pkg.sv
+../../rtl/admission/gt_admission_verdict.sv
+../../rtl/admission/gt_admission_accounts.sv
+../../rtl/admission/gt_admission_enqueue.sv
 ../../rtl/admission/gt_admission.sv
 ../../rtl/checkers/gt_admission_accounts_checker.sv
 gt_ram_1r1w_word.sv

@@ -219,7 +219,7 @@ module gt_admission_formal
   logic  [1:0]           up_q = '0;
   logic                  warm;
 
-  assign ring_word = u_dut.u_hold.word;
+  assign ring_word = u_dut.u_enqueue.u_hold.word;
   assign warm = (reset_count == 2'(RESET_CLOCKS));
 
   // Count the clocks since reset was last asserted, up to two
@@ -244,7 +244,7 @@ module gt_admission_formal
   // Settings, demotion answers and per-lane stage contents
   always_comb begin
     if (warm) begin
-      f_lemma_enable : assert (u_dut.port_enable_q == u_dut.u_admission_accounts_checker.enable_q);
+      f_lemma_enable : assert (u_dut.u_verdict.port_enable_q == u_dut.u_admission_accounts_checker.enable_q);
       f_lemma_answer :
       assert ((u_dut.answer_port_q == u_dut.u_admission_accounts_checker.move_port_q) &&
               (u_dut.answer_cls_q == u_dut.u_admission_accounts_checker.move_cls_q) &&
@@ -277,11 +277,11 @@ module gt_admission_formal
     always_comb begin
       if (warm) begin
         f_lemma_cells :
-        assert ((u_dut.s1_dec_q[k].length <= LEN_W'(MAX_FRAME_BYTES)) &&
+        assert ((u_dut.u_verdict.s1_dec_q[k].length <= LEN_W'(MAX_FRAME_BYTES)) &&
                 (u_dut.s2_dec_q[k].length <= LEN_W'(MAX_FRAME_BYTES)) &&
-                (u_dut.s1_cells_q[k] == cells_of(u_dut.s1_dec_q[k].length)) &&
+                (u_dut.u_verdict.s1_cells_q[k] == cells_of(u_dut.u_verdict.s1_dec_q[k].length)) &&
                 (u_dut.s2_cells_q[k] == cells_of(u_dut.s2_dec_q[k].length)) &&
-                (u_dut.s1_detnet_q[k] == u_dut.s1_dec_q[k].detnet) &&
+                (u_dut.u_verdict.s1_detnet_q[k] == u_dut.u_verdict.s1_dec_q[k].detnet) &&
                 (u_dut.s2_detnet_q[k] == u_dut.s2_dec_q[k].detnet));
       end
       if (warm && (up_q != '0)) begin
@@ -289,21 +289,21 @@ module gt_admission_formal
       end
       if (warm && (up_q == 2'd2)) begin
         f_lemma_ring_read :
-        assert (value_t'(u_dut.hold_out[k].cells) == cells_of(u_dut.hold_out[k].length));
+        assert (value_t'(u_dut.u_enqueue.hold_out[k].cells) == cells_of(u_dut.u_enqueue.hold_out[k].length));
       end
       if (warm && (up_q != 2'd2)) begin
-        f_lemma_ring_quiet : assert ((u_dut.enq_due_q[k] == '0) && ((up_q != '0) || !u_dut.s2_admit_q[k]));
+        f_lemma_ring_quiet : assert ((u_dut.u_enqueue.enq_due_q[k] == '0) && ((up_q != '0) || !u_dut.s2_admit_q[k]));
       end
       if (rst_n) begin
         f_lemma_record :
-        assert (u_dut.record_valid_q[k] == u_dut.u_admission_accounts_checker.frame_delay_q[k]);
+        assert (u_dut.u_verdict.record_valid_q[k] == u_dut.u_admission_accounts_checker.frame_delay_q[k]);
         f_lemma_check :
-        assert ((u_dut.s1_charged_q[k] == u_dut.u_admission_accounts_checker.check_q[k].valid) &&
-                (!u_dut.s1_charged_q[k] ||
-                 ((u_dut.s1_detnet_q[k] == u_dut.u_admission_accounts_checker.check_q[k].detnet) &&
-                  (u_dut.s1_dec_q[k].port == u_dut.u_admission_accounts_checker.check_q[k].port) &&
-                  (u_dut.s1_dec_q[k].index == u_dut.u_admission_accounts_checker.check_q[k].index) &&
-                  (u_dut.s1_cells_q[k] == u_dut.u_admission_accounts_checker.check_q[k].cells))));
+        assert ((u_dut.u_verdict.s1_charged_q[k] == u_dut.u_admission_accounts_checker.check_q[k].valid) &&
+                (!u_dut.u_verdict.s1_charged_q[k] ||
+                 ((u_dut.u_verdict.s1_detnet_q[k] == u_dut.u_admission_accounts_checker.check_q[k].detnet) &&
+                  (u_dut.u_verdict.s1_dec_q[k].port == u_dut.u_admission_accounts_checker.check_q[k].port) &&
+                  (u_dut.u_verdict.s1_dec_q[k].index == u_dut.u_admission_accounts_checker.check_q[k].index) &&
+                  (u_dut.u_verdict.s1_cells_q[k] == u_dut.u_admission_accounts_checker.check_q[k].cells))));
         f_lemma_verdict :
         assert ((u_dut.u_admission_accounts_checker.verdict_q[k].valid ==
                  (u_dut.s2_refund_q[k] || u_dut.s2_admit_q[k])) &&
@@ -336,11 +336,11 @@ module gt_admission_formal
               (u_dut.s1_charge_reserve_q == u_dut.u_admission_accounts_checker.charge_reserve_q) &&
               (u_dut.s1_charge_class_q == u_dut.u_admission_accounts_checker.charge_class_q));
       f_lemma_event :
-      assert ((u_dut.u_admission_accounts_checker.event_inflight_q == u_dut.delta_inflight_q) &&
-              (u_dut.u_admission_accounts_checker.event_shared_q == u_dut.delta_shared_q) &&
-              (u_dut.u_admission_accounts_checker.event_reserve_q == u_dut.delta_reserve_q) &&
-              (u_dut.u_admission_accounts_checker.event_class_q == u_dut.delta_class_q) &&
-              (u_dut.u_admission_accounts_checker.event_reclaim_q == u_dut.delta_reclaim_q));
+      assert ((u_dut.u_admission_accounts_checker.event_inflight_q == u_dut.u_accounts.delta_inflight_q) &&
+              (u_dut.u_admission_accounts_checker.event_shared_q == u_dut.u_accounts.delta_shared_q) &&
+              (u_dut.u_admission_accounts_checker.event_reserve_q == u_dut.u_accounts.delta_reserve_q) &&
+              (u_dut.u_admission_accounts_checker.event_class_q == u_dut.u_accounts.delta_class_q) &&
+              (u_dut.u_admission_accounts_checker.event_reclaim_q == u_dut.u_accounts.delta_reclaim_q));
       f_lemma_returned_pool :
       assert ((u_dut.u_admission_accounts_checker.returned_inflight_q == inflight) &&
               (u_dut.u_admission_accounts_checker.returned_shared_q == shared));
