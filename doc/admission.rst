@@ -321,10 +321,10 @@ assertions at a small size (Verification, Formal proofs).
    * - Every account equals the cells charged at the check, refunded at a
        refusal, corrected at the enqueue, allocated, freed and moved.
      - ``a_inflight_ledger``, ``a_reserve_ledger``, ``a_shared_ledger``,
-       ``a_class_ledger``, ``a_reclaim_ledger``, the ``accounts_inflight``,
-       ``accounts_shared`` and ``accounts_reclaim`` proofs for traffic with
-       several events a clock, and the ``frames`` and ``moves`` proofs of
-       every account for restricted inputs
+       ``a_class_ledger``, ``a_reclaim_ledger``, and the
+       ``accounts_inflight``, ``accounts_reserve``, ``accounts_shared``,
+       ``accounts_class`` and ``accounts_reclaim`` proofs for traffic with
+       several events a clock, which rest on the ``accounts_lemmas`` proof
    * - Every charged request, and no other, is admitted or refused for its
        accounts.
      - ``a_admit_charged``, ``a_charged_answered`` and the ``answers``

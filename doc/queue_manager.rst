@@ -579,6 +579,47 @@ this version. A flipped bit there changes a descriptor without an event,
 and a write-back row reaches the block RAM encoded as it is. Encoding each
 block when it fills and decoding on the head RAM read would close this.
 
+Properties checked
+------------------
+
+The bound checker ``gt_queue_manager_checker`` asserts the properties below
+in every simulation that contains the queue manager. The formal proofs
+(``make formal``) prove the same assertions at a small size, on the whole
+unit to a bounded depth and on one visible queue to a deeper bound
+(Verification, Formal proofs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Property
+     - Checked by
+   * - A followed descriptor leaves every list it enters (a queue, a drop
+       or stale list, a slot) exactly once, at its place in order, and
+       appears on no other lane or pop. It is neither lost nor duplicated
+       through enqueue, dequeue, detach, merge, redirect and reclaim.
+     - ``a_order_pop``, ``a_order_lane``, ``a_order_left``,
+       ``a_order_held``, the ``qm_queues`` and ``qm_flush`` proofs, and
+       the ``k2_order`` proof of one queue
+   * - Each visible queue counts the descriptors placed in it less those
+       dequeued, and all lists and slots together hold what entered less
+       what left.
+     - ``a_frames_match``, ``a_frames_conserved``, the ``qm_queues`` and
+       ``qm_flush`` proofs, and ``k2_heads``
+   * - No queue that holds frames reads as empty, and no empty queue shows
+       a head.
+     - ``a_never_hidden``, the ``qm_queues`` and ``qm_flush`` proofs, and
+       ``k2_heads``
+   * - Blocks in use, unsent write-back entries and the return queue stay
+       within their bounds, and a fill always finds a block.
+     - ``a_block_bound``, ``a_unsent_bound``, ``a_return_bound``,
+       ``a_no_tail_overflow``, ``a_free_fifo_room``, ``a_wb_hit_one`` and
+       the ``qm_queues`` and ``qm_flush`` proofs
+   * - Every queue of a flush reports its peak once, by ``flush_done``, and
+       no queue is dequeued on the clock it moves.
+     - ``a_peak_of_masked``, ``a_peak_before_done``, ``a_no_pop_at_move``
+       and the ``qm_flush`` proof
+
 Reset
 -----
 

@@ -1344,8 +1344,8 @@ for every clock after reset. Their harnesses start in reset and then let
 reset, every input and the RAM contents take any value, within the interface
 rules of the unit's specification. The SECDED proofs are combinational and
 run on ``smtbmc bitwuzla``, which proves them for every data word and every
-pair of bit positions. The proofs together take about 24 minutes of
-processor time, most of it in the admission account tasks.
+pair of bit positions. The proofs together take about 19 minutes of
+processor time, most of it in the queue manager tasks.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -1392,6 +1392,15 @@ processor time, most of it in the admission account tasks.
        it holds frames (``k2_heads``). Covers of how far the bounds reach
        (``k2_reach``).
      - about 4 minutes each (order, heads), 1 minute (reach)
+   * - ``gt_queue_manager``
+     - 2 pipes, 2 ports of 4 queues, blocks of 2 descriptors of 4 bits,
+       64 blocks, a write-back buffer of 12 entries.
+     - Bounded to the first 6 clocks, for every input within the rules of
+       the scheduler and of admission: a followed descriptor leaves every
+       list at its place, exactly once, through enqueue, dequeue, drop,
+       reclaim and detach, the counts hold, and no queue that holds frames
+       reads as empty. See the tasks below.
+     - 47 s and 67 s, 45 s and 85 s (reach)
    * - ``gt_admission``
      - The formal build (16 cells, accounts of 7 bits) with 2 ports and 2
        best-effort classes, and an enqueue 5 clocks after the decision. The
@@ -1401,15 +1410,14 @@ processor time, most of it in the admission account tasks.
        refusal, corrected at the enqueue, allocated, freed and moved on the
        unit's interfaces. Every charged request, and no other, is admitted
        or refused for its accounts, and every demotion gets exactly one
-       answer. Unbounded (k-induction of depth 6) for up to four decisions,
-       four enqueues and nine frees a clock, frames up to the frame limit,
-       account moves among them and any configuration: the in-flight,
-       shared pool and reclaim accounts and the answers. The reserve and
-       class accounts under these inputs are not decided within the time
-       limit, and are proved only for the restricted inputs of ``frames``
-       (unbounded) and ``moves`` (12 clocks). See the tasks below.
-     - 178 s (in flight), 399 s (shared), 10 s (reclaim), 7 s (answers),
-       13 s (reach), 56 s (frames), 45 s (moves)
+       answer. Unbounded for up to four decisions, four enqueues and nine
+       frees a clock, frames up to the frame limit, account moves among
+       them and any configuration: every account by k-induction of depth 2
+       on proved lemmas, the answers by k-induction of depth 6. See the
+       tasks below.
+     - 25 s (lemmas), 7 s (in flight), 20 s (reserve), 7 s (shared),
+       38 s (class), 4 s (reclaim), 6 s (answers), 7 s (reach), 32 s
+       (frames), 35 s (moves)
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1450,8 +1458,8 @@ a block holds, and a queue is moved again only after a block read's
 latency, as its slot must be emptied first. The script proves copies of the
 common and queue manager packages in which the descriptor, the block size,
 the block count and the counts are small. Merges, the drop and stale lists,
-reclaim and the write-back buffer are outside the harness, and rest on the
-checker's assertions in simulation.
+reclaim and the write-back buffer are outside this harness, and the proof
+of the whole unit below takes them in at a smaller depth.
 
 The cover task ``k2_reach`` shows what the bounds hold: a block of the chain
 read back into the cache on clock 11, a detach with a block read in flight
@@ -1460,6 +1468,72 @@ on clock 12. The order proof at 13 clocks and the head proof at 16 clocks
 therefore reach a block written to the store and read back, and the head
 proof reaches the first dequeues from it. Neither property is proved
 unbounded.
+
+The proof of the whole queue manager (``qm_queues``, ``qm_flush`` and their
+cover tasks) instantiates ``gt_queue_manager`` unchanged and binds its
+checker, ``gt_queue_manager_checker``, for two ports. The formal branch of
+the checker holds the same properties as immediate assertions
+(``f_order_pop``, ``f_order_lane``, ``f_order_left``, ``f_order_held``,
+``f_frames_match``, ``f_frames_conserved``, ``f_never_hidden``, the block,
+write-back and return bounds, the flush and peak rules of the unit, one
+merge a clock, no move from the shared pool, and the reclaim offer held
+until it is taken). The checker follows one descriptor at a time from its
+enqueue through every list it enters, and the harness gives one descriptor
+of the whole trace its own tag (``head_cell`` 3) and lets the checker follow
+only that one, so that no other descriptor can be mistaken for it. Every
+other descriptor and every input is free.
+
+The script proves copies of the packages made by ``formal/queue/small_qm.py``:
+2 pipes, 2 ports with 2 cycle queues and 2 best-effort queues each,
+descriptors of 4 bits, blocks of 2 descriptors, 2 merge lanes (a merge never
+takes more than a block's room), 64 blocks, and a write-back buffer of 12
+entries, a free buffer of 16 and a return queue of 12. The SECDED encoder
+and decoder are replaced by stand-ins that pass the data through
+(``formal/queue/gt_secded_free.sv``), because the proof injects no error and
+the parity trees through the block and free RAMs slowed the solver by far.
+The code itself is proved by the SECDED proofs.
+
+The harness keeps the rules of the scheduler and of admission. A port
+dequeues at most every second clock, only a queue that shows a head, drops
+and demotes only cycle queues, never dequeues a queue it is flushing, and
+flushes again only with or after ``flush_done``. A demotion is answered on
+the next clock, with any answer, and ``reclaim.ready`` is free. A queue
+takes at most one enqueue a clock, fewer than a block holds, as the four
+lanes into blocks of eight descriptors do at full size, and the unit holds
+at most as many frames as the buffer has cells (16). Reset is held on the
+first clock only.
+
+.. list-table:: Queue manager proof tasks
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Task
+     - Inputs and reach
+     - Result
+   * - ``qm_queues``
+     - Enqueues, dequeues with ``DEQ_SEND`` and ``DEQ_DROP``, reclaim. No
+       flush and no demotion. ``qm_queues_reach`` reaches the followed
+       descriptor sent (clock 3) and reclaimed from the drop list (clock
+       5), a filled block written back (clock 3) and a finished block freed
+       (clock 5).
+     - Bounded to the first 6 clocks (0 to 5). 47 s, and 45 s for
+       ``qm_queues_reach``
+   * - ``qm_flush``
+     - Every operation, flushes and demotions included.
+       ``qm_flush_reach`` reaches a detach (clock 4), a slot's block read
+       back (clock 11) and a merge (clock 13).
+     - Bounded to the first 6 clocks (0 to 5). 67 s, and 85 s for
+       ``qm_flush_reach``
+
+The bounds hold the first sends, drops and reclaims of the followed
+descriptor, the first filled and finished blocks and the first detach, but
+neither reaches a merge, and no visible queue reads a block back from the
+block RAM within 16 clocks, because a queue caches its first four blocks
+and takes one descriptor a clock. Read-back into a visible queue is
+reached by ``k2_heads`` and ``k2_order`` above, and merges are checked by
+the same checker in every simulation of the unit. Every step of the bounded
+run is slower than the one before, so a deeper bound does not fit the time
+of ``make formal``.
 
 The admission proof drives every input of ``gt_admission`` from a free
 input of its harness, holds reset for the first three clocks and keeps
@@ -1490,14 +1564,53 @@ no decision carries a refusal reason of the account checks, which only
 admission gives. Reports of several cells on one source and those reasons
 from the mapper are therefore checked in simulation only.
 
-Each task keeps the assertions of one kind of account and removes the
-others (``chformal`` on their labels), so that each task stays within the
-time limit of ``make formal`` and CI can run them side by side. An
-account's ledger depends only on the interfaces and on the unit's answers,
-so no task needs another's accounts. Every task also keeps
-``f_admit_charged``, ``f_charged_answered`` and ``f_demotion_answered``,
-which tie the answers seen on the interfaces to the ledger's own record of
-the charged requests and strengthen the induction.
+The ledger and admission keep their accounts with the same charges,
+refunds and events, but they reach them through different pipelines, so
+an induction on the ledger assertions alone must rediscover how each
+pipeline stage of admission matches the ledger's copy of it. The harness
+states these matches as lemmas (``f_lemma_*``), and the
+``accounts_lemmas`` task proves them together by k-induction of depth 2.
+
+.. list-table:: Admission lemmas
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Lemma
+     - Match
+   * - ``f_lemma_record``, ``f_lemma_enable``, ``f_lemma_charge``
+     - The frame-end delay, the port enables and the charges of the check
+       stage equal the ledger's.
+   * - ``f_lemma_check``, ``f_lemma_verdict``
+     - A lane is charged in the check stage exactly when the ledger holds
+       its request. In the verdict stage a lane is admitted or refunded
+       (never both) exactly when the ledger holds it, with the same kind,
+       port, class and cells.
+   * - ``f_lemma_cells``, ``f_lemma_reserve_hot``, ``f_lemma_class_hot``
+     - Each stage's cells equal the cells of its length, and the decoded
+       account of a refund is the lane's port and class.
+   * - ``f_lemma_ring_word``, ``f_lemma_ring_read``, ``f_lemma_ring_quiet``
+     - The enqueue ring's word and the word read from it hold the cells of
+       their length one and two clocks after reset is released, and no
+       enqueue is due before that.
+   * - ``f_lemma_event``, ``f_lemma_returned_pool``,
+       ``f_lemma_returned_port``
+     - Allocations, frees and reclaim moves waiting for the next update
+       equal the ledger's, and so do the enqueue corrections of every
+       account.
+   * - ``f_lemma_answer``
+     - The port, class and cells of a demotion being answered equal the
+       ledger's.
+
+Each account task then takes the lemmas and the answers
+(``f_admit_charged``, ``f_charged_answered``, ``f_demotion_answered``) as
+assumptions (``chformal -assert2assume``) and asserts the ledgers of one
+kind of account alone. The lemmas and the answers are proved in tasks of
+their own that assume neither the ledgers nor each other, so no proof
+rests on what it proves. The ledger sums what returns to an account
+(refunds, enqueue corrections, demotion answers) before it subtracts it, as
+admission does, so that with the lemmas assumed one step of induction
+closes. Summed in another order, the same identity took the solvers more
+than 5 minutes for the reserves.
 
 .. list-table:: Admission proof tasks
    :header-rows: 1
@@ -1506,37 +1619,38 @@ the charged requests and strengthen the induction.
    * - Task
      - Inputs and assertions
      - Result
-   * - ``accounts_inflight``, ``accounts_shared``, ``accounts_reclaim``
-     - Every input within the rules above. The ledger of that account.
-     - Unbounded
+   * - ``accounts_lemmas``
+     - Every input within the rules above. The lemmas alone.
+     - Unbounded (k-induction of depth 2)
+   * - ``accounts_inflight``, ``accounts_shared``, ``accounts_reserve``,
+       ``accounts_class``, ``accounts_reclaim``
+     - As above. The ledgers of that kind of account (one, one, two, four
+       and two accounts), with the lemmas and the answers assumed.
+     - Unbounded (k-induction of depth 2)
    * - ``answers``
      - As above. ``f_admit_charged``, ``f_charged_answered`` and
        ``f_demotion_answered`` alone.
-     - Unbounded
-   * - ``accounts_reserve``, ``accounts_class``
-     - As above. The ledgers of the two reserves or of the four classes.
-     - Not decided after 8 minutes of processor time (9 for the
-       classes, and 5 for each class account in a task of its own), so not
-       in ``make formal``
+     - Unbounded (k-induction of depth 6)
    * - ``frames``
      - At most one decision, one enqueue and one free a clock. Frames of at
        most 192 bytes, so each is charged one cell, with any placed cell
        count. Every port enabled, every ``alpha_log2`` code 6, no account
-       moves. Every assertion.
-     - Unbounded
+       moves. Every ledger and answer assertion.
+     - Unbounded (k-induction of depth 6)
    * - ``moves``
      - No decisions and no frame ends. Any demotion or reclaim move each
-       clock, at most one free a clock, any configuration. Every assertion.
+       clock, at most one free a clock, any configuration. Every ledger and
+       answer assertion.
      - Bounded to the first 12 clocks, reset included
+
+``frames`` and ``moves`` predate the lemmas and are kept as checks of the
+ledger that do not rest on them.
 
 In the ``moves`` task a move can first be asked on clock 3, after reset. By
 the timing of Account moves in the admission specification, the window
 then holds its answer (clock 4), its effect on the accounts (clock 5), a
 free of the reclaimed cells reported on clock 5 (seen on clock 7), and
-moves on every clock up to clock 11. The reserve and class accounts with
-several events a clock, longer frames, other alpha codes, disabled ports
-and moves mixed with traffic are therefore checked in simulation only, by
-the same checker.
+moves on every clock up to clock 11.
 
 The buffer manager proofs read the formal build of the package, 16 cells in
 four groups of four rows. Each takes one part of the unit, drives its

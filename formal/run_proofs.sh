@@ -13,7 +13,8 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 
 # Longest first, so that no long proof starts last
 proofs=(
-  "queue k2_heads" "queue k2_order" "admission accounts_class" "admission accounts_lemmas"
+  "queue k2_heads" "queue k2_order" "queue qm_flush_reach" "queue qm_flush" "queue qm_queues"
+  "queue qm_queues_reach" "admission accounts_class" "admission accounts_lemmas"
   "admission accounts_reserve" "admission accounts_shared" "admission accounts_inflight"
   "buffer write_cells" "admission frames" "secded w52" "scheduler bmc" "admission moves"
   "buffer free_list_s3" "secded w64" "buffer free_list_s2" "admission traffic_reach"
