@@ -1400,7 +1400,7 @@ processor time, most of it in the queue manager tasks.
        list at its place, exactly once, through enqueue, dequeue, drop,
        reclaim and detach, the counts hold, and no queue that holds frames
        reads as empty. See the tasks below.
-     - 47 s and 67 s, 45 s and 85 s (reach)
+     - 47 s and 67 s, 28 s and 85 s (reach)
    * - ``gt_admission``
      - The formal build (16 cells, accounts of 7 bits) with 2 ports and 2
        best-effort classes, and an enqueue 5 clocks after the decision. The
@@ -1516,7 +1516,7 @@ first clock only.
        descriptor sent (clock 3) and reclaimed from the drop list (clock
        5), a filled block written back (clock 3) and a finished block freed
        (clock 5).
-     - Bounded to the first 6 clocks (0 to 5). 47 s, and 45 s for
+     - Bounded to the first 6 clocks (0 to 5). 47 s, and 28 s for
        ``qm_queues_reach``
    * - ``qm_flush``
      - Every operation, flushes and demotions included.
