@@ -1489,9 +1489,11 @@ descriptors of 4 bits, blocks of 2 descriptors, 2 merge lanes (a merge never
 takes more than a block's room), 64 blocks, and a write-back buffer of 12
 entries, a free buffer of 16 and a return queue of 12. The SECDED encoder
 and decoder are replaced by stand-ins that pass the data through
-(``formal/queue/gt_secded_free.sv``), because the proof injects no error and
-the parity trees through the block and free RAMs slowed the solver by far.
-The code itself is proved by the SECDED proofs.
+(``formal/queue/gt_secded_enc_free.sv`` and ``gt_secded_dec_free.sv``),
+because the proof injects no error. The code itself is proved by the SECDED
+proofs. With the stand-ins no read raises ``ecc_double`` or ``fatal``, so a
+read of a word never written, which the unit must never make, is not hidden
+behind ``fatal`` and would show up as a broken list.
 
 The harness keeps the rules of the scheduler and of admission. A port
 dequeues at most every second clock, only a queue that shows a head, drops
