@@ -1344,8 +1344,9 @@ for every clock after reset. Their harnesses start in reset and then let
 reset, every input and the RAM contents take any value, within the interface
 rules of the unit's specification. The SECDED proofs are combinational and
 run on ``smtbmc bitwuzla``, which proves them for every data word and every
-pair of bit positions. The proofs together take about 19 minutes of
-processor time, most of it in the queue manager tasks.
+pair of bit positions. The 47 tasks together take about 15 minutes of
+processor time (1,039 seconds on two jobs on a loaded machine), most of it
+in the queue manager, write lane and scheduler tasks.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -1400,7 +1401,7 @@ processor time, most of it in the queue manager tasks.
        list at its place, exactly once, through enqueue, dequeue, drop,
        reclaim and detach, the counts hold, and no queue that holds frames
        reads as empty. See the tasks below.
-     - 47 s and 67 s, 28 s and 85 s (reach)
+     - 52 s and 76 s, 34 s and 79 s (reach)
    * - ``gt_admission``
      - The formal build (16 cells, accounts of 7 bits) with 2 ports and 2
        best-effort classes, and an enqueue 5 clocks after the decision. The
@@ -1415,9 +1416,9 @@ processor time, most of it in the queue manager tasks.
        them and any configuration: every account by k-induction of depth 2
        on proved lemmas, the answers by k-induction of depth 6. See the
        tasks below.
-     - 25 s (lemmas), 7 s (in flight), 20 s (reserve), 7 s (shared),
-       38 s (class), 4 s (reclaim), 6 s (answers), 7 s (reach), 32 s
-       (frames), 35 s (moves)
+     - 17 s (lemmas), 8 s (in flight), 17 s (reserve), 8 s (shared),
+       25 s (class), 6 s (reclaim), 8 s (answers), 9 s (reach), 38 s
+       (frames), 38 s (moves)
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1518,13 +1519,13 @@ first clock only.
        descriptor sent (clock 3) and reclaimed from the drop list (clock
        5), a filled block written back (clock 3) and a finished block freed
        (clock 5).
-     - Bounded to the first 6 clocks (0 to 5). 47 s, and 28 s for
+     - Bounded to the first 6 clocks (0 to 5). 52 s, and 34 s for
        ``qm_queues_reach``
    * - ``qm_flush``
      - Every operation, flushes and demotions included.
        ``qm_flush_reach`` reaches a detach (clock 4), a slot's block read
        back (clock 11) and a merge (clock 13).
-     - Bounded to the first 6 clocks (0 to 5). 67 s, and 85 s for
+     - Bounded to the first 6 clocks (0 to 5). 76 s, and 79 s for
        ``qm_flush_reach``
 
 The bounds hold the first sends, drops and reclaims of the followed
