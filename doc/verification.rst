@@ -1392,7 +1392,7 @@ in the queue manager, write lane and scheduler tasks.
        less those dequeued, and the queue shows a head on exactly the clocks
        it holds frames (``k2_heads``). Covers of how far the bounds reach
        (``k2_reach``).
-     - about 4 minutes each (order, heads), 1 minute (reach)
+     - 29 s (heads), 23 s (order), 4 s (reach)
    * - ``gt_queue_manager``
      - 2 pipes, 2 ports of 4 queues, blocks of 2 descriptors of 4 bits,
        64 blocks, a write-back buffer of 12 entries.
