@@ -1536,7 +1536,8 @@ and takes one descriptor a clock. Read-back into a visible queue is
 reached by ``k2_heads`` and ``k2_order`` above, and merges are checked by
 the same checker in every simulation of the unit. Every step of the bounded
 run is slower than the one before, so a deeper bound does not fit the time
-of ``make formal``.
+of ``make formal``: ``qm_queues`` bounded to 8 clocks used up its 600
+seconds of processor time on clock 7.
 
 The admission proof drives every input of ``gt_admission`` from a free
 input of its harness, holds reset for the first three clocks and keeps
