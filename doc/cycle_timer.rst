@@ -111,6 +111,17 @@ Timer interface
        the running cycle in the present node time, because a step that keeps
        the cycle ends it exactly there and one that crosses a boundary leaves
        it none. It follows a step from ``t+5`` (see PTP steps).
+   * - ``remain_commit_ns``
+     - ``remain_now_ns`` as it will stand 13 clocks of node time later, for
+       the scheduler's commits (see Time left at the commit clock). It
+       reads 0 whenever ``remain_now_ns`` does.
+   * - ``ahead``
+     - One clock, 5 clocks before the clock on which a boundary falls due,
+       for a boundary that will be issued as a normal boundary (see
+       Boundary announcement).
+   * - ``ahead_bank``, ``ahead_len_ns``
+     - With ``ahead``, the bank in force from that boundary on and the
+       shortest length in whole nanoseconds of the cycle it starts.
    * - ``step``, ``step_delta_ns``
      - One clock per PTP step, with the size of the step in whole
        nanoseconds (signed, rounded down).
@@ -127,6 +138,65 @@ clock ``t`` for which ``T(t)`` is at or past the boundary time, and
 one, the ID advances by one modulo N, and Tc is added to the time left. The
 egress page (Boundary latency) gives the clock from which ingress sees the
 new cycle.
+
+Time left at the commit clock
+-----------------------------
+
+The scheduler decides from a time left that has passed through its own
+pipeline, and its commit takes effect 9 clocks after the time left is shown
+(see the egress page, Margin). The timer therefore also shows the time left
+as it will stand then. With ``a(t) = T(t) - T(t-1)``, the advance of the
+node time (on a step clock the last advance without a step),
+``remain_commit_ns`` on clock ``x`` is
+
+``floor(TL(x) - 13 * a(x-4))``, 0 when that is negative, 65,535 at most,
+
+where ``TL(x)`` is the time left that ``remain_now_ns`` shows on clock ``x``
+before its rounding to whole nanoseconds (the time left at ``T(x-4)``, less
+the forward steps not yet taken in). When the node time advances evenly this
+is the time left at the node time of clock ``x+9``. ``remain_commit_ns``
+follows a step on the same clock as ``remain_now_ns``, and reads 0 on the
+same clocks. The advance must stay below 16 ns a clock.
+
+Boundary announcement
+---------------------
+
+The rewriter releases the first frames of a new cycle so that their first
+beat reaches the MAC on the clock ``u`` on which the boundary falls due,
+the first clock on which the node time is at or past it. The release path
+takes 5 clocks (two registers and three pipeline stages, see the egress
+page, Early commit near a boundary), so the timer raises ``ahead`` on the
+clock ``u-5``. It predicts ``u`` from the last advance: ``ahead`` is high on
+the first clock ``x`` since the previous boundary was taken on which the
+boundary can be announced (see below) and
+
+``L(x-5) <= 10 * a(x-5) - floor(10 * a(x-5) / 256)``
+
+where ``L(t)`` is the exact time left to the boundary at the node time
+``T(t)``. That is, the node time of clock ``x+5`` is predicted to be at or
+past the boundary. When the node time advances
+evenly, ``x = u-5``, or later when the boundary could not be announced on
+that clock. The prediction takes 10 advances less one part in 256,
+so a node time that slows down by less than that over the 10 clocks moves
+the announcement one clock late, never early. The release is then one
+clock late, and no frame is presented before its boundary.
+
+``ahead`` is raised only for a boundary that the timer will issue as a
+normal boundary into the next ID modulo N, on the clock it falls due. It is
+not raised while the port starts, while a step derivation runs or its
+outcome waits to be applied or classified, while skipped boundaries or a
+jump are pending, and for a swap boundary, unless the swap's derivation
+has ended and the new ID follows the old one. ``ahead_bank`` is the bank in
+force from the boundary (flipped for a swap), and ``ahead_len_ns`` is Tc of
+the active bank, or half Tc of the new bank for a swap, which is the
+shortest cycle the swap can start. A boundary that is not announced still
+falls due and is raised as described above.
+
+Note that the announcement cannot be taken back. A PTP step, or a swap armed
+or cancelled for this boundary, in the 5 clocks after the announcement
+changes the boundary after the release has begun (the egress page, PTP
+steps, gives what leaves). You must arm a swap, or cancel it, at least 80
+clocks before its boundary, which its derivation needs anyway.
 
 Starting a port
 ---------------
@@ -202,7 +272,7 @@ timer compares the new grid position ``k'`` with the cycle ``k`` it is in
 The transmit model of the scheduler is kept relative to the current time, so
 a step moves the boundary and leaves the model's own busy time alone, which
 is the same as moving the model by the size of the step. The scheduler takes
-its time left from ``remain_now_ns``, so it sees a forward step 5 clocks after
+its time left from ``remain_commit_ns``, so it sees a forward step 5 clocks after
 it happened rather than when the derivation ends.
 
 Bank swap
@@ -286,7 +356,13 @@ upper half with small constants. ``remain_ns`` is taken from the whole time
 left, which adds the carry to the upper half in one chain ahead of the
 saturation. ``remain_now_ns`` takes the halves, the pending carry and the
 forward part of the step sum through one carry-save layer into one 50-bit
-sum in three slices, ahead of its saturation.
+sum in three slices, ahead of its saturation. ``remain_commit_ns`` adds a
+fourth term, ``13 a``, through a second carry-save layer into a sum of its
+own. ``13 a`` and the announcement's ``10 a - floor(10 a / 256)`` are
+formed from the low 20 bits of the registered advance and registered, so
+each reaches its sum from a flop. The announcement registers the difference
+of the time left and its term on one clock and compares it with zero on the
+next.
 
 Derivation datapath
 ~~~~~~~~~~~~~~~~~~~

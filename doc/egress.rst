@@ -128,7 +128,7 @@ remainder) where an understatement would be:
    * - lead time ``P``
      - ``floor(lead_ns * rate / 256)``
    * - time to the boundary ``R``
-     - ``floor(remain_now_ns * rate / 256) - 13 r_max``, not below 0
+     - ``floor(remain_commit_ns * rate / 256) - r_max``, not below 0
    * - frame ``W``
      - ``(L + overhead) * 16``, ``L`` the frame's stream bytes
 
@@ -152,9 +152,9 @@ fall by ``r(i)`` every clock and never below 0. The busy time is
 keep the model from draining.
 
 A frame starts at ``S = max(A, E)`` and ends at ``S + W``. It is committed
-only if ``S + W <= R - G`` and ``S < P``. The allowance ``A`` is counted from
-the clock after the decision, and ``R`` from the decision clock less the
-margin below. On a commit ``Q`` grows by ``W``, and ``B`` changes as
+only if ``S + W <= R - G`` and ``S < P``. The allowance ``A`` and the time to
+the boundary ``R`` are both counted from the clock after the decision, on
+which the commit takes effect (see Margin below). On a commit ``Q`` grows by ``W``, and ``B`` changes as
 follows:
 
 .. list-table::
@@ -198,17 +198,76 @@ as moving the model by the step (see PTP steps below).
 Margin
 ~~~~~~
 
-``R`` is taken 13 clocks of drain short. The timer shows on
-``remain_now_ns`` at clock ``t+4`` the time left at the node time of clock
-``t``, and the scheduler compares a head one clock before the decision with
-a room worked out from ``remain_now_ns`` seven clocks earlier (two clocks of
-multiply, one of rounding and the margin, one for the limit, one for the
-room and one for the clamp to bytes). A decision on clock ``D`` therefore
-uses the time left at the node time of ``D-12``. The allowance of the
-committed frame runs from ``D+1``, which adds one clock. The margin depends
-on the timer's latency of 4 clocks from ``ptp_ns`` to ``remain_now_ns``,
-and must grow with it if the timer is pipelined further. The model is
-conservative by up to 32.5 ns plus rounding.
+The timer shows on ``remain_commit_ns`` the time left as it will stand on the
+clock on which a commit decided from it takes effect. A decision on clock
+``D`` compares a head on ``D-1`` with a room worked out from
+``remain_commit_ns`` of ``D-8`` (two clocks of multiply, one of rounding and
+the margin, one for the limit, one for the room and one for the clamp to
+bytes), and the commit takes effect on ``D+1``, when the dequeue leaves the
+scheduler and the allowance starts. ``remain_commit_ns`` of clock ``x``
+therefore gives the time left at the node time of clock ``x+9``, which the
+timer predicts 13 clocks ahead of the node time it has registered (see the
+cycle timer page). The fixed delays of the timer, the conversion and the
+decision are all inside that prediction.
+
+What remains of the margin is one clock of drain (``r_max``). It covers the
+only delay that varies, the node time's own advance over the 13 clocks that
+the timer predicts. The prediction takes the last advance of the node time,
+so a node time that advances faster on the next clocks than on the last one
+leaves less time than shown. One clock covers a rise of the advance of up to
+one thirteenth (8 %) over the prediction, far more than a frequency
+correction of the PTP unit makes. The head of the queue dequeued by the
+previous decision is compared on ``D`` itself, with a room one clock newer,
+which errs on the safe side and needs no margin. The rounding of
+``remain_commit_ns`` to whole nanoseconds and of the rate both understate
+``R``.
+
+Guard
+~~~~~
+
+The guard ``G`` covers what the transmit model cannot see at the ports of
+this block. Everything the model does see is already inside ``R`` and ``E``:
+the wire time of every frame ahead, the MAC backlog and the fixed delays of
+the timer, the decision and the read path. Three things are left:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Term
+     - Value
+     - What it covers
+   * - ``t_mac``
+     - 40 ns
+     - The longest time the MAC holds a presented beat while its wire is
+       idle, plus any fixed latency from its input to the medium (16 clocks,
+       the MAC contract of the interface page). The frame's whole wire time
+       moves back by that much, and the model counts it from the take.
+   * - ``e_cycle``
+     - ``200e-6 * Tc``, 4 ns at the longest Tc of 20 us
+     - Time error built up within one cycle. The model drains one clock of
+       wire time on every core clock, and the boundary is in node time. The
+       MAC's transmit clock may run 100 ppm slow (IEEE 802.3) and the core
+       clock 100 ppm fast against the node time, so over a busy stretch the
+       wire can fall behind the model by 200 ppm of its length. A busy
+       stretch that the model plans never spans more than one cycle.
+   * - ``t_dec``
+     - 2.5 ns
+     - Decision granularity. The model, the departure check and the MAC's
+       take of a first beat all act on clock edges, and a frame taken on one
+       edge can reach the medium up to one clock later in the MAC's own
+       clock.
+
+The guard to program is therefore
+
+``G = t_mac + 200e-6 * Tc + t_dec``, rounded up to whole nanoseconds,
+
+which is 47 ns for the 40 ns MAC of the interface page at any Tc from 2 to
+20 us (46.5 ns at 20 us). This is the recommended ``GUARD`` value, and every
+top-level test and the chain use it. A MAC that holds a beat longer, or one
+with a fixed latency before the medium, needs a larger guard by the same
+formula. Stale heads (see Stale heads below) are a cost of the cycle's
+DetNet budget, not of the guard.
 
 Read path latency
 ~~~~~~~~~~~~~~~~~
@@ -256,7 +315,7 @@ the port's timer runs, no boundary is held or being ordered, the rate is
 known, the commit buffer holds at most two entries, the commit log holds at
 most 58 and the oldest commit is not a discard. Decisions also pause for 8
 clocks after a boundary is taken, after a forward PTP step is reported and
-after ``remain_now_ns`` jumps (rises, or falls by more than 8 ns in one
+after ``remain_commit_ns`` jumps (rises, or falls by more than 8 ns in one
 clock), so that no decision uses a limit from before the jump. The dequeue
 leaves the scheduler from a register on the clock after the decision, and the
 queue manager applies it on that clock. The decision goes in this order:
@@ -393,9 +452,11 @@ Without help the wire would restart one read latency after each boundary,
 because the first frame of the new cycle can only be committed once the
 boundary is taken. The scheduler therefore commits the first frames of the
 next cycle queue before the boundary, and the rewriter holds them until the
-boundary is reported. With ``b`` the current boundary count, ``c`` the
-current cycle ID and ``n = (c + 1) mod N`` the next cycle queue, a frame
-goes through these steps:
+timer announces the boundary. With ``u`` the first clock on which the node
+time is at or past the boundary, the first beat of the first held frame is
+presented to the MAC on ``u`` itself. With ``b`` the current boundary count,
+``c`` the current cycle ID and ``n = (c + 1) mod N`` the next cycle queue, a
+frame goes through these steps:
 
 .. list-table::
    :header-rows: 1
@@ -425,42 +486,69 @@ goes through these steps:
        least four clocks apart.
    * - Hold
      - The rewriter holds an early frame with its first beat in the third
-       stage until the scheduler reports the boundary into ``b + 1`` and
-       the departure limits have followed it. The stages behind stop, the
-       frames ahead still leave, and ``rd.ready`` is low meanwhile. The
-       departure limits follow a boundary 9 clocks after it is taken,
-       because the timer shows the new time left 2 clocks after the take,
-       and every DetNet frame is held in front of the last stage until
-       then, so an early frame reaches the MAC about 12 clocks after the
-       take. This hold, like the margin, depends on the timer's latency.
+       stage while the release is closed. The stages behind stop, the
+       frames ahead still leave, and ``rd.ready`` is low meanwhile.
    * - Release
+     - The timer raises ``tmr.ahead`` on clock ``u-5`` for a boundary that
+       it will issue as a normal boundary into cycle ID ``n`` (see the cycle
+       timer page, Boundary announcement). The scheduler registers it as
+       ``depart.release``, high from ``u-4`` until the clock after the
+       boundary is taken, and the rewriter registers it once more, so the
+       release is open at the third stage from ``u-3``. The held frame then
+       moves on every clock: fourth stage on ``u-2``, last stage on ``u-1``
+       (where it is checked) and the register that drives the MAC on ``u``.
+       Early frames that reach the third stage later move on without a hold
+       and are presented after ``u``. No early frame is presented before
+       ``u``. The 5 clocks of the announcement are exactly the two
+       registers of the release and the three stages from the third stage
+       to the MAC.
+   * - Late release
+     - When the boundary is not announced (a step derivation runs or its
+       outcome waits, the boundary is a skip, a jump or a start, or a swap
+       whose ID does not follow or whose derivation has not ended), or a
+       step closed the release (see PTP steps), the frame stays held until
+       the scheduler reports the boundary into ``b + 1`` and the departure
+       limits have followed it, 9 clocks after the take. It then reaches the
+       MAC about 12 clocks after the take.
+   * - Marking
      - The frame's TC or DSCP is worked out as it leaves the third stage,
-       from the cycle ID ``n`` and the bank active in the new cycle. The
-       frame is then checked like every DetNet frame (see Departure check),
-       against the limits of cycle ``b + 1``.
+       from the cycle ID ``n`` and the bank in force from the boundary
+       (``tmr.ahead_bank`` when it is released ahead, the active bank after
+       the take).
+   * - Check
+     - The frame is checked like every DetNet frame (see Departure check),
+       against cycle ``b + 1``. Released ahead, before the boundary is
+       taken, its tag must be ``(b + 1) mod 16`` and its time is checked
+       against the length of the cycle that the boundary starts (see
+       Departure check).
    * - Drop
      - An early frame is dropped and counted, and never sent, if the
        boundary into ``b + 1`` is a resynchronization, if that boundary's
        cycle ID is not ``n`` (a swap whose ID does not follow), if a further
        boundary was taken before its release (skipped boundaries after a
-       forward step), or if it fails the departure check. The reason is PTP
-       step if a step came after its commit, boundary otherwise. An early
-       commit that is still in the commit buffer when its tag is neither
-       ``b`` nor ``b + 1`` is discarded there instead.
+       forward step), or if it fails the departure check. None of these
+       boundaries is announced, so such a frame is still held when the
+       boundary is taken. The reason is PTP step if a step came after its
+       commit, boundary otherwise. An early commit that is still in the
+       commit buffer when its tag is neither ``b`` nor ``b + 1`` is
+       discarded there instead.
 
 Early frames enter ``Q`` like every commit. Each one sets ``B`` to
 ``max(B, R0 + X + H) + W`` and becomes its owner, where ``R0`` is the time to
-the boundary without the margin (``floor(remain_now_ns * rate / 256)``),
-``X = 16 r_max`` covers the clocks from the boundary to the release and
-``H`` is taken before the frame. From the first early commit until the
+the boundary without the margin (``floor(remain_commit_ns * rate / 256)``),
+``X = 24 r_max`` covers the clocks from the boundary to the release and
+``H`` is taken before the frame. ``R0`` reaches ``B`` 6 clocks after the
+``remain_commit_ns`` it comes from, so it understates the time to the
+boundary by 3 clocks. ``X`` covers these 3 clocks and a late release up to
+21 clocks after the boundary. From the first early commit until the
 boundary is taken, ``B`` is also set to ``max(B, R0 + X + H)`` on every
-clock on which ``remain_now_ns`` has settled (no jump for 8 clocks, as for
-the decision pause), with the newest commit as its owner. A PTP step in that
-time therefore never makes a held frame look as if it were already on the
-wire. From the take on, ``R0`` belongs to the next boundary and is no longer
-used, and ``B`` keeps the value it had, so the frames committed after the
-boundary start behind the held ones. A swap takes effect at the boundary the
-frames wait for and does not move them.
+clock on which ``remain_commit_ns`` has settled (no jump for 8 clocks, as
+for the decision pause), with the newest commit as its owner. A PTP step in
+that time therefore never makes a held frame look as if it were already on
+the wire. From the take on, ``R0`` belongs to the next boundary and is no
+longer used, and ``B`` keeps the value it had, so the frames committed after
+the boundary start behind the held ones. A swap takes effect at the boundary
+the frames wait for and does not move them.
 
 Boundary ordering
 -----------------
@@ -586,6 +674,18 @@ boundary otherwise. It is returned to the scheduler with the frame's ``W``,
 which leaves ``Q`` (see Busy time). A frame that passes is presented to the
 MAC and cannot be withdrawn.
 
+An early frame released ahead of its boundary (see Early commit near a
+boundary) reaches the last stage while the limits still belong to cycle
+``b``. While ``depart.release`` is high, such a frame (``early`` set, tag
+``(b + 1) mod 16``) is checked against the cycle that the boundary starts
+instead: it is dropped if ``K + U + W > N - G - 4 r_max``, where ``N`` is
+``floor(tmr.ahead_len_ns * rate / 256)``, the length of that cycle as the
+timer announces it. ``K`` and ``U`` count from now, and the cycle starts no
+earlier than now, so this errs on the safe side. For the abort checks below
+the same frame uses ``N`` in place of ``R`` and ``(b + 1) mod 16`` in place
+of ``b mod 16``. Every other frame is checked against ``b`` and ``R`` as
+before, whatever the release.
+
 ``K`` falls by ``r(i)`` every clock, never below 0, and grows by ``W`` on the
 clock the MAC takes a frame's first beat, when that frame also leaves ``U``.
 On that clock, or on the clock of a drop, ``W`` leaves ``Q``. The rewriter
@@ -608,12 +708,12 @@ back across the boundary is therefore aborted.
 
 Note that a beat once presented cannot be withdrawn or changed. A one-beat
 DetNet frame, or a last beat, that the MAC holds back with ``tready`` low
-across its boundary after it was presented therefore leaves late. The MAC
-must not hold a presented beat back for longer than the guard less the time
-the frame's last beat needs to reach the register that drives the MAC. The check also assumes
-that a frame ahead whose first beat is presented starts on the wire when the
-MAC takes it, so a MAC that holds ``tready`` low before a first beat while
-its wire runs idle can still make the frame behind it late.
+across its boundary after it was presented therefore leaves late. The guard
+covers a hold of up to ``t_mac`` (see Guard), and a MAC that holds a beat
+longer breaks the boundary. The check also assumes that a frame ahead whose
+first beat is presented starts on the wire when the MAC takes it, so a MAC
+that holds ``tready`` low before a first beat while its wire runs idle for
+longer than ``t_mac`` can still make the frame behind it late.
 An aborted frame counts as a drop of reason PTP step or boundary when the
 time check aborted it, and is not counted as sent.
 
@@ -621,7 +721,7 @@ PTP steps
 ---------
 
 The timer's derivation after a step takes about 75 clocks, but the scheduler
-and rewriter do not wait for it. The timer shows on ``remain_now_ns`` the time
+and rewriter do not wait for it. The timer shows on ``remain_commit_ns`` the time
 left in the present node time from the clock after it reports the step, so a
 forward step of ``x`` ns lowers ``R`` by ``x`` at once, and to 0 when the
 step crosses the boundary. A backward step leaves ``R`` as it was until the
@@ -636,16 +736,20 @@ derivation lands, which errs on the safe side. With ``s`` the clock on which
      - Action
    * - ``s+4``
      - ``tmr.step`` is high. No decision is made from ``s+5`` until 8 clocks
-       after ``remain_now_ns`` has settled.
+       after ``remain_commit_ns`` has settled.
    * - ``s+5``
-     - ``remain_now_ns`` shows the time left in the new time base. The
+     - ``remain_commit_ns`` shows the time left in the new time base, and
+       ``depart.release`` falls (for a step in either direction). The
        departure limits read 0 from ``s+5`` to ``s+9``: a ``REWRITE_CYCLE``
        frame whose last beat enters the last stage meanwhile is aborted
        unless ``K`` is 0, and so is a one-beat frame. A first beat that
        enters at ``s+5`` is still checked against the old limit.
    * - ``s+6``
      - A ``REWRITE_CYCLE`` frame whose first beat is next to enter the last
-       stage is held there until ``s+12``.
+       stage is held there until ``s+12``. The rewriter sees the release
+       closed: an early frame whose first beat has not entered the last
+       stage is held, in the third stage or in front of the last stage,
+       until its late release (see Early commit near a boundary).
    * - ``s+10``
      - The limits follow the new ``R``, for the abort check at once.
    * - ``s+12``
@@ -661,6 +765,13 @@ plus one frame. Every other DetNet frame of the old cycle leaves before the
 boundary in the new time base, or is dropped or aborted and counted with
 reason PTP step.
 
+In the same way, an early frame released ahead is not recalled once its
+first beat has entered the last stage, on ``u-2`` for the first one. A step
+on one of the 8 clocks from ``u-7`` to ``u`` therefore cannot stop it, and it
+is presented on ``u`` of the time base before the step, as if the step had
+come just after the boundary. A step reported before that holds every early
+frame, which is then sent or dropped by the rules of its late release.
+
 Header rewrite
 --------------
 
@@ -669,7 +780,8 @@ Byte ``i`` of a frame is ``tdata[8*(i mod 64)+7 : 8*(i mod 64)]`` of beat
 (MPLS) or ``CYCLE_TO_DSCP[meta.cycle_id]`` (IP) for ``REWRITE_CYCLE``, and the
 port's best-effort TC or DSCP for ``REWRITE_DEMOTED``. A ``REWRITE_CYCLE``
 frame is marked from the bank active when its first beat leaves the third
-stage. For an early frame that is the bank of the cycle it was released into,
+stage, or for an early frame released ahead of its boundary from
+``tmr.ahead_bank``. For an early frame that is the bank of the cycle it was released into,
 and every other DetNet frame leaves in the cycle it was committed in or is
 dropped, so it is marked from the bank of that cycle. A ``REWRITE_DEMOTED``
 frame is marked from the bank that was active when it was committed. ``REWRITE_NONE`` frames and every TTL
@@ -715,7 +827,8 @@ consecutive clocks once its first beat is valid, and the rewriter then
 presents them to the MAC on consecutive clocks as long as ``mac.tready`` is
 high. After a forward PTP step the four stages in front of the last one stop
 for up to 6 clocks while a DetNet frame waits to enter the last stage (see PTP
-steps), up to 8 clocks after a boundary (see Early commit near a boundary),
+steps), up to 8 clocks after a boundary and while an early frame waits for
+its release in the third stage (see Early commit near a boundary),
 and for one clock when a DetNet frame's first beat would follow
 another first beat into the last stage (see Departure check). ``rd.ready``
 is low meanwhile. The departure limit is registered at the rewriter's input,
@@ -817,6 +930,18 @@ Where requests meet
    * - Discarded commit in front of committed frames
      - The discard waits in the read lane's discard queue, and the frames
        behind it are fetched at once, within the allowance.
+   * - PTP step after a boundary is announced
+     - ``depart.release`` falls at ``s+5``. Early frames not yet in the
+       last stage at ``s+6`` wait for their late release. A frame already
+       there is presented on ``u`` (see PTP steps).
+   * - Swap armed or cancelled after its boundary is announced
+     - Not allowed (cycle timer page, Boundary announcement). Early frames
+       already released leave on ``u`` with the announced bank.
+   * - Boundary announced while another boundary or an orphan flush is
+       ordered
+     - The release goes ahead and the early frames reach the MAC on ``u``.
+       ``depart.release`` stays high until the clock after the boundary is
+       taken.
    * - Swap that lowers N
      - Queues at or above the new N are flushed at the swap boundary and
        whenever they fill again.

@@ -217,8 +217,11 @@ port.
 
 On an egress port, a frame's beats are presented on consecutive clocks once
 its first beat is presented, as long as ``m<p>_tready`` is high. The MAC must
-keep ``m<p>_tready`` high while a frame is in progress. ``m<p>_tuser`` high on
-the last beat asks the MAC to abort the frame.
+keep ``m<p>_tready`` high while a frame is in progress. While its wire is
+idle, the MAC must take a presented beat within 16 clocks (40 ns), counting any
+fixed latency from its input to the medium. The recommended guard rests on
+this bound (egress page, Guard). ``m<p>_tuser`` high on the last beat asks
+the MAC to abort the frame.
 
 AXI4-Lite handshakes
 --------------------
@@ -785,7 +788,7 @@ to 0.
      - [2:0] dmin. [10:8] dmax. [18:16] PE dmin. [26:24] PE look-ahead.
    * - ``0x010``
      - ``GUARD``
-     - [15:0] boundary guard in ns. [31:16] egress latency allowance in ns, at least 123 (egress page, Read path latency).
+     - [15:0] boundary guard in ns, 47 recommended for the MAC of the egress stream rules (egress page, Guard, gives the formula). [31:16] egress latency allowance in ns, at least 123 (egress page, Read path latency).
    * - ``0x014``
      - ``LEAD``
      - [15:0] lead time of the transmit model in ns.

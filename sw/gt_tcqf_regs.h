@@ -81,6 +81,8 @@
 #define GT_PORT_PHASE_HI         0x008u
 #define GT_PORT_WINDOW           0x00Cu
 #define GT_PORT_GUARD            0x010u
+#define GT_GUARD_RECOMMENDED_NS  47u  /* egress page, Guard */
+#define GT_ALLOWANCE_MIN_NS      123u /* egress page, Read path latency */
 #define GT_PORT_LEAD             0x014u
 #define GT_PORT_WIRE             0x018u
 #define GT_WIRE_BYTE_TIME_SHIFT  12
