@@ -495,8 +495,9 @@ frame goes through these steps:
        ``depart.release``, high from ``u-4`` until the clock after the
        boundary is taken, and the rewriter registers it once more, so the
        release is open at the third stage from ``u-3``. The held frame then
-       moves on every clock: fourth stage on ``u-2``, last stage on ``u-1``
-       (where it is checked) and the register that drives the MAC on ``u``.
+       moves on every clock: it is in the fourth stage on ``u-2``, is
+       checked as it moves into the last stage on that clock, is in the last
+       stage on ``u-1`` and in the register that drives the MAC on ``u``.
        Early frames that reach the third stage later move on without a hold
        and are presented after ``u``. No early frame is presented before
        ``u``. The 5 clocks of the announcement are exactly the two
@@ -766,7 +767,8 @@ boundary in the new time base, or is dropped or aborted and counted with
 reason PTP step.
 
 In the same way, an early frame released ahead is not recalled once its
-first beat has entered the last stage, on ``u-2`` for the first one. A step
+first beat has moved into the last stage, which the first one does on
+``u-2``. A step
 on one of the 8 clocks from ``u-7`` to ``u`` therefore cannot stop it, and it
 is presented on ``u`` of the time base before the step, as if the step had
 come just after the boundary. A step reported before that holds every early
