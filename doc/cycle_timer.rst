@@ -120,8 +120,8 @@ Timer interface
        for a boundary that will be issued as a normal boundary (see
        Boundary announcement).
    * - ``ahead_bank``, ``ahead_len_ns``
-     - With ``ahead``, the bank in force from that boundary on and the
-       shortest length in whole nanoseconds of the cycle it starts.
+     - The bank in force from the next boundary on, and the shortest
+       length in whole nanoseconds of the cycle it starts, on every clock.
    * - ``step``, ``step_delta_ns``
      - One clock per PTP step, with the size of the step in whole
        nanoseconds (signed, rounded down).
@@ -187,9 +187,10 @@ not raised while the port starts, while a step derivation runs or its
 outcome waits to be applied or classified, while skipped boundaries or a
 jump are pending, and for a swap boundary, unless the swap's derivation
 has ended and the new ID follows the old one. ``ahead_bank`` is the bank in
-force from the boundary (flipped for a swap), and ``ahead_len_ns`` is Tc of
-the active bank, or half Tc of the new bank for a swap, which is the
-shortest cycle the swap can start. A boundary that is not announced still
+force from the next boundary (flipped when that boundary is the swap point),
+and ``ahead_len_ns`` is Tc of the active bank, or half Tc of the new bank at
+the swap point, which is the shortest cycle the swap can start. Both are
+registered and follow ``swap_arm`` and the bank count on every clock. A boundary that is not announced still
 falls due and is raised as described above.
 
 Note that the announcement cannot be taken back. A PTP step, or a swap armed

@@ -492,9 +492,14 @@ frame goes through these steps:
      - The timer raises ``tmr.ahead`` on clock ``u-5`` for a boundary that
        it will issue as a normal boundary into cycle ID ``n`` (see the cycle
        timer page, Boundary announcement). The scheduler registers it as
-       ``depart.release``, high from ``u-4`` until the clock after the
-       boundary is taken, and the rewriter registers it once more, so the
-       release is open at the third stage from ``u-3``. The held frame then
+       ``depart.release``, with the tag ``(b + 1) mod 16`` of the released
+       frames as ``depart.release_tag``. The release is high from ``u-4``
+       until the departure limits follow the boundary after its take, and
+       the rewriter registers it once more, so the release is open at the
+       third stage from ``u-3``. An early frame whose tag is the release
+       tag is released ahead while the release is open. It is not held in
+       front of the last stage after the take, as other DetNet frames are
+       until the limits follow. The held frame then
        moves on every clock: it is in the fourth stage on ``u-2``, is
        checked as it moves into the last stage on that clock, is in the last
        stage on ``u-1`` and in the register that drives the MAC on ``u``.
@@ -514,14 +519,13 @@ frame goes through these steps:
    * - Marking
      - The frame's TC or DSCP is worked out as it leaves the third stage,
        from the cycle ID ``n`` and the bank in force from the boundary
-       (``tmr.ahead_bank`` when it is released ahead, the active bank after
-       the take).
+       (the ``tmr.ahead_bank`` latched with the announcement when it is
+       released ahead, the active bank otherwise).
    * - Check
      - The frame is checked like every DetNet frame (see Departure check),
-       against cycle ``b + 1``. Released ahead, before the boundary is
-       taken, its tag must be ``(b + 1) mod 16`` and its time is checked
-       against the length of the cycle that the boundary starts (see
-       Departure check).
+       against cycle ``b + 1``. Released ahead, its time is checked against
+       the length of the cycle that the boundary starts (see Departure
+       check).
    * - Drop
      - An early frame is dropped and counted, and never sent, if the
        boundary into ``b + 1`` is a resynchronization, if that boundary's
@@ -677,15 +681,16 @@ MAC and cannot be withdrawn.
 
 An early frame released ahead of its boundary (see Early commit near a
 boundary) reaches the last stage while the limits still belong to cycle
-``b``. While ``depart.release`` is high, such a frame (``early`` set, tag
-``(b + 1) mod 16``) is checked against the cycle that the boundary starts
-instead: it is dropped if ``K + U + W > N - G - 4 r_max``, where ``N`` is
-``floor(tmr.ahead_len_ns * rate / 256)``, the length of that cycle as the
-timer announces it. ``K`` and ``U`` count from now, and the cycle starts no
-earlier than now, so this errs on the safe side. For the abort checks below
-the same frame uses ``N`` in place of ``R`` and ``(b + 1) mod 16`` in place
-of ``b mod 16``. Every other frame is checked against ``b`` and ``R`` as
-before, whatever the release.
+``b``, and its last beat can pass before they follow the new boundary. While
+``depart.release`` is high, such a frame (``early`` set, tag equal to
+``depart.release_tag``) is checked against the cycle that the boundary
+starts instead: it is dropped if ``K + U + W > N - G - 4 r_max``, where ``N``
+is ``floor(tmr.ahead_len_ns * rate / 256)``, the shortest length of that
+cycle. ``K`` and ``U`` count from now, and the cycle starts no earlier than
+now, so this errs on the safe side. For the abort checks below the same
+frame, beat by beat, uses ``N`` in place of ``R`` and passes the tag check.
+Every other frame is checked against ``b`` and ``R`` as before, whatever
+the release.
 
 ``K`` falls by ``r(i)`` every clock, never below 0, and grows by ``W`` on the
 clock the MAC takes a frame's first beat, when that frame also leaves ``U``.
@@ -942,8 +947,8 @@ Where requests meet
    * - Boundary announced while another boundary or an orphan flush is
        ordered
      - The release goes ahead and the early frames reach the MAC on ``u``.
-       ``depart.release`` stays high until the clock after the boundary is
-       taken.
+       ``depart.release`` stays high until the limits follow the boundary
+       after its take.
    * - Swap that lowers N
      - Queues at or above the new N are flushed at the swap boundary and
        whenever they fill again.
