@@ -170,6 +170,14 @@ follows:
    * - otherwise
      - 0
 
+The case is decided on ``A``, ``K`` and ``Q`` as the decision reads them,
+which are up to eight clocks old (see below), not on their exact values of
+the commit clock. A frame can therefore miss becoming the owner when ``A``
+exceeds the exact ``K + Q - 4 r_max`` by less than about two clocks of
+drain, and the older owner then clears ``B`` sooner. This is safe, because
+``K + Q`` already covers all but those two clocks of the allowance and the
+``4 r_max`` of the case covers them.
+
 Once its owner reaches the MAC, ``B`` is cleared and has no owner. From then
 on the model holds the wire time that the MAC has left plus the frames
 committed behind it, so a busy stretch carries the allowance only until its
@@ -492,7 +500,7 @@ frame goes through these steps:
      - The timer raises ``tmr.ahead`` on clock ``u-5`` for a boundary that
        it will issue as a normal boundary into cycle ID ``n`` (see the cycle
        timer page, Boundary announcement). The scheduler registers it as
-       ``depart.release``, with the tag ``(b + 1) mod 16`` of the released
+       ``depart.release_open``, with the tag ``(b + 1) mod 16`` of the released
        frames as ``depart.release_tag``. The release is high from ``u-4``
        until the departure limits follow the boundary after its take, and
        the rewriter registers it once more, so the release is open at the
@@ -682,7 +690,7 @@ MAC and cannot be withdrawn.
 An early frame released ahead of its boundary (see Early commit near a
 boundary) reaches the last stage while the limits still belong to cycle
 ``b``, and its last beat can pass before they follow the new boundary. While
-``depart.release`` is high, such a frame (``early`` set, tag equal to
+``depart.release_open`` is high, such a frame (``early`` set, tag equal to
 ``depart.release_tag``) is checked against the cycle that the boundary
 starts instead: it is dropped if ``K + U + W > N - G - 4 r_max``, where ``N``
 is ``floor(tmr.ahead_len_ns * rate / 256)``, the shortest length of that
@@ -745,7 +753,7 @@ derivation lands, which errs on the safe side. With ``s`` the clock on which
        after ``remain_commit_ns`` has settled.
    * - ``s+5``
      - ``remain_commit_ns`` shows the time left in the new time base, and
-       ``depart.release`` falls (for a step in either direction). The
+       ``depart.release_open`` falls (for a step in either direction). The
        departure limits read 0 from ``s+5`` to ``s+9``: a ``REWRITE_CYCLE``
        frame whose last beat enters the last stage meanwhile is aborted
        unless ``K`` is 0, and so is a one-beat frame. A first beat that
@@ -938,7 +946,7 @@ Where requests meet
      - The discard waits in the read lane's discard queue, and the frames
        behind it are fetched at once, within the allowance.
    * - PTP step after a boundary is announced
-     - ``depart.release`` falls at ``s+5``. Early frames not yet in the
+     - ``depart.release_open`` falls at ``s+5``. Early frames not yet in the
        last stage at ``s+6`` wait for their late release. A frame already
        there is presented on ``u`` (see PTP steps).
    * - Swap armed or cancelled after its boundary is announced
@@ -947,7 +955,7 @@ Where requests meet
    * - Boundary announced while another boundary or an orphan flush is
        ordered
      - The release goes ahead and the early frames reach the MAC on ``u``.
-       ``depart.release`` stays high until the limits follow the boundary
+       ``depart.release_open`` stays high until the limits follow the boundary
        after its take.
    * - Swap that lowers N
      - Queues at or above the new N are flushed at the swap boundary and
