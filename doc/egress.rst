@@ -170,13 +170,14 @@ follows:
    * - otherwise
      - 0
 
-The case is decided on ``A``, ``K`` and ``Q`` as the decision reads them,
-which are up to eight clocks old (see below), not on their exact values of
-the commit clock. A frame can therefore miss becoming the owner when ``A``
-exceeds the exact ``K + Q - 4 r_max`` by less than about two clocks of
-drain, and the older owner then clears ``B`` sooner. This is safe, because
-``K + Q`` already covers all but those two clocks of the allowance and the
-``4 r_max`` of the case covers them.
+The case is decided on ``K`` and ``Q`` as the scheduler reads them when the
+commit lands, not on their exact values of the clock after the decision.
+``Q`` then holds every commit, and ``K`` is up to three clocks old, so up to
+``3 r_max`` high. A frame can therefore miss becoming the owner when ``A``
+exceeds the exact ``K + Q - 4 r_max`` by up to three clocks of drain, and
+the older owner then clears ``B`` sooner. Such a frame still has ``A <=
+K + Q - r_max`` in exact terms, so the frames ahead of it cover its
+allowance.
 
 Once its owner reaches the MAC, ``B`` is cleared and has no owner. From then
 on the model holds the wire time that the MAC has left plus the frames
