@@ -25,6 +25,8 @@ module gt_timer_schedule_checker
     input logic [         4:0] skips,
     input logic [REMAIN_W-1:0] remain_ns,
     input logic [REMAIN_W-1:0] remain_now_ns,
+    input logic [REMAIN_W-1:0] remain_commit_ns,
+    input logic                ahead,
     input logic [BCOUNT_W-1:0] bcount_next,
     input logic [BCOUNT_W-1:0] bcount_after,
     input logic [ SPLIT_W-1:0] remain,
@@ -203,6 +205,23 @@ module gt_timer_schedule_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       running && (skips != '0) && (32'(skips) >= 32'(act_n)));
 
+  // The time left at the commit clock is never above the time left now
+  a_remain_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) remain_commit_ns <= remain_now_ns)
+  else $error("remain_commit_ns %0d above remain_now_ns %0d", remain_commit_ns, remain_now_ns);
+
+  // A boundary is announced once, and only while none is held or pending
+  a_ahead_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead |=> !ahead)
+  else $error("boundary announced on two clocks in a row");
+
+  a_ahead_normal :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead |-> running && !bnd_valid && (skips == '0))
+  else $error("boundary announced while a boundary is held or skips are pending");
+
+  c_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) ahead);
+
 endmodule
 
 bind gt_timer_schedule gt_timer_schedule_checker u_gt_timer_schedule_checker (
@@ -225,6 +244,8 @@ bind gt_timer_schedule gt_timer_schedule_checker u_gt_timer_schedule_checker (
     .skips(skips),
     .remain_ns(tmr.remain_ns),
     .remain_now_ns(tmr.remain_now_ns),
+    .remain_commit_ns(tmr.remain_commit_ns),
+    .ahead(tmr.ahead),
     .bcount_next(bcount_next),
     .bcount_after(bcount_after),
     .remain(remain),

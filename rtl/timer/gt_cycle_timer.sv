@@ -153,6 +153,7 @@ module gt_cycle_timer
       .act_n         (act_n),
       .act_tc        (act_tc),
       .oth_n         (oth_n),
+      .oth_tc        (oth_tc),
       .adv_q         (adv_q),
       .div_state     (div_state),
       .div_kind      (div_kind),

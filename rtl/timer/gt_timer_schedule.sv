@@ -14,6 +14,7 @@ module gt_timer_schedule
     input  logic             [     N_W-1:0] act_n,
     input  logic             [    TC_W-1:0] act_tc,
     input  logic             [     N_W-1:0] oth_n,
+    input  logic             [    TC_W-1:0] oth_tc,
     input  split_t                          adv_q,
     input  div_state_e                      div_state,
     input  div_kind_e                       div_kind,
@@ -465,6 +466,25 @@ module gt_timer_schedule
   logic signed [   ACC_W-1:0] remain_view;
   logic        [REMAIN_W-1:0] remain_ns_q;
   logic        [REMAIN_W-1:0] remain_now_ns_q;
+  logic        [REMAIN_W-1:0] remain_commit_ns_q;
+  logic                       remain_zero;
+
+  // Time left at the commit clock and the boundary announcement
+  localparam int ADV_W = REM_LOW_W + 4;
+  localparam int COMMIT_CLOCKS = 13;
+  localparam int AHEAD_CLOCKS = 10;
+  logic        [   ADV_W-1:0] adv_commit;
+  logic        [   ADV_W-1:0] adv_ahead;
+  logic        [   ADV_W-1:0] adv_ahead_full;
+  logic signed [   ACC_W-1:0] remain_commit_view;
+  logic signed [   ACC_W-1:0] ahead_diff;
+  logic                       ahead_near;
+  logic                       ahead_armed;
+  logic                       ahead_ok;
+  logic                       step_busy;
+  logic                       ahead_q;
+  logic                       ahead_bank_q;
+  logic        [REMAIN_W-1:0] ahead_len_q;
 
   // Show the time left in the new time base while a forward step is derived, because the
   // cycle in force ends no later than that whatever the derivation finds
@@ -479,11 +499,26 @@ module gt_timer_schedule
       2'b01
   );
 
+  // Take 13 advances more away for the commit clock, as a fourth term of the same sum
+  assign remain_commit_view = ACC_W'(signed'({remain.high, remain.low})) +
+      ACC_W'(signed'({remain.carry, {REM_LOW_W{1'b0}}})) + ~step_ahead + ~ACC_W'(adv_commit) +
+      ACC_W'(2);
+  assign remain_zero = !enabled || !running || bnd_valid || (skips != '0) || jump_pending ||
+      start_pending;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       remain_ns_q <= '0;
       remain_now_ns_q <= '0;
+      remain_commit_ns_q <= '0;
     end else begin
+      if (remain_zero || remain_commit_view[ACC_W-1]) begin
+        remain_commit_ns_q <= '0;
+      end else if (|remain_commit_view[ACC_W-2:FRAC_W+REMAIN_W]) begin
+        remain_commit_ns_q <= '1;
+      end else begin
+        remain_commit_ns_q <= remain_commit_view[FRAC_W+REMAIN_W-1:FRAC_W];
+      end
       if (!enabled || !running || bnd_valid || (skips != '0) || jump_pending || start_pending ||
           remain_whole[REM_W-1]) begin
         remain_ns_q <= '0;
@@ -507,5 +542,56 @@ module gt_timer_schedule
   // clock later and running is still high then
   assign tmr.remain_ns = port_enable ? remain_ns_q : '0;
   assign tmr.remain_now_ns = port_enable ? remain_now_ns_q : '0;
+  assign tmr.remain_commit_ns = port_enable ? remain_commit_ns_q : '0;
+
+  // Multiply the advance by the clocks to predict. The announcement takes one part in 256 off,
+  // so that a node time that slows down moves it later, never earlier.
+  assign adv_ahead_full = ADV_W'(adv_q.low * AHEAD_CLOCKS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adv_commit <= '0;
+      adv_ahead  <= '0;
+    end else begin
+      adv_commit <= ADV_W'(adv_q.low * COMMIT_CLOCKS);
+      adv_ahead  <= adv_ahead_full - (adv_ahead_full >> 8);
+    end
+  end
+
+  // Announce a boundary that will be issued as a normal one, on the first clock the node time
+  // AHEAD_CLOCKS after the time left was taken is predicted at or past it
+  assign step_busy = ((div_state != DS_IDLE) && (div_kind != DIV_SWAP)) || in_classify ||
+      (step_ahead != '0);
+  assign ahead_ok = enabled && running && !start_pending && !bnd_valid && (skips == '0) &&
+      !jump_pending && !step_busy &&
+      (!swap_hit || (swap_ready && (swap_id == next_id(cur_id, act_n))));
+  assign ahead_near = ahead_diff[ACC_W-1] || (ahead_diff == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_diff   <= '0;
+      ahead_armed  <= 1'b0;
+      ahead_q      <= 1'b0;
+      ahead_bank_q <= 1'b0;
+      ahead_len_q  <= '0;
+    end else begin
+      ahead_diff <= ACC_W'(signed'({remain.high, remain.low})) +
+          ACC_W'(signed'({remain.carry, {REM_LOW_W{1'b0}}})) - ACC_W'(adv_ahead);
+      ahead_q <= ahead_armed && ahead_near && ahead_ok;
+      // Arm again once the time left is above the announcement point, which after a take
+      // needs the clock on which Tc reaches the difference
+      if (!running || accept || (ahead_armed && ahead_near && ahead_ok)) begin
+        ahead_armed <= 1'b0;
+      end else if (!ahead_near) begin
+        ahead_armed <= 1'b1;
+      end
+      ahead_bank_q <= swap_hit ? ~bank : bank;
+      ahead_len_q  <= swap_hit ? REMAIN_W'(oth_tc >> 1) : REMAIN_W'(act_tc);
+    end
+  end
+
+  assign tmr.ahead = ahead_q;
+  assign tmr.ahead_bank = ahead_bank_q;
+  assign tmr.ahead_len_ns = ahead_len_q;
 
 endmodule
