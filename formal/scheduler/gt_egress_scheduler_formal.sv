@@ -17,6 +17,10 @@ module gt_egress_scheduler_formal
     input logic        [          MAX_N-1:0] tmr_flush_mask,
     input logic        [       REMAIN_W-1:0] tmr_remain_ns,
     input logic        [       REMAIN_W-1:0] tmr_remain_now_ns,
+    input logic        [       REMAIN_W-1:0] tmr_remain_commit_ns,
+    input logic                              tmr_ahead,
+    input logic                              tmr_ahead_bank,
+    input logic        [       REMAIN_W-1:0] tmr_ahead_len_ns,
     input logic                              tmr_step,
     input logic signed [         TIME_W-1:0] tmr_step_delta_ns,
     input logic        [QUEUES_PER_PORT-1:0] nonempty,
@@ -68,6 +72,10 @@ module gt_egress_scheduler_formal
   assign tmr.flush_mask = tmr_flush_mask;
   assign tmr.remain_ns = tmr_remain_ns;
   assign tmr.remain_now_ns = tmr_remain_now_ns;
+  assign tmr.remain_commit_ns = tmr_remain_commit_ns;
+  assign tmr.ahead = tmr_ahead;
+  assign tmr.ahead_bank = tmr_ahead_bank;
+  assign tmr.ahead_len_ns = tmr_ahead_len_ns;
   assign tmr.step = tmr_step;
   assign tmr.step_delta_ns = tmr_step_delta_ns;
   assign queues.nonempty = nonempty;

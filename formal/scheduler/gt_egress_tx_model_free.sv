@@ -10,7 +10,8 @@ module gt_egress_tx_model
     input  logic        [           15:0] allowance_ns,
     input  logic        [           15:0] lead_ns,
     input  logic        [            7:0] overhead,
-    input  logic        [   REMAIN_W-1:0] remain_now_ns,
+    input  logic        [   REMAIN_W-1:0] remain_commit_ns,
+    input  logic        [   REMAIN_W-1:0] next_len_ns,
     input  logic                          sent_q,
     input  logic                          sent_early_q,
     input  logic        [      LEN_W-1:0] sent_len_q,
@@ -29,6 +30,8 @@ module gt_egress_tx_model
     output logic        [    MODEL_W-1:0] drain,
     output logic        [    MODEL_W-1:0] bound_u,
     output logic        [    MODEL_W-1:0] guard_wide,
+    output logic        [    MODEL_W-1:0] bound_next,
+    output logic        [    MODEL_W-1:0] limit_next,
     output logic signed [      LEN_W+2:0] avail_len,
     output logic                          lead_ok,
     output logic signed [      LEN_W+2:0] avail_len_ahead

@@ -20,6 +20,7 @@ module gt_header_rewriter_checker
     input logic                  mac_abort,
     input logic                  check_hold,
     input logic                  enter_check,
+    input logic                  enter_ahead,
     input logic                  enter_after_first,
     input logic                  enter_early_waiting,
     input logic     [       1:0] buffer_count
@@ -84,22 +85,29 @@ module gt_header_rewriter_checker
   assert property (@(posedge clk) !rst_n |-> !rd_ready)
   else $error("read lane taken in reset");
 
-  // No DetNet frame is checked while the limits lag a forward PTP step
+  // No DetNet frame is checked while the limits lag a forward PTP step or a boundary, except an
+  // early frame released ahead, which is checked against the cycle it starts
   a_hold_check :
   assert property (@(posedge clk) disable iff (!rst_n) check_hold |-> !enter_check)
   else $error("DetNet frame checked against limits from before a PTP step");
 
   // A DetNet frame is checked with every frame ahead counted, and an early frame only after its
-  // boundary
+  // boundary is announced or taken
   a_check_after_count :
   assert property (@(posedge clk) disable iff (!rst_n) enter_check |-> !enter_after_first)
   else $error("DetNet frame checked on the clock after another frame entered");
+  a_ahead_after_count :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_ahead |-> !enter_after_first)
+  else $error("early frame released ahead checked on the clock after another frame entered");
   a_early_release :
   assert property (@(posedge clk) disable iff (!rst_n) !enter_early_waiting)
   else $error("early frame left the third stage before its boundary");
 
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) check_hold && !rd_ready);
+
+  c_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) enter_ahead);
 
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) mac_take && mac_abort);
@@ -123,9 +131,10 @@ bind gt_header_rewriter gt_header_rewriter_checker u_gt_header_rewriter_checker 
     .mac_tlast(mac.tlast),
     .mac_abort(mac.tuser[0]),
     .check_hold(check_hold_q || check_hold_q2),
-    .enter_check(enter_first && stage[LAST-1].entry.check),
+    .enter_check(enter_first && stage[LAST-1].entry.check && !ahead_enter),
+    .enter_ahead(enter_first && stage[LAST-1].entry.check && ahead_enter),
     .enter_after_first(entered_q),
     .enter_early_waiting(move_front && stage_valid[2] && stage[2].first && stage[2].entry.early &&
-                         ((tag_now_q + 1'b1) == stage[2].entry.tag)),
+                         !ahead_patch && ((tag_now_q + 1'b1) == stage[2].entry.tag)),
     .buffer_count(skid_count)
 );

@@ -4,7 +4,8 @@
 // Model values are in sixteenths of a byte time. taken returns a frame's wire time once the
 // MAC has taken its first beat or the frame was dropped at departure. check_hold holds DetNet
 // departures while the limits do not yet follow a forward PTP step or a boundary. An early
-// frame is released once tag_now reaches its tag, and dropped if follow_now is low.
+// frame is released once tag_now reaches its tag, and dropped if follow_now is low, or ahead of
+// its boundary while release_open is high and its tag is release_tag, against the next cycle's limits.
 interface gt_depart_if (
     input logic clk,
     input logic rst_n
@@ -23,6 +24,11 @@ interface gt_depart_if (
   logic                      check_hold;
   logic                      follow_now;
   logic                      bank_now;
+  logic                      release_open;
+  logic        [  TAG_W-1:0] release_tag;
+  logic                      bank_next;
+  logic        [MODEL_W-1:0] bound_next;
+  logic        [MODEL_W-1:0] limit_next;
 
   logic        [MODEL_W-1:0] mac_backlog;
   logic                      taken_valid;
@@ -42,6 +48,11 @@ interface gt_depart_if (
       output check_hold,
       output follow_now,
       output bank_now,
+      output release_open,
+      output release_tag,
+      output bank_next,
+      output bound_next,
+      output limit_next,
       input mac_backlog,
       input taken_valid,
       input taken_wire,
@@ -60,6 +71,11 @@ interface gt_depart_if (
       input check_hold,
       input follow_now,
       input bank_now,
+      input release_open,
+      input release_tag,
+      input bank_next,
+      input bound_next,
+      input limit_next,
       output mac_backlog,
       output taken_valid,
       output taken_wire,
@@ -78,6 +94,11 @@ interface gt_depart_if (
       input check_hold,
       input follow_now,
       input bank_now,
+      input release_open,
+      input release_tag,
+      input bank_next,
+      input bound_next,
+      input limit_next,
       input mac_backlog,
       input taken_valid,
       input taken_wire,

@@ -18,6 +18,8 @@ module gt_egress_boundary
     input  logic                  [ MODEL_W-1:0] drain,
     input  logic                  [ MODEL_W-1:0] bound_u,
     input  logic                  [ MODEL_W-1:0] guard_wide,
+    input  logic                  [ MODEL_W-1:0] bound_next,
+    input  logic                  [ MODEL_W-1:0] limit_next,
     output state_e                               state,
     output logic                                 accept,
     output logic                  [ CYCLE_W-1:0] cur_id,
@@ -73,15 +75,15 @@ module gt_egress_boundary
   assign orphan_start = (state == ST_RUN) && (orphans != '0) && !tmr.boundary;
 
   // Wait for the limit to settle after the time left jumps (a boundary or a step taking effect)
-  assign remain_jump = (tmr.remain_now_ns > remain_last) ||
-      ((remain_last - tmr.remain_now_ns) > REMAIN_W'(REMAIN_STEP_NS));
+  assign remain_jump = (tmr.remain_commit_ns > remain_last) ||
+      ((remain_last - tmr.remain_commit_ns) > REMAIN_W'(REMAIN_STEP_NS));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settle      <= SETTLE_W'(SETTLE_CLOCKS);
       remain_last <= '0;
     end else begin
-      remain_last <= tmr.remain_now_ns;
+      remain_last <= tmr.remain_commit_ns;
       if (remain_jump || accept || step_forward) begin
         settle <= SETTLE_W'(SETTLE_CLOCKS);
       end else if (settle != '0) begin
@@ -219,6 +221,30 @@ module gt_egress_boundary
         follow_now     <= !tmr.resync && (tmr.cycle_id == next_id);
       end else if (boundary_block != '0) begin
         boundary_block <= boundary_block - 1'b1;
+      end
+    end
+  end
+
+  // Release early frames ahead of an announced boundary, until the limits follow it after the
+  // take. A step closes the release, because the boundary may move.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      depart.release_open <= 1'b0;
+      depart.release_tag  <= '0;
+      depart.bank_next    <= 1'b0;
+      depart.bound_next   <= '0;
+      depart.limit_next   <= '0;
+    end else begin
+      depart.bound_next <= bound_next;
+      depart.limit_next <= limit_next;
+      if (tmr.step || !tmr.running) begin
+        depart.release_open <= 1'b0;
+      end else if (tmr.ahead) begin
+        depart.release_open <= 1'b1;
+        depart.release_tag  <= cur_tag + 1'b1;
+        depart.bank_next    <= tmr.ahead_bank;
+      end else if (boundary_block == BOUNDARY_BLOCK_W'(1)) begin
+        depart.release_open <= 1'b0;
       end
     end
   end

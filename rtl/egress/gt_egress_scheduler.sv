@@ -82,6 +82,8 @@ module gt_egress_scheduler
   logic        [       MODEL_W-1:0]                drain;
   logic        [       MODEL_W-1:0]                guard_wide;
   logic        [       MODEL_W-1:0]                bound_u;
+  logic        [       MODEL_W-1:0]                bound_next;
+  logic        [       MODEL_W-1:0]                limit_next;
   logic signed [       AVAIL_W-1:0]                avail_len;
   logic                                            lead_ok;
   logic signed [       AVAIL_W-1:0]                avail_len_ahead;
@@ -181,7 +183,8 @@ module gt_egress_scheduler
       .allowance_ns   (allowance_ns),
       .lead_ns        (lead_ns),
       .overhead       (overhead),
-      .remain_now_ns  (tmr.remain_now_ns),
+      .remain_commit_ns(tmr.remain_commit_ns),
+      .next_len_ns    (tmr.ahead_len_ns),
       .sent_q         (sent_q),
       .sent_early_q   (sent_early_q),
       .sent_len_q     (sent_len_q),
@@ -200,6 +203,8 @@ module gt_egress_scheduler
       .drain          (drain),
       .bound_u        (bound_u),
       .guard_wide     (guard_wide),
+      .bound_next     (bound_next),
+      .limit_next     (limit_next),
       .avail_len      (avail_len),
       .lead_ok        (lead_ok),
       .avail_len_ahead(avail_len_ahead)
@@ -221,6 +226,8 @@ module gt_egress_scheduler
       .drain          (drain),
       .bound_u        (bound_u),
       .guard_wide     (guard_wide),
+      .bound_next     (bound_next),
+      .limit_next     (limit_next),
       .state          (state),
       .accept         (accept),
       .cur_id         (cur_id),

@@ -10,7 +10,8 @@ module gt_egress_tx_model
     input  logic        [           15:0] allowance_ns,
     input  logic        [           15:0] lead_ns,
     input  logic        [            7:0] overhead,
-    input  logic        [   REMAIN_W-1:0] remain_now_ns,
+    input  logic        [   REMAIN_W-1:0] remain_commit_ns,
+    input  logic        [   REMAIN_W-1:0] next_len_ns,
     input  logic                          sent_q,
     input  logic                          sent_early_q,
     input  logic        [      LEN_W-1:0] sent_len_q,
@@ -29,6 +30,8 @@ module gt_egress_tx_model
     output logic        [    MODEL_W-1:0] drain,
     output logic        [    MODEL_W-1:0] bound_u,
     output logic        [    MODEL_W-1:0] guard_wide,
+    output logic        [    MODEL_W-1:0] bound_next,
+    output logic        [    MODEL_W-1:0] limit_next,
     output logic signed [      LEN_W+2:0] avail_len,
     output logic                          lead_ok,
     output logic signed [      LEN_W+2:0] avail_len_ahead
@@ -39,15 +42,16 @@ module gt_egress_tx_model
   localparam int DRAIN_Q_W = 26;
   localparam logic [63:0] RATE_DIVIDEND = 64'd4096000000;
   localparam logic [63:0] DRAIN_DIVIDEND = 64'd40000000;
-  localparam int MARGIN_CLOCKS = 13;
+  localparam int MARGIN_CLOCKS = 1;
   localparam int SLICE_W = 6;
   localparam int SLICES = 3;
   localparam int PART_W = 16 + SLICE_W;
-  localparam int NUM_CONV = 4;
+  localparam int NUM_CONV = 5;
   localparam int CONV_REMAIN = 0;
   localparam int CONV_GUARD = 1;
   localparam int CONV_ALLOW = 2;
   localparam int CONV_LEAD = 3;
+  localparam int CONV_NEXT = 4;
   localparam int PROD_W = 16 + RATE_W + 1;
   localparam int LEN_S_W = MODEL_W - 2;
   localparam int MARGIN_W = MODEL_W + 2;
@@ -80,6 +84,7 @@ module gt_egress_tx_model
   logic        [     PROD_W-1:0]                          guard_prod;
   logic        [     PROD_W-1:0]                          allow_prod;
   logic        [     PROD_W-1:0]                          lead_prod;
+  logic        [     PROD_W-1:0]                          next_prod;
   logic        [    MODEL_W-1:0]                          margin;
   logic        [    MODEL_W-1:0]                          allow_u;
   logic        [    MODEL_W-1:0]                          lead_u;
@@ -211,10 +216,11 @@ module gt_egress_tx_model
   // Multiply times in ns by the rate over two clocks, in three slices of rate bits. Limits that
   // must not be overstated use the rate rounded down, amounts that must not be understated the
   // rate rounded up.
-  assign conv_in[CONV_REMAIN] = remain_now_ns;
+  assign conv_in[CONV_REMAIN] = remain_commit_ns;
   assign conv_in[CONV_GUARD]  = guard_ns;
   assign conv_in[CONV_ALLOW]  = allowance_ns;
   assign conv_in[CONV_LEAD]   = lead_ns;
+  assign conv_in[CONV_NEXT]   = next_len_ns;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -257,12 +263,15 @@ module gt_egress_tx_model
       guard_prod   <= '0;
       allow_prod   <= '0;
       lead_prod    <= '0;
+      next_prod    <= '0;
       margin       <= '0;
       guard_u      <= '0;
       allow_u      <= '0;
       lead_u       <= '0;
       bound_u      <= '0;
       guard_wide   <= '0;
+      bound_next   <= '0;
+      limit_next   <= '0;
       remain_u     <= '0;
       release_u    <= '0;
       rebase_floor <= '0;
@@ -271,6 +280,7 @@ module gt_egress_tx_model
       guard_prod <= conv_sum[CONV_GUARD];
       allow_prod <= conv_sum[CONV_ALLOW];
       lead_prod <= conv_sum[CONV_LEAD];
+      next_prod <= conv_sum[CONV_NEXT];
       margin <= MODEL_W'(drain_ceil * MARGIN_CLOCKS);
       guard_u <= MODEL_W'((guard_prod + 255) >> 8);
       guard_wide <= guard_u + {drain_ceil[MODEL_W-3:0], 2'b00};
@@ -279,7 +289,9 @@ module gt_egress_tx_model
       bound_u     <= ((remain_prod >> 8) > PROD_W'(margin)) ?
           MODEL_W'((remain_prod >> 8) - PROD_W'(margin)) : '0;
       remain_u <= MODEL_W'(remain_prod >> 8);
-      release_u <= {drain_ceil[MODEL_W-5:0], 4'b0000};
+      bound_next <= MODEL_W'(next_prod >> 8);
+      limit_next <= (bound_next > guard_wide) ? bound_next - guard_wide : '0;
+      release_u <= {drain_ceil[MODEL_W-5:0], 4'b0000} + {drain_ceil[MODEL_W-4:0], 3'b000};
       rebase_floor <= remain_u + release_u + held_wire;
     end
   end

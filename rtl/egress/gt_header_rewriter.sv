@@ -54,6 +54,7 @@ module gt_header_rewriter
     logic [LEN_W-1:0]   length;
     logic [1:0]         step_gen;
     logic               check;
+    logic               early;
     logic [TAG_W-1:0]   tag;
   } out_beat_t;
 
@@ -79,6 +80,12 @@ module gt_header_rewriter
   logic                                check_hold_q2;
   logic                                entered_q;
   logic        [       TAG_W-1:0]      tag_now_q;
+  logic                                release_q;
+  logic        [       TAG_W-1:0]      release_tag_q;
+  logic                                bank_next_q;
+  logic                                ahead_patch;
+  logic                                ahead_enter;
+  logic                                ahead_load;
   logic                                take;
   logic                                in_frame;
   patch_t                              patch;
@@ -126,9 +133,14 @@ module gt_header_rewriter
   logic signed [     MODEL_W+1:0]      room;
   logic        [     MODEL_W-1:0]      limit_q;
   logic        [     MODEL_W-1:0]      bound_q;
+  logic        [     MODEL_W-1:0]      limit_next_q;
+  logic        [     MODEL_W-1:0]      bound_next_q;
+  logic signed [     MODEL_W+1:0]      room_next;
   out_beat_t                           load_beat;
   logic                                load_over;
   logic                                load_over_own;
+  logic                                load_over_next;
+  logic                                load_over_next_own;
   logic                                load_late;
   logic        [     MODEL_W-1:0]      untaken;
   logic        [     MODEL_W-1:0]      untaken_add;
@@ -142,18 +154,26 @@ module gt_header_rewriter
   // Advance the whole pipeline while the output buffer has room
   assign advance = (skid_count < COUNT_W'(SKID_DEPTH));
 
+  // Early frames released ahead of their boundary
+  assign ahead_patch = stage[2].entry.early && release_q && (stage[2].entry.tag == release_tag_q);
+  assign ahead_enter = stage[LAST-1].entry.early && release_q &&
+      (stage[LAST-1].entry.tag == release_tag_q);
+
   // Hold a DetNet frame ahead of the last stage until the limits follow a forward PTP step or a
   // boundary, and for a clock after another first beat entered, so that the frames ahead are
   // all counted when it is checked. Only the stages in front stop, so the frame ahead still
-  // leaves on consecutive clocks.
-  assign hold_entry = (check_hold_q || check_hold_q2 || entered_q) && stage_valid[LAST-1] &&
-      stage[LAST-1].first && stage[LAST-1].entry.check;
+  // leaves on consecutive clocks. A frame released ahead is checked against the next cycle and
+  // passes, and an early frame whose release a step closed waits here for its boundary.
+  assign hold_entry = stage_valid[LAST-1] && stage[LAST-1].first && stage[LAST-1].entry.check &&
+      (entered_q || ((check_hold_q || check_hold_q2) && !ahead_enter) ||
+       (stage[LAST-1].entry.early && !ahead_enter &&
+        ((tag_now_q + 1'b1) == stage[LAST-1].entry.tag)));
   assign move_last = advance && !hold_entry;
 
-  // Hold an early frame in the third stage until its boundary is reported, so that its marking
-  // is worked out from the bank of its own cycle. The tag is registered at the input, which keeps
-  // rd.ready on registered state.
-  assign hold_early = stage_valid[2] && stage[2].first && stage[2].entry.early &&
+  // Hold an early frame in the third stage until its boundary is announced or reported, so that
+  // its marking is worked out from the bank of its own cycle. The tag is registered at the
+  // input, which keeps rd.ready on registered state.
+  assign hold_early = stage_valid[2] && stage[2].first && stage[2].entry.early && !ahead_patch &&
       ((tag_now_q + 1'b1) == stage[2].entry.tag);
   assign move_front = move_last && !hold_early;
   assign rd.ready = rst_n && move_front;
@@ -189,8 +209,14 @@ module gt_header_rewriter
       check_hold_q2 <= 1'b0;
       entered_q     <= 1'b0;
       tag_now_q     <= '0;
+      release_q     <= 1'b0;
+      release_tag_q <= '0;
+      bank_next_q   <= 1'b0;
     end else begin
       tag_now_q     <= depart.tag_now;
+      release_q     <= depart.release_open;
+      release_tag_q <= depart.release_tag;
+      bank_next_q   <= depart.bank_next;
       check_hold_q  <= depart.check_hold;
       check_hold_q2 <= check_hold_q;
       entered_q     <= enter_first;
@@ -254,7 +280,11 @@ module gt_header_rewriter
   // Pick the new marking from the bank the frame was committed under
   always_comb begin
     logic bank;
-    bank = (stage[2].meta.rewrite == REWRITE_CYCLE) ? depart.bank_now : stage[2].entry.bank;
+    if (stage[2].meta.rewrite == REWRITE_CYCLE) begin
+      bank = ahead_patch ? bank_next_q : depart.bank_now;
+    end else begin
+      bank = stage[2].entry.bank;
+    end
     if (stage[2].meta.rewrite == REWRITE_DEMOTED) begin
       new_tc   = cfg.port_cfg[PORT][bank].demote_tc;
       new_dscp = cfg.port_cfg[PORT][bank].demote_dscp;
@@ -356,12 +386,11 @@ module gt_header_rewriter
       (MODEL_W + 1)'(backlog) + (MODEL_W + 1)'(stage[LAST-1].entry.wire_time) :
       (MODEL_W + 1)'(backlog);
   assign enter_first = move_last && stage_valid[LAST-1] && stage[LAST-1].first;
-  assign enter_late = stage[LAST-1].entry.check &&
+  assign enter_late = stage[LAST-1].entry.check && (ahead_enter ?
+      ($signed({2'b00, stage[LAST-1].entry.wire_time}) > room_next) :
       ((stage[LAST-1].entry.tag != depart.tag_now) ||
        (stage[LAST-1].entry.early && !depart.follow_now) ||
-       ($signed(
-      {2'b00, stage[LAST-1].entry.wire_time}
-  ) > room));
+       ($signed({2'b00, stage[LAST-1].entry.wire_time}) > room)));
 
   // Register the limit at the input, and count the frames ahead that the MAC has not started
   assign untaken_add = (enter_first && !enter_late) ? stage[LAST-1].entry.wire_time : '0;
@@ -374,13 +403,20 @@ module gt_header_rewriter
       drain_q <= '0;
       limit_q <= '0;
       bound_q <= '0;
+      limit_next_q <= '0;
+      bound_next_q <= '0;
+      room_next <= '0;
       untaken <= '0;
     end else begin
       drain_q <= depart.drain;
       limit_q <= depart.limit;
       bound_q <= depart.bound;
+      limit_next_q <= depart.limit_next;
+      bound_next_q <= depart.bound_next;
       untaken <= first_taken ? untaken_less : untaken_kept;
       room <= $signed({2'b00, limit_q}) - $signed({2'b00, backlog}) - $signed({2'b00, untaken});
+      room_next <= $signed({2'b00, limit_next_q}) - $signed({2'b00, backlog}) -
+          $signed({2'b00, untaken});
     end
   end
 
@@ -401,8 +437,10 @@ module gt_header_rewriter
           out_drop <= frame_drop;
         end
         frame_error <= (stage[LAST-1].first ? 1'b0 : frame_error) || stage[LAST-1].error;
-        out_time_abort <= stage[LAST-1].last && stage[LAST-1].entry.check &&
-            ((stage[LAST-1].entry.tag != depart.tag_now) || (end_estimate > (MODEL_W + 1)'(depart.bound)));
+        out_time_abort <= stage[LAST-1].last && stage[LAST-1].entry.check && (ahead_enter ?
+            (end_estimate > (MODEL_W + 1)'(bound_next_q)) :
+            ((stage[LAST-1].entry.tag != depart.tag_now) ||
+             (end_estimate > (MODEL_W + 1)'(depart.bound))));
         out_abort <= stage[LAST-1].last && ((stage[LAST-1].first ? 1'b0 : frame_error) ||
                                             stage[LAST-1].error);
       end else begin
@@ -432,6 +470,7 @@ module gt_header_rewriter
     skid_in.length     = stage[LAST].entry.length;
     skid_in.step_gen   = stage[LAST].entry.step_gen;
     skid_in.check      = stage[LAST].entry.check;
+    skid_in.early      = stage[LAST].entry.early;
     skid_in.tag        = stage[LAST].entry.tag;
   end
 
@@ -474,9 +513,14 @@ module gt_header_rewriter
   assign load_beat = skid_full ? skid_spare : skid_in;
   assign load_over = ({1'b0, backlog} > {1'b0, bound_q});
   assign load_over_own = (({1'b0, backlog} + {1'b0, load_beat.wire_time}) > {1'b0, bound_q});
-  assign load_late = load_beat.last && load_beat.check &&
+  assign ahead_load = load_beat.early && release_q && (load_beat.tag == release_tag_q);
+  assign load_over_next = ({1'b0, backlog} > {1'b0, bound_next_q});
+  assign load_over_next_own = (({1'b0, backlog} + {1'b0, load_beat.wire_time}) >
+                               {1'b0, bound_next_q});
+  assign load_late = load_beat.last && load_beat.check && (ahead_load ?
+      ((load_beat.first || first_taken) ? load_over_next_own : load_over_next) :
       ((load_beat.tag != depart.tag_now) ||
-       ((load_beat.first || first_taken) ? load_over_own : load_over));
+       ((load_beat.first || first_taken) ? load_over_own : load_over)));
 
   // Park a beat behind the head. When the MAC takes the head on the same clock the spare copy
   // is simply not counted, which keeps MAC ready off this enable.

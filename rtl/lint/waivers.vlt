@@ -18,9 +18,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_table_if.sv" -match "*'wdata'*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_table_if.sv" -match "*'addr'*"
 
 // The timer publishes its resync flag, step size, next boundary time and the time left in its
-// own schedule for status and its unit testbench; the scheduler acts on flush_mask, the sign of
-// the step and remain_now_ns instead
+// own schedule and in the present node time for status and its unit testbench; the scheduler
+// acts on flush_mask, the sign of the step and remain_commit_ns instead
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'remain_ns'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'remain_now_ns'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'resync'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/gt_timer_if.sv" -match "*'step_delta_ns'*"
 
