@@ -477,7 +477,8 @@ module gt_timer_schedule
   logic        [   ADV_W-1:0] adv_ahead;
   logic        [   ADV_W-1:0] adv_ahead_full;
   logic signed [   ACC_W-1:0] remain_commit_view;
-  logic signed [   ACC_W-1:0] ahead_diff;
+  split_t                     adv_ahead_split;
+  split_t                     ahead_diff;
   logic                       ahead_near;
   logic                       ahead_armed;
   logic                       ahead_ok;
@@ -565,7 +566,8 @@ module gt_timer_schedule
   assign ahead_ok = enabled && running && !start_pending && !bnd_valid && (skips == '0) &&
       !jump_pending && !step_busy &&
       (!swap_hit || (swap_ready && (swap_id == next_id(cur_id, act_n))));
-  assign ahead_near = ahead_diff[ACC_W-1] || (ahead_diff == '0);
+  assign ahead_near = at_or_below_zero(ahead_diff);
+  assign adv_ahead_split = whole_to_split(REM_W'(adv_ahead));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -575,8 +577,12 @@ module gt_timer_schedule
       ahead_bank_q <= 1'b0;
       ahead_len_q  <= '0;
     end else begin
-      ahead_diff <= ACC_W'(signed'({remain.high, remain.low})) +
-          ACC_W'(signed'({remain.carry, {REM_LOW_W{1'b0}}})) - ACC_W'(adv_ahead);
+      // Keep the difference in halves like the time left, so no carry crosses them
+      ahead_diff <= split_of(
+          add3(low_of(remain.low), ~low_of(adv_ahead_split.low), '0, 2'b01),
+          add3_high(high_of(remain.high), ~high_of(adv_ahead_split.high),
+                    carries(remain.carry, 1'b0, adv_ahead_split.carry, 1'b1), 2'b01)
+      );
       ahead_q <= ahead_armed && ahead_near && ahead_ok;
       // Arm again once the time left is above the announcement point, which after a take
       // needs the clock on which Tc reaches the difference
