@@ -199,12 +199,12 @@ follows:
 
 The case is decided on ``K`` and ``Q`` as the scheduler reads them when the
 commit lands, not on their exact values of the clock after the decision.
-``Q`` then holds every commit, and ``K`` is up to three clocks old, so up to
-``3 r_max`` high. A frame can therefore miss becoming the owner when ``A``
-exceeds the exact ``K + Q - 4 r_max`` by up to three clocks of drain, and
-the older owner then clears ``B`` sooner. Such a frame still has ``A <=
-K + Q - r_max`` in exact terms, so the frames ahead of it cover its
-allowance.
+``Q`` then holds every commit, and ``K`` is up to four clocks old (three
+clocks of registers and the clock on which the rewriter adds a take), so up
+to ``4 r_max`` high. A frame can therefore miss becoming the owner when
+``A`` exceeds the exact ``K + Q - 4 r_max`` by up to four clocks of drain,
+and the older owner then clears ``B`` sooner. Such a frame still has ``A <=
+K + Q`` in exact terms, so the frames ahead of it cover its allowance.
 
 Once its owner reaches the MAC, ``B`` is cleared and has no owner. From then
 on the model holds the wire time that the MAC has left plus the frames
@@ -722,8 +722,10 @@ boundary) reaches the last stage while the limits still belong to cycle
 ``depart.release_tag``) is checked against the cycle that the boundary
 starts instead: it is dropped if ``K + U + W > N - G - 4 r_max``, where ``N``
 is ``floor(tmr.ahead_len_ns * rate / 256)``, the shortest length of that
-cycle. ``K`` and ``U`` count from now, and the cycle starts no earlier than
-now, so this errs on the safe side. For the abort checks below the same
+cycle, less the drain of every clock since the announcement. The cycle
+starts 5 clocks after the announcement, or later, so ``N`` counts it from no
+later than its start, before ``u`` and after it alike, and the check errs on
+the safe side however long the release stays open. For the abort checks below the same
 frame, beat by beat, uses ``N`` in place of ``R`` and passes the tag check.
 Every other frame is checked against ``b`` and ``R`` as before, whatever
 the release.

@@ -54,6 +54,8 @@ module gt_egress_boundary
   logic [    STEP_BLOCK_W-1:0] step_block;
   logic                        follow_now;
   logic [BOUNDARY_BLOCK_W-1:0] boundary_block;
+  logic [         MODEL_W-1:0] release_elapsed;
+  logic [           MODEL_W:0] elapsed_sum;
 
   // Published cycle
   logic                        cycle_running;
@@ -225,6 +227,8 @@ module gt_egress_boundary
     end
   end
 
+  assign elapsed_sum = {1'b0, release_elapsed} + {1'b0, drain};
+
   // Release early frames ahead of an announced boundary, until the limits follow it after the
   // take. A step closes the release, because the boundary may move.
   always_ff @(posedge clk) begin
@@ -234,9 +238,17 @@ module gt_egress_boundary
       depart.bank_next    <= 1'b0;
       depart.bound_next   <= '0;
       depart.limit_next   <= '0;
+      release_elapsed     <= '0;
     end else begin
-      depart.bound_next <= bound_next;
-      depart.limit_next <= limit_next;
+      // Count the next cycle from the announcement, which is no later than its start, so the
+      // limits stay safe while the release stays open after the boundary
+      if (!depart.release_open) begin
+        release_elapsed <= '0;
+      end else begin
+        release_elapsed <= elapsed_sum[MODEL_W] ? '1 : elapsed_sum[MODEL_W-1:0];
+      end
+      depart.bound_next <= (bound_next > release_elapsed) ? bound_next - release_elapsed : '0;
+      depart.limit_next <= (limit_next > release_elapsed) ? limit_next - release_elapsed : '0;
       if (tmr.step || !tmr.running) begin
         depart.release_open <= 1'b0;
       end else if (tmr.ahead) begin
