@@ -285,8 +285,11 @@ the timer, the decision and the read path. Three things are left:
        wire time on every core clock, and the boundary is in node time. The
        MAC's transmit clock may run 100 ppm slow (IEEE 802.3) and the core
        clock 100 ppm fast against the node time, so over a busy stretch the
-       wire can fall behind the model by 200 ppm of its length. A busy
-       stretch that the model plans never spans more than one cycle.
+       wire can fall behind the model by 200 ppm of its length. The model
+       plans no further ahead than the lead time plus one frame, which you
+       must keep below Tc, so the error builds up over less than one cycle.
+       The MAC takes a first beat only when it has room, which ties ``K``
+       back to the wire at every frame.
    * - ``t_dec``
      - 2.5 ns
      - Decision granularity. The model, the departure check and the MAC's
