@@ -416,3 +416,45 @@ and the plan. The tests named below are top-level tests.
        of several full queues still merges out at the rate of row 28.
      - ``top_long_random`` (boundary timing against the model), the rate of
        row 28 not tested
+
+Review of the egress boundary change
+------------------------------------
+
+The derived guard, the time left at the commit clock and the release of early
+frames on the boundary clock were worked through by the verification of the
+egress page before and while the RTL landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 36
+     - With the lead time at 200 ns and the allowance at 150 ns, a frame
+       whose allowance exceeds ``K + Q - 4 r_max`` by 7.8 ns at the clock
+       after its decision does not become the owner of ``B``, because the
+       owner case reads ``K`` four clocks old, not three as the egress page
+       said. The bench then expects a later send than the scheduler makes.
+     - Low
+     - The egress page states that ``K`` is up to four clocks old in the
+       owner case and shows that a frame that misses becoming the owner
+       still has its allowance covered by ``K + Q``.
+     - ``tb_egress_pace_lead200``, ``tb_egress_owner``
+   * - 37
+     - An early frame released ahead of its boundary is checked against the
+       length of the next cycle counted from now. After the boundary, while
+       the release stays open until the limits follow the take, or longer
+       when the take waits for an orphan flush, that count starts up to
+       13 clocks or more after the cycle did, so the room is overstated.
+     - Medium
+     - The released frames' limits fall by the drain of every clock since
+       the announcement, so they never count the next cycle from later than
+       its start (egress page, Departure check).
+     - ``tb_egress_steady``, ``tb_egress_mac_stall`` and the other egress
+       tests with early frames, which judge every early frame's start and
+       end against the boundary it was released into. No test holds the
+       take back across a long orphan flush.
