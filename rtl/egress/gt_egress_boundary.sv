@@ -56,6 +56,10 @@ module gt_egress_boundary
   logic [BOUNDARY_BLOCK_W-1:0] boundary_block;
   logic [         MODEL_W-1:0] release_elapsed;
   logic [           MODEL_W:0] elapsed_sum;
+  logic [         MODEL_W-1:0] release_bound;
+  logic [         MODEL_W-1:0] release_limit;
+  logic [         MODEL_W-1:0] bound_src;
+  logic [         MODEL_W-1:0] limit_src;
 
   // Published cycle
   logic                        cycle_running;
@@ -229,6 +233,11 @@ module gt_egress_boundary
 
   assign elapsed_sum = {1'b0, release_elapsed} + {1'b0, drain};
 
+  // Take the next cycle's limits on the announcement and keep them while the release is open,
+  // because the timer's next boundary moves on at the take
+  assign bound_src = tmr.ahead ? bound_next : release_bound;
+  assign limit_src = tmr.ahead ? limit_next : release_limit;
+
   // Release early frames ahead of an announced boundary, until the limits follow it after the
   // take. A step closes the release, because the boundary may move.
   always_ff @(posedge clk) begin
@@ -239,6 +248,8 @@ module gt_egress_boundary
       depart.bound_next   <= '0;
       depart.limit_next   <= '0;
       release_elapsed     <= '0;
+      release_bound       <= '0;
+      release_limit       <= '0;
     end else begin
       // Count the next cycle from the announcement, which is no later than its start, so the
       // limits stay safe while the release stays open after the boundary
@@ -247,14 +258,16 @@ module gt_egress_boundary
       end else begin
         release_elapsed <= elapsed_sum[MODEL_W] ? '1 : elapsed_sum[MODEL_W-1:0];
       end
-      depart.bound_next <= (bound_next > release_elapsed) ? bound_next - release_elapsed : '0;
-      depart.limit_next <= (limit_next > release_elapsed) ? limit_next - release_elapsed : '0;
+      depart.bound_next <= (bound_src > release_elapsed) ? bound_src - release_elapsed : '0;
+      depart.limit_next <= (limit_src > release_elapsed) ? limit_src - release_elapsed : '0;
       if (tmr.step || !tmr.running) begin
         depart.release_open <= 1'b0;
       end else if (tmr.ahead) begin
         depart.release_open <= 1'b1;
         depart.release_tag  <= cur_tag + 1'b1;
         depart.bank_next    <= tmr.ahead_bank;
+        release_bound       <= bound_next;
+        release_limit       <= limit_next;
       end else if (boundary_block == BOUNDARY_BLOCK_W'(1)) begin
         depart.release_open <= 1'b0;
       end

@@ -561,11 +561,12 @@ module gt_timer_schedule
 
   // Announce a boundary that will be issued as a normal one, on the first clock the node time
   // AHEAD_CLOCKS after the time left was taken is predicted at or past it
-  assign step_busy = ((div_state != DS_IDLE) && (div_kind != DIV_SWAP)) || in_classify ||
-      (step_ahead != '0);
+  // A swap boundary is never announced, because a step after the announcement discards the
+  // prepared swap and holds its boundary for up to two derivations
+  assign step_busy = step_start || ((div_state != DS_IDLE) && (div_kind != DIV_SWAP)) ||
+      in_classify || (step_ahead != '0);
   assign ahead_ok = enabled && running && !start_pending && !bnd_valid && (skips == '0) &&
-      !jump_pending && !step_busy &&
-      (!swap_hit || (swap_ready && (swap_id == next_id(cur_id, act_n))));
+      !jump_pending && !step_busy && !swap_hit;
   assign ahead_near = at_or_below_zero(ahead_diff);
   assign adv_ahead_split = whole_to_split(REM_W'(adv_ahead));
 
