@@ -156,7 +156,8 @@ before its rounding to whole nanoseconds (the time left at ``T(x-4)``, less
 the forward steps not yet taken in). When the node time advances evenly this
 is the time left at the node time of clock ``x+9``. ``remain_commit_ns``
 follows a step on the same clock as ``remain_now_ns``, and reads 0 on the
-same clocks. The advance must stay below 16 ns a clock.
+same clocks. The advance must stay below 16 ns a clock, and even enough for
+the prediction (interface page, the node time).
 
 Boundary announcement
 ---------------------
@@ -175,29 +176,34 @@ boundary can be announced (see below) and
 where ``L(t)`` is the exact time left to the boundary at the node time
 ``T(t)``. That is, the node time of clock ``x+5`` is predicted to be at or
 past the boundary. When the node time advances
-evenly, ``x = u-5``, or later when the boundary could not be announced on
-that clock. The prediction takes 10 advances less one part in 256,
+evenly, ``x = u-5``, or ``u-4`` when the node time at ``u`` is less than
+``10 a / 256`` past the boundary (the part taken off, below), or later when
+the boundary could not be announced on that clock. The prediction takes 10 advances less one part in 256,
 so a node time that slows down by less than that over the 10 clocks moves
 the announcement one clock late, never early. The release is then one
 clock late, and no frame is presented before its boundary.
 
 ``ahead`` is raised only for a boundary that the timer will issue as a
 normal boundary into the next ID modulo N, on the clock it falls due. It is
-not raised while the port starts, while a step derivation runs or its
-outcome waits to be applied or classified, while skipped boundaries or a
-jump are pending, and for a swap boundary, unless the swap's derivation
-has ended and the new ID follows the old one. ``ahead_bank`` is the bank in
+not raised while the port starts, from the clock on which a step
+derivation starts until its outcome has been applied or classified, while
+skipped boundaries or a jump are pending, and never for a swap point. A step
+after the announcement of a swap point would discard the prepared swap and
+hold that boundary for up to two derivations, so the early frames of a swap
+point wait for its take. ``ahead_bank`` is the bank in
 force from the next boundary (flipped when that boundary is the swap point),
 and ``ahead_len_ns`` is Tc of the active bank, or half Tc of the new bank at
 the swap point, which is the shortest cycle the swap can start. Both are
 registered and follow ``swap_arm`` and the bank count on every clock. A boundary that is not announced still
 falls due and is raised as described above.
 
-Note that the announcement cannot be taken back. A PTP step, or a swap armed
-or cancelled for this boundary, in the 5 clocks after the announcement
-changes the boundary after the release has begun (the egress page, PTP
-steps, gives what leaves). You must arm a swap, or cancel it, at least 80
-clocks before its boundary, which its derivation needs anyway.
+Note that the announcement cannot be taken back. A PTP step in the clocks
+after it does not move the announced boundary, which is raised on ``u+4``
+because a step derivation takes 79 clocks, but the frames already released
+leave in the time base before the step (the egress page, PTP steps, gives
+what leaves). A swap armed for a boundary already announced would turn it
+into a swap point after the release has begun. You must arm a swap at least
+80 clocks before its boundary, which its derivation needs anyway.
 
 Starting a port
 ---------------
@@ -393,7 +399,9 @@ next.
 Derivation datapath
 ~~~~~~~~~~~~~~~~~~~
 
-``D = Ts + offset - phase`` is formed over 80 bits by one carry-save layer
+``D = Ts + offset - phase`` (``offset`` is the time left to the next
+boundary for a swap derived ahead of it, and 0 otherwise, which gives the
+``D`` of Derivation above) is formed over 80 bits by one carry-save layer
 and three slices of 28, 28 and 24 bits on three clocks, each slice taking the
 registered carry of the slice below. The quotient is then formed as described
 under Derivation. The

@@ -275,21 +275,22 @@ the timer, the decision and the read path. Three things are left:
      - What it covers
    * - ``t_mac``
      - 40 ns
-     - The longest time the MAC holds a presented beat while its wire is
-       idle, plus any fixed latency from its input to the medium (16 clocks,
-       the MAC contract of the interface page). The frame's whole wire time
-       moves back by that much, and the model counts it from the take.
+     - The total time in one cycle during which the MAC's wire is idle while
+       a beat is presented to it, plus any fixed latency from its input to
+       the medium (16 clocks, the MAC contract of the interface page). The
+       model counts each frame from its take, so every such hold moves the
+       frames behind it back, and the holds of one cycle add up.
    * - ``e_cycle``
      - ``200e-6 * Tc``, 4 ns at the longest Tc of 20 us
      - Time error built up within one cycle. The model drains one clock of
        wire time on every core clock, and the boundary is in node time. The
        MAC's transmit clock may run 100 ppm slow (IEEE 802.3) and the core
        clock 100 ppm fast against the node time, so over a busy stretch the
-       wire can fall behind the model by 200 ppm of its length. The model
-       plans no further ahead than the lead time plus one frame, which you
-       must keep below Tc, so the error builds up over less than one cycle.
-       The MAC takes a first beat only when it has room, which ties ``K``
-       back to the wire at every frame.
+       wire can fall behind the model by 200 ppm of its length. Every
+       frame is planned to end by ``R - G``, so with the holds of ``t_mac``
+       and the lag below the guard the wire runs idle before every
+       boundary, and the lag starts again from zero in each cycle. It
+       therefore builds up over at most one cycle.
    * - ``t_dec``
      - 2.5 ns
      - Decision granularity. The model, the departure check and the MAC's
@@ -549,17 +550,18 @@ frame goes through these steps:
        to the MAC.
    * - Late release
      - When the boundary is not announced (a step derivation runs or its
-       outcome waits, the boundary is a skip, a jump or a start, or a swap
-       whose ID does not follow or whose derivation has not ended), or a
-       step closed the release (see PTP steps), the frame stays held until
-       the scheduler reports the boundary into ``b + 1`` and the departure
-       limits have followed it, 9 clocks after the take. It then reaches the
-       MAC about 12 clocks after the take.
+       outcome waits, or the boundary is a skip, a jump, a start or a swap
+       point), or a step or a stop of the timer closed the release (see PTP
+       steps), the frame stays held until the scheduler reports the
+       boundary into ``b + 1`` and the departure limits have followed it,
+       9 clocks after the take. It then reaches the MAC 13 clocks after the
+       take, or later when the take waits.
    * - Marking
      - The frame's TC or DSCP is worked out as it leaves the third stage,
        from the cycle ID ``n`` and the bank in force from the boundary
-       (the ``tmr.ahead_bank`` latched with the announcement when it is
-       released ahead, the active bank otherwise).
+       (``depart.bank_next``, the ``tmr.ahead_bank`` that the scheduler
+       latches with the announcement, when it is released ahead, the active
+       bank otherwise).
    * - Check
      - The frame is checked like every DetNet frame (see Departure check),
        against cycle ``b + 1``. Released ahead, its time is checked against
@@ -584,7 +586,11 @@ the boundary without the margin (``floor(remain_commit_ns * rate / 256)``),
 ``H`` is taken before the frame. ``R0`` reaches ``B`` 6 clocks after the
 ``remain_commit_ns`` it comes from, so it understates the time to the
 boundary by 3 clocks. ``X`` covers these 3 clocks and a late release up to
-21 clocks after the boundary. From the first early commit until the
+21 clocks after the boundary, which holds when the take comes by ``u+8``.
+A later take (a boundary raised up to 5 clocks late after a step
+derivation, or one that waits for another boundary or an orphan flush)
+releases the held frames after ``B`` has drained past them, and the frames
+committed behind them are then caught by the departure check. From the first early commit until the
 boundary is taken, ``B`` is also set to ``max(B, R0 + X + H)`` on every
 clock on which ``remain_commit_ns`` has settled (no jump for 8 clocks, as
 for the decision pause), with the newest commit as its owner. A PTP step in
@@ -724,8 +730,9 @@ boundary) reaches the last stage while the limits still belong to cycle
 ``depart.release_open`` is high, such a frame (``early`` set, tag equal to
 ``depart.release_tag``) is checked against the cycle that the boundary
 starts instead: it is dropped if ``K + U + W > N - G - 4 r_max``, where ``N``
-is ``floor(tmr.ahead_len_ns * rate / 256)``, the shortest length of that
-cycle, less the drain of every clock since the announcement. The cycle
+is ``floor(tmr.ahead_len_ns * rate / 256)`` as the scheduler latches it
+with the announcement (``depart.bound_next``), the length of that cycle, less
+the drain of every clock since the announcement. The cycle
 starts 5 clocks after the announcement, or later, so ``N`` counts it from no
 later than its start, before ``u`` and after it alike, and the check errs on
 the safe side however long the release stays open. For the abort checks below the same
@@ -814,11 +821,19 @@ reason PTP step.
 
 In the same way, an early frame released ahead is not recalled once its
 first beat has moved into the last stage, which the first one does on
-``u-2``. A step
-on one of the 8 clocks from ``u-7`` to ``u`` therefore cannot stop it, and it
-is presented on ``u`` of the time base before the step, as if the step had
-come just after the boundary. A step reported before that holds every early
-frame, which is then sent or dropped by the rules of its late release.
+``u-2``. A step on one of the 8 clocks from ``u-7`` to ``u`` therefore cannot
+stop it, and its first beat is presented on ``u`` of the time base before
+the step. The step closes the release all the same, so the frame's later
+beats are checked against ``b`` and ``R`` again. A one-beat frame, or one
+whose last beat was loaded for the MAC before ``s+6``, leaves whole. A frame
+whose last beat reaches the last stage after that and before the limits
+follow the boundary is aborted, because its tag is not yet ``b mod 16`` or
+``R`` is still that of the old boundary, and is counted as a drop of reason
+PTP step. Such a step never delays the boundary itself, which is raised at
+``u+4``, because a step derivation ends 79 clocks after the step and swap
+boundaries are never announced. A step on ``u-8`` or earlier holds every
+early frame, which is then sent or dropped by the rules of its late
+release.
 
 Header rewrite
 --------------
@@ -828,8 +843,8 @@ Byte ``i`` of a frame is ``tdata[8*(i mod 64)+7 : 8*(i mod 64)]`` of beat
 (MPLS) or ``CYCLE_TO_DSCP[meta.cycle_id]`` (IP) for ``REWRITE_CYCLE``, and the
 port's best-effort TC or DSCP for ``REWRITE_DEMOTED``. A ``REWRITE_CYCLE``
 frame is marked from the bank active when its first beat leaves the third
-stage, or for an early frame released ahead of its boundary from
-``tmr.ahead_bank``. For an early frame that is the bank of the cycle it was released into,
+stage, or for an early frame released ahead of its boundary from the bank
+latched with the announcement (``depart.bank_next``). For an early frame that is the bank of the cycle it was released into,
 and every other DetNet frame leaves in the cycle it was committed in or is
 dropped, so it is marked from the bank of that cycle. A ``REWRITE_DEMOTED``
 frame is marked from the bank that was active when it was committed. ``REWRITE_NONE`` frames and every TTL
@@ -962,7 +977,7 @@ Where requests meet
        drop events never share a clock.
    * - PTP step with committed DetNet frames
      - Nothing is recalled from the MAC. A forward step closes the departure
-       limits from ``s+5`` to ``s+10`` (see PTP steps). After that each frame
+       limits from ``s+5`` to ``s+9`` (see PTP steps). After that each frame
        is checked against the new ``R``, dropped if it no longer fits, or
        aborted if it overruns after it started.
    * - MAC holds ``tready`` low near a boundary
@@ -982,9 +997,15 @@ Where requests meet
      - ``depart.release_open`` falls at ``s+5``. Early frames not yet in the
        last stage at ``s+6`` wait for their late release. A frame already
        there is presented on ``u`` (see PTP steps).
-   * - Swap armed or cancelled after its boundary is announced
-     - Not allowed (cycle timer page, Boundary announcement). Early frames
-       already released leave on ``u`` with the announced bank.
+   * - Swap armed for a boundary already announced
+     - Not allowed (cycle timer page, Boundary announcement). A swap
+       boundary is never announced, so its early frames take the late
+       release.
+   * - Port disabled after a boundary is announced
+     - ``running`` falls and closes the release. Early frames whose first
+       beat has moved into the last stage leave, and the others wait in the
+       rewriter until the port runs again and their boundary is taken, or
+       are dropped by the rules of the late release.
    * - Boundary announced while another boundary or an orphan flush is
        ordered
      - The release goes ahead and the early frames reach the MAC on ``u``.

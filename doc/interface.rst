@@ -207,6 +207,13 @@ a table slot for its scrubber or a flow table access. That happens only after
 1,019 clocks in a row on which a DetNet-PE frame took the slot, so at most
 once in every 1,024 clocks, and never with lighter PE traffic.
 
+The node time on ``ptp_ns`` and ``ptp_frac`` must advance on every clock by
+the same amount between steps and frequency corrections, to within one part in
+256 over any 13 clocks (a PTP unit that adds its increment on every core clock
+does). The cycle timer predicts the node time up to 13 clocks ahead from its
+last advance (cycle timer page). A node time taken from a slower counter, which
+advances in larger steps on some clocks only, breaks the prediction.
+
 Every frame produces exactly one decision inside the subsystem, whether it is
 forwarded or dropped. Its decision point is the second clock after the clock
 on which its last beat is accepted: the transmit cycle, boundary count and
@@ -217,10 +224,11 @@ port.
 
 On an egress port, a frame's beats are presented on consecutive clocks once
 its first beat is presented, as long as ``m<p>_tready`` is high. The MAC must
-keep ``m<p>_tready`` high while a frame is in progress. While its wire is
-idle, the MAC must take a presented beat within 16 clocks (40 ns), counting any
-fixed latency from its input to the medium. The recommended guard rests on
-this bound (egress page, Guard). ``m<p>_tuser`` high on the last beat asks
+keep ``m<p>_tready`` high while a frame is in progress. The time during which
+the MAC's wire is idle while a beat is presented to it must add up to at most
+16 clocks (40 ns) in any cycle of the port, counting any fixed latency from its
+input to the medium. The recommended guard rests on this bound (egress page,
+Guard). ``m<p>_tuser`` high on the last beat asks
 the MAC to abort the frame.
 
 AXI4-Lite handshakes
@@ -788,10 +796,10 @@ to 0.
      - [2:0] dmin. [10:8] dmax. [18:16] PE dmin. [26:24] PE look-ahead.
    * - ``0x010``
      - ``GUARD``
-     - [15:0] boundary guard in ns, 47 recommended for the MAC of the egress stream rules (egress page, Guard, gives the formula). [31:16] egress latency allowance in ns, at least 123 (egress page, Read path latency).
+     - [15:0] boundary guard in ns, 47 recommended for the MAC of the egress stream rules (egress page, Guard, gives the formula). [31:16] egress latency allowance ``A`` in ns, at least 123 (egress page, Read path latency). ``A`` must stay below the lead time, and ``A`` plus the guard plus the longest frame's wire time below Tc, or no frame is committed outside the early window.
    * - ``0x014``
      - ``LEAD``
-     - [15:0] lead time of the transmit model in ns.
+     - [15:0] lead time of the transmit model in ns. The lead time plus the longest frame's wire time must stay below Tc (739 ns for a 9,216-byte frame at 100 Gb/s).
    * - ``0x018``
      - ``WIRE``
      - [7:0] overhead bytes per frame. [31:12] byte time in fs (80,000 at
