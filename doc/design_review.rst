@@ -458,3 +458,102 @@ egress page before and while the RTL landed.
        tests with early frames, which judge every early frame's start and
        end against the boundary it was released into. No test holds the
        take back across a long orphan flush.
+   * - 38
+     - Two idle-wire holds of 40 ns each, one in front of the frame ahead
+       and one in front of a one-beat DetNet frame that passed its check
+       with 0.56 ns to spare, put that frame 18 ns past its boundary,
+       because the MAC contract bounded each hold and the guard covers one.
+     - High
+     - The MAC contract bounds the idle-wire holds of one cycle in total to
+       40 ns, which the guard's ``t_mac`` covers (interface page, egress
+       page, Guard).
+     - Contract only. ``top_mac_stall_last_detnet`` holds the MAC longer
+       and shows the departure drop of the frame behind.
+   * - 39
+     - A node time from a 125 MHz counter, advancing 8, 0, 0, 8 ns on
+       successive clocks, makes the announcement predict the boundary up to
+       55 ns early and leaves ``remain_commit_ns`` uncompensated on clocks
+       with no advance.
+     - High
+     - The interface page requires the node time to advance evenly, within
+       one part in 256 over 13 clocks, which the predictions rest on.
+     - Input rule only. The timer tests run with an advance jittered by
+       300 units of 2^-16 ns and check both predictions.
+   * - 40
+     - A step of any size on ``u-3`` closes the release, and a released
+       early frame of 2 to 15 beats that is already on the wire is aborted
+       at its last beat, although the egress page said it leaves as if the
+       step came after the boundary.
+     - Medium
+     - The egress page (PTP steps) now says which released frames leave
+       whole and which are aborted and counted with reason PTP step.
+     - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back`` (steps away
+       from ``u``). No test steps within 8 clocks of ``u``.
+   * - 41
+     - The 1/256 part taken off the announcement moves it to ``u-4`` when
+       the node time at ``u`` is less than 0.1 ns past the boundary, while
+       both pages said ``u-5``.
+     - Low
+     - The cycle timer page gives ``u-4`` for that case.
+     - ``timer_*`` tests (announcement one clock late allowed)
+   * - 42
+     - A step after the announcement of a swap point discards the prepared
+       swap and holds the boundary for up to two derivations, so a released
+       early frame leaves about 375 ns before its boundary is issued, and
+       under a broken swap with the wrong ID.
+     - High
+     - Swap points are never announced, and their early frames wait for the
+       take (timer RTL and both pages).
+     - ``top_swap_early_commit``, ``tb_egress_swap_lower_n``
+   * - 43
+     - Port disable after the announcement stops the timer, but the release
+       stayed open for every later early frame.
+     - Medium
+     - The release closes when ``running`` falls (scheduler RTL), and the
+       egress page says what happens to the frames already released.
+     - Not tested near an announcement.
+   * - 44
+     - After the take, the timer's next boundary moves on, so released
+       frames later in the window were marked from the next boundary's
+       bank and checked against its length (half the new Tc at a swap).
+     - Medium
+     - The scheduler latches the bank and the limits with the announcement
+       and keeps them while the release is open (RTL and egress page).
+     - ``tb_egress_swap_lower_n``, ``top_swap_early_commit``
+   * - 45
+     - A lead time below the allowance, or an allowance plus guard plus a
+       long frame above Tc, stops every commit outside the early window,
+       and the registers gave no rule.
+     - Low
+     - The ``GUARD`` and ``LEAD`` registers state the rules against Tc.
+     - Configuration rule only.
+   * - 46
+     - The argument for ``e_cycle`` rested on the planning horizon and on
+       the MAC taking a first beat only with room, which the MAC contract
+       does not promise.
+     - Low
+     - The Guard section now rests it on the wire running idle before every
+       boundary.
+     - Argument only.
+   * - 47
+     - The late release was said to reach the MAC 12 clocks after the take
+       (13 by the pipeline), ``X`` was not bounded for a late take, and the
+       step limits were closed to ``s+10`` in one place and ``s+9`` in
+       another.
+     - Low
+     - The numbers now agree, and the bound of ``X`` is stated.
+     - ``top_ptp_step``, ``top_ptp_step_early_fwd``
+   * - 48
+     - The cycle timer page gave ``D = Ts - phase`` and ``D = Ts + offset -
+       phase`` without defining ``offset``.
+     - Low
+     - ``offset`` is defined (the time left for a swap derived ahead, 0
+       otherwise).
+     - ``timer_swap_tc_phase``
+   * - 49
+     - Whether a step on ``u-8`` stops the release depended on the
+       announcement being suppressed on the clock the step derivation
+       starts, which the timer page did not say.
+     - Low
+     - The timer suppresses it from that clock (RTL), and the page says so.
+     - ``timer_*`` tests
