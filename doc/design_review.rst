@@ -557,3 +557,26 @@ egress page before and while the RTL landed.
      - Low
      - The timer suppresses it from that clock (RTL), and the page says so.
      - ``timer_*`` tests
+   * - 50
+     - The first answer to row 38 counted the MAC's fixed latency at every
+       frame presented to an idle wire, so a MAC that never holds a beat
+       broke the contract with nine sparse frames a cycle.
+     - Low
+     - The fixed latency counts once, and only the holds add up.
+     - Contract only.
+   * - 51
+     - When the take comes later than ``u+8``, a best-effort frame committed
+       behind the held early frames can start later than the model says,
+       and no departure check sees best effort.
+     - Low
+     - Not fixed. The egress page states the error (up to 7.5 ns past
+       ``R - G`` for a take 3 clocks late), which the guard does not cover.
+     - Not tested.
+   * - 52
+     - The even-advance rule exempted frequency corrections, so a servo
+       that switches its increment by 0.5 ns fires the announcement up to
+       2 clocks early.
+     - Low
+     - A correction too must change the advance by less than one part in
+       256 over 13 clocks (interface page).
+     - Input rule only.

@@ -275,9 +275,9 @@ the timer, the decision and the read path. Three things are left:
      - What it covers
    * - ``t_mac``
      - 40 ns
-     - The total time in one cycle during which the MAC's wire is idle while
-       a beat is presented to it, plus any fixed latency from its input to
-       the medium (16 clocks, the MAC contract of the interface page). The
+     - The MAC's fixed latency from its input to the medium plus the total
+       time in one cycle during which it holds a presented beat while its
+       wire is idle (16 clocks, the MAC contract of the interface page). The
        model counts each frame from its take, so every such hold moves the
        frames behind it back, and the holds of one cycle add up.
    * - ``e_cycle``
@@ -589,8 +589,10 @@ boundary by 3 clocks. ``X`` covers these 3 clocks and a late release up to
 21 clocks after the boundary, which holds when the take comes by ``u+8``.
 A later take (a boundary raised up to 5 clocks late after a step
 derivation, or one that waits for another boundary or an orphan flush)
-releases the held frames after ``B`` has drained past them, and the frames
-committed behind them are then caught by the departure check. From the first early commit until the
+releases the held frames after ``B`` has drained past them. DetNet frames
+committed behind them are then caught by the departure check, but a
+best-effort frame can end up to the extra delay (7.5 ns for a take 3 clocks
+later) past ``R - G``, which the guard does not cover. From the first early commit until the
 boundary is taken, ``B`` is also set to ``max(B, R0 + X + H)`` on every
 clock on which ``remain_commit_ns`` has settled (no jump for 8 clocks, as
 for the decision pause), with the newest commit as its owner. A PTP step in

@@ -207,9 +207,10 @@ a table slot for its scrubber or a flow table access. That happens only after
 1,019 clocks in a row on which a DetNet-PE frame took the slot, so at most
 once in every 1,024 clocks, and never with lighter PE traffic.
 
-The node time on ``ptp_ns`` and ``ptp_frac`` must advance on every clock by
-the same amount between steps and frequency corrections, to within one part in
-256 over any 13 clocks (a PTP unit that adds its increment on every core clock
+The node time on ``ptp_ns`` and ``ptp_frac`` must advance by nearly the same
+amount on every clock between steps: over any 13 clocks the advance may change
+by less than one part in 256, frequency corrections included (a PTP unit that
+adds its increment on every core clock and corrects it in small steps
 does). The cycle timer predicts the node time up to 13 clocks ahead from its
 last advance (cycle timer page). A node time taken from a slower counter, which
 advances in larger steps on some clocks only, breaks the prediction.
@@ -224,10 +225,11 @@ port.
 
 On an egress port, a frame's beats are presented on consecutive clocks once
 its first beat is presented, as long as ``m<p>_tready`` is high. The MAC must
-keep ``m<p>_tready`` high while a frame is in progress. The time during which
-the MAC's wire is idle while a beat is presented to it must add up to at most
-16 clocks (40 ns) in any cycle of the port, counting any fixed latency from its
-input to the medium. The recommended guard rests on this bound (egress page,
+keep ``m<p>_tready`` high while a frame is in progress. The MAC's fixed
+latency from its input to the medium, plus the time during which it holds a
+presented beat while its wire is idle, added up over any cycle of the port,
+must stay within 16 clocks (40 ns). The fixed latency counts once, because
+it moves every frame alike. The recommended guard rests on this bound (egress page,
 Guard). ``m<p>_tuser`` high on the last beat asks
 the MAC to abort the frame.
 
