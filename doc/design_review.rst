@@ -485,8 +485,9 @@ egress page before and while the RTL landed.
        at its last beat, although the egress page said it leaves as if the
        step came after the boundary.
      - Medium
-     - The egress page (PTP steps) now says which released frames leave
-       whole and which are aborted and counted with reason PTP step.
+     - Open. The RTL still aborts them. The egress page (PTP steps) now
+       says which released frames leave whole and which are aborted and
+       counted with reason PTP step.
      - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back`` (steps away
        from ``u``). No test steps within 8 clocks of ``u``.
    * - 41
