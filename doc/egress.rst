@@ -155,7 +155,7 @@ remainder) where an understatement would be:
    * - lead time ``P``
      - ``floor(lead_ns * rate / 256)``
    * - time to the boundary ``R``
-     - ``floor(remain_now_ns * rate / 256) - 13 r_max``, not below 0
+     - ``floor(remain_commit_ns * rate / 256) - r_max``, not below 0
    * - frame ``W``
      - ``(L + overhead) * 16``, ``L`` the frame's stream bytes
 
@@ -179,9 +179,9 @@ fall by ``r(i)`` every clock and never below 0. The busy time is
 keep the model from draining.
 
 A frame starts at ``S = max(A, E)`` and ends at ``S + W``. It is committed
-only if ``S + W <= R - G`` and ``S < P``. The allowance ``A`` is counted from
-the clock after the decision, and ``R`` from the decision clock less the
-margin below. On a commit ``Q`` grows by ``W``, and ``B`` changes as
+only if ``S + W <= R - G`` and ``S < P``. The allowance ``A`` and the time to
+the boundary ``R`` are both counted from the clock after the decision, on
+which the commit takes effect (see Margin below). On a commit ``Q`` grows by ``W``, and ``B`` changes as
 follows:
 
 .. list-table::
@@ -196,6 +196,15 @@ follows:
      - ``B + W``
    * - otherwise
      - 0
+
+The case is decided on ``K`` and ``Q`` as the scheduler reads them when the
+commit lands, not on their exact values of the clock after the decision.
+``Q`` then holds every commit, and ``K`` is up to four clocks old (three
+clocks of registers and the clock on which the rewriter adds a take), so up
+to ``4 r_max`` high. A frame can therefore miss becoming the owner when
+``A`` exceeds the exact ``K + Q - 4 r_max`` by up to four clocks of drain,
+and the older owner then clears ``B`` sooner. Such a frame still has ``A <=
+K + Q`` in exact terms, so the frames ahead of it cover its allowance.
 
 Once its owner reaches the MAC, ``B`` is cleared and has no owner. From then
 on the model holds the wire time that the MAC has left plus the frames
@@ -225,17 +234,80 @@ as moving the model by the step (see PTP steps below).
 Margin
 ~~~~~~
 
-``R`` is taken 13 clocks of drain short. The timer shows on
-``remain_now_ns`` at clock ``t+4`` the time left at the node time of clock
-``t``, and the scheduler compares a head one clock before the decision with
-a room worked out from ``remain_now_ns`` seven clocks earlier (two clocks of
-multiply, one of rounding and the margin, one for the limit, one for the
-room and one for the clamp to bytes). A decision on clock ``D`` therefore
-uses the time left at the node time of ``D-12``. The allowance of the
-committed frame runs from ``D+1``, which adds one clock. The margin depends
-on the timer's latency of 4 clocks from ``ptp_ns`` to ``remain_now_ns``,
-and must grow with it if the timer is pipelined further. The model is
-conservative by up to 32.5 ns plus rounding.
+The timer shows on ``remain_commit_ns`` the time left as it will stand on the
+clock on which a commit decided from it takes effect. A decision on clock
+``D`` compares a head on ``D-1`` with a room worked out from
+``remain_commit_ns`` of ``D-8`` (two clocks of multiply, one of rounding and
+the margin, one for the limit, one for the room and one for the clamp to
+bytes), and the commit takes effect on ``D+1``, when the dequeue leaves the
+scheduler and the allowance starts. ``remain_commit_ns`` of clock ``x``
+therefore gives the time left at the node time of clock ``x+9``, which the
+timer predicts 13 clocks ahead of the node time it has registered (see the
+cycle timer page). The fixed delays of the timer, the conversion and the
+decision are all inside that prediction.
+
+What remains of the margin is one clock of drain (``r_max``). It covers the
+only delay that varies, the node time's own advance over the 13 clocks that
+the timer predicts. The prediction takes the last advance of the node time,
+so a node time that advances faster on the next clocks than on the last one
+leaves less time than shown. One clock covers a rise of the advance of up to
+one thirteenth (8 %) over the prediction, far more than a frequency
+correction of the PTP unit makes. The head of the queue dequeued by the
+previous decision is compared on ``D`` itself, with a room one clock newer,
+which errs on the safe side and needs no margin. The rounding of
+``remain_commit_ns`` to whole nanoseconds and of the rate both understate
+``R``.
+
+Guard
+~~~~~
+
+The guard ``G`` covers what the transmit model cannot see at the ports of
+this block. Everything the model does see is already inside ``R`` and ``E``:
+the wire time of every frame ahead, the MAC backlog and the fixed delays of
+the timer, the decision and the read path. Three things are left:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Term
+     - Value
+     - What it covers
+   * - ``t_mac``
+     - 40 ns
+     - The MAC's fixed latency from its input to the medium plus the total
+       time in one cycle during which it holds a presented beat while its
+       wire is idle (16 clocks, the MAC contract of the interface page). The
+       model counts each frame from its take, so every such hold moves the
+       frames behind it back, and the holds of one cycle add up.
+   * - ``e_cycle``
+     - ``200e-6 * Tc``, 4 ns at the longest Tc of 20 us
+     - Time error built up within one cycle. The model drains one clock of
+       wire time on every core clock, and the boundary is in node time. The
+       MAC's transmit clock may run 100 ppm slow (IEEE 802.3) and the core
+       clock 100 ppm fast against the node time, so over a busy stretch the
+       wire can fall behind the model by 200 ppm of its length. Every
+       frame is planned to end by ``R - G``, so with the holds of ``t_mac``
+       and the lag below the guard the wire runs idle before every
+       boundary, and the lag starts again from zero in each cycle. It
+       therefore builds up over at most one cycle.
+   * - ``t_dec``
+     - 2.5 ns
+     - Decision granularity. The model, the departure check and the MAC's
+       take of a first beat all act on clock edges, and a frame taken on one
+       edge can reach the medium up to one clock later in the MAC's own
+       clock.
+
+The guard to program is therefore
+
+``G = t_mac + 200e-6 * Tc + t_dec``, rounded up to whole nanoseconds,
+
+which is 47 ns for the 40 ns MAC of the interface page at any Tc from 2 to
+20 us (46.5 ns at 20 us). This is the recommended ``GUARD`` value, and every
+top-level test and the chain use it. A MAC that holds a beat longer, or one
+with a fixed latency before the medium, needs a larger guard by the same
+formula. Stale heads (see Stale heads below) are a cost of the cycle's
+DetNet budget, not of the guard.
 
 Read path latency
 ~~~~~~~~~~~~~~~~~
@@ -283,7 +355,7 @@ the port's timer runs, no boundary is held or being ordered, the rate is
 known, the commit buffer holds at most two entries, the commit log holds at
 most 58 and the oldest commit is not a discard. Decisions also pause for 8
 clocks after a boundary is taken, after a forward PTP step is reported and
-after ``remain_now_ns`` jumps (rises, or falls by more than 8 ns in one
+after ``remain_commit_ns`` jumps (rises, or falls by more than 8 ns in one
 clock), so that no decision uses a limit from before the jump. The dequeue
 leaves the scheduler from a register on the clock after the decision, and the
 queue manager applies it on that clock. The decision goes in this order:
@@ -420,9 +492,11 @@ Without help the wire would restart one read latency after each boundary,
 because the first frame of the new cycle can only be committed once the
 boundary is taken. The scheduler therefore commits the first frames of the
 next cycle queue before the boundary, and the rewriter holds them until the
-boundary is reported. With ``b`` the current boundary count, ``c`` the
-current cycle ID and ``n = (c + 1) mod N`` the next cycle queue, a frame
-goes through these steps:
+timer announces the boundary. With ``u`` the first clock on which the node
+time is at or past the boundary, the first beat of the first held frame is
+presented to the MAC on ``u`` itself. With ``b`` the current boundary count,
+``c`` the current cycle ID and ``n = (c + 1) mod N`` the next cycle queue, a
+frame goes through these steps:
 
 .. list-table::
    :header-rows: 1
@@ -452,42 +526,81 @@ goes through these steps:
        least four clocks apart.
    * - Hold
      - The rewriter holds an early frame with its first beat in the third
-       stage until the scheduler reports the boundary into ``b + 1`` and
-       the departure limits have followed it. The stages behind stop, the
-       frames ahead still leave, and ``rd.ready`` is low meanwhile. The
-       departure limits follow a boundary 9 clocks after it is taken,
-       because the timer shows the new time left 2 clocks after the take,
-       and every DetNet frame is held in front of the last stage until
-       then, so an early frame reaches the MAC about 12 clocks after the
-       take. This hold, like the margin, depends on the timer's latency.
+       stage while the release is closed. The stages behind stop, the
+       frames ahead still leave, and ``rd.ready`` is low meanwhile.
    * - Release
+     - The timer raises ``tmr.ahead`` on clock ``u-5`` for a boundary that
+       it will issue as a normal boundary into cycle ID ``n`` (see the cycle
+       timer page, Boundary announcement). The scheduler registers it as
+       ``depart.release_open``, with the tag ``(b + 1) mod 16`` of the released
+       frames as ``depart.release_tag``. The release is high from ``u-4``
+       until the departure limits follow the boundary after its take, and
+       the rewriter registers it once more, so the release is open at the
+       third stage from ``u-3``. An early frame whose tag is the release
+       tag is released ahead while the release is open. It is not held in
+       front of the last stage after the take, as other DetNet frames are
+       until the limits follow. The held frame then
+       moves on every clock: it is in the fourth stage on ``u-2``, is
+       checked as it moves into the last stage on that clock, is in the last
+       stage on ``u-1`` and in the register that drives the MAC on ``u``.
+       Early frames that reach the third stage later move on without a hold
+       and are presented after ``u``. No early frame is presented before
+       ``u``. The 5 clocks of the announcement are exactly the two
+       registers of the release and the three stages from the third stage
+       to the MAC.
+   * - Late release
+     - When the boundary is not announced (a step derivation runs or its
+       outcome waits, or the boundary is a skip, a jump, a start or a swap
+       point), or a step or a stop of the timer closed the release (see PTP
+       steps), the frame stays held until the scheduler reports the
+       boundary into ``b + 1`` and the departure limits have followed it,
+       9 clocks after the take. It then reaches the MAC 13 clocks after the
+       take, or later when the take waits.
+   * - Marking
      - The frame's TC or DSCP is worked out as it leaves the third stage,
-       from the cycle ID ``n`` and the bank active in the new cycle. The
-       frame is then checked like every DetNet frame (see Departure check),
-       against the limits of cycle ``b + 1``.
+       from the cycle ID ``n`` and the bank in force from the boundary
+       (``depart.bank_next``, the ``tmr.ahead_bank`` that the scheduler
+       latches with the announcement, when it is released ahead, the active
+       bank otherwise).
+   * - Check
+     - The frame is checked like every DetNet frame (see Departure check),
+       against cycle ``b + 1``. Released ahead, its time is checked against
+       the length of the cycle that the boundary starts (see Departure
+       check).
    * - Drop
      - An early frame is dropped and counted, and never sent, if the
        boundary into ``b + 1`` is a resynchronization, if that boundary's
        cycle ID is not ``n`` (a swap whose ID does not follow), if a further
        boundary was taken before its release (skipped boundaries after a
-       forward step), or if it fails the departure check. The reason is PTP
-       step if a step came after its commit, boundary otherwise. An early
-       commit that is still in the commit buffer when its tag is neither
-       ``b`` nor ``b + 1`` is discarded there instead.
+       forward step), or if it fails the departure check. None of these
+       boundaries is announced, so such a frame is still held when the
+       boundary is taken. The reason is PTP step if a step came after its
+       commit, boundary otherwise. An early commit that is still in the
+       commit buffer when its tag is neither ``b`` nor ``b + 1`` is
+       discarded there instead.
 
 Early frames enter ``Q`` like every commit. Each one sets ``B`` to
 ``max(B, R0 + X + H) + W`` and becomes its owner, where ``R0`` is the time to
-the boundary without the margin (``floor(remain_now_ns * rate / 256)``),
-``X = 16 r_max`` covers the clocks from the boundary to the release and
-``H`` is taken before the frame. From the first early commit until the
+the boundary without the margin (``floor(remain_commit_ns * rate / 256)``),
+``X = 24 r_max`` covers the clocks from the boundary to the release and
+``H`` is taken before the frame. ``R0`` reaches ``B`` 6 clocks after the
+``remain_commit_ns`` it comes from, so it understates the time to the
+boundary by 3 clocks. ``X`` covers these 3 clocks and a late release up to
+21 clocks after the boundary, which holds when the take comes by ``u+8``.
+A later take (a boundary raised up to 5 clocks late after a step
+derivation, or one that waits for another boundary or an orphan flush)
+releases the held frames after ``B`` has drained past them. DetNet frames
+committed behind them are then caught by the departure check, but a
+best-effort frame can end up to the extra delay (7.5 ns for a take 3 clocks
+later) past ``R - G``, which the guard does not cover. From the first early commit until the
 boundary is taken, ``B`` is also set to ``max(B, R0 + X + H)`` on every
-clock on which ``remain_now_ns`` has settled (no jump for 8 clocks, as for
-the decision pause), with the newest commit as its owner. A PTP step in that
-time therefore never makes a held frame look as if it were already on the
-wire. From the take on, ``R0`` belongs to the next boundary and is no longer
-used, and ``B`` keeps the value it had, so the frames committed after the
-boundary start behind the held ones. A swap takes effect at the boundary the
-frames wait for and does not move them.
+clock on which ``remain_commit_ns`` has settled (no jump for 8 clocks, as
+for the decision pause), with the newest commit as its owner. A PTP step in
+that time therefore never makes a held frame look as if it were already on
+the wire. From the take on, ``R0`` belongs to the next boundary and is no
+longer used, and ``B`` keeps the value it had, so the frames committed after
+the boundary start behind the held ones. A swap takes effect at the boundary
+the frames wait for and does not move them.
 
 Boundary ordering
 -----------------
@@ -613,6 +726,22 @@ boundary otherwise. It is returned to the scheduler with the frame's ``W``,
 which leaves ``Q`` (see Busy time). A frame that passes is presented to the
 MAC and cannot be withdrawn.
 
+An early frame released ahead of its boundary (see Early commit near a
+boundary) reaches the last stage while the limits still belong to cycle
+``b``, and its last beat can pass before they follow the new boundary. While
+``depart.release_open`` is high, such a frame (``early`` set, tag equal to
+``depart.release_tag``) is checked against the cycle that the boundary
+starts instead: it is dropped if ``K + U + W > N - G - 4 r_max``, where ``N``
+is ``floor(tmr.ahead_len_ns * rate / 256)`` as the scheduler latches it
+with the announcement (``depart.bound_next``), the length of that cycle, less
+the drain of every clock since the announcement. The cycle
+starts 5 clocks after the announcement, or later, so ``N`` counts it from no
+later than its start, before ``u`` and after it alike, and the check errs on
+the safe side however long the release stays open. For the abort checks below the same
+frame, beat by beat, uses ``N`` in place of ``R`` and passes the tag check.
+Every other frame is checked against ``b`` and ``R`` as before, whatever
+the release.
+
 ``K`` falls by ``r(i)`` every clock, never below 0, and grows by ``W`` on the
 clock the MAC takes a frame's first beat, when that frame also leaves ``U``.
 On that clock, or on the clock of a drop, ``W`` leaves ``Q``. The rewriter
@@ -635,12 +764,12 @@ back across the boundary is therefore aborted.
 
 Note that a beat once presented cannot be withdrawn or changed. A one-beat
 DetNet frame, or a last beat, that the MAC holds back with ``tready`` low
-across its boundary after it was presented therefore leaves late. The MAC
-must not hold a presented beat back for longer than the guard less the time
-the frame's last beat needs to reach the register that drives the MAC. The check also assumes
-that a frame ahead whose first beat is presented starts on the wire when the
-MAC takes it, so a MAC that holds ``tready`` low before a first beat while
-its wire runs idle can still make the frame behind it late.
+across its boundary after it was presented therefore leaves late. The guard
+covers a hold of up to ``t_mac`` (see Guard), and a MAC that holds a beat
+longer breaks the boundary. The check also assumes that a frame ahead whose
+first beat is presented starts on the wire when the MAC takes it, so a MAC
+that holds ``tready`` low before a first beat while its wire runs idle for
+longer than ``t_mac`` can still make the frame behind it late.
 An aborted frame counts as a drop of reason PTP step or boundary when the
 time check aborted it, and is not counted as sent.
 
@@ -648,7 +777,7 @@ PTP steps
 ---------
 
 The timer's derivation after a step takes about 75 clocks, but the scheduler
-and rewriter do not wait for it. The timer shows on ``remain_now_ns`` the time
+and rewriter do not wait for it. The timer shows on ``remain_commit_ns`` the time
 left in the present node time from the clock after it reports the step, so a
 forward step of ``x`` ns lowers ``R`` by ``x`` at once, and to 0 when the
 step crosses the boundary. A backward step leaves ``R`` as it was until the
@@ -663,16 +792,20 @@ derivation lands, which errs on the safe side. With ``s`` the clock on which
      - Action
    * - ``s+4``
      - ``tmr.step`` is high. No decision is made from ``s+5`` until 8 clocks
-       after ``remain_now_ns`` has settled.
+       after ``remain_commit_ns`` has settled.
    * - ``s+5``
-     - ``remain_now_ns`` shows the time left in the new time base. The
+     - ``remain_commit_ns`` shows the time left in the new time base, and
+       ``depart.release_open`` falls (for a step in either direction). The
        departure limits read 0 from ``s+5`` to ``s+9``: a ``REWRITE_CYCLE``
        frame whose last beat enters the last stage meanwhile is aborted
        unless ``K`` is 0, and so is a one-beat frame. A first beat that
        enters at ``s+5`` is still checked against the old limit.
    * - ``s+6``
      - A ``REWRITE_CYCLE`` frame whose first beat is next to enter the last
-       stage is held there until ``s+12``.
+       stage is held there until ``s+12``. The rewriter sees the release
+       closed: an early frame whose first beat has not entered the last
+       stage is held, in the third stage or in front of the last stage,
+       until its late release (see Early commit near a boundary).
    * - ``s+10``
      - The limits follow the new ``R``, for the abort check at once.
    * - ``s+12``
@@ -688,6 +821,22 @@ plus one frame. Every other DetNet frame of the old cycle leaves before the
 boundary in the new time base, or is dropped or aborted and counted with
 reason PTP step.
 
+In the same way, an early frame released ahead is not recalled once its
+first beat has moved into the last stage, which the first one does on
+``u-2``. A step on one of the 8 clocks from ``u-7`` to ``u`` therefore cannot
+stop it, and its first beat is presented on ``u`` of the time base before
+the step. The step closes the release all the same, so the frame's later
+beats are checked against ``b`` and ``R`` again. A one-beat frame, or one
+whose last beat was loaded for the MAC before ``s+6``, leaves whole. A frame
+whose last beat reaches the last stage after that and before the limits
+follow the boundary is aborted, because its tag is not yet ``b mod 16`` or
+``R`` is still that of the old boundary, and is counted as a drop of reason
+PTP step. Such a step never delays the boundary itself, which is raised at
+``u+4``, because a step derivation ends 79 clocks after the step and swap
+boundaries are never announced. A step on ``u-8`` or earlier holds every
+early frame, which is then sent or dropped by the rules of its late
+release.
+
 Header rewrite
 --------------
 
@@ -696,7 +845,8 @@ Byte ``i`` of a frame is ``tdata[8*(i mod 64)+7 : 8*(i mod 64)]`` of beat
 (MPLS) or ``CYCLE_TO_DSCP[meta.cycle_id]`` (IP) for ``REWRITE_CYCLE``, and the
 port's best-effort TC or DSCP for ``REWRITE_DEMOTED``. A ``REWRITE_CYCLE``
 frame is marked from the bank active when its first beat leaves the third
-stage. For an early frame that is the bank of the cycle it was released into,
+stage, or for an early frame released ahead of its boundary from the bank
+latched with the announcement (``depart.bank_next``). For an early frame that is the bank of the cycle it was released into,
 and every other DetNet frame leaves in the cycle it was committed in or is
 dropped, so it is marked from the bank of that cycle. A ``REWRITE_DEMOTED``
 frame is marked from the bank that was active when it was committed. ``REWRITE_NONE`` frames and every TTL
@@ -742,7 +892,8 @@ consecutive clocks once its first beat is valid, and the rewriter then
 presents them to the MAC on consecutive clocks as long as ``mac.tready`` is
 high. After a forward PTP step the four stages in front of the last one stop
 for up to 6 clocks while a DetNet frame waits to enter the last stage (see PTP
-steps), up to 8 clocks after a boundary (see Early commit near a boundary),
+steps), up to 8 clocks after a boundary and while an early frame waits for
+its release in the third stage (see Early commit near a boundary),
 and for one clock when a DetNet frame's first beat would follow
 another first beat into the last stage (see Departure check). ``rd.ready``
 is low meanwhile. The departure limit is registered at the rewriter's input,
@@ -828,7 +979,7 @@ Where requests meet
        drop events never share a clock.
    * - PTP step with committed DetNet frames
      - Nothing is recalled from the MAC. A forward step closes the departure
-       limits from ``s+5`` to ``s+10`` (see PTP steps). After that each frame
+       limits from ``s+5`` to ``s+9`` (see PTP steps). After that each frame
        is checked against the new ``R``, dropped if it no longer fits, or
        aborted if it overruns after it started.
    * - MAC holds ``tready`` low near a boundary
@@ -844,6 +995,24 @@ Where requests meet
    * - Discarded commit in front of committed frames
      - The discard waits in the read lane's discard queue, and the frames
        behind it are fetched at once, within the allowance.
+   * - PTP step after a boundary is announced
+     - ``depart.release_open`` falls at ``s+5``. Early frames not yet in the
+       last stage at ``s+6`` wait for their late release. A frame already
+       there is presented on ``u`` (see PTP steps).
+   * - Swap armed for a boundary already announced
+     - Not allowed (cycle timer page, Boundary announcement). A swap
+       boundary is never announced, so its early frames take the late
+       release.
+   * - Port disabled after a boundary is announced
+     - ``running`` falls and closes the release. Early frames whose first
+       beat has moved into the last stage leave, and the others wait in the
+       rewriter until the port runs again and their boundary is taken, or
+       are dropped by the rules of the late release.
+   * - Boundary announced while another boundary or an orphan flush is
+       ordered
+     - The release goes ahead and the early frames reach the MAC on ``u``.
+       ``depart.release_open`` stays high until the limits follow the boundary
+       after its take.
    * - Swap that lowers N
      - Queues at or above the new N are flushed at the swap boundary and
        whenever they fill again.
