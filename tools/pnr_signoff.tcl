@@ -11,6 +11,17 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Report the clock tree insertion delay at every corner, earliest and latest register
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -clock [get_clocks clk] -corner $corner
+  set latency_report [sta::redirect_string_end]
+  if {![regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency$} $latency_report -> earliest latest]} {
+    error "no clock latency for corner $corner"
+  }
+  puts $signoff_file [format "clock latency %s earliest %.3f latest %.3f" $corner $earliest $latest]
+}
+
 # Count open wiring
 puts $signoff_file "wiring faults [check_wiring]"
 close $signoff_file
