@@ -11,6 +11,10 @@ SLACK_LINE = re.compile(
     r"total (?P<total>-?\d+(\.\d+)?)$"
 )
 WIRING_LINE = re.compile(r"^wiring faults (?P<faults>\d+)$")
+LATENCY_LINE = re.compile(
+    r"^clock latency (?P<corner>\S+) earliest (?P<earliest>-?\d+(\.\d+)?) "
+    r"latest (?P<latest>-?\d+(\.\d+)?)$"
+)
 DELAY_LINE = re.compile(
     r"^set_(?P<side>input|output)_delay \S+ -clock \[get_clocks \{\S+\}\] -(?P<bound>min|max)"
     r"(?: -add_delay)? \[get_ports \{(?P<ports>[^}]+)\}\]$"
@@ -39,6 +43,7 @@ class ReportError(Exception):
 # Parse the sign-off file line by line
 def read_signoff(path, corners):
     slacks = {}
+    latencies = {}
     faults = None
     try:
         lines = open(path).read().splitlines()
@@ -50,6 +55,8 @@ def read_signoff(path, corners):
         if match := SLACK_LINE.match(line):
             key = (match["corner"], match["check"])
             slacks[key] = (float(match["worst"]), float(match["total"]))
+        elif match := LATENCY_LINE.match(line):
+            latencies[match["corner"]] = (float(match["earliest"]), float(match["latest"]))
         elif match := WIRING_LINE.match(line):
             faults = int(match["faults"])
         else:
@@ -58,9 +65,11 @@ def read_signoff(path, corners):
         for check in ("setup", "hold"):
             if (corner, check) not in slacks:
                 raise ReportError(f"{path}: no {check} slack for corner {corner}")
+        if corner not in latencies:
+            raise ReportError(f"{path}: no clock latency for corner {corner}")
     if faults is None:
         raise ReportError(f"{path}: no wiring fault count")
-    return slacks, faults
+    return slacks, latencies, faults
 
 
 # Take single figures from the flow's metrics files
@@ -133,7 +142,7 @@ def misses_of(slacks, faults, figures, lacking=()):
 
 def check_one(args):
     print("-- reading layout results")
-    slacks, faults = read_signoff(f"{args.reports}/6_signoff.rpt", args.corners)
+    slacks, latencies, faults = read_signoff(f"{args.reports}/6_signoff.rpt", args.corners)
     figures = read_metrics(args.logs)
     pins, lacking = read_port_delays(f"{args.results}/6_final.def", f"{args.results}/6_final.sdc")
 
@@ -141,6 +150,9 @@ def check_one(args):
     print(f"{'check':<28}{'worst (ps)':>14}{'total (ps)':>14}")
     for (corner, check), (worst, total) in sorted(slacks.items()):
         print(f"{check + ' slack, ' + corner:<28}{worst:>14.1f}{total:>14.1f}")
+    print(f"{'clock tree delay':<28}{'earliest (ps)':>14}{'latest (ps)':>14}")
+    for corner, (earliest, latest) in sorted(latencies.items()):
+        print(f"{'  corner ' + corner:<28}{earliest:>14.1f}{latest:>14.1f}")
     print(f"{'open wiring faults':<28}{faults:>14}")
     for name, value in figures.items():
         print(f"{name:<28}{value:>14}")
@@ -176,7 +188,7 @@ def route_faults(unit_folder):
 # Gather one unit's row, with the reason when it failed
 def unit_row(folder, unit):
     row = {"unit": unit, "pins": "-", "cells": "-", "macros": "-", "area": "-", "routed": "-", "drc": "-",
-           "setup": "-", "hold": "-", "equivalence": "-", "minutes": "-"}
+           "setup": "-", "hold": "-", "tree slow": "-", "tree fast": "-", "equivalence": "-", "minutes": "-"}
     try:
         status = open(f"{folder}/{unit}.status").read().strip()
     except OSError:
@@ -187,8 +199,8 @@ def unit_row(folder, unit):
     unit_folder = f"{folder}/{unit}"
     try:
         figures = read_metrics(f"{unit_folder}/{FLOW.format(kind='logs')}")
-        slacks, faults = read_signoff(f"{unit_folder}/{FLOW.format(kind='reports')}/6_signoff.rpt",
-                                      [SLOW, FAST])
+        slacks, latencies, faults = read_signoff(
+            f"{unit_folder}/{FLOW.format(kind='reports')}/6_signoff.rpt", [SLOW, FAST])
         results = f"{unit_folder}/{FLOW.format(kind='results')}"
         pins, lacking = read_port_delays(f"{results}/6_final.def", f"{results}/6_final.sdc")
     except ReportError as error:
@@ -198,6 +210,8 @@ def unit_row(folder, unit):
                routed="yes" if faults == 0 else f"{faults} open",
                drc=f"{figures['router DRC violations']}",
                setup=f"{slacks[(SLOW, 'setup')][0]:.1f}", hold=f"{slacks[(FAST, 'hold')][0]:.1f}")
+    for name, corner in (("tree slow", SLOW), ("tree fast", FAST)):
+        row[name] = "{:.0f}-{:.0f}".format(*latencies[corner])
     row["equivalence"] = read_verdict(f"{unit_folder}/equivalence/check.log")
     misses = misses_of(slacks, faults, figures, lacking)
     if row["equivalence"] != "EQUIVALENT":
@@ -209,7 +223,8 @@ def unit_row(folder, unit):
 
 def check_units(args):
     columns = [("unit", 22), ("pins", 7), ("cells", 8), ("macros", 8), ("area", 8), ("routed", 8), ("drc", 5),
-               ("setup", 9), ("hold", 8), ("equivalence", 14), ("minutes", 8)]
+               ("setup", 9), ("hold", 8), ("tree slow", 11), ("tree fast", 11), ("equivalence", 14),
+               ("minutes", 8)]
     print(f"-- layout of {len(args.units)} units in {args.folder}")
     print("".join(f"{name:<{width}}" for name, width in columns) + "result")
     failures = 0
@@ -219,6 +234,7 @@ def check_units(args):
         print("".join(f"{row[name]:<{width}}" for name, width in columns)
               + (problem or "passed"))
     print(f"setup is the worst slack at {SLOW}, hold at {FAST}, both in ps; area in um^2")
+    print("tree is the clock's insertion delay at the earliest and latest register, in ps")
     if failures:
         raise ReportError(f"{failures} of {len(args.units)} units failed")
     print("every unit passed")
