@@ -61,7 +61,6 @@ module gt_read_lane
   // Clocks from a bank read to its beat landing in the reorder buffer
   localparam int LAND_CLOCKS = 4;
 
-  // Fetch state that the requests of every context need on every clock
   typedef struct packed {
     logic                      valid;
     logic                      garbage;
@@ -74,19 +73,16 @@ module gt_read_lane
     logic [CELL_W-1:0]         next_cell;
     logic [FRAME_CELLS_W-1:0]  index;
     logic [FRAME_CELLS_W-1:0]  cells;
+    logic [POS_W-1:0]          start_pos;
+    logic [POS_W-1:0]          first_beats_m1;
     logic [BEATS_PER_CELL-1:0] need;
     logic [BEAT_CNT_W-1:0]     rest;
-    logic [BEAT_CNT_W-1:0]     missing;
+    logic [BEAT_CNT_W-1:0]     beats;
+    logic [BEAT_CNT_W-1:0]     arrived;
+    logic [LEN_W-1:0]          length;
+    acct_t                     acct;
+    egress_meta_t              meta;
   } context_t;
-
-  // Fields fixed by the commit and read only for the frame being sent
-  typedef struct packed {
-    logic [POS_W-1:0]      start_pos;
-    logic [POS_W-1:0]      first_beats_m1;
-    logic [BEAT_CNT_W-1:0] beats;
-    logic [5:0]            tail_bytes;
-    egress_meta_t          meta;
-  } frame_t;
 
   typedef struct packed {
     logic [CELL_W-1:0] cell_id;
@@ -96,25 +92,6 @@ module gt_read_lane
   context_t ctx[NUM_CTX];
   context_t ctx_next[NUM_CTX];
   logic [BEATS_PER_CELL-1:0] slot_arrived[NUM_CTX][RING_CELLS];
-
-  // Field views of the contexts, so that a read by a computed index selects one field only
-  logic [NUM_CTX-1:0] ctx_valid;
-  logic [NUM_CTX-1:0] ctx_garbage;
-  logic [NUM_CTX-1:0] ctx_fetch_done;
-  logic [NUM_CTX-1:0] ctx_sent;
-  logic [NUM_CTX-1:0] ctx_need_last;
-  logic [CELL_W-1:0] ctx_cell[NUM_CTX];
-  logic [FRAME_CELLS_W-1:0] ctx_index[NUM_CTX];
-  logic [BEAT_CNT_W-1:0] ctx_missing[NUM_CTX];
-
-  // Commit fields in RAM
-  frame_t frame_in;
-  frame_t frame_read;
-  frame_t frame_written;
-  frame_t out_frame;
-  logic frame_bypass;
-  logic [CTX_W-1:0] out_ctx_next;
-  acct_t free_acct_read;
 
   logic [CTX_W-1:0] head;
   logic [CTX_W-1:0] out_ctx;
@@ -184,7 +161,6 @@ module gt_read_lane
   logic issue_fire;
   logic issue_last;
   logic [5:0] issue_tail;
-  logic [BEAT_CNT_W-1:0] out_arrived;
   logic [NUM_CTX-1:0] landed_q;
   logic start_now;
   logic cell_end;
@@ -192,7 +168,6 @@ module gt_read_lane
   // Frees
   logic free_room;
   logic free_stage_valid;
-  logic [CELL_W-1:0] free_push_cell;
   free_entry_t free_push_entry;
   logic [$clog2(FREE_DEPTH + 1)-1:0] free_fill;
 
@@ -265,78 +240,6 @@ module gt_read_lane
 
   assign {discard_desc, discard_acct} = discard_pop_data;
 
-  // Split the contexts into field views
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_view
-    assign ctx_valid[c] = ctx[c].valid;
-    assign ctx_garbage[c] = ctx[c].garbage;
-    assign ctx_fetch_done[c] = ctx[c].fetch_done;
-    assign ctx_sent[c] = ctx[c].sent;
-    assign ctx_need_last[c] = ctx[c].need[BEATS_PER_CELL-1];
-    assign ctx_cell[c] = ctx[c].cell_id;
-    assign ctx_index[c] = ctx[c].index;
-    assign ctx_missing[c] = ctx[c].missing;
-  end
-
-  // Keep the commit fields of each context in RAM, read for the frame being sent
-  // The read address is the next clock's out_ctx, so the word is there when out_ctx moves. A
-  // commit written to that address on the same clock is taken from the bypass register, because
-  // the RAM returns the old word.
-  assign frame_in = '{
-          start_pos: commit_head.desc.start_pos,
-          first_beats_m1: commit_head.desc.first_beats_m1,
-          beats: beats_of(commit_head.desc.length),
-          tail_bytes: commit_head.desc.length[5:0],
-          meta: '{
-              tag_loc: commit_head.desc.tag_loc,
-              cycle_id: commit_head.cycle_id,
-              rewrite: commit_head.rewrite
-          }
-      };
-
-  assign out_ctx_next = out_ctx + CTX_W'(issue_fire && issue_last);
-
-  gt_ram_1r1w #(
-      .DEPTH(NUM_CTX),
-      .WIDTH($bits(frame_t))
-  ) u_frame_ram (
-      .clk(clk),
-      .wr_en(allocate),
-      .wr_addr(tail),
-      .wr_data(frame_in),
-      .rd_en(1'b1),
-      .rd_addr(out_ctx_next),
-      .rd_data(frame_read)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      frame_bypass <= 1'b0;
-    end else begin
-      frame_bypass <= allocate && (tail == out_ctx_next);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    frame_written <= frame_in;
-  end
-
-  assign out_frame = frame_bypass ? frame_written : frame_read;
-
-  // Keep each commit's account in RAM, read on the clock a cell is left
-  // A context being allocated is never the one advancing, which is valid.
-  gt_ram_1r1w #(
-      .DEPTH(NUM_CTX),
-      .WIDTH($bits(acct_t))
-  ) u_acct_ram (
-      .clk(clk),
-      .wr_en(allocate),
-      .wr_addr(tail),
-      .wr_data(commit_head.acct),
-      .rd_en(advance),
-      .rd_addr(advance_ctx),
-      .rd_data(free_acct_read)
-  );
-
   // Limit how far a frame reads ahead of its output
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -389,7 +292,7 @@ module gt_read_lane
 
   for (genvar pos = 0; pos < BEATS_PER_CELL; pos++) begin : g_read
     assign read_valid[pos] = read_grant[pos];
-    assign read_row[pos]   = ctx_cell[read_ctx[pos]][ROW_W-1:0];
+    assign read_row[pos]   = ctx[read_ctx[pos]].cell_id[ROW_W-1:0];
   end
 
   // Pick the link read of next clock for the oldest frame that needs one in that group
@@ -407,7 +310,7 @@ module gt_read_lane
 
   always_ff @(posedge clk) begin
     link_issue_ctx <= link_ctx;
-    link_issue_row <= ctx_cell[link_ctx][ROW_W-1:0];
+    link_issue_row <= ctx[link_ctx].cell_id[ROW_W-1:0];
   end
 
   assign link_read_valid = link_issue_valid;
@@ -429,15 +332,13 @@ module gt_read_lane
     if (!rst_n) begin
       free_stage_valid <= 1'b0;
     end else begin
-      free_stage_valid <= advance && !ctx_garbage[advance_ctx];
+      free_stage_valid <= advance && !ctx[advance_ctx].garbage;
     end
   end
 
   always_ff @(posedge clk) begin
-    free_push_cell <= ctx_cell[advance_ctx];
+    free_push_entry <= '{cell_id: ctx[advance_ctx].cell_id, acct: ctx[advance_ctx].acct};
   end
-
-  assign free_push_entry = '{cell_id: free_push_cell, acct: free_acct_read};
 
   gt_fifo #(
       .WIDTH($bits(free_entry_t)),
@@ -490,7 +391,7 @@ module gt_read_lane
   always_ff @(posedge clk) begin
     for (int pos = 0; pos < BEATS_PER_CELL; pos++) begin
       read_q_ctx[pos]      <= read_ctx[pos];
-      read_q_slot[pos]     <= SLOT_W'(ctx_index[read_ctx[pos]]);
+      read_q_slot[pos]     <= SLOT_W'(ctx[read_ctx[pos]].index);
       code_q_ctx[pos]      <= read_q_ctx[pos];
       code_q_slot[pos]     <= read_q_slot[pos];
       code_q[pos]          <= read_code[pos];
@@ -499,7 +400,7 @@ module gt_read_lane
       store_data[pos]      <= decoded_data[pos];
       store_corrected[pos] <= lane_single[pos];
       store_double[pos]    <= lane_double[pos];
-      store_garbage[pos]   <= ctx_garbage[code_q_ctx[pos]];
+      store_garbage[pos]   <= ctx[code_q_ctx[pos]].garbage;
     end
     link_q_ctx <= link_issue_ctx;
   end
@@ -510,18 +411,17 @@ module gt_read_lane
 
   // Pick the next beat of the frame being sent
   assign out_slot = SLOT_W'(out_cell);
-  assign out_pos = ((out_cell == '0) ? out_frame.start_pos : '0) + out_step;
+  assign out_pos = ((out_cell == '0) ? ctx[out_ctx].start_pos : '0) + out_step;
   assign out_available = slot_arrived[out_ctx][out_slot][out_pos];
   // A frame whose beats have all landed starts at once, any other one clock after its start rule
-  assign issue_valid = ctx_valid[out_ctx] && !ctx_sent[out_ctx] &&
+  assign issue_valid = ctx[out_ctx].valid && !ctx[out_ctx].sent &&
       (out_started || landed_q[out_ctx]) &&
       out_available;
   assign issue_fire = issue_valid && issue_ready;
-  assign issue_last = (out_beat == out_frame.beats - 1'b1);
+  assign issue_last = (out_beat == ctx[out_ctx].beats - 1'b1);
   assign cell_end = issue_last ||
-      ((out_cell == '0) ? (out_step == out_frame.first_beats_m1) : (out_step == POS_W'(3)));
-  assign issue_tail = issue_last ? out_frame.tail_bytes : '0;
-  assign out_arrived = out_frame.beats - ctx_missing[out_ctx];
+      ((out_cell == '0) ? (out_step == ctx[out_ctx].first_beats_m1) : (out_step == POS_W'(3)));
+  assign issue_tail = issue_last ? ctx[out_ctx].length[5:0] : '0;
 
   // Start a frame once the beats ahead of its current cell cover the wait for that cell
   // The frame being sent has every read and link first, so its current cell lands at most
@@ -534,30 +434,30 @@ module gt_read_lane
     logic [BEAT_CNT_W-1:0] ahead;
     logic [BEAT_CNT_W-1:0] ready_beats;
     logic cells_ahead_in;
-    distance = ctx_cell[out_ctx][CELL_W-1-:GROUP_W] - owned_group;
+    distance = ctx[out_ctx].cell_id[CELL_W-1-:GROUP_W] - owned_group;
     if (distance != '0) begin
       wait_clocks = 5'({distance, 2'b00}) - 5'(write_pos) + 5'(LAND_CLOCKS + 1);
-    end else if (write_pos == 2'd3 && ctx_need_last[out_ctx]) begin
+    end else if (write_pos == 2'd3 && ctx[out_ctx].need[3]) begin
       wait_clocks = 5'(WINDOW_CLOCKS * NUM_GROUPS + LAND_CLOCKS + 1);
     end else begin
       wait_clocks = 5'(LAND_CLOCKS + 1);
     end
-    if (ctx_index[out_ctx] == '0) begin
+    if (ctx[out_ctx].index == '0) begin
       ahead = '0;
     end else begin
-      ahead = BEAT_CNT_W'(out_frame.first_beats_m1) + 1'b1 +
-          ((BEAT_CNT_W'(ctx_index[out_ctx]) - 1'b1) << 2);
+      ahead = BEAT_CNT_W'(ctx[out_ctx].first_beats_m1) + 1'b1 +
+          ((BEAT_CNT_W'(ctx[out_ctx].index) - 1'b1) << 2);
     end
     ready_beats = ahead - out_beat;
-    cells_ahead_in = (out_arrived >= ahead);
+    cells_ahead_in = (ctx[out_ctx].arrived >= ahead);
     // Beats of the last cell are read at most LAND_CLOCKS clocks before they land
-    start_now = ctx_valid[out_ctx] && !ctx_sent[out_ctx] &&
-        ((ctx_fetch_done[out_ctx] && (ctx_missing[out_ctx] == '0)) ||
-         (cells_ahead_in && ctx_fetch_done[out_ctx] && (ready_beats >= BEAT_CNT_W'(LAND_CLOCKS))) ||
+    start_now = ctx[out_ctx].valid && !ctx[out_ctx].sent &&
+        ((ctx[out_ctx].fetch_done && (ctx[out_ctx].arrived == ctx[out_ctx].beats)) ||
+         (cells_ahead_in && ctx[out_ctx].fetch_done && (ready_beats >= BEAT_CNT_W'(LAND_CLOCKS))) ||
          (cells_ahead_in && (32'(ready_beats) >= 32'(wait_clocks))));
   end
 
-  assign retire = ctx_valid[head] && ctx_fetch_done[head] && ctx_sent[head];
+  assign retire = ctx[head].valid && ctx[head].fetch_done && ctx[head].sent;
 
   gt_read_reorder #(
       .ROB_DEPTH(ROB_DEPTH)
@@ -576,7 +476,7 @@ module gt_read_lane
       .issue_addr({out_ctx, out_slot}),
       .issue_tail(issue_tail),
       .issue_last(issue_last),
-      .issue_meta(out_frame.meta),
+      .issue_meta(ctx[out_ctx].meta),
       .egress(egress),
       .ecc_corrected(ecc_corrected),
       .ecc_uncorrectable(ecc_uncorrectable)
@@ -595,7 +495,7 @@ module gt_read_lane
           next.need[pos] = 1'b0;
         end
         if (store_valid[pos] && store_ctx[pos] == CTX_W'(c)) begin
-          next.missing = next.missing - 1'b1;
+          next.arrived = next.arrived + 1'b1;
         end
       end
 
@@ -649,10 +549,21 @@ module gt_read_lane
         next.next_cell = '0;
         next.index = '0;
         next.cells = commit_head.desc.cells;
-        next.rest = frame_in.beats - BEAT_CNT_W'(commit_head.desc.first_beats_m1) - 1'b1;
+        next.start_pos = commit_head.desc.start_pos;
+        next.first_beats_m1 = commit_head.desc.first_beats_m1;
+        next.beats = beats_of(commit_head.desc.length);
+        next.rest =
+            beats_of(commit_head.desc.length) - BEAT_CNT_W'(commit_head.desc.first_beats_m1) - 1'b1;
         next.need =
             position_mask(commit_head.desc.start_pos, 3'(commit_head.desc.first_beats_m1) + 1'b1);
-        next.missing = frame_in.beats;
+        next.arrived = '0;
+        next.length = commit_head.desc.length;
+        next.acct = commit_head.acct;
+        next.meta = '{
+            tag_loc: commit_head.desc.tag_loc,
+            cycle_id: commit_head.cycle_id,
+            rewrite: commit_head.rewrite
+        };
       end
 
       ctx_next[c] = next;
@@ -712,7 +623,7 @@ module gt_read_lane
       landed_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        landed_q[c] <= ctx[c].valid && ctx[c].fetch_done && (ctx[c].missing == '0);
+        landed_q[c] <= ctx[c].valid && ctx[c].fetch_done && (ctx[c].arrived == ctx[c].beats);
       end
     end
   end
