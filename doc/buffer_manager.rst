@@ -359,19 +359,6 @@ the next window, it reads one cell a window, four beats in four clocks, for
 as long as it lasts. It may buffer up to eight cells, and every other
 context up to four before it waits.
 
-A context keeps in flops only what its read, link and advance requests need
-on every clock: the current cell, the cell index and count, the positions
-still to read, the link state and the beats still to land. The fields fixed
-by the commit are kept in two RAMs of ``NUM_CTX`` words through the RAM
-wrapper. The first holds the head position, the head cell's beat count, the
-frame's beat count, the bytes of its last beat and ``meta``. It is read every
-clock at the context that will send on the next clock, so a frame finds its
-word on the clock it becomes the one being sent. A commit written on the
-clock of that read is passed on from a register, because the RAM returns the
-old word. The second holds ``acct`` and is read on the
-clock a context leaves a cell, for that cell's free. Neither read adds a clock
-to any latency below.
-
 Beats are corrected, stored in a reorder buffer and sent in commit order.
 The next frame's first beat follows the previous frame's last beat on the
 next clock when it has landed. A frame starts when its last cell has been
