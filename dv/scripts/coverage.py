@@ -23,7 +23,7 @@ import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import read_table, run_one  # noqa: E402
+from run_tests import CPU_SECONDS, read_table, run_one  # noqa: E402
 
 MINIMUM = 90.0
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -49,6 +49,8 @@ COVER_FILES = ["dv/coverage/gt_tb_cover.sv", "rtl/checkers/*.sv"]
 PASSED = re.compile(r"^TEST PASSED checks=[1-9]", re.M)
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 UNCOVERED_SHOWN = 20
+# Processor seconds of each build folder's steps
+BUILD_CPU = {}
 
 
 def say(text=""):
@@ -89,7 +91,11 @@ def build_one(filelist, top, duts, directory, compile_jobs=1):
         def step(command):
             log.write("$ " + " ".join(command) + "\n")
             log.flush()
-            return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+            BUILD_CPU[directory] = BUILD_CPU.get(directory, 0.0) + usage.ru_utime + usage.ru_stime
+            return process.returncode == 0
 
         # Check the list and that it defines every unit under test
         if not step(FLIST + ["check", filelist]):
@@ -352,7 +358,9 @@ def main():
                     filelist, top = item
                     ok, reason, seconds = future.result()
                     build_seconds += seconds
-                    say(f"  {reason if ok else 'NOBUILD':8s} {top} from {filelist} ({seconds:.0f} s)"
+                    cpu = BUILD_CPU.get(os.path.join(build_root, build_key(filelist, top)), 0.0)
+                    say(f"  {reason if ok else 'NOBUILD':8s} {top} from {filelist} ({seconds:.0f} s, "
+                        f"{cpu:.0f} s of processor time)"
                         + ("" if ok else f": {reason}, log "
                            f"{os.path.join(build_root, build_key(filelist, top), 'build.log')}"))
                     if not ok:
@@ -368,11 +376,13 @@ def main():
                     results[name] = (status, reason, seconds)
                     shown = status if status == "PASS" or name not in known else "KNOWN-FAIL"
                     say(f"  [{len(results):3d}/{len(selected)}] {shown:10s} {name} "
-                        f"({seconds:.1f} s) {reason}")
+                        f"({seconds:.1f} s, {CPU_SECONDS.get(name, 0.0):.1f} s of processor time) "
+                        f"{reason}")
     with open(os.path.join(test_out, "results.tsv"), "w") as handle:
         for name in sorted(results):
             status, reason, seconds = results[name]
-            handle.write(f"{name}\t{status}\t{seconds:.1f}\t{reason}\n")
+            handle.write(f"{name}\t{status}\t{seconds:.1f}\t{CPU_SECONDS.get(name, 0.0):.1f}"
+                         f"\t{reason}\n")
     cpu = resource.getrusage(resource.RUSAGE_CHILDREN)
     say(f"Builds took {build_seconds:.0f} s and tests {test_seconds:.0f} s of job time, "
         f"{cpu.ru_utime + cpu.ru_stime:.0f} s of processor time")

@@ -7,11 +7,14 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 
 PASS_LINE = re.compile(r"^TEST PASSED checks=(\d+)\s*$", re.M)
 FAIL_LINE = re.compile(r"^TEST FAILED", re.M)
+# Processor seconds of each test that ran, its children included
+CPU_SECONDS = {}
 
 
 def read_table(path, min_fields):
@@ -35,18 +38,31 @@ def run_one(test, args):
     command = [args.hook, args.sim, log, work, filelist, top, dut, seed] + test[5:]
     start = time.monotonic()
 
-    # Run in its own process group so a timeout ends the whole tree
+    # Run in its own process group so a timeout ends the whole tree, and
+    # wait with wait4 to read the processor time of the test and its children
     process = subprocess.Popen(command, start_new_session=True,
                                stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
-    try:
-        code = process.wait(timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(args.timeout, expire)
+    timer.start()
+    _, wait_status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(wait_status)
+    code = process.returncode
+    seconds = time.monotonic() - start
+    CPU_SECONDS[name] = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
         with open(log, "a") as handle:
             handle.write(f"\nTEST FAILED wall-clock timeout after {args.timeout} s\n")
-        return name, "TIMEOUT", f"timeout after {args.timeout} s", time.monotonic() - start
-    seconds = time.monotonic() - start
+        return name, "TIMEOUT", f"timeout after {args.timeout} s", seconds
 
     # Judge the log
     try:
@@ -127,13 +143,15 @@ def main():
             if status != "PASS" and name in known:
                 shown = "KNOWN-FAIL"
             results.append((name, status, shown, reason, seconds))
-            print(f"[{count:3d}/{len(selected)}] {shown:10s} {name} ({seconds:.1f} s) {reason}")
+            print(f"[{count:3d}/{len(selected)}] {shown:10s} {name} ({seconds:.1f} s, "
+                  f"{CPU_SECONDS.get(name, 0.0):.1f} s of processor time) {reason}")
             sys.stdout.flush()
 
     # Keep a table for other scripts
     with open(os.path.join(args.out, "results.tsv"), "w") as handle:
         for name, status, _, reason, seconds in sorted(results):
-            handle.write(f"{name}\t{status}\t{seconds:.1f}\t{reason}\n")
+            handle.write(f"{name}\t{status}\t{seconds:.1f}\t{CPU_SECONDS.get(name, 0.0):.1f}"
+                         f"\t{reason}\n")
 
     # Summarize
     passed = [r for r in results if r[2] == "PASS"]
@@ -148,6 +166,7 @@ def main():
         print(f"ERROR {name} passes now: remove it from {args.known}")
     if known_failed:
         print(f"{len(known_failed)} known failures")
+    print(f"Tests used {sum(CPU_SECONDS.values()):.0f} s of processor time")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed or stale else 0
 
