@@ -24,12 +24,10 @@ TEST_OUT ?= build/test$(if $(filter-out $(DEFAULT_SIM),$(SIM)),/$(SIM))
 
 all: lint elab test
 
-# Run lint and elaboration, then the regression with the model's cases, the
+# Run lint with elaboration, the regression with the model's cases, the
 # coverage run, and the proofs with the mutants side by side, and close on
 # the regression summary
 ci: check-tools
-	@echo "==== lint ====" && $(MAKE) --no-print-directory lint
-	@echo "==== elab ====" && $(MAKE) --no-print-directory elab
 	@bash dv/scripts/ci_streams.sh $(JOBS); status=$$?; \
 	  echo "==== summary ===="; tail -n 1 $(TEST_OUT)/summary.txt; exit $$status
 

@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
 # Side-by-side CI streams
 #   ci_streams.sh JOBS
-# Runs the simulation regression, the coverage run and the proofs with the
-# mutants as three streams at once, so that one long serial step (the
-# coverage build of the whole top level) does not leave cores idle. Each
-# stream's lines are shown as they come, marked with the stream's name, and
-# the script fails when any stream fails.
+# Runs lint and elaboration, the simulation regression, the coverage run and
+# the proofs with the mutants as four streams at once, so that no serial step
+# leaves a core idle. Each stream's lines are shown as they come, marked with
+# the stream's name, and the script fails when any stream fails. The
+# processor time of each stream is printed at the end.
 set -u
 jobs=${1:-$(nproc)}
 half=$(( jobs / 2 > 0 ? jobs / 2 : 1 ))
@@ -13,10 +13,11 @@ half=$(( jobs / 2 > 0 ? jobs / 2 : 1 ))
 cover=$(( jobs < 4 ? jobs : 4 ))
 out=build/ci
 mkdir -p "$out"
-rm -f "$out"/*.status
+rm -f "$out"/*.status "$out"/*.times
 make="make --no-print-directory"
+streams=(checks sim coverage proofs)
 
-# Run one stream, marking its lines and keeping its status
+# Run one stream, marking its lines and keeping its status and processor time
 stream() {
   local name=$1
   shift
@@ -27,26 +28,39 @@ stream() {
       $make $step || status=1
     done
     echo "$status" > "$out/$name.status"
+    # The builtin reads the waited children of this subshell, every step included
+    times > "$out/$name.times"
   ) 2>&1 | sed -u "s/^/[$name] /"
 }
 
+# Processor seconds from the second line of a times report
+seconds() {
+  awk 'NR == 2 { total = 0; for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+    printf "%d", total }' "$1" 2>/dev/null
+}
+
 start=$SECONDS
-echo "CI streams: test and model-check on $jobs jobs, coverage on $cover,"\
+echo "CI streams: lint and elab, test and model-check on $jobs jobs, coverage on $cover,"\
   "formal and mutants on $half, side by side"
-stream sim "test EXCEPT=dv/coverage/tests.list JOBS=$jobs" "model-check" &
-stream coverage "coverage JOBS=$cover" &
+# Start the streams with the longest serial work first, so that it is never left to the end
 stream proofs "formal FORMAL_JOBS=$half" "mutants JOBS=$half" &
+stream coverage "coverage JOBS=$cover" &
+stream sim "test EXCEPT=dv/coverage/tests.list JOBS=$jobs" "model-check" &
+stream checks "lint" "elab" &
 wait
 
 # Judge every stream
 status=0
-for name in sim coverage proofs; do
+total=0
+for name in "${streams[@]}"; do
   result=$(cat "$out/$name.status" 2>/dev/null || echo missing)
+  cpu=$(seconds "$out/$name.times")
+  total=$(( total + ${cpu:-0} ))
   case $result in
-    0) echo "stream $name passed" ;;
-    1) echo "stream $name FAILED"; status=1 ;;
+    0) echo "stream $name passed, ${cpu:-?} s of processor time" ;;
+    1) echo "stream $name FAILED, ${cpu:-?} s of processor time"; status=1 ;;
     *) echo "stream $name did not finish"; status=1 ;;
   esac
 done
-echo "CI streams took $(( SECONDS - start )) s"
+echo "CI streams took $(( SECONDS - start )) s and $total s of processor time"
 exit $status
