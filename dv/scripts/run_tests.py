@@ -131,10 +131,11 @@ def main():
     print(f"Running {len(selected)} tests on {args.sim}, {args.jobs} at a time")
     sys.stdout.flush()
     results = []
-    # Start the whole-top benches first, because they run longest and would
-    # otherwise leave one core busy alone at the end
-    whole_top = ("dv/top/", "dv/regs/")
-    selected.sort(key=lambda t: not t[1].startswith(whole_top))
+    # Start the two-node chain, then the other whole-top benches, because they
+    # run longest and would otherwise leave one core busy alone at the end
+    longest_first = ("dv/top/tb_chain", "dv/top/", "dv/regs/")
+    selected.sort(key=lambda t: next((rank for rank, prefix in enumerate(longest_first)
+                                      if t[1].startswith(prefix)), len(longest_first)))
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, t, args) for t in selected]
         for count, future in enumerate(as_completed(futures), 1):
