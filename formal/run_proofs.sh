@@ -70,19 +70,13 @@ fi
 
 # Run one proof task in its own folder and print its verdict
 run_one() {
-  local proof=$1 task=$2 start status cpu
+  local proof=$1 task=$2 start status
   start=$(date +%s)
-  # Read the processor time of the proof's processes from the subshell's times
   (cd "$root/formal/$proof" && ulimit -t "$limit" &&
-    timeout "$wall" sby -f "$proof.sby" "$task" -d "$out/${proof}_$task" > "$out/${proof}_$task.log" 2>&1
-    status=$?
-    times > "$out/${proof}_$task.cpu"
-    exit $status)
+    timeout "$wall" sby -f "$proof.sby" "$task" -d "$out/${proof}_$task" > "$out/${proof}_$task.log" 2>&1)
   status=$?
-  cpu=$(awk 'NR == 2 { total = 0; for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
-    printf "%d", total }' "$out/${proof}_$task.cpu" 2>/dev/null)
   if [ $status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' "$out/${proof}_$task.log"; then
-    echo "PASS $proof $task $(($(date +%s) - start))s, ${cpu:-?}s of processor time"
+    echo "PASS $proof $task $(($(date +%s) - start))s"
   elif [ $status -eq 124 ]; then
     echo "FAIL $proof $task timed out after ${wall}s of wall-clock time"
   elif [ $status -eq 152 ] || grep -q 'SIGXCPU\|CPU time limit' "$out/${proof}_$task.log"; then
