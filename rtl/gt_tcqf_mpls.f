@@ -55,12 +55,24 @@ rtl/queue/gt_qm_detach.sv
 rtl/queue/gt_queue_manager.sv
 
 // Admission
+rtl/admission/gt_admission_pkg.sv
+rtl/admission/gt_admission_verdict.sv
+rtl/admission/gt_admission_accounts.sv
+rtl/admission/gt_admission_enqueue.sv
 rtl/admission/gt_admission.sv
 
 // Cycle timer, egress scheduler and header rewriter
+rtl/timer/gt_timer_pkg.sv
+rtl/timer/gt_timer_measure.sv
+rtl/timer/gt_timer_derive.sv
+rtl/timer/gt_timer_schedule.sv
 rtl/timer/gt_cycle_timer.sv
 rtl/egress/gt_egress_divider.sv
 rtl/egress/gt_egress_tx_model.sv
+rtl/egress/gt_egress_pkg.sv
+rtl/egress/gt_egress_dwrr.sv
+rtl/egress/gt_egress_boundary.sv
+rtl/egress/gt_egress_commit.sv
 rtl/egress/gt_egress_scheduler.sv
 rtl/egress/gt_header_rewriter.sv
 
