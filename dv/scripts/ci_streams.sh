@@ -36,7 +36,7 @@ stream() {
 # Processor seconds from the second line of a times report
 seconds() {
   awk 'NR == 2 { total = 0; for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
-    printf "%d", total }' "$1" 2>/dev/null
+    printf "%.0f", total }' "$1" 2>/dev/null
 }
 
 start=$SECONDS
