@@ -39,12 +39,20 @@ VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-W
              "--coverage-line", "--coverage-user", "-fno-inline", "-fno-expand",
              "--output-groups", "12"]
 # The model is compiled at -O1, which builds in about half the time of the
-# default -Os and runs the tests nearly as fast. The testbench's own files
-# are compiled at -O0, because its test sequence becomes one coroutine that
-# takes gcc several times longer at -O1 while the run spends little time in
-# it; that file is started first, since it is the longest single compile.
+# default -Os and runs the tests nearly as fast. A large testbench file is
+# compiled like the slow files, at -O0 with their precompiled header,
+# because the register testbench's test sequence becomes one coroutine that
+# took gcc about 400 s at -O1 and 42 s at -O0, while its tests ran about 8 %
+# slower. A small testbench stays at -O1, because the unit tests spend most
+# of their time in it. The testbench's files are started first, since one of
+# them is the longest single compile. Its settings need override, because
+# the command line's OPT_FAST wins over a target's own, and private, so that
+# the fast header it depends on is still built at -O1.
+TESTBENCH_O0_BYTES = 2_000_000
 MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW="]
-TESTBENCH_MAKEFILE = "V{top}_{top}__%.o: OPT_FAST := -O0\n"
+TESTBENCH_MAKEFILE = ("{objects}: override private OPT_FAST = $(OPT_SLOW)\n"
+                      "{objects}: override private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n"
+                      "{objects}: $(VK_PCH_H).slow.gch\n")
 COVER_FILES = ["dv/coverage/gt_tb_cover.sv", "rtl/checkers/*.sv"]
 PASSED = re.compile(r"^TEST PASSED checks=[1-9]", re.M)
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
@@ -72,7 +80,7 @@ def build_one(filelist, top, duts, directory, compile_jobs=1):
     log_path = os.path.join(directory, "build.log")
     binary = os.path.join(directory, "obj", "V" + top)
     stamp = os.path.join(directory, "options")
-    options = " ".join(VERILATOR + MAKE_OPTIONS + [TESTBENCH_MAKEFILE])
+    options = " ".join(VERILATOR + MAKE_OPTIONS + [TESTBENCH_MAKEFILE, str(TESTBENCH_O0_BYTES)])
     start = time.monotonic()
 
     # Keep a build whose options are the same and that is newer than its sources
@@ -128,12 +136,15 @@ def build_one(filelist, top, duts, directory, compile_jobs=1):
         verilated = time.monotonic()
 
         # Compile the C++ model, the testbench's own files first
-        extra = os.path.join(directory, "testbench.mk")
-        with open(extra, "w") as handle:
-            handle.write(TESTBENCH_MAKEFILE.format(top=top))
         with open(os.path.join(obj, f"V{top}_classes.mk")) as handle:
             classes = handle.read().split()
         first = [f"{name}.o" for name in classes if re.fullmatch(rf"V{top}_{top}__\d+", name)]
+        large = [name for name in first
+                 if os.path.getsize(os.path.join(obj, name[:-2] + ".cpp")) > TESTBENCH_O0_BYTES]
+        extra = os.path.join(directory, "testbench.mk")
+        with open(extra, "w") as handle:
+            if large:
+                handle.write(TESTBENCH_MAKEFILE.format(objects=" ".join(large)))
         command = ["make", "-C", obj, "-f", f"V{top}.mk", "-f", os.path.abspath(extra),
                    "-j", str(compile_jobs)] + MAKE_OPTIONS + first + [f"V{top}"]
         if not step(command) or not os.path.exists(binary):
