@@ -50,7 +50,6 @@ module gt_queue_manager
 );
 
   localparam int QUEUE_INDEX_W = $clog2(NUM_QUEUES);
-  localparam int READER_W = $clog2(NUM_READERS);
   localparam int DETACH_TAKE = NUM_TAKES - 1;
 
   // Lanes into the lists
@@ -63,8 +62,11 @@ module gt_queue_manager
   logic      [NUM_QUEUE_LISTS-1:0][ SOURCE_W-1:0] fill_source;
   logic      [NUM_QUEUE_LISTS-1:0][  BLOCK_W-1:0] fill_block;
   block_t    [NUM_QUEUE_LISTS-1:0]                fill_data;
+  // Drop and stale lists never fill a head RAM
+  /* verilator lint_off UNUSEDSIGNAL */
   logic      [NUM_QUEUE_LISTS-1:0]                fill_short;
   logic      [NUM_QUEUE_LISTS-1:0][   SLOT_W-1:0] fill_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [NUM_QUEUE_LISTS-1:0][  BLOCK_W-1:0] fresh_for;
   logic      [NUM_QUEUE_LISTS-1:0]                detach;
   detached_t [NUM_QUEUE_LISTS-1:0]                list_state;
@@ -135,9 +137,14 @@ module gt_queue_manager
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [      NUM_PORTS-1:0]                merge_grant;
   /* verilator lint_on UNUSEDSIGNAL */
+  // The broadcast merge target and lanes are watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic      [         LIST_W-1:0]                merge_target;
-  logic      [    MERGE_LANES-1:0]                merge_valid;
   desc_t     [    MERGE_LANES-1:0]                merge_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [    MERGE_LANES-1:0]                merge_valid;
+  logic      [NUM_QUEUE_LISTS-1:0]                merge_hit;
+  desc_t     [      NUM_PORTS-1:0][MERGE_LANES-1:0] merge_lane_desc;
   // Slot state is watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [      NUM_PORTS-1:0]                slot_busy;
@@ -148,6 +155,10 @@ module gt_queue_manager
   logic      [    NUM_SOURCES-1:0]                push_valid;
   logic      [    NUM_SOURCES-1:0][  BLOCK_W-1:0] push_block;
   block_t    [    NUM_SOURCES-1:0]                push_data;
+  // Redirect fills never go into a head RAM
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [    NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] push_code;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [      NUM_TAKES-1:0]                take_valid;
   logic      [      NUM_TAKES-1:0][  BLOCK_W-1:0] fresh_block;
   logic      [     WB_COUNT_W-1:0]                unsent;
@@ -158,7 +169,6 @@ module gt_queue_manager
   logic                                           store_single;
   logic                                           store_double;
   logic                                           free_overrun;
-  logic                                           fatal_q;
 
   // Block reads
   logic      [    NUM_READERS-1:0]                reader_req;
@@ -166,15 +176,10 @@ module gt_queue_manager
   logic                                           grant_valid;
   logic                                           grant_queue;
   logic      [  QUEUE_INDEX_W-1:0]                grant_index;
-  logic                                           issue_valid_q;
-  logic                                           issue_queue_q;
-  logic      [  QUEUE_INDEX_W-1:0]                issue_index_q;
-  logic      [          GEN_W-1:0]                issue_gen_q;
+  logic                                           issue_valid;
   logic      [        BLOCK_W-1:0]                issue_block;
-  logic      [                2:0]                tag_valid_q;
-  logic      [                2:0]                tag_queue_q;
-  logic      [                2:0][QUEUE_INDEX_W-1:0] tag_index_q;
-  logic      [                2:0][    GEN_W-1:0] tag_gen_q;
+  logic      [  QUEUE_INDEX_W-1:0]                land_index;
+  logic      [          GEN_W-1:0]                land_gen;
   // Reads are followed by their own tags, the store's valid is watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                           done_valid;
@@ -182,6 +187,7 @@ module gt_queue_manager
   logic      [        BLOCK_W-1:0]                done_block;
   block_t                                         done_data;
   logic      [        BLOCK_W-1:0]                done_link;
+  logic      [   BLOCK_CODE_W-1:0]                done_code;
   // An uncorrectable word is reported through ecc_double and fatal
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                           done_bad;
@@ -192,13 +198,14 @@ module gt_queue_manager
   logic      [    NUM_READERS-1:0]                land_reader;
 
   // Head RAMs
-  logic      [      NUM_PORTS-1:0][HEAD_BANKS-1:0] head_wr_valid;
-  logic      [      NUM_PORTS-1:0][HEAD_BANKS-1:0][HEAD_ADDR_W-1:0] head_wr_addr;
-  block_t    [      NUM_PORTS-1:0][HEAD_BANKS-1:0] head_wr_data;
-  logic      [      NUM_PORTS-1:0]                head_rd_valid;
-  logic      [      NUM_PORTS-1:0][HEAD_ADDR_W-1:0] head_rd_addr;
-  logic      [      NUM_PORTS-1:0][   BANK_W-1:0] head_rd_bank;
   block_t    [      NUM_PORTS-1:0]                head_rd_data;
+  logic      [      NUM_PORTS-1:0]                head_wr_any;
+  logic      [      NUM_PORTS-1:0]                head_inject_take;
+  logic      [      NUM_PORTS-1:0]                head_single;
+  logic      [      NUM_PORTS-1:0]                head_double;
+  logic                                           head_inject_double;
+  logic                                           inject_block;
+  logic                                           inject_writeback;
   logic      [      NUM_PORTS-1:0]                head_tag_valid_q;
   logic      [      NUM_PORTS-1:0][   QIDX_W-1:0] head_tag_queue_q;
   logic      [      NUM_PORTS-1:0][   SLOT_W-1:0] head_tag_slot_q;
@@ -263,8 +270,8 @@ module gt_queue_manager
         // Merge lanes reach best-effort queues and the drop list
         if ((i >= NUM_BE_CLASSES) && (i <= DROP_INDEX)) begin
           for (int j = 0; j < MERGE_LANES; j++) begin
-            lane_valid[L][MERGE_LANE0+j] = merge_valid[j] && (merge_target == LIST_W'(L));
-            lane_desc[L][MERGE_LANE0+j]  = merge_desc[j];
+            lane_valid[L][MERGE_LANE0+j] = merge_valid[j] && merge_hit[L];
+            lane_desc[L][MERGE_LANE0+j]  = merge_lane_desc[p][j];
           end
         end
 
@@ -310,7 +317,7 @@ module gt_queue_manager
       localparam int Q = p * QUEUES_PER_PORT + i;
 
       assign hr_valid[Q] = head_tag_valid_q[p] && (head_tag_queue_q[p] == QIDX_W'(i));
-      assign land_valid[Q] = land_queue && (tag_index_q[2] == QUEUE_INDEX_W'(Q));
+      assign land_valid[Q] = land_queue && (land_index == QUEUE_INDEX_W'(Q));
 
       gt_qm_queue u_queue (
           .clk(clk),
@@ -346,7 +353,7 @@ module gt_queue_manager
           .rd_grant(rd_grant[Q]),
           .fetch_block(fetch_block[Q]),
           .land_valid(land_valid[Q]),
-          .land_gen(tag_gen_q[2]),
+          .land_gen(land_gen),
           .land_data(done_data),
           .land_link(done_link),
           .land_block(done_block),
@@ -458,78 +465,41 @@ module gt_queue_manager
   // Tell merges whether this clock pushes more than one block
   assign push_few = ((push_valid & (push_valid - 1'b1)) == '0);
 
-  // Write short queues' filled blocks, landing reads and short merges into the head RAMs
+  // Cache blocks in each port's head RAM
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_head_ram
     localparam int Q0 = p * QUEUES_PER_PORT;
     localparam int L0 = p * LISTS_PER_PORT;
 
-    always_comb begin
-      head_wr_valid[p] = '0;
-      head_wr_addr[p] = '0;
-      for (int b = 0; b < HEAD_BANKS; b++) begin
-        head_wr_data[p][b] = push_data[b];
-      end
-      for (int i = 0; i < QUEUES_PER_PORT; i++) begin
-        if (fill_valid[L0+i] && fill_short[L0+i]) begin
-          if (fill_source[L0+i] < SOURCE_W'(NUM_PIPES)) begin
-            head_wr_valid[p][BANK_W'(fill_source[L0+i])] = 1'b1;
-            head_wr_addr[p][BANK_W'(fill_source[L0+i])] = {QIDX_W'(i), fill_slot[L0+i]};
-          end else begin
-            head_wr_valid[p][READ_BANK] = 1'b1;
-            head_wr_addr[p][READ_BANK] = {QIDX_W'(i), fill_slot[L0+i]};
-          end
-        end
-        // A read that lands after its queue moved to the slot must not write the new cache
-        if (land_valid[Q0+i] && (tag_gen_q[2] == gen[Q0+i])) begin
-          head_wr_valid[p][READ_BANK] = 1'b1;
-          head_wr_addr[p][READ_BANK] = {QIDX_W'(i), land_slot[Q0+i]};
-          head_wr_data[p][READ_BANK] = done_data;
-        end
-      end
-    end
-
-    // Read for the dequeued queue first, else for the lowest queue that asks
-    always_comb begin
-      logic [QIDX_W-1:0] pick;
-      logic              any;
-      pick = deq_queue_q[p];
-      any = deq_valid_q[p] && hr_req[Q0+int'(deq_queue_q[p])];
-      for (int i = QUEUES_PER_PORT - 1; i >= 0; i--) begin
-        if (!(deq_valid_q[p] && hr_req[Q0+int'(deq_queue_q[p])]) && hr_req[Q0+i]) begin
-          pick = QIDX_W'(i);
-          any = 1'b1;
-        end
-      end
-      head_rd_valid[p] = any;
-      head_rd_addr[p] = {pick, hr_slot[Q0+int'(pick)]};
-      head_rd_bank[p] = hr_bank[Q0+int'(pick)];
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        head_tag_valid_q[p] <= 1'b0;
-      end else begin
-        head_tag_valid_q[p] <= head_rd_valid[p];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      head_tag_queue_q[p] <= head_rd_addr[p][HEAD_ADDR_W-1-:QIDX_W];
-      head_tag_slot_q[p]  <= head_rd_addr[p][SLOT_W-1:0];
-      head_tag_index_q[p] <= hr_index[Q0+int'(head_rd_addr[p][HEAD_ADDR_W-1-:QIDX_W])];
-      head_tag_gen_q[p]   <= gen[Q0+int'(head_rd_addr[p][HEAD_ADDR_W-1-:QIDX_W])];
-    end
-
     gt_qm_head_ram u_head_ram (
         .clk(clk),
         .rst_n(rst_n),
-        .wr_valid(head_wr_valid[p]),
-        .wr_addr(head_wr_addr[p]),
-        .wr_data(head_wr_data[p]),
-        .rd_valid(head_rd_valid[p]),
-        .rd_addr(head_rd_addr[p]),
-        .rd_bank(head_rd_bank[p]),
-        .rd_data(head_rd_data[p])
+        .fill_valid(fill_valid[L0+:QUEUES_PER_PORT]),
+        .fill_short(fill_short[L0+:QUEUES_PER_PORT]),
+        .fill_source(fill_source[L0+:QUEUES_PER_PORT]),
+        .fill_slot(fill_slot[L0+:QUEUES_PER_PORT]),
+        .push_code(push_code[HEAD_BANKS-1:0]),
+        .land_valid(land_valid[Q0+:QUEUES_PER_PORT]),
+        .land_slot(land_slot[Q0+:QUEUES_PER_PORT]),
+        .land_gen(land_gen),
+        .land_code(done_code),
+        .deq_valid(deq_valid_q[p]),
+        .deq_queue(deq_queue_q[p]),
+        .hr_req(hr_req[Q0+:QUEUES_PER_PORT]),
+        .hr_slot(hr_slot[Q0+:QUEUES_PER_PORT]),
+        .hr_index(hr_index[Q0+:QUEUES_PER_PORT]),
+        .hr_bank(hr_bank[Q0+:QUEUES_PER_PORT]),
+        .gen(gen[Q0+:QUEUES_PER_PORT]),
+        .rd_data(head_rd_data[p]),
+        .tag_valid(head_tag_valid_q[p]),
+        .tag_queue(head_tag_queue_q[p]),
+        .tag_slot(head_tag_slot_q[p]),
+        .tag_index(head_tag_index_q[p]),
+        .tag_gen(head_tag_gen_q[p]),
+        .wr_any(head_wr_any[p]),
+        .inject_take(head_inject_take[p]),
+        .inject_double(head_inject_double),
+        .ecc_single(head_single[p]),
+        .ecc_double(head_double[p])
     );
   end
 
@@ -552,59 +522,25 @@ module gt_queue_manager
       .grant_index(grant_index)
   );
 
-  // Register the grant, and take the block number from the state of the next clock, where a
-  // landing of the clock before has moved the fetch block on
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issue_valid_q <= 1'b0;
-    end else begin
-      issue_valid_q <= grant_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    issue_queue_q <= grant_queue;
-    issue_index_q <= grant_index;
-    issue_gen_q   <= gen[grant_index];
-  end
-
-  always_comb begin
-    issue_block = fetch_block[issue_index_q];
-    if (!issue_queue_q) begin
-      if (int'(issue_index_q) < NUM_PORTS) begin
-        issue_block = reclaim_read_block[issue_index_q[PORT_W-1:0]];
-      end else begin
-        issue_block = merge_read_block[issue_index_q[PORT_W-1:0]];
-      end
-    end
-  end
-
-  // Follow each read to its landing
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_valid_q <= '0;
-    end else begin
-      tag_valid_q <= {tag_valid_q[1:0], issue_valid_q};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tag_queue_q <= {tag_queue_q[1:0], issue_queue_q};
-    tag_index_q <= {tag_index_q[1:0], issue_index_q};
-    tag_gen_q   <= {tag_gen_q[1:0], issue_gen_q};
-  end
-
-  assign land_queue = tag_valid_q[2] && tag_queue_q[2];
-  always_comb begin
-    land_next = '0;
-    land_reader = '0;
-    if (tag_valid_q[1] && tag_queue_q[1]) begin
-      land_next[tag_index_q[1][QUEUE_INDEX_W-1-:PORT_W]] = 1'b1;
-    end
-    if (tag_valid_q[2] && !tag_queue_q[2]) begin
-      land_reader[tag_index_q[2][READER_W-1:0]] = 1'b1;
-    end
-  end
+  // Issue the granted read and follow it to its landing
+  gt_qm_read_track u_read_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .grant_valid(grant_valid),
+      .grant_queue(grant_queue),
+      .grant_index(grant_index),
+      .gen(gen),
+      .fetch_block(fetch_block),
+      .reclaim_read_block(reclaim_read_block),
+      .merge_read_block(merge_read_block),
+      .issue_valid(issue_valid),
+      .issue_block(issue_block),
+      .land_queue(land_queue),
+      .land_index(land_index),
+      .land_gen(land_gen),
+      .land_next(land_next),
+      .land_reader(land_reader)
+  );
 
   // Hand drop list heads to the buffer manager
   gt_qm_reclaim u_reclaim (
@@ -666,6 +602,8 @@ module gt_queue_manager
       .merge_target(merge_target),
       .merge_valid(merge_valid),
       .merge_desc(merge_desc),
+      .merge_hit(merge_hit),
+      .merge_lane_desc(merge_lane_desc),
       .slot_busy(slot_busy),
       .slot_frames(slot_frames),
       .drop_new(drop_new),
@@ -707,20 +645,23 @@ module gt_queue_manager
       .push_valid(push_valid),
       .push_block(push_block),
       .push_data(push_data),
+      .push_code(push_code),
       .take_valid(take_valid),
       .fresh_block(fresh_block),
       .unsent(unsent),
       .return_valid(return_valid),
       .return_block(return_block),
       .return_count(return_count),
-      .rd_valid(issue_valid_q),
+      .rd_valid(issue_valid),
       .rd_block(issue_block),
       .done_valid(done_valid),
       .done_block(done_block),
       .done_data(done_data),
       .done_link(done_link),
+      .done_code(done_code),
       .done_bad(done_bad),
-      .inject_valid(cfg.inject_valid && (cfg.inject_mem == MEM_BLOCK)),
+      .inject_block(inject_block),
+      .inject_writeback(inject_writeback),
       .inject_double(cfg.inject_double),
       .blocks_used(blocks_used),
       .overflow(store_overflow),
@@ -729,19 +670,29 @@ module gt_queue_manager
       .free_overrun(free_overrun)
   );
 
-  // Report health
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fatal_q <= 1'b0;
-    end else if (store_double || free_overrun) begin
-      fatal_q <= 1'b1;
-    end
-  end
-
-  assign tail_overflow = store_overflow;
-  assign block_overrun = free_overrun;
-  assign ecc_single = store_single;
-  assign ecc_double = store_double;
-  assign fatal = fatal_q;
+  // Report errors and inject them
+  gt_qm_errors u_errors (
+      .clk(clk),
+      .rst_n(rst_n),
+      .inject_valid(cfg.inject_valid),
+      .inject_mem(cfg.inject_mem),
+      .inject_double(cfg.inject_double),
+      .inject_block(inject_block),
+      .inject_writeback(inject_writeback),
+      .head_wr_any(head_wr_any),
+      .head_inject_take(head_inject_take),
+      .head_inject_double(head_inject_double),
+      .store_single(store_single),
+      .store_double(store_double),
+      .head_single(head_single),
+      .head_double(head_double),
+      .store_overflow(store_overflow),
+      .free_overrun(free_overrun),
+      .tail_overflow(tail_overflow),
+      .block_overrun(block_overrun),
+      .ecc_single(ecc_single),
+      .ecc_double(ecc_double),
+      .fatal(fatal)
+  );
 
 endmodule
