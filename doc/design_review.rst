@@ -424,3 +424,168 @@ and the plan. The tests named below are top-level tests.
        of several full queues still merges out at the rate of row 28.
      - ``top_long_random`` (boundary timing against the model), the rate of
        row 28 not tested
+
+Review of the egress boundary change
+------------------------------------
+
+The derived guard, the time left at the commit clock and the release of early
+frames on the boundary clock were worked through by the verification of the
+egress page before and while the RTL landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 36
+     - With the lead time at 200 ns and the allowance at 150 ns, a frame
+       whose allowance exceeds ``K + Q - 4 r_max`` by 7.8 ns at the clock
+       after its decision does not become the owner of ``B``, because the
+       owner case reads ``K`` four clocks old, not three as the egress page
+       said. The bench then expects a later send than the scheduler makes.
+     - Low
+     - The egress page states that ``K`` is up to four clocks old in the
+       owner case and shows that a frame that misses becoming the owner
+       still has its allowance covered by ``K + Q``.
+     - ``tb_egress_pace_lead200``, ``tb_egress_owner``
+   * - 37
+     - An early frame released ahead of its boundary is checked against the
+       length of the next cycle counted from now. After the boundary, while
+       the release stays open until the limits follow the take, or longer
+       when the take waits for an orphan flush, that count starts up to
+       13 clocks or more after the cycle did, so the room is overstated.
+     - Medium
+     - The released frames' limits fall by the drain of every clock since
+       the announcement, so they never count the next cycle from later than
+       its start (egress page, Departure check).
+     - ``tb_egress_steady``, ``tb_egress_mac_stall`` and the other egress
+       tests with early frames, which judge every early frame's start and
+       end against the boundary it was released into. No test holds the
+       take back across a long orphan flush.
+   * - 38
+     - Two idle-wire holds of 40 ns each, one in front of the frame ahead
+       and one in front of a one-beat DetNet frame that passed its check
+       with 0.56 ns to spare, put that frame 18 ns past its boundary,
+       because the MAC contract bounded each hold and the guard covers one.
+     - High
+     - The MAC contract bounds the idle-wire holds of one cycle in total to
+       40 ns, which the guard's ``t_mac`` covers (interface page, egress
+       page, Guard).
+     - Contract only. ``top_mac_stall_last_detnet`` holds the MAC longer
+       and shows the departure drop of the frame behind.
+   * - 39
+     - A node time from a 125 MHz counter, advancing 8, 0, 0, 8 ns on
+       successive clocks, makes the announcement predict the boundary up to
+       55 ns early and leaves ``remain_commit_ns`` uncompensated on clocks
+       with no advance.
+     - High
+     - The interface page requires the node time to advance evenly, within
+       one part in 256 over 13 clocks, which the predictions rest on.
+     - Input rule only. The timer tests run with an advance jittered by
+       300 units of 2^-16 ns and check both predictions.
+   * - 40
+     - A step of any size on ``u-3`` closes the release, and a released
+       early frame of 2 to 15 beats that is already on the wire is aborted
+       at its last beat, although the egress page said it leaves as if the
+       step came after the boundary.
+     - Medium
+     - Open. The RTL still aborts them. The egress page (PTP steps) now
+       says which released frames leave whole and which are aborted and
+       counted with reason PTP step.
+     - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back`` (steps away
+       from ``u``). No test steps within 8 clocks of ``u``.
+   * - 41
+     - The 1/256 part taken off the announcement moves it to ``u-4`` when
+       the node time at ``u`` is less than 0.1 ns past the boundary, while
+       both pages said ``u-5``.
+     - Low
+     - The cycle timer page gives ``u-4`` for that case.
+     - ``timer_*`` tests (announcement one clock late allowed)
+   * - 42
+     - A step after the announcement of a swap point discards the prepared
+       swap and holds the boundary for up to two derivations, so a released
+       early frame leaves about 375 ns before its boundary is issued, and
+       under a broken swap with the wrong ID.
+     - High
+     - Swap points are never announced, and their early frames wait for the
+       take (timer RTL and both pages).
+     - ``top_swap_early_commit``, ``tb_egress_swap_lower_n``
+   * - 43
+     - Port disable after the announcement stops the timer, but the release
+       stayed open for every later early frame.
+     - Medium
+     - The release closes when ``running`` falls (scheduler RTL), and the
+       egress page says what happens to the frames already released.
+     - Not tested near an announcement.
+   * - 44
+     - After the take, the timer's next boundary moves on, so released
+       frames later in the window were marked from the next boundary's
+       bank and checked against its length (half the new Tc at a swap).
+     - Medium
+     - The scheduler latches the bank and the limits with the announcement
+       and keeps them while the release is open (RTL and egress page).
+     - ``tb_egress_swap_lower_n``, ``top_swap_early_commit``
+   * - 45
+     - A lead time below the allowance, or an allowance plus guard plus a
+       long frame above Tc, stops every commit outside the early window,
+       and the registers gave no rule.
+     - Low
+     - The ``GUARD`` and ``LEAD`` registers state the rules against Tc.
+     - Configuration rule only.
+   * - 46
+     - The argument for ``e_cycle`` rested on the planning horizon and on
+       the MAC taking a first beat only with room, which the MAC contract
+       does not promise.
+     - Low
+     - The Guard section now rests it on the wire running idle before every
+       boundary.
+     - Argument only.
+   * - 47
+     - The late release was said to reach the MAC 12 clocks after the take
+       (13 by the pipeline), ``X`` was not bounded for a late take, and the
+       step limits were closed to ``s+10`` in one place and ``s+9`` in
+       another.
+     - Low
+     - The numbers now agree, and the bound of ``X`` is stated.
+     - ``top_ptp_step``, ``top_ptp_step_early_fwd``
+   * - 48
+     - The cycle timer page gave ``D = Ts - phase`` and ``D = Ts + offset -
+       phase`` without defining ``offset``.
+     - Low
+     - ``offset`` is defined (the time left for a swap derived ahead, 0
+       otherwise).
+     - ``timer_swap_tc_phase``
+   * - 49
+     - Whether a step on ``u-8`` stops the release depended on the
+       announcement being suppressed on the clock the step derivation
+       starts, which the timer page did not say.
+     - Low
+     - The timer suppresses it from that clock (RTL), and the page says so.
+     - ``timer_*`` tests
+   * - 50
+     - The first answer to row 38 counted the MAC's fixed latency at every
+       frame presented to an idle wire, so a MAC that never holds a beat
+       broke the contract with nine sparse frames a cycle.
+     - Low
+     - The fixed latency counts once, and only the holds add up.
+     - Contract only.
+   * - 51
+     - When the take comes later than ``u+8``, a best-effort frame committed
+       behind the held early frames can start later than the model says,
+       and no departure check sees best effort.
+     - Low
+     - Not fixed. The egress page states the error (up to 7.5 ns past
+       ``R - G`` for a take 3 clocks late), which the guard does not cover.
+     - Not tested.
+   * - 52
+     - The even-advance rule exempted frequency corrections, so a servo
+       that switches its increment by 0.5 ns fires the announcement up to
+       2 clocks early.
+     - Low
+     - A correction too must change the advance by less than one part in
+       256 over 13 clocks (interface page).
+     - Input rule only.

@@ -18,6 +18,8 @@ module gt_egress_boundary
     input  logic                  [ MODEL_W-1:0] drain,
     input  logic                  [ MODEL_W-1:0] bound_u,
     input  logic                  [ MODEL_W-1:0] guard_wide,
+    input  logic                  [ MODEL_W-1:0] bound_next,
+    input  logic                  [ MODEL_W-1:0] limit_next,
     output state_e                               state,
     output logic                                 accept,
     output logic                  [ CYCLE_W-1:0] cur_id,
@@ -52,6 +54,12 @@ module gt_egress_boundary
   logic [    STEP_BLOCK_W-1:0] step_block;
   logic                        follow_now;
   logic [BOUNDARY_BLOCK_W-1:0] boundary_block;
+  logic [         MODEL_W-1:0] release_elapsed;
+  logic [           MODEL_W:0] elapsed_sum;
+  logic [         MODEL_W-1:0] release_bound;
+  logic [         MODEL_W-1:0] release_limit;
+  logic [         MODEL_W-1:0] bound_src;
+  logic [         MODEL_W-1:0] limit_src;
 
   // Published cycle
   logic                        cycle_running;
@@ -73,15 +81,15 @@ module gt_egress_boundary
   assign orphan_start = (state == ST_RUN) && (orphans != '0) && !tmr.boundary;
 
   // Wait for the limit to settle after the time left jumps (a boundary or a step taking effect)
-  assign remain_jump = (tmr.remain_now_ns > remain_last) ||
-      ((remain_last - tmr.remain_now_ns) > REMAIN_W'(REMAIN_STEP_NS));
+  assign remain_jump = (tmr.remain_commit_ns > remain_last) ||
+      ((remain_last - tmr.remain_commit_ns) > REMAIN_W'(REMAIN_STEP_NS));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settle      <= SETTLE_W'(SETTLE_CLOCKS);
       remain_last <= '0;
     end else begin
-      remain_last <= tmr.remain_now_ns;
+      remain_last <= tmr.remain_commit_ns;
       if (remain_jump || accept || step_forward) begin
         settle <= SETTLE_W'(SETTLE_CLOCKS);
       end else if (settle != '0) begin
@@ -219,6 +227,49 @@ module gt_egress_boundary
         follow_now     <= !tmr.resync && (tmr.cycle_id == next_id);
       end else if (boundary_block != '0) begin
         boundary_block <= boundary_block - 1'b1;
+      end
+    end
+  end
+
+  assign elapsed_sum = {1'b0, release_elapsed} + {1'b0, drain};
+
+  // Take the next cycle's limits on the announcement and keep them while the release is open,
+  // because the timer's next boundary moves on at the take
+  assign bound_src = tmr.ahead ? bound_next : release_bound;
+  assign limit_src = tmr.ahead ? limit_next : release_limit;
+
+  // Release early frames ahead of an announced boundary, until the limits follow it after the
+  // take. A step closes the release, because the boundary may move.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      depart.release_open <= 1'b0;
+      depart.release_tag  <= '0;
+      depart.bank_next    <= 1'b0;
+      depart.bound_next   <= '0;
+      depart.limit_next   <= '0;
+      release_elapsed     <= '0;
+      release_bound       <= '0;
+      release_limit       <= '0;
+    end else begin
+      // Count the next cycle from the announcement, which is no later than its start, so the
+      // limits stay safe while the release stays open after the boundary
+      if (!depart.release_open) begin
+        release_elapsed <= '0;
+      end else begin
+        release_elapsed <= elapsed_sum[MODEL_W] ? '1 : elapsed_sum[MODEL_W-1:0];
+      end
+      depart.bound_next <= (bound_src > release_elapsed) ? bound_src - release_elapsed : '0;
+      depart.limit_next <= (limit_src > release_elapsed) ? limit_src - release_elapsed : '0;
+      if (tmr.step || !tmr.running) begin
+        depart.release_open <= 1'b0;
+      end else if (tmr.ahead) begin
+        depart.release_open <= 1'b1;
+        depart.release_tag  <= cur_tag + 1'b1;
+        depart.bank_next    <= tmr.ahead_bank;
+        release_bound       <= bound_next;
+        release_limit       <= limit_next;
+      end else if (boundary_block == BOUNDARY_BLOCK_W'(1)) begin
+        depart.release_open <= 1'b0;
       end
     end
   end
