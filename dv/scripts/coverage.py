@@ -23,7 +23,7 @@ import time
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from run_tests import read_table, run_one  # noqa: E402
+from run_tests import CPU_SECONDS, read_table, run_one  # noqa: E402
 
 MINIMUM = 90.0
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -39,16 +39,26 @@ VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-W
              "--coverage-line", "--coverage-user", "-fno-inline", "-fno-expand",
              "--output-groups", "12"]
 # The model is compiled at -O1, which builds in about half the time of the
-# default -Os and runs the tests nearly as fast. The testbench's own files
-# are compiled at -O0, because its test sequence becomes one coroutine that
-# takes gcc several times longer at -O1 while the run spends little time in
-# it; that file is started first, since it is the longest single compile.
+# default -Os and runs the tests nearly as fast. A large testbench file is
+# compiled like the slow files, at -O0 with their precompiled header,
+# because the register testbench's test sequence becomes one coroutine that
+# took gcc about 400 s at -O1 and 42 s at -O0, while its tests ran about 8 %
+# slower. A small testbench stays at -O1, because the unit tests spend most
+# of their time in it. The testbench's files are started first, since one of
+# them is the longest single compile. Its settings need override, because
+# the command line's OPT_FAST wins over a target's own, and private, so that
+# the fast header it depends on is still built at -O1.
+TESTBENCH_O0_BYTES = 2_000_000
 MAKE_OPTIONS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW="]
-TESTBENCH_MAKEFILE = "V{top}_{top}__%.o: OPT_FAST := -O0\n"
+TESTBENCH_MAKEFILE = ("{objects}: override private OPT_FAST = $(OPT_SLOW)\n"
+                      "{objects}: override private VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n"
+                      "{objects}: $(VK_PCH_H).slow.gch\n")
 COVER_FILES = ["dv/coverage/gt_tb_cover.sv", "rtl/checkers/*.sv"]
 PASSED = re.compile(r"^TEST PASSED checks=[1-9]", re.M)
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 UNCOVERED_SHOWN = 20
+# Processor seconds of each build folder's steps
+BUILD_CPU = {}
 
 
 def say(text=""):
@@ -70,7 +80,7 @@ def build_one(filelist, top, duts, directory, compile_jobs=1):
     log_path = os.path.join(directory, "build.log")
     binary = os.path.join(directory, "obj", "V" + top)
     stamp = os.path.join(directory, "options")
-    options = " ".join(VERILATOR + MAKE_OPTIONS + [TESTBENCH_MAKEFILE])
+    options = " ".join(VERILATOR + MAKE_OPTIONS + [TESTBENCH_MAKEFILE, str(TESTBENCH_O0_BYTES)])
     start = time.monotonic()
 
     # Keep a build whose options are the same and that is newer than its sources
@@ -89,7 +99,11 @@ def build_one(filelist, top, duts, directory, compile_jobs=1):
         def step(command):
             log.write("$ " + " ".join(command) + "\n")
             log.flush()
-            return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+            BUILD_CPU[directory] = BUILD_CPU.get(directory, 0.0) + usage.ru_utime + usage.ru_stime
+            return process.returncode == 0
 
         # Check the list and that it defines every unit under test
         if not step(FLIST + ["check", filelist]):
@@ -122,12 +136,15 @@ def build_one(filelist, top, duts, directory, compile_jobs=1):
         verilated = time.monotonic()
 
         # Compile the C++ model, the testbench's own files first
-        extra = os.path.join(directory, "testbench.mk")
-        with open(extra, "w") as handle:
-            handle.write(TESTBENCH_MAKEFILE.format(top=top))
         with open(os.path.join(obj, f"V{top}_classes.mk")) as handle:
             classes = handle.read().split()
         first = [f"{name}.o" for name in classes if re.fullmatch(rf"V{top}_{top}__\d+", name)]
+        large = [name for name in first
+                 if os.path.getsize(os.path.join(obj, name[:-2] + ".cpp")) > TESTBENCH_O0_BYTES]
+        extra = os.path.join(directory, "testbench.mk")
+        with open(extra, "w") as handle:
+            if large:
+                handle.write(TESTBENCH_MAKEFILE.format(objects=" ".join(large)))
         command = ["make", "-C", obj, "-f", f"V{top}.mk", "-f", os.path.abspath(extra),
                    "-j", str(compile_jobs)] + MAKE_OPTIONS + first + [f"V{top}"]
         if not step(command) or not os.path.exists(binary):
@@ -352,7 +369,9 @@ def main():
                     filelist, top = item
                     ok, reason, seconds = future.result()
                     build_seconds += seconds
-                    say(f"  {reason if ok else 'NOBUILD':8s} {top} from {filelist} ({seconds:.0f} s)"
+                    cpu = BUILD_CPU.get(os.path.join(build_root, build_key(filelist, top)), 0.0)
+                    say(f"  {reason if ok else 'NOBUILD':8s} {top} from {filelist} ({seconds:.0f} s, "
+                        f"{cpu:.0f} s of processor time)"
                         + ("" if ok else f": {reason}, log "
                            f"{os.path.join(build_root, build_key(filelist, top), 'build.log')}"))
                     if not ok:
@@ -368,11 +387,13 @@ def main():
                     results[name] = (status, reason, seconds)
                     shown = status if status == "PASS" or name not in known else "KNOWN-FAIL"
                     say(f"  [{len(results):3d}/{len(selected)}] {shown:10s} {name} "
-                        f"({seconds:.1f} s) {reason}")
+                        f"({seconds:.1f} s, {CPU_SECONDS.get(name, 0.0):.1f} s of processor time) "
+                        f"{reason}")
     with open(os.path.join(test_out, "results.tsv"), "w") as handle:
         for name in sorted(results):
             status, reason, seconds = results[name]
-            handle.write(f"{name}\t{status}\t{seconds:.1f}\t{reason}\n")
+            handle.write(f"{name}\t{status}\t{seconds:.1f}\t{CPU_SECONDS.get(name, 0.0):.1f}"
+                         f"\t{reason}\n")
     cpu = resource.getrusage(resource.RUSAGE_CHILDREN)
     say(f"Builds took {build_seconds:.0f} s and tests {test_seconds:.0f} s of job time, "
         f"{cpu.ru_utime + cpu.ru_stime:.0f} s of processor time")
