@@ -51,7 +51,7 @@ module gt_qm_block_dec
     assign syndrome = recoded[CODE_WIDTH-1:WIDTH] ^ raw[CODE_WIDTH-1:WIDTH];
 
     // Recode a double error's data as it stands, so its copies count it no more
-    assign check_flip = ($onehot(syndrome) || chunk_double[c]) ? syndrome : '0;
+    assign check_flip = (($countones(syndrome) == 1) || chunk_double[c]) ? syndrome : '0;
 
     assign code_fixed[CODE_LO+:CODE_WIDTH] = {
       raw[CODE_WIDTH-1:WIDTH] ^ check_flip, data[DATA_LO+:WIDTH]
