@@ -571,13 +571,13 @@ frame holds at least one cell, so at most ``BUF_CELLS`` descriptors exist,
 and all blocks but a list's read block and tail block are full, except the
 first and last block of a slot's list. The blocks outside the free supply
 are therefore at most ``BUF_CELLS / 8`` full blocks, 72 tail blocks, 72 read
-blocks, 8 slot blocks and the 52 freed blocks that may wait to enter the
-free FIFO, 2,252 in all (332 in the layout build). ``blocks_used`` counts
-them, reads 72 when the queue manager is empty and its return queue has
-drained, and the checker asserts that it never passes the bound. With the 78
-blocks of the free buffer that makes at most 2,330 of 2,336 blocks (410 of
-416), so the free FIFO never overflows and never runs dry while a block is
-free.
+blocks, 8 slot blocks, the 4 freed blocks held in the ports' return
+registers and the 52 freed blocks that may wait to enter the free FIFO,
+2,256 in all (336 in the layout build). ``blocks_used`` counts them, reads
+72 when the queue manager is empty and its return queue has drained, and the
+checker asserts that it never passes the bound. With the 78 blocks of the
+free buffer that makes at most 2,334 of 2,336 blocks (414 of 416), so the
+free FIFO never overflows and never runs dry while a block is free.
 
 Free supply
 ~~~~~~~~~~~
@@ -591,13 +591,17 @@ block, so once filled the free buffer and the held write-back entries
 together stay at 78 or more, and at least ten blocks are free for every
 clock.
 
-Freed blocks enter a return queue of 52 block numbers in flops, which
-writes one a clock into the free FIFO. A port frees a block only when one of
+A block freed by a dequeue is held for a clock in its port's return
+register, because the dequeue decision leaves no time to reach the return
+queue in the same clock. Freed blocks enter a return queue of 52 block
+numbers in flops, which writes one a clock into the free FIFO. A port frees a block only when one of
 its dequeues finishes a read block, so at most once every two clocks, and
 its 16 queues start with at most 16 nearly finished read blocks, so the
 ports free at most min(2n + 4, 64 + n/4) blocks in n clocks. A merge or reclaim read, which frees its block, is
 issued only while the return queue holds eight or fewer, and at most four
 reads are in flight, so the queue never holds more than 8 + 4 + 38 = 50.
+The return registers delay every port by the same clock, so the ports' bound
+holds for the blocks entering the queue as well.
 
 Errors
 ------
