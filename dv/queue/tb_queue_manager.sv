@@ -7,7 +7,7 @@ module tb_queue_manager;
   // Block counts of the specification: tail blocks owned when empty, and the blocks beyond one per
   // eight descriptors (a partly read block per list, two per slot, the return queue)
   localparam int OWNED_BLOCKS = 72;
-  localparam int BLOCK_SLACK = 72 + 8 + 52;
+  localparam int BLOCK_SLACK = 72 + 8 + 4 + 52;
   localparam int MAX_BLOCKS_USED = BUF_CELLS / 8 + OWNED_BLOCKS + BLOCK_SLACK;
   localparam int UNSENT_BOUND = 66;
   localparam int HIDDEN_LIMIT = 64;

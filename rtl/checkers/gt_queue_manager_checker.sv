@@ -61,7 +61,7 @@ module gt_queue_manager_checker
 );
 
   localparam int MAX_BLOCKS_USED = BUF_CELLS / BLOCK_DESCS + 2 * NUM_QUEUE_LISTS +
-      2 * NUM_PORTS + RETURN_DEPTH;
+      3 * NUM_PORTS + RETURN_DEPTH;
   localparam int UNSENT_BOUND = WB_DEPTH - 2;
   localparam int RETURN_BOUND = RETURN_DEPTH - 2;
   localparam int SUM_W = COUNT_W + 8;

@@ -164,6 +164,10 @@ module gt_queue_manager
   logic      [     WB_COUNT_W-1:0]                unsent;
   logic      [    NUM_RETURNS-1:0]                return_valid;
   logic      [    NUM_RETURNS-1:0][  BLOCK_W-1:0] return_block;
+  logic      [      NUM_PORTS-1:0]                port_free_valid;
+  logic      [      NUM_PORTS-1:0][  BLOCK_W-1:0] port_free_block;
+  logic      [      NUM_PORTS-1:0]                port_free_valid_q;
+  logic      [      NUM_PORTS-1:0][  BLOCK_W-1:0] port_free_block_q;
   logic      [ RETURN_COUNT_W-1:0]                return_count;
   logic                                           store_overflow;
   logic                                           store_single;
@@ -626,15 +630,28 @@ module gt_queue_manager
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_return
     localparam int Q0 = p * QUEUES_PER_PORT;
     always_comb begin
-      return_valid[p] = 1'b0;
-      return_block[p] = '0;
+      port_free_valid[p] = 1'b0;
+      port_free_block[p] = '0;
       for (int i = 0; i < QUEUES_PER_PORT; i++) begin
         if (free_valid[Q0+i]) begin
-          return_valid[p] = 1'b1;
-          return_block[p] = free_block[Q0+i];
+          port_free_valid[p] = 1'b1;
+          port_free_block[p] = free_block[Q0+i];
         end
       end
     end
+
+    // Hold a dequeue's freed block a clock, off the dequeue path
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        port_free_valid_q[p] <= 1'b0;
+      end else begin
+        port_free_valid_q[p] <= port_free_valid[p];
+      end
+      port_free_block_q[p] <= port_free_block[p];
+    end
+
+    assign return_valid[p] = port_free_valid_q[p];
+    assign return_block[p] = port_free_block_q[p];
   end
   assign return_valid[NUM_PORTS] = (|land_reader[NUM_PORTS-1:0]) || merge_free;
   assign return_block[NUM_PORTS] = done_block;
