@@ -914,8 +914,9 @@ The checks are:
 * a descriptor enqueued into an empty queue is its head two clocks later;
 * a head the model holds is visible within 64 clocks;
 * ``tail_overflow`` and the ECC events never rise, and ``blocks_used`` never
-  passes 2,252, or 72 plus one block per eight descriptors held plus 132 (a
-  partly read block per list, two per slot, the return queue), and is 72
+  passes 2,256, or 72 plus one block per eight descriptors held plus 136 (a
+  partly read block per list, two per slot, the ports' return registers, the
+  return queue), and is 72
   once everything has left;
 * a flush is done within 400 clocks, half the shortest cycle;
 * when traffic stops, ``queue_frames``, ``queue_cells`` and ``queue_bytes``
@@ -986,7 +987,7 @@ included:
 * a port dequeues at most once every two clocks, and never on the clock
   one of its queues moves to its slot;
 * the write-back buffer never holds more than 66 unsent blocks, the return
-  queue never more than 50 blocks, and ``blocks_used`` never passes 2,252.
+  queue never more than 50 blocks, and ``blocks_used`` never passes 2,256.
 
 The testbench does not check the peak occupancy events, error injection or
 the exact clocks of merges.
