@@ -249,8 +249,14 @@ these sources that holds it:
 * the head RAM, read on the clock of the dequeue in the slot that holds it,
   with the word in the flops one clock later.
 
-Each port's head RAM has one read a clock, which the port's dequeue uses. The
-head RAM read and every block read carry the queue's generation, and a
+Each port's head RAM has one read a clock, which the port's dequeue uses.
+No other queue of the port ever needs it. A queue's heads fall below two only
+by a dequeue, whose own read is answered on the next clock, when exactly one
+descriptor is wanted and it lies in the block that was read. After reset or
+a detach the heads load from the tail block and this clock's placements,
+which span two blocks, or straight from a landing block, so the next head
+position of a queue that is not dequeued is never in a cached block whose
+word is missing. The head RAM read and every block read carry the queue's generation, and a
 result whose generation no longer matches is dropped. When the last
 descriptor of the read block leaves, the read position moves to the next
 cached block, or into the tail block, and the finished block returns to the
