@@ -108,22 +108,10 @@ module gt_qm_head_ram
     end
   end
 
-  // Read for the dequeued queue first, else for the lowest queue that asks
-  always_comb begin
-    logic [QIDX_W-1:0] pick;
-    logic              any;
-    pick = deq_queue;
-    any  = deq_valid && hr_req[deq_queue];
-    for (int i = QUEUES_PER_PORT - 1; i >= 0; i--) begin
-      if (!(deq_valid && hr_req[deq_queue]) && hr_req[i]) begin
-        pick = QIDX_W'(i);
-        any  = 1'b1;
-      end
-    end
-    rd_valid = any;
-    rd_addr  = {pick, hr_slot[pick]};
-    rd_bank  = hr_bank[pick];
-  end
+  // Read for the dequeued queue, the only queue that can lack a cached head
+  assign rd_valid = deq_valid && hr_req[deq_queue];
+  assign rd_addr  = {deq_queue, hr_slot[deq_queue]};
+  assign rd_bank  = hr_bank[deq_queue];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
