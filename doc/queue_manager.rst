@@ -249,8 +249,14 @@ these sources that holds it:
 * the head RAM, read on the clock of the dequeue in the slot that holds it,
   with the word in the flops one clock later.
 
-Each port's head RAM has one read a clock, which the port's dequeue uses. The
-head RAM read and every block read carry the queue's generation, and a
+Each port's head RAM has one read a clock, which the port's dequeue uses.
+No other queue of the port ever needs it. A queue's heads fall below two only
+by a dequeue, whose own read is answered on the next clock, when exactly one
+descriptor is wanted and it lies in the block that was read. After reset or
+a detach the heads load from the tail block and this clock's placements,
+which span two blocks, or straight from a landing block, so the next head
+position of a queue that is not dequeued is never in a cached block whose
+word is missing. The head RAM read and every block read carry the queue's generation, and a
 result whose generation no longer matches is dropped. When the last
 descriptor of the read block leaves, the read position moves to the next
 cached block, or into the tail block, and the finished block returns to the
@@ -571,13 +577,13 @@ frame holds at least one cell, so at most ``BUF_CELLS`` descriptors exist,
 and all blocks but a list's read block and tail block are full, except the
 first and last block of a slot's list. The blocks outside the free supply
 are therefore at most ``BUF_CELLS / 8`` full blocks, 72 tail blocks, 72 read
-blocks, 8 slot blocks and the 52 freed blocks that may wait to enter the
-free FIFO, 2,252 in all (332 in the layout build). ``blocks_used`` counts
-them, reads 72 when the queue manager is empty and its return queue has
-drained, and the checker asserts that it never passes the bound. With the 78
-blocks of the free buffer that makes at most 2,330 of 2,336 blocks (410 of
-416), so the free FIFO never overflows and never runs dry while a block is
-free.
+blocks, 8 slot blocks, the 4 freed blocks held in the ports' return
+registers and the 52 freed blocks that may wait to enter the free FIFO,
+2,256 in all (336 in the layout build). ``blocks_used`` counts them, reads
+72 when the queue manager is empty and its return queue has drained, and the
+checker asserts that it never passes the bound. With the 78 blocks of the
+free buffer that makes at most 2,334 of 2,336 blocks (414 of 416), so the
+free FIFO never overflows and never runs dry while a block is free.
 
 Free supply
 ~~~~~~~~~~~
@@ -591,13 +597,17 @@ block, so once filled the free buffer and the held write-back entries
 together stay at 78 or more, and at least ten blocks are free for every
 clock.
 
-Freed blocks enter a return queue of 52 block numbers in flops, which
-writes one a clock into the free FIFO. A port frees a block only when one of
+A block freed by a dequeue is held for a clock in its port's return
+register, because the dequeue decision leaves no time to reach the return
+queue in the same clock. Freed blocks enter a return queue of 52 block
+numbers in flops, which writes one a clock into the free FIFO. A port frees a block only when one of
 its dequeues finishes a read block, so at most once every two clocks, and
 its 16 queues start with at most 16 nearly finished read blocks, so the
 ports free at most min(2n + 4, 64 + n/4) blocks in n clocks. A merge or reclaim read, which frees its block, is
 issued only while the return queue holds eight or fewer, and at most four
 reads are in flight, so the queue never holds more than 8 + 4 + 38 = 50.
+The return registers delay every port by the same clock, so the ports' bound
+holds for the blocks entering the queue as well.
 
 Errors
 ------
