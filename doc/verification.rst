@@ -1077,6 +1077,20 @@ frames were committed before the boundary into their cycle. At the end it closes
 the last events arrive and checks that every frame the MAC saw is counted
 once as sent.
 
+The pacing model keeps two allowance terms, because the egress page lets a
+decision read the busy time up to eight clocks old. A commit whose
+allowance exceeds the busy time less four clocks of drain by only a few
+clocks of drain may find the busy time covering it in the scheduler, and
+then the term keeps its older owner, which reaches the MAC and clears the
+term sooner. The high term takes the owner case on the exact busy time of
+the clock after the decision, and bounds a send from late. The low term
+takes it only when the busy time read nine clocks of drain high agrees,
+and bounds a send from early and from ending past the guard. With a single
+term on the exact busy time the bench reported sends up to 47 ns past the
+lead time at 240 ns, where the owner case is often within two clocks of
+its threshold. The low term never exceeds the high one and its owner is
+never newer, so the two bound every order of owner choices.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72

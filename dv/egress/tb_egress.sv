@@ -24,6 +24,7 @@ module tb_egress;
   // Nine clocks of stale busy time that the egress page allows, and the clock
   // from a decision to the commit that this bench sees
   localparam real PACE_TOLERANCE_NS = 25.0;
+  localparam int PACE_STALE_CLOCKS = 9;
   localparam real PACE_ROUNDING_NS = 1.0;
   localparam int SHORT_MIN_LEN = 60;
   localparam int RACE_STEPS = 4;
@@ -757,7 +758,7 @@ module tb_egress;
           mac_current_id = -1;
         end else begin
           mac_current_id = passing.pop_front();
-          if (mac_current_id == pace_owner) pace_owner = -1;
+          pace_take(mac_current_id);
           mac_first_prev = 1'b1;
           mac_first_prev_id = mac_current_id;
           first_taken_at[mac_current_id] = clock_count;
@@ -974,47 +975,76 @@ module tb_egress;
   // port's byte time. A frame that the busy time does not cover by the
   // allowance, less four clocks, owns the allowance term until its first beat
   // is taken, and the frames sent meanwhile add to it.
+  //
+  // The scheduler decides the owner case on busy time read up to nine clocks
+  // of drain high, so near the threshold it may leave the term with the older
+  // owner, which reaches the MAC sooner and clears the term sooner. Two terms
+  // are kept for this. The high one takes the owner case on the exact busy
+  // time and bounds a send from late. The low one takes it only when the
+  // stale reading agrees and bounds a send from early.
   logic pace_check;
   real pace_pending;
-  real pace_term;
-  int pace_owner;
+  real pace_term[2];
+  int pace_owner[2];
   int pace_last_id;
   real pace_low;
   real pace_high;
   int pace_sends;
   int pace_paced;
+  int pace_owner_splits;
+
+  localparam int PACE_LOW = 0;
+  localparam int PACE_HIGH = 1;
 
   function automatic real pace_backlog_end();
     return ((wire_taken_end > now_ns()) ? wire_taken_end : now_ns()) + pace_pending;
   endfunction
 
+  // Start of a frame sent now by one of the two terms, and that term's update
+  function automatic real pace_commit(input int side, input real backlog_end, input real wire_ns);
+    real start;
+    real stale_ns;
+    logic owns;
+    start = (backlog_end > now_ns() + real'(ALLOW_NS)) ? backlog_end : now_ns() + real'(ALLOW_NS);
+    if ((pace_owner[side] >= 0) && (pace_term[side] > start)) start = pace_term[side];
+    stale_ns = (side == PACE_LOW) ? real'(PACE_STALE_CLOCKS) * CLOCK_NS : 0.0;
+    owns = now_ns() + real'(ALLOW_NS) > backlog_end + stale_ns - 4.0 * CLOCK_NS;
+    if (owns) begin
+      if ((pace_owner[side] < 0) || (pace_term[side] < now_ns() + real'(ALLOW_NS))) begin
+        pace_term[side] = now_ns() + real'(ALLOW_NS);
+      end
+      pace_term[side] += wire_ns;
+      pace_owner[side] = pace_last_id;
+    end else if (pace_owner[side] >= 0) begin
+      pace_term[side] += wire_ns;
+    end
+    return start;
+  endfunction
+
   task automatic pace_send(input int id);
     real backlog_end;
-    real start;
+    real start_low;
+    real start_high;
+    real ahead_low;
     real ahead;
     real finish;
     real wire_ns;
     wire_ns = real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
     backlog_end = pace_backlog_end();
-    start = (backlog_end > now_ns() + real'(ALLOW_NS)) ? backlog_end : now_ns() + real'(ALLOW_NS);
-    if ((pace_owner >= 0) && (pace_term > start)) start = pace_term;
-    finish = start + wire_ns;
-    if (now_ns() + real'(ALLOW_NS) > backlog_end - 4.0 * CLOCK_NS) begin
-      if ((pace_owner < 0) || (pace_term < now_ns() + real'(ALLOW_NS))) pace_term = now_ns() + real'(ALLOW_NS);
-      pace_term += wire_ns;
-      pace_owner = id;
-    end else if (pace_owner >= 0) begin
-      pace_term += wire_ns;
-    end
-    pace_pending += wire_ns;
     pace_last_id = id;
-    ahead = start - now_ns();
+    start_low = pace_commit(PACE_LOW, backlog_end, wire_ns);
+    start_high = pace_commit(PACE_HIGH, backlog_end, wire_ns);
+    if (pace_owner[PACE_LOW] != pace_owner[PACE_HIGH]) pace_owner_splits++;
+    finish = start_low + wire_ns;
+    pace_pending += wire_ns;
+    ahead_low = start_low - now_ns();
+    ahead = start_high - now_ns();
     if (!pace_check) return;
     pace_sends++;
     checks++;
-    if (ahead >= real'(lead_ns) + PACE_ROUNDING_NS) begin
-      fail($sformatf("frame %0d sent %0.1f ns ahead of its start, lead time %0d ns", id, ahead,
-                     lead_ns));
+    if (ahead_low >= real'(lead_ns) + PACE_ROUNDING_NS) begin
+      fail($sformatf("frame %0d sent %0.1f ns ahead of its start, lead time %0d ns", id,
+                     ahead_low, lead_ns));
     end
     checks++;
     if (finish > to_boundary_ns() + now_ns() - real'(GUARD_NS) + PACE_ROUNDING_NS) begin
@@ -1035,13 +1065,22 @@ module tb_egress;
     end
   endtask
 
+  // Clear a term whose owner the MAC has taken
+  function automatic void pace_take(input int id);
+    for (int side = 0; side < 2; side++) begin
+      if (pace_owner[side] == id) pace_owner[side] = -1;
+    end
+  endfunction
+
   // A frame dropped at departure or discarded leaves the busy time, which
   // keeps what it was before the drop until the frames sent so far are taken
   function automatic void pace_drop(input int id);
     real backlog_end;
     backlog_end = pace_backlog_end();
-    if ((pace_owner < 0) || (pace_term < backlog_end)) pace_term = backlog_end;
-    pace_owner = pace_last_id;
+    for (int side = 0; side < 2; side++) begin
+      if ((pace_owner[side] < 0) || (pace_term[side] < backlog_end)) pace_term[side] = backlog_end;
+      pace_owner[side] = pace_last_id;
+    end
     pace_pending -= real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
   endfunction
 
@@ -1159,8 +1198,9 @@ module tb_egress;
     race_with_take = 0;
     pace_check = 1'b0;
     pace_pending = 0.0;
-    pace_term = 0.0;
-    pace_owner = -1;
+    pace_term = '{0.0, 0.0};
+    pace_owner = '{-1, -1};
+    pace_owner_splits = 0;
     pace_last_id = -1;
     pace_low = 1.0e9;
     pace_high = -1.0e9;
@@ -1351,6 +1391,8 @@ module tb_egress;
         be_fill = 1'b0;
         $display("pacing: %0d sends, %0d paced by the lead time alone, %0.1f to %0.1f ns ahead",
                  pace_sends, pace_paced, pace_low, pace_high);
+        $display("pacing: %0d sends left the two allowance terms with different owners",
+                 pace_owner_splits);
         checks++;
         if (pace_paced < 100) fail($sformatf("only %0d sends paced by the lead time", pace_paced));
       end
