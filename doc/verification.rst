@@ -1123,6 +1123,22 @@ never newer, so the two bound every order of owner choices.
        close to the allowance plus a long frame, where the allowance term of
        the busy time decides when frames are committed. The same limits
        apply around the lead time.
+   * - ``tb_egress_owner``
+     - Tests that a take of its owner clears the allowance term (egress
+       page, Busy time). One best-effort class is sent in bursts of two
+       frames, each after the wire has run dry, with the allowance at 600 ns
+       and the lead time at 640 ns, so that the first frame of every burst
+       owns the term. With frames of 9,000 bytes the term would hold the
+       next head back for about 500 ns after its owner is taken. A head that
+       starts before the lead time by the high term, less the nine clocks of
+       stale busy time and 1 ns of rounding, must be sent within 4 clocks
+       (a decision every two clocks, the dequeue register, and one clock for
+       the order of the bench's updates). With frames of 200 bytes the term
+       stacks over several commits, and every send is checked from early
+       against the low term. The test counts the takes of an owner whose
+       term would still hold a waiting head back by 50 ns or more, and the
+       clocks on which the low term alone holds a head back, and needs 5 of
+       each.
    * - ``tb_egress_depart_race``
      - One-beat frames after forward steps that land 400 ns before a
        boundary, so that departure drops meet MAC takes on the same clock.

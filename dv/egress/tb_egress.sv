@@ -7,7 +7,7 @@ module tb_egress;
   localparam real CLOCK_NS = 2.5;
   localparam int TC_NS = 10000;
   localparam int GUARD_NS = 300;
-  localparam int ALLOW_NS = 150;
+  localparam int DEFAULT_ALLOW_NS = 150;
   localparam int DEFAULT_LEAD_NS = 1200;
   localparam int READ_LATENCY = 24;
   localparam int FLUSH_CLOCKS = 3;
@@ -34,6 +34,23 @@ module tb_egress;
   localparam int HOLD_BEFORE_NS = 3000;
   localparam int HOLD_AFTER_CLOCKS = 20;
   localparam int EVENT_SETTLE_CLOCKS = 8;
+  // An allowance far above the read latency and a lead time just past it, so
+  // that the allowance term alone holds a frame back until its owner is taken
+  localparam int OWNER_ALLOW_NS = 600;
+  localparam int OWNER_LEAD_NS = 640;
+  localparam int OWNER_CLASS = 0;
+  localparam int OWNER_LONG_BYTES = 9000;
+  localparam int OWNER_SHORT_BYTES = 200;
+  localparam int OWNER_BACKLOG = 6;
+  localparam int OWNER_CYCLES = 4;
+  // A decision every two clocks, the dequeue register, and one clock for the
+  // order in which this bench updates its model
+  localparam int OWNER_LIVE_CLOCKS = 4;
+  localparam real OWNER_SETTLE_NS = 100.0;
+  localparam real OWNER_END_SLACK_NS = 50.0;
+  localparam int OWNER_MIN_EVENTS = 5;
+  localparam real OWNER_DECIDES_NS = 50.0;
+  localparam int OWNER_BURST = 2;
 
   // Clock, reset and node time
   logic clk;
@@ -174,6 +191,7 @@ module tb_egress;
   int errors;
   int scenario;
   int lead_ns;
+  int allow_ns;
   int sent_detnet;
   int sent_best_effort;
   int sent_demoted;
@@ -1005,13 +1023,13 @@ module tb_egress;
     real start;
     real stale_ns;
     logic owns;
-    start = (backlog_end > now_ns() + real'(ALLOW_NS)) ? backlog_end : now_ns() + real'(ALLOW_NS);
+    start = (backlog_end > now_ns() + real'(allow_ns)) ? backlog_end : now_ns() + real'(allow_ns);
     if ((pace_owner[side] >= 0) && (pace_term[side] > start)) start = pace_term[side];
     stale_ns = (side == PACE_LOW) ? real'(PACE_STALE_CLOCKS) * CLOCK_NS : 0.0;
-    owns = now_ns() + real'(ALLOW_NS) > backlog_end + stale_ns - 4.0 * CLOCK_NS;
+    owns = now_ns() + real'(allow_ns) > backlog_end + stale_ns - 4.0 * CLOCK_NS;
     if (owns) begin
-      if ((pace_owner[side] < 0) || (pace_term[side] < now_ns() + real'(ALLOW_NS))) begin
-        pace_term[side] = now_ns() + real'(ALLOW_NS);
+      if ((pace_owner[side] < 0) || (pace_term[side] < now_ns() + real'(allow_ns))) begin
+        pace_term[side] = now_ns() + real'(allow_ns);
       end
       pace_term[side] += wire_ns;
       pace_owner[side] = pace_last_id;
@@ -1051,8 +1069,9 @@ module tb_egress;
       fail($sformatf("frame %0d ends %0.1f ns before the boundary, guard %0d ns", id,
                      to_boundary_ns() + now_ns() - finish, GUARD_NS));
     end
-    // Within a cycle and away from its end the lead time alone paces the sends
-    if ((now_ns() - boundary_at[timer_bcount] >= PACE_FROM_NS) &&
+    // Within a cycle and away from its end the lead time alone paces the
+    // sends at saturation. Bursts after an idle wire have a check of their own.
+    if (!owner_check && (now_ns() - boundary_at[timer_bcount] >= PACE_FROM_NS) &&
         (to_boundary_ns() >= PACE_UNTIL_NS)) begin
       pace_paced++;
       checks++;
@@ -1067,10 +1086,90 @@ module tb_egress;
 
   // Clear a term whose owner the MAC has taken
   function automatic void pace_take(input int id);
+    if ((pace_owner[PACE_HIGH] == id) && owner_check && owner_head_waits &&
+        (pace_term[PACE_HIGH] - pace_backlog_end() >= OWNER_DECIDES_NS)) begin
+      owner_releases++;
+    end
     for (int side = 0; side < 2; side++) begin
       if (pace_owner[side] == id) pace_owner[side] = -1;
     end
   endfunction
+
+  // Allowance owner check. With one class backlogged away from the boundary,
+  // a head that starts before the lead time by the high term, less the stale
+  // busy time, must be sent within a few clocks. The events where the term
+  // decides are counted: a take of the owner while the term would hold a
+  // waiting head back well past the busy time, and clocks where the low term
+  // holds back a head that the busy time alone would let go.
+  logic owner_check;
+  logic owner_feed;
+  logic owner_head_waits;
+  int owner_length;
+  int owner_fit_clocks;
+  int owner_late_id;
+  int owner_live_max;
+  int owner_releases;
+  int owner_holds;
+
+  function automatic real pace_start_now(input int side);
+    real start;
+    start = pace_backlog_end();
+    if (start < now_ns() + real'(allow_ns)) start = now_ns() + real'(allow_ns);
+    if ((pace_owner[side] >= 0) && (pace_term[side] > start)) start = pace_term[side];
+    return start;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !owner_check) begin
+      owner_fit_clocks = 0;
+      owner_head_waits = 1'b0;
+    end else begin
+      int id;
+      real base;
+      real room;
+      real wire_ns;
+      logic settled;
+      logic fits;
+      id = int'(queues.head[NUM_BE_CLASSES+OWNER_CLASS].head_cell);
+      base = pace_backlog_end();
+      if (base < now_ns() + real'(allow_ns)) base = now_ns() + real'(allow_ns);
+      wire_ns = real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+      room = to_boundary_ns() - real'(GUARD_NS) - OWNER_END_SLACK_NS;
+      settled = queues.nonempty[NUM_BE_CLASSES+OWNER_CLASS] &&
+          (now_ns() - boundary_at[timer_bcount] >= OWNER_SETTLE_NS) &&
+          (pace_start_now(PACE_HIGH) - now_ns() + wire_ns <= room);
+      fits = settled && (pace_start_now(PACE_HIGH) - now_ns() + PACE_TOLERANCE_NS +
+                         PACE_ROUNDING_NS < real'(lead_ns));
+      owner_head_waits = settled && (pace_start_now(PACE_HIGH) - now_ns() >= real'(lead_ns));
+      if (settled && (base - now_ns() + PACE_TOLERANCE_NS + PACE_ROUNDING_NS < real'(lead_ns)) &&
+          (pace_start_now(PACE_LOW) - now_ns() >= real'(lead_ns) + PACE_ROUNDING_NS)) begin
+        owner_holds++;
+      end
+      if (queues.deq_valid || !fits) begin
+        owner_fit_clocks = 0;
+      end else begin
+        owner_fit_clocks++;
+        if (owner_fit_clocks > owner_live_max) owner_live_max = owner_fit_clocks;
+        checks++;
+        if ((owner_fit_clocks > OWNER_LIVE_CLOCKS) && (owner_late_id != id)) begin
+          owner_late_id = id;
+          fail($sformatf("frame %0d of %0d bytes fits %0.1f ns ahead of its start but was not sent in %0d clocks",
+                         id, frames[id].length, pace_start_now(PACE_HIGH) - now_ns(),
+                         OWNER_LIVE_CLOCKS));
+        end
+      end
+    end
+  end
+
+  // Keep the owner class backlogged with frames of one length
+  always @(posedge clk) begin
+    if (rst_n && owner_feed && (queue_frames[NUM_BE_CLASSES+OWNER_CLASS].size() < OWNER_BACKLOG)) begin
+      int id;
+      id = make_frame(1'b0, owner_length, NUM_BE_CLASSES + OWNER_CLASS, 0, OWNER_CLASS);
+      frames[id].error = 1'b0;
+      queue_frames[NUM_BE_CLASSES+OWNER_CLASS].push_back(id);
+    end
+  end
 
   // A frame dropped at departure or discarded leaves the busy time, which
   // keeps what it was before the drop until the frames sent so far are taken
@@ -1083,6 +1182,23 @@ module tb_egress;
     end
     pace_pending -= real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
   endfunction
+
+  // Send bursts of the owner class, each after the wire has run dry, so that
+  // every burst starts a busy stretch with a frame that owns the allowance term
+  task automatic owner_bursts(input longint until_count);
+    while (timer_bcount < until_count) begin
+      int sends;
+      sends = pace_sends;
+      owner_feed = 1'b1;
+      while ((pace_sends < sends + OWNER_BURST) && (timer_bcount < until_count)) run_clocks(1);
+      owner_feed = 1'b0;
+      while (((queue_frames[NUM_BE_CLASSES+OWNER_CLASS].size() > 0) ||
+              (pace_backlog_end() > now_ns())) && (timer_bcount < until_count)) begin
+        run_clocks(1);
+      end
+      run_clocks(EVENT_SETTLE_CLOCKS);
+    end
+  endtask
 
   task automatic wait_boundary(input longint count);
     while (timer_bcount < count) run_clocks(1);
@@ -1105,7 +1221,7 @@ module tb_egress;
     cfg.port_cfg[PORT][bank].tc_ns = TC_W'(TC_NS);
     cfg.port_cfg[PORT][bank].phase_ns = '0;
     cfg.port_cfg[PORT][bank].guard_ns = 16'(GUARD_NS);
-    cfg.port_cfg[PORT][bank].allowance_ns = 16'(ALLOW_NS);
+    cfg.port_cfg[PORT][bank].allowance_ns = 16'(allow_ns);
     cfg.port_cfg[PORT][bank].lead_ns = 16'(lead_ns);
     cfg.port_cfg[PORT][bank].overhead_bytes = 8'(WIRE_OVERHEAD_BYTES);
     cfg.port_cfg[PORT][bank].byte_time_fs = BYTE_TIME_W'(byte_time_fs);
@@ -1116,6 +1232,7 @@ module tb_egress;
     for (int c = 0; c < NUM_BE_CLASSES; c++) begin
       cfg.port_cfg[PORT][bank].quantum[c] = QUANTUM_W'(1600 * (1 + c % 2));
     end
+    if (scenario == 9) cfg.port_cfg[PORT][bank].quantum[OWNER_CLASS] = QUANTUM_W'(MAX_FRAME_BYTES);
     for (int k = 0; k < MAX_N; k++) begin
       cfg.port_cfg[PORT][bank].cycle_to_dscp[k] = DSCP_W'((k << 2) | 3);
     end
@@ -1164,7 +1281,7 @@ module tb_egress;
     $display("events: scheduler drops %0d, departure drops %0d, time aborts %0d", stat_drops,
              stat_depart_drops, stat_aborts);
     $display("DetNet commits for the next cycle before its boundary: %0d", early_commits);
-    if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7)) fail("no DetNet frame was sent");
+    if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7) && (scenario != 9)) fail("no DetNet frame was sent");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d", errors);
     $finish;
@@ -1172,7 +1289,10 @@ module tb_egress;
 
   initial begin
     if (!$value$plusargs("scenario=%d", scenario)) scenario = 0;
-    if (!$value$plusargs("lead_ns=%d", lead_ns)) lead_ns = DEFAULT_LEAD_NS;
+    if (!$value$plusargs("lead_ns=%d", lead_ns)) lead_ns = (scenario == 9) ? OWNER_LEAD_NS : DEFAULT_LEAD_NS;
+    if (!$value$plusargs("allowance_ns=%d", allow_ns)) begin
+      allow_ns = (scenario == 9) ? OWNER_ALLOW_NS : DEFAULT_ALLOW_NS;
+    end
     rst_n = 1'b0;
     time_fx = 80'd1_700_000_000_000_000_123 << FRAC_W;
     ptp_step = 1'b0;
@@ -1201,6 +1321,13 @@ module tb_egress;
     pace_term = '{0.0, 0.0};
     pace_owner = '{-1, -1};
     pace_owner_splits = 0;
+    owner_check = 1'b0;
+    owner_feed = 1'b0;
+    owner_length = OWNER_LONG_BYTES;
+    owner_late_id = -1;
+    owner_live_max = 0;
+    owner_releases = 0;
+    owner_holds = 0;
     pace_last_id = -1;
     pace_low = 1.0e9;
     pace_high = -1.0e9;
@@ -1231,8 +1358,8 @@ module tb_egress;
     rst_n = 1'b1;
     run_clocks(4);
     cfg.global_cfg.port_enable[PORT] = 1'b1;
-    $display("scenario %0d: Tc %0d ns, guard %0d ns, byte time %0d fs", scenario, TC_NS, GUARD_NS,
-             byte_time_fs);
+    $display("scenario %0d: Tc %0d ns, guard %0d ns, allowance %0d ns, lead time %0d ns, byte time %0d fs",
+             scenario, TC_NS, GUARD_NS, allow_ns, lead_ns, byte_time_fs);
     wait_boundary(2);
     traffic_on = 1'b1;
     last_progress = clock_count;
@@ -1452,6 +1579,39 @@ module tb_egress;
         if (boundary_drops != discard_commits) begin
           fail($sformatf("%0d boundary drops reported for %0d discarded commits", boundary_drops,
                          discard_commits));
+        end
+      end
+
+      // Allowance owner: long frames, whose term only a take of its owner
+      // clears in time, then short ones, whose term stacks over several commits
+      9: begin
+        int releases_long;
+        int holds_long;
+        traffic_on = 1'b0;
+        wait_boundary(4);
+        pace_check  = 1'b1;
+        owner_check = 1'b1;
+        $display("owner: bursts of %0d frames of %0d bytes", OWNER_BURST, OWNER_LONG_BYTES);
+        owner_bursts(4 + OWNER_CYCLES);
+        releases_long = owner_releases;
+        holds_long = owner_holds;
+        owner_length = OWNER_SHORT_BYTES;
+        $display("owner: bursts of %0d frames of %0d bytes", OWNER_BURST, OWNER_SHORT_BYTES);
+        owner_bursts(4 + 2 * OWNER_CYCLES);
+        owner_check = 1'b0;
+        pace_check  = 1'b0;
+        $display("owner: %0d sends, %0d and %0d takes of an owner holding the head back, %0d and %0d clocks held by the low term alone",
+                 pace_sends, releases_long, owner_releases - releases_long, holds_long,
+                 owner_holds - holds_long);
+        $display("owner: a fitting head waited at most %0d clocks", owner_live_max);
+        checks++;
+        if (releases_long < OWNER_MIN_EVENTS) begin
+          fail($sformatf("only %0d takes of an owner held a long head back", releases_long));
+        end
+        checks++;
+        if (owner_holds - holds_long < OWNER_MIN_EVENTS) begin
+          fail($sformatf("the low term alone held a short head back on only %0d clocks",
+                         owner_holds - holds_long));
         end
       end
 
