@@ -1137,8 +1137,8 @@ never newer, so the two bound every order of owner choices.
        stacks over several commits, and every send is checked from early
        against the low term. The test counts the takes of an owner whose
        term would still hold a waiting head back by 50 ns or more, and the
-       clocks on which the low term alone holds a head back, and needs 5 of
-       each.
+       clocks on which the low term alone holds a head back, and needs 5
+       takes with the long frames and 5 clocks with the short ones.
    * - ``tb_egress_depart_race``
      - One-beat frames after forward steps that land 400 ns before a
        boundary, so that departure drops meet MAC takes on the same clock.
