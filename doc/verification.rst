@@ -1077,6 +1077,18 @@ frames were committed before the boundary into their cycle. At the end it closes
 the last events arrive and checks that every frame the MAC saw is counted
 once as sent.
 
+Every ``REWRITE_CYCLE`` frame is judged as its first beat enters the last
+stage. With ``K`` the wire time the bench's MAC has left, ``U`` the frames
+that passed this point and whose first beat the MAC has not taken, and the
+room the time to the boundary less the guard and four clocks of drain, a
+frame whose ``K + U + W`` passes the room by more than 6 ns (two clocks of
+reporting and 1 ns of rounding) must be dropped at departure. The
+scheduler's room is never longer than the bench's, so this holds whatever
+the margin. From a PTP step until the boundary after next the bench does not
+know the boundary times and judges no frame. The bench also counts the drops
+due that the frames ahead decide, where ``K + W`` stays below the room by 40
+ns (the 13-clock margin, the rewriter's register and rounding) and more.
+
 The pacing model keeps two allowance terms, because the egress page lets a
 decision read the busy time up to eight clocks old. A commit whose
 allowance exceeds the busy time less four clocks of drain by only a few
@@ -1139,6 +1151,16 @@ never newer, so the two bound every order of owner choices.
        term would still hold a waiting head back by 50 ns or more, and the
        clocks on which the low term alone holds a head back, and needs 5
        takes with the long frames and 5 clocks with the short ones.
+   * - ``tb_egress_depart_ahead``
+     - Tests the frames ahead in the departure check (egress page,
+       Departure check). On a port with a byte time of 1,000,000 fs, three
+       one-beat DetNet frames are queued 790 ns before a boundary, and the
+       MAC holds every first beat for a stall of 190 to 300 ns, in twelve
+       cycles. After the stall the MAC takes a frame only with less than 20
+       ns of wire time left, so the third frame is checked while the first
+       is on the wire and the second is presented and not taken. Every
+       judged frame must be dropped as described above, and at least 3 drops
+       must be decided by the frames ahead.
    * - ``tb_egress_depart_race``
      - One-beat frames after forward steps that land 400 ns before a
        boundary, so that departure drops meet MAC takes on the same clock.

@@ -16,6 +16,7 @@ module tb_egress;
   localparam int DETNET_SHARE_BYTES = 45000;
   localparam int STALL_LEAD_NS = 4000;
   localparam int STALL_NS = 3000;
+  localparam real MAC_ROOM_NS = 100.0;
   localparam int WATCHDOG_CLOCKS = 20000;
   localparam int DEFAULT_BYTE_TIME_FS = 80000;
   localparam int PACE_CYCLES = 6;
@@ -51,6 +52,21 @@ module tb_egress;
   localparam int OWNER_MIN_EVENTS = 5;
   localparam real OWNER_DECIDES_NS = 50.0;
   localparam int OWNER_BURST = 2;
+  localparam real DEPART_TOLERANCE_NS = 6.0;
+  // Three one-beat DetNet frames pushed this long before a boundary, with the
+  // MAC holding its first beats for a stall of growing length
+  localparam real AHEAD_PUSH_NS = 790.0;
+  localparam real AHEAD_STALL_FIRST_NS = 190.0;
+  localparam real AHEAD_STALL_STEP_NS = 10.0;
+  localparam int AHEAD_TRIALS = 12;
+  localparam int AHEAD_FRAMES = 3;
+  localparam int AHEAD_MIN_DUE = 3;
+  // The MAC takes a first beat only with less than this wire time left, so
+  // that it holds the second frame while the third is checked
+  localparam real AHEAD_MAC_ROOM_NS = 20.0;
+  // Largest shortfall of the departure room against the boundary: the
+  // 13-clock margin, one clock of the rewriter's register and rounding
+  localparam real DEPART_ROOM_SHORT_NS = 40.0;
 
   // Clock, reset and node time
   logic clk;
@@ -504,6 +520,7 @@ module tb_egress;
 
   // Ready follows registered state only, so it never moves on a clock edge
   logic mac_room_q;
+  real mac_room_ns = MAC_ROOM_NS;
   logic mac_closed = 1'b0;
   assign mac.tready = rst_n && (mac_in_frame || (mac_room_q && !mac_closed));
 
@@ -536,7 +553,7 @@ module tb_egress;
       end
     end
     if (rst_n) begin
-      mac_room_q <= ((wire_free - now_ns()) < 100.0) &&
+      mac_room_q <= ((wire_free - now_ns()) < mac_room_ns) &&
           !((now_ns() >= stall_start) && (now_ns() < stall_end));
     end
   end
@@ -719,9 +736,50 @@ module tb_egress;
     return 1'b0;
   endfunction
 
+  // Departure check of the egress page, from the bench's own wire and
+  // boundary times. The frame's room is at most the time to the boundary
+  // less the guard, so a frame whose wire time left on the MAC, frames ahead
+  // not started and own wire time pass that room by more than four clocks of
+  // drain must be dropped. Two clocks and 1 ns cover the reporting and
+  // rounding. From a PTP step until the next boundary but one the bench's
+  // boundary times are not known, and no frame is judged.
+  logic drop_due_prev;
+  string drop_due_text;
+  longint judged_from_bcount;
+  int depart_judged;
+  int depart_due;
+  int depart_due_by_ahead;
+
+  function automatic logic departure_due(input int id);
+    real backlog;
+    real ahead_ns;
+    real wire_ns;
+    real room;
+    logic due;
+    if (timer_bcount < judged_from_bcount) return 1'b0;
+    if (!boundary_at.exists(timer_bcount)) return 1'b0;
+    backlog = (wire_taken_end > now_ns()) ? wire_taken_end - now_ns() : 0.0;
+    ahead_ns = 0.0;
+    foreach (passing[i]) ahead_ns += real'(frames[passing[i]].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    wire_ns = real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    room = to_boundary_ns() - real'(GUARD_NS) - 4.0 * CLOCK_NS;
+    depart_judged++;
+    due = backlog + ahead_ns + wire_ns > room + DEPART_TOLERANCE_NS;
+    if (due) begin
+      checks++;
+      depart_due++;
+      // Without the frames ahead the frame would pass even the shortest room
+      if (backlog + wire_ns + DEPART_ROOM_SHORT_NS <= room - DEPART_TOLERANCE_NS) depart_due_by_ahead++;
+      drop_due_text = $sformatf("wire left %0.1f ns, frames ahead %0.1f ns, own %0.1f ns, room %0.1f ns",
+                                backlog, ahead_ns, wire_ns, room);
+    end
+    return due;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < FRONT_STAGES; i++) front_valid[i] = 1'b0;
+      drop_due_prev = 1'b0;
       entered_prev = -1;
       last_valid = 1'b0;
       buffer_beats = 0;
@@ -750,7 +808,12 @@ module tb_egress;
         end
       end else if (entered_prev >= 0) begin
         passing.push_back(entered_prev);
+        if (drop_due_prev) begin
+          fail($sformatf("DetNet frame %0d passed the departure check: %s", entered_prev,
+                         drop_due_text));
+        end
       end
+      drop_due_prev = 1'b0;
       checks++;
       if (depart.taken_valid != (mac_first_prev || stat.depart_drop_valid)) begin
         fail($sformatf(
@@ -825,7 +888,10 @@ module tb_egress;
           last_valid = 1'b0;
         end
         if (move_fourth && front_valid[FRONT_STAGES-1]) begin
-          if (front_first[FRONT_STAGES-1]) entered_now = front_id[FRONT_STAGES-1];
+          if (front_first[FRONT_STAGES-1]) begin
+            entered_now = front_id[FRONT_STAGES-1];
+            if (read_rewrite[entered_now] == REWRITE_CYCLE) drop_due_prev = departure_due(entered_now);
+          end
           if (front_last[FRONT_STAGES-1]) last_entered_at[front_id[FRONT_STAGES-1]] = clock_count;
           last_valid = 1'b1;
           last_id = front_id[FRONT_STAGES-1];
@@ -855,6 +921,7 @@ module tb_egress;
 
   always @(posedge clk) begin
     if (rst_n && ptp_step && (step_delta_q > 0)) forward_steps.push_back(clock_count);
+    if (rst_n && ptp_step) judged_from_bcount = timer_bcount + 2;
   end
 
   // Traffic: DetNet frames for the next cycles within a byte share, best effort to saturate
@@ -1281,6 +1348,8 @@ module tb_egress;
     $display("events: scheduler drops %0d, departure drops %0d, time aborts %0d", stat_drops,
              stat_depart_drops, stat_aborts);
     $display("DetNet commits for the next cycle before its boundary: %0d", early_commits);
+    $display("departure checks judged %0d, drops due %0d, of which %0d by the frames ahead",
+             depart_judged, depart_due, depart_due_by_ahead);
     if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7) && (scenario != 9)) fail("no DetNet frame was sent");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d", errors);
@@ -1323,6 +1392,10 @@ module tb_egress;
     pace_owner_splits = 0;
     owner_check = 1'b0;
     owner_feed = 1'b0;
+    judged_from_bcount = 0;
+    depart_judged = 0;
+    depart_due = 0;
+    depart_due_by_ahead = 0;
     owner_length = OWNER_LONG_BYTES;
     owner_late_id = -1;
     owner_live_max = 0;
@@ -1612,6 +1685,34 @@ module tb_egress;
         if (owner_holds - holds_long < OWNER_MIN_EVENTS) begin
           fail($sformatf("the low term alone held a short head back on only %0d clocks",
                          owner_holds - holds_long));
+        end
+      end
+
+      // Frames ahead in the departure check: on a slow port the MAC holds
+      // the first beats of two one-beat DetNet frames, and the third one is
+      // checked once the first is taken, with the second not yet started
+      // because the MAC takes a frame only when its wire is nearly idle
+      10: begin
+        traffic_on = 1'b0;
+        mac_room_ns = AHEAD_MAC_ROOM_NS;
+        for (int k = 0; k < AHEAD_TRIALS; k++) begin
+          real stall_ns;
+          wait_boundary(timer_bcount + 1);
+          run_clocks(int'((to_boundary_ns() - AHEAD_PUSH_NS) / CLOCK_NS));
+          stall_ns = AHEAD_STALL_FIRST_NS + real'(k) * AHEAD_STALL_STEP_NS;
+          stall_start = now_ns();
+          stall_end = now_ns() + stall_ns;
+          $display("trial %0d: %0d frames %0.1f ns before boundary count %0d, MAC stall %0.1f ns", k,
+                   AHEAD_FRAMES, to_boundary_ns(), timer_bcount + 1, stall_ns);
+          current_burst(AHEAD_FRAMES, BEAT_BYTES);
+        end
+        wait_boundary(timer_bcount + 2);
+        $display("frames ahead: %0d departure drops due, %0d decided by the frames ahead, %0d dropped",
+                 depart_due, depart_due_by_ahead, stat_depart_drops);
+        checks++;
+        if (depart_due_by_ahead < AHEAD_MIN_DUE) begin
+          fail($sformatf("only %0d departure drops were decided by the frames ahead",
+                         depart_due_by_ahead));
         end
       end
 
