@@ -158,8 +158,10 @@ counters are compared within the number of such frames. This happens for:
   the totals;
 - a DetNet frame whose end in its cycle lies between the earliest and the
   latest start the scheduler can give it, where the latest is checked against
-  the time to the boundary less 14 clocks of drain, its rounding and one more
-  clock of tolerance for the design's pipeline;
+  the time to the boundary less two clocks of drain (the egress page's
+  margin of one clock, and one clock for the head of the queue dequeued by
+  the previous decision, which is compared with a newer room), its rounding
+  and one more clock of tolerance for the design's pipeline;
 - a DetNet frame behind a MAC that held a first beat back while its wire was
   idle. The testbench reports every such clock to the model, which moves the
   latest end of every DetNet frame of the running cycle that has not left by
@@ -237,7 +239,9 @@ Top-level tests
 ---------------
 
 Every test runs on a fixed seed with the design starting from a random state.
-Tc is 4 µs unless stated.
+Tc is 4 µs unless stated. Every port of every test, and of the three-node
+chain (``top_chain_be0``, ``top_chain_be200``), uses the guard that the
+egress page recommends (Guard), 47 ns.
 
 .. list-table::
    :header-rows: 1
@@ -320,8 +324,8 @@ Tc is 4 µs unless stated.
        ``top_bank_pattern_133``, ``top_bank_pattern_1518``,
        ``top_bank_pattern_mix``
      - Design review case 12 on port 0, Tc = 10 µs, N = 4, window [1, 1],
-       guard 100 ns and allowance 123 ns (the read path latency of the
-       egress page). Every 16 clocks each pipe sends one DetNet frame whose
+       guard 47 ns (the egress page's recommended guard) and allowance
+       123 ns (the read path latency of the egress page). Every 16 clocks each pipe sends one DetNet frame whose
        first beat has the phase that puts its head at position 0 of group 0
        under a placement by slot, and three best-effort frames behind it, all
        of 64, 128, 133 or 1,518 bytes, or each of 64 to 1,518 bytes drawn
@@ -341,13 +345,13 @@ Tc is 4 µs unless stated.
      - Every frame of the flow admitted and sent.
    * - ``top_dwrr_detnet``
      - As ``top_dwrr_share``, with DetNet paced at 50 % of port 0's wire time
-       (60 to 1,514 bytes) over four interfaces, guard 100 ns and allowance
+       (60 to 1,514 bytes) over four interfaces, guard 47 ns and allowance
        123 ns.
      - As ``top_dwrr_share``, and no DetNet frame lost. Best effort must fill
        95 % of the time that DetNet leaves free.
    * - ``top_mac_stall_last_detnet``
      - Design review case 23. 78 DetNet frames of 1,518 bytes fill one
-       cycle of port 0 back to back, Tc = 10 µs, N = 4, guard 100 ns and
+       cycle of port 0 back to back, Tc = 10 µs, N = 4, guard 47 ns and
        allowance 123 ns. When the MAC
        finishes the 76th, it holds ``tready`` low in front of the 77th until
        its wire has run idle long enough that the 78th could end no earlier

@@ -620,9 +620,14 @@ static int cycle_view(int p, long long clock) {
 }
 
 /* Largest amount, in ticks, by which the scheduler's time to the boundary,
-   less its guard, falls short of the node time. It is taken 14 clocks of
-   drain short, rounded down to whole nanoseconds and to sixteenths of a byte
-   with a rate rounded down, and the guard is rounded up. */
+   less its guard, falls short of the node time on the clock a commit takes
+   effect. The time left is published for that clock and taken one clock of
+   drain short. The head of the queue dequeued by the previous decision is
+   compared with a room one clock newer, which is one more clock. It is
+   rounded down to whole nanoseconds and to sixteenths of a byte with a rate
+   rounded down, and the guard is rounded up. */
+#define REMAIN_SHORT_CLOCKS 2
+
 static long long remain_short(int p) {
   bank_t *bk = active(p);
   long long rate = 4096000000LL / bk->byte_fs;
@@ -630,7 +635,7 @@ static long long remain_short(int p) {
   long long remain_max = bk->tc < 65535 ? bk->tc : 65535;
 
   /* Add the drain and the two roundings in sixteenths of a byte */
-  long long fs = ((14 * drain + 2) * bk->byte_fs + 15) / 16;
+  long long fs = ((REMAIN_SHORT_CLOCKS * drain + 2) * bk->byte_fs + 15) / 16;
 
   /* Add the whole nanosecond and the rate's rounding over the time left */
   fs += 1000000 + (remain_max * (4096000000LL % bk->byte_fs) + 4095) / 4096;

@@ -319,15 +319,16 @@ static void case_fit(void) {
   run(20);
   CHECK(v(id[0], GTM_V_FIT) == 2, "fit is open until count 1 begins");
   run_to_ns(1002100);
-  /* Optimistic end 120 (j + 1) from the boundary, pessimistic 190 + 120 j, limit 1,900 ns */
-  for (int i = 0; i < 14; i++) CHECK(v(id[i], GTM_V_FIT) == 1, "frame %d must leave, fit %lld", i, v(id[i], GTM_V_FIT));
-  CHECK(v(id[14], GTM_V_FIT) == 0, "frame 15 may leave, fit %lld", v(id[14], GTM_V_FIT));
+  /* Optimistic end 120 (j + 1) from the boundary, pessimistic 190 + 120 j,
+     limit 1,900 ns less two clocks of drain, 1 ns and one clock of tolerance
+     (8.51 ns), so the 15th frame, pessimistic end 1,870 ns, must leave */
+  for (int i = 0; i < 15; i++) CHECK(v(id[i], GTM_V_FIT) == 1, "frame %d must leave, fit %lld", i, v(id[i], GTM_V_FIT));
   CHECK(v(id[15], GTM_V_FIT) == -1 && v(id[16], GTM_V_FIT) == -1, "frames 16 and 17 are left");
 
   /* Nothing leaves: every frame is left at the boundary and counted */
   run_to_ns(1005000);
   CHECK(gtm_drops(0, GTM_DROP_BOUNDARY) == 17, "17 left at the boundary, got %lld", gtm_drops(0, GTM_DROP_BOUNDARY));
-  CHECK(gtm_errors() == 14, "the 14 that had to leave are reported, got %d", gtm_errors());
+  CHECK(gtm_errors() == 15, "the 15 that had to leave are reported, got %d", gtm_errors());
   gtm_reset();
   printf("  done\n");
 }
@@ -344,8 +345,9 @@ static void case_held_start(void) {
   run_to_ns(1002100);
 
   /* Optimistic end 120 (j + 1) ns into the cycle, limit 1,900 ns: the 15th
-     frame ends at 1,800 ns and may leave, which the allowance would forbid */
-  CHECK(v(id[13], GTM_V_FIT) == 0, "frame 14 may leave, fit %lld", v(id[13], GTM_V_FIT));
+     frame ends at 1,800 ns and may leave, which the allowance would forbid.
+     The 14th ends no later than 40 + 150 + 1,680 = 1,870 ns and must leave. */
+  CHECK(v(id[13], GTM_V_FIT) == 1, "frame 14 must leave, fit %lld", v(id[13], GTM_V_FIT));
   CHECK(v(id[14], GTM_V_FIT) == 0, "frame 15 may leave, fit %lld", v(id[14], GTM_V_FIT));
   CHECK(v(id[15], GTM_V_FIT) == -1, "frame 16 is left, fit %lld", v(id[15], GTM_V_FIT));
   for (int i = 0; i < 15; i++) {

@@ -14,7 +14,8 @@ module tb_chain;
   localparam int OFFSET = 2;
   localparam int DMIN = 1;
   localparam int DMAX = 2;
-  localparam int GUARD_NS = 100;
+  // Recommended guard of the egress page (Guard)
+  localparam int GUARD_NS = 47;
   localparam int ALLOWANCE_NS = 200;
   localparam int LEAD_NS = 400;
   localparam int OVERHEAD = 24;

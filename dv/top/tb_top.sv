@@ -6,7 +6,8 @@ module tb_top;
   import gt_tb_pkg::*;
 
   localparam longint START_NS = 64'd1_000_000_000;
-  localparam int GUARD_NS = 100;
+  // Recommended guard of the egress page (Guard), for the MAC of the stream rules
+  localparam int GUARD_NS = 47;
   localparam int ALLOWANCE_NS = 200;
   localparam int LEAD_NS = 400;
   localparam int OVERHEAD = 24;
@@ -15,7 +16,7 @@ module tb_top;
 
   // Guard and allowance of the egress page. The allowance is the read path
   // latency of 49 clocks rounded up to whole nanoseconds (Read path latency).
-  localparam int SPEC_GUARD_NS = 100;
+  localparam int SPEC_GUARD_NS = GUARD_NS;
   localparam int SPEC_ALLOWANCE_NS = 123;
 
   // Reserves and shared pool of the common setup, 12.2 % and 36.6 % of the buffer
@@ -1231,8 +1232,8 @@ module tb_top;
     // reports a free is not specified, so admission is left open
     gtm_set(F_BE_OPEN, 0, 0, 1);
 
-    // Allowance for the read lane's 40 clocks and the rewriter's 5, guard of 50 ns
-    for (int bank = 0; bank < 2; bank++) cfg.port_egress(0, bank, 50, 120, LEAD_NS, OVERHEAD, BYTE_FS);
+    // Allowance for the read lane's 40 clocks and the rewriter's 5, and the recommended guard
+    for (int bank = 0; bank < 2; bank++) cfg.port_egress(0, bank, GUARD_NS, 120, LEAD_NS, OVERHEAD, BYTE_FS);
     fork
       while (feeding) begin
         for (int pipe = 0; pipe < 4; pipe++) begin
