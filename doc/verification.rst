@@ -812,6 +812,23 @@ is compared with the model on these points:
        1 ns lower. On the outcome clock itself either value is taken.
        The value is also compared with the model's time left less the
        steps, in the same window as ``remain_ns``.
+   * - ``remain_commit_ns``
+     - ``remain_now_ns`` of the same clock less 13 advances of the node time
+       of 4 clocks before (on a step clock the advance without the step),
+       rounded down. Because only the whole nanoseconds of ``remain_now_ns``
+       are seen, either of the two values that its fraction allows is
+       taken. 0 whenever ``remain_now_ns`` is 0, and at least the lower
+       value when ``remain_now_ns`` is at its top.
+   * - ``ahead``, ``ahead_bank``, ``ahead_len_ns``
+     - One clock long, and followed by a normal or swap boundary that falls
+       due 5 clocks later, or 4 when the prediction from the last advance
+       rounds late. No other boundary is announced. A normal boundary that
+       falls due with every earlier boundary taken and no step, start,
+       swap or derivation in the 20 clocks before must have been announced.
+       ``ahead_bank`` is the bank in force from that boundary and
+       ``ahead_len_ns`` its Tc, or half the new Tc (either rounding) at a
+       swap. An announcement with no boundary after it is accepted only
+       with a step within 10 clocks before it or after it.
 
 Steps are placed in mid-cycle, at least several hundred nanoseconds from a
 boundary in both time bases, so that the outcome does not depend on clocks
@@ -1081,6 +1098,15 @@ frames were committed before the boundary into their cycle. At the end it closes
 the last events arrive and checks that every frame the MAC saw is counted
 once as sent.
 
+An early frame is followed through the third stage by the release that
+the scheduler shows on ``depart``, registered once more as the rewriter
+does. Released ahead, it moves on without the hold in front of the last
+stage, and can end before its boundary is taken. Its wire start is then
+judged at the end of the test against the clock on which its boundary fell
+due, found from the node times of the clocks before the boundary was
+taken. In a test without PTP steps the first early frame of every boundary
+must be taken by the MAC on that clock or the one after.
+
 Every ``REWRITE_CYCLE`` frame is judged as its first beat enters the last
 stage. With ``K`` the wire time the bench's MAC has left, ``U`` the frames
 that passed this point and whose first beat the MAC has not taken, and the
@@ -1089,7 +1115,10 @@ frame whose ``K + U + W`` passes the room by more than 6 ns (two clocks of
 reporting and 1 ns of rounding) must be dropped at departure. The
 scheduler's room is never longer than the bench's, so this holds whatever
 the margin. From a PTP step until the boundary after next the bench does not
-know the boundary times and judges no frame. The bench also counts the drops
+know the boundary times and judges no frame. An early frame's room is the
+time to the end of the cycle it waits for, or at least Tc less the guard
+and four clocks of drain, the room it is checked against while the release
+is open. The bench also counts the drops
 due that the frames ahead decide, where ``K + W`` stays below the room by 40
 ns (the 13-clock margin, the rewriter's register and rounding) and more.
 

@@ -173,6 +173,8 @@ module tb_egress;
   );
 
 
+  logic committed_early[int];
+
   // Frames of the test
   typedef enum int {
     FATE_QUEUED,
@@ -455,7 +457,10 @@ module tb_egress;
         job.meta.cycle_id = c.cycle_id;
         job.meta.rewrite = c.rewrite;
         read_jobs.push_back(job);
-        if ((c.rewrite == REWRITE_CYCLE) && (frames[id].target == timer_bcount + 1)) early_commits++;
+        if ((c.rewrite == REWRITE_CYCLE) && (frames[id].target == timer_bcount + 1)) begin
+          early_commits++;
+          committed_early[id] = 1'b1;
+        end
         checks++;
         if (c.rewrite != (frames[id].detnet ? (frames[id].demoted ? REWRITE_DEMOTED :
                                                 REWRITE_CYCLE) : REWRITE_NONE)) begin
@@ -524,14 +529,31 @@ module tb_egress;
   logic mac_closed = 1'b0;
   assign mac.tready = rst_n && (mac_in_frame || (mac_room_q && !mac_closed));
 
-  // Boundaries and cycle seen by the scheduler, in test time
+  // Boundaries and cycle seen by the scheduler, in test time. Each boundary
+  // also gets the clock on which it fell due, the first whose node time is
+  // at or past it, found back from its take in the node times of recent clocks.
+  localparam int NODE_RING = 64;
+
   real boundary_at[longint];
+  longint due_clock[longint];
   longint timer_bcount;
+  logic [TIME_W-1:0] node_ring[NODE_RING];
+  int early_deferred[$];
 
   always @(posedge clk) begin
+    node_ring[clock_count%NODE_RING] = ptp_ns;
     if (rst_n && tmr.boundary && tmr.boundary_ready) begin
+      longint boundary_ns;
       boundary_at[longint'(tmr.bcount)] = now_ns();
       timer_bcount <= longint'(tmr.bcount);
+      boundary_ns = longint'(ptp_ns) - (longint'(ptp_ns) % TC_NS);
+      for (longint c = clock_count; c > clock_count - NODE_RING + 1; c--) begin
+        if ((longint'(node_ring[c%NODE_RING]) >= boundary_ns) &&
+            (longint'(node_ring[(c-1)%NODE_RING]) < boundary_ns)) begin
+          due_clock[longint'(tmr.bcount)] = c;
+          break;
+        end
+      end
     end
   end
 
@@ -624,7 +646,11 @@ module tb_egress;
     frames[id].fate = FATE_SENT;
     if (frames[id].detnet && !frames[id].demoted) begin
       sent_detnet++;
-      if (frames[id].target != timer_bcount) begin
+      // An early frame can end before its boundary is taken, so its start is
+      // judged at the end against the clock its boundary fell due
+      if (committed_early.exists(id) && (frames[id].target == timer_bcount + 1)) begin
+        early_deferred.push_back(id);
+      end else if (frames[id].target != timer_bcount) begin
         fail($sformatf(
              "DetNet frame %0d for boundary count %0d left in %0d",
              id,
@@ -703,13 +729,29 @@ module tb_egress;
   int window_checks;
   int window_aborts;
 
-  // An early frame waits with its first beat in the given stage until the
-  // boundary into its cycle is reported and the limits have followed it
+  // The release of early frames as the rewriter sees it, registered once more
+  logic release_open_q;
+  logic [TAG_W-1:0] release_tag_q;
+
+  // An early frame with its first beat in the given stage, released ahead of
+  // its boundary while the release is open for its tag
+  function automatic logic released_ahead(input int stage);
+    int id;
+    if (!front_valid[stage] || !front_first[stage]) return 1'b0;
+    id = front_id[stage];
+    if ((read_rewrite[id] != REWRITE_CYCLE) || !committed_early.exists(id)) return 1'b0;
+    return release_open_q && (TAG_W'(frames[id].target) == release_tag_q);
+  endfunction
+
+  // An early frame waits with its first beat in the given stage until it is
+  // released ahead, or else until the boundary into its cycle is reported and
+  // the limits have followed it
   function automatic logic early_held(input int stage);
     int id;
     if (!front_valid[stage] || !front_first[stage]) return 1'b0;
     id = front_id[stage];
     if (read_rewrite[id] != REWRITE_CYCLE) return 1'b0;
+    if (released_ahead(stage)) return 1'b0;
     return (TAG_W'(frames[id].target) == TAG_W'(depart.tag_now + 1'b1)) ||
         ((TAG_W'(frames[id].target) == depart.tag_now) && depart.check_hold);
   endfunction
@@ -763,6 +805,16 @@ module tb_egress;
     foreach (passing[i]) ahead_ns += real'(frames[passing[i]].length + WIRE_OVERHEAD_BYTES) * byte_ns;
     wire_ns = real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
     room = to_boundary_ns() - real'(GUARD_NS) - 4.0 * CLOCK_NS;
+
+    // An early frame released ahead is checked against the length of the
+    // cycle it waits for, counted from now, up to the clock the limits follow
+    // the boundary. Its room is taken as the longer of the two.
+    if (committed_early.exists(id)) begin
+      if (longint'(frames[id].target) > timer_bcount) room += real'(TC_NS);
+      else if (room < real'(TC_NS) - real'(GUARD_NS) - 4.0 * CLOCK_NS) begin
+        room = real'(TC_NS) - real'(GUARD_NS) - 4.0 * CLOCK_NS;
+      end
+    end
     depart_judged++;
     due = backlog + ahead_ns + wire_ns > room + DEPART_TOLERANCE_NS;
     if (due) begin
@@ -780,6 +832,8 @@ module tb_egress;
     if (!rst_n) begin
       for (int i = 0; i < FRONT_STAGES; i++) front_valid[i] = 1'b0;
       drop_due_prev = 1'b0;
+      release_open_q = 1'b0;
+      release_tag_q = '0;
       entered_prev = -1;
       last_valid = 1'b0;
       buffer_beats = 0;
@@ -882,7 +936,7 @@ module tb_egress;
         if (rd.ready && !advance) fail("read data taken with the rewriter's output buffer full");
         move_fourth = advance && (rd.ready || (early_held(2) && !(front_valid[FRONT_STAGES-1] &&
             front_first[FRONT_STAGES-1] && (read_rewrite[front_id[FRONT_STAGES-1]] == REWRITE_CYCLE) &&
-            ((entered_prev >= 0) || depart.check_hold))));
+            ((entered_prev >= 0) || (depart.check_hold && !released_ahead(FRONT_STAGES - 1))))));
         if (advance) begin
           if (last_valid && !dropped_at_departure.exists(last_id)) buffer_beats++;
           last_valid = 1'b0;
@@ -913,6 +967,8 @@ module tb_egress;
         if (rd.valid && (read_beat == 0)) read_rewrite[read_job.id] = read_job.meta.rewrite;
       end
       entered_prev = entered_now;
+      release_open_q = depart.release_open;
+      release_tag_q = depart.release_tag;
     end
   end
 
@@ -1308,6 +1364,13 @@ module tb_egress;
   // Final accounting and the boundary check of every DetNet frame sent
   task automatic finish_test();
     int queued;
+    longint early_first[longint];
+    longint early_offset_min;
+    longint early_offset_max;
+    logic stepped;
+    early_offset_min = 1 << 30;
+    early_offset_max = -(1 << 30);
+    stepped = (scenario == 2) || (scenario == 5) || (scenario == 6);
     traffic_on = 1'b0;
     run_clocks(8000);
 
@@ -1318,6 +1381,45 @@ module tb_egress;
     while (mac_in_frame) run_clocks(1);
     run_clocks(EVENT_SETTLE_CLOCKS);
     queued = 0;
+    // The first early frame of a boundary reaches the MAC on the clock the
+    // boundary falls due, or one later when the announcement rounds late.
+    // Only runs without a PTP step are held to this.
+    foreach (committed_early[id]) begin
+      longint b;
+      b = frames[id].target;
+      if (first_taken_at.exists(id) && due_clock.exists(b)) begin
+        if (!early_first.exists(b) || (first_taken_at[id] < early_first[b])) early_first[b] = first_taken_at[id];
+      end
+    end
+    foreach (early_first[b]) begin
+      longint offset;
+      offset = early_first[b] - due_clock[b];
+      if (offset < early_offset_min) early_offset_min = offset;
+      if (offset > early_offset_max) early_offset_max = offset;
+      if (!stepped) begin
+        checks++;
+        if ((offset < 0) || (offset > 1)) begin
+          fail($sformatf("first early frame of boundary count %0d taken %0d clocks after it fell due", b,
+                         offset));
+        end
+      end
+    end
+    if (early_first.size() > 0) begin
+      $display("early frames: first of %0d boundaries taken %0d to %0d clocks after the boundary fell due",
+               early_first.size(), early_offset_min, early_offset_max);
+    end
+    foreach (early_deferred[i]) begin
+      int id;
+      id = early_deferred[i];
+      checks++;
+      if (!due_clock.exists(frames[id].target)) begin
+        fail($sformatf("early DetNet frame %0d for boundary count %0d left before it, never taken",
+                       id, frames[id].target));
+      end else if (first_taken_at[id] < due_clock[frames[id].target]) begin
+        fail($sformatf("early DetNet frame %0d taken on clock %0d, its boundary fell due on %0d", id,
+                       first_taken_at[id], due_clock[frames[id].target]));
+      end
+    end
     foreach (frames[id]) begin
       if (frames[id].fate == FATE_SENT && frames[id].detnet && !frames[id].demoted) begin
         checks++;

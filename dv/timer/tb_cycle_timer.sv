@@ -21,6 +21,9 @@ module tb_cycle_timer;
   localparam longint REMAIN_MAX = 64'd65535;
   localparam int MAX_CLOCKS = 2_000_000;
   localparam int STALL_CLOCKS = 60_000;
+  localparam int COMMIT_AHEAD = 13;
+  localparam int ANNOUNCE_LEAD = 5;
+  localparam int ANNOUNCE_QUIET = 20;
 
   typedef struct {
     string       kind;
@@ -145,6 +148,15 @@ module tb_cycle_timer;
   int          remain_now_checks;
   bit [REMAIN_DELAY_MAX:0] remain_delays;
   bit          remain_delay_failed;
+  int          remain_commit_checks;
+  int          ahead_clock;
+  bit          ahead_bank_seen;
+  longint      ahead_len_seen;
+  bit          ahead_prev;
+  int          last_step_clock;
+  int          announced;
+  int          announce_due;
+  int          unannounced;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -216,7 +228,10 @@ module tb_cycle_timer;
     longint new_k;
     int new_n;
     bit continuous;
+    bit quiet;
     while (m_running && time_u - m_offset >= m_next) begin
+      quiet = !m_deriving && !m_starting && (expected.size() == 0) &&
+          (clock - m_last_change > ANNOUNCE_QUIET) && (clock - last_step_clock > ANNOUNCE_QUIET);
       mask = 8'(1) << m_id;
       if (cfg.swap_arm[0] && cfg.swap_bcount[0] == m_b + 1 && bank_valid(!m_bank)) begin
         // Swap at this boundary into the other bank's grid
@@ -238,11 +253,13 @@ module tb_cycle_timer;
         m_next = new_phase + (new_k + 1) * new_tc;
         push("swap", clock + BOUNDARY_LATENCY, clock + BOUNDARY_LATENCY, 1'b0, m_id,
              continuous ? mask : 8'hff, !continuous);
+        check_announce(continuous ? "swap" : "broken swap", quiet);
       end else begin
         m_k++;
         m_id = (m_id + 1) % m_n;
         m_next += m_tc;
         push("normal", clock + BOUNDARY_LATENCY, clock + BOUNDARY_LATENCY, 1'b0, m_id, mask, 1'b0);
+        check_announce("normal", quiet);
       end
     end
   endfunction
@@ -542,6 +559,87 @@ module tb_cycle_timer;
     end
   endfunction
 
+  // Advance of the node time on a clock, without a step taken in on it
+  function automatic longint advance_at(int at);
+    int slot;
+    int previous;
+    slot = at % HISTORY;
+    previous = (at - 1) % HISTORY;
+    return (time_history[slot] - total_history[slot]) - (time_history[previous] - total_history[previous]);
+  endfunction
+
+  // remain_commit_ns is the exact time left behind remain_now_ns less 13
+  // advances of the node time, rounded down, 0 with remain_now_ns
+  function automatic void check_remain_commit();
+    longint remain_now;
+    longint remain_commit;
+    longint lead_u;
+    longint low;
+    longint high;
+    if (clock - 5 < reset_clock) return;
+    remain_now = longint'(tmr.remain_now_ns);
+    remain_commit = longint'(tmr.remain_commit_ns);
+    lead_u = COMMIT_AHEAD * advance_at(clock - 4);
+    low = whole_ns(remain_now * UNIT - lead_u);
+    high = whole_ns(remain_now * UNIT + UNIT - 1 - lead_u);
+    remain_commit_checks++;
+    if (remain_now == 0) begin
+      check(remain_commit == 0, $sformatf("remain_commit_ns %0d while remain_now_ns is 0", remain_commit));
+    end else if (remain_now == REMAIN_MAX) begin
+      check(remain_commit >= low, $sformatf(
+            "remain_commit_ns %0d, at least %0d with remain_now_ns at its top", remain_commit, low));
+    end else begin
+      check(remain_commit >= low && remain_commit <= high, $sformatf(
+            "remain_commit_ns %0d, expected %0d to %0d from remain_now_ns %0d and an advance of %0d units",
+            remain_commit, low, high, remain_now, advance_at(clock - 4)));
+    end
+  endfunction
+
+  // Note an announcement. It is one clock long and names the bank and the
+  // shortest length of the cycle that the next boundary starts.
+  function automatic void note_ahead();
+    check(!ahead_prev, "ahead high on two clocks in a row");
+    check(tmr.running, "ahead while the timer is not running");
+    if (ahead_clock >= 0) fail($sformatf("ahead at clock %0d and again at %0d before a boundary fell due",
+                                         ahead_clock, clock));
+    ahead_clock = clock;
+    ahead_bank_seen = tmr.ahead_bank;
+    ahead_len_seen = longint'(tmr.ahead_len_ns);
+    announced++;
+  endfunction
+
+  // A boundary falls due on this clock. An announced one was announced 5
+  // clocks before, or 4 when the prediction from the last advance rounds late.
+  // A normal boundary away from steps, starts and untaken boundaries must be
+  // announced, a swap boundary may be, and no other is.
+  function automatic void check_announce(string kind, bit quiet);
+    longint tc_ns;
+    if (ahead_clock < 0) begin
+      if (kind == "normal" && quiet) begin
+        unannounced++;
+        fail($sformatf("normal boundary b=%0d fell due at clock %0d without an announcement", m_b, clock));
+      end
+      return;
+    end
+    announce_due++;
+    check(kind == "normal" || kind == "swap", $sformatf("%s boundary b=%0d announced at clock %0d", kind,
+                                                        m_b, ahead_clock));
+    check(clock - ahead_clock == ANNOUNCE_LEAD || clock - ahead_clock == ANNOUNCE_LEAD - 1, $sformatf(
+          "%s boundary b=%0d fell due at clock %0d, announced at %0d", kind, m_b, clock, ahead_clock));
+    check(ahead_bank_seen == m_bank, $sformatf("%s boundary b=%0d announced with bank %0b, expected %0b",
+                                               kind, m_b, ahead_bank_seen, m_bank));
+    tc_ns = longint'(cfg.port_cfg[0][m_bank].tc_ns);
+    if (kind == "swap") begin
+      check(ahead_len_seen == tc_ns / 2 || ahead_len_seen == (tc_ns + 1) / 2, $sformatf(
+            "swap boundary b=%0d announced with a length of %0d ns, half of %0d expected", m_b,
+            ahead_len_seen, tc_ns));
+    end else begin
+      check(ahead_len_seen == tc_ns, $sformatf("boundary b=%0d announced with a length of %0d ns, Tc %0d",
+                                               m_b, ahead_len_seen, tc_ns));
+    end
+    ahead_clock = -1;
+  endfunction
+
   // Observe the outputs and advance the model, once a clock
   always @(posedge clk) begin
     bit rise;
@@ -553,6 +651,8 @@ module tb_cycle_timer;
       seen_take <= 1'b0;
       reset_clock <= clock + 1;
       clear_history();
+      ahead_clock = -1;
+      ahead_prev = 1'b0;
     end else begin
       // Boundaries
       rise = tmr.boundary && (!seen_high || seen_take);
@@ -609,6 +709,7 @@ module tb_cycle_timer;
 
       // Model
       if (ptp_step) begin
+        last_step_clock = clock;
         steps.push_back('{clock, floor_div(pending_step_u, UNIT)});
         $display("progress: PTP step of %0d ns at clock %0d, b=%0d", floor_div(pending_step_u, UNIT),
                  clock, m_b);
@@ -631,6 +732,17 @@ module tb_cycle_timer;
       // Time left, against the model of this clock and the clocks before
       record_history();
       check_remain();
+      check_remain_commit();
+
+      // Boundary announcements. One that no boundary follows is an error,
+      // unless a step came in the clocks around it.
+      if (tmr.ahead) note_ahead();
+      ahead_prev = tmr.ahead;
+      if (ahead_clock >= 0 && clock > ahead_clock + ANNOUNCE_LEAD) begin
+        if (last_step_clock < ahead_clock - 2 * ANNOUNCE_LEAD)
+          fail($sformatf("ahead at clock %0d, but no boundary fell due by clock %0d", ahead_clock, clock));
+        ahead_clock = -1;
+      end
 
       // Stop the model when port_enable falls, abandoning any derivation
       if (!cfg.global_cfg.port_enable[0] && (m_running || m_starting)) begin
@@ -1045,6 +1157,13 @@ module tb_cycle_timer;
     remain_now_checks = 0;
     remain_delays = '1;
     remain_delay_failed = 1'b0;
+    remain_commit_checks = 0;
+    ahead_clock = -1;
+    ahead_prev = 1'b0;
+    last_step_clock = -1000;
+    announced = 0;
+    announce_due = 0;
+    unannounced = 0;
     reset_clock = 0;
     m_outcome_clock = 0;
     outcome_forward = 0;
@@ -1121,6 +1240,10 @@ module tb_cycle_timer;
     $display("progress: remain_ns delays consistent with the model %b", remain_delays);
     $display("progress: %0d boundaries, %0d remain_ns and %0d remain_now_ns values checked", taken,
              remain_checks, remain_now_checks);
+    $display("progress: %0d remain_commit_ns values checked, %0d announcements, %0d of them followed by their boundary",
+             remain_commit_checks, announced, announce_due);
+    check(remain_commit_checks > 0, "no remain_commit_ns value was checked");
+    check(announce_due > 0 || test_name == "reset", "no boundary announcement was checked");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED checks=%0d", checks);
     end else begin
