@@ -1122,19 +1122,20 @@ is open. The bench also counts the drops
 due that the frames ahead decide, where ``K + W`` stays below the room by 40
 ns (the 13-clock margin, the rewriter's register and rounding) and more.
 
-The pacing model keeps two allowance terms, because the egress page lets a
-decision read the busy time up to eight clocks old. A commit whose
-allowance exceeds the busy time less four clocks of drain by only a few
-clocks of drain may find the busy time covering it in the scheduler, and
-then the term keeps its older owner, which reaches the MAC and clears the
-term sooner. The high term takes the owner case on the exact busy time of
-the clock after the decision, and bounds a send from late. The low term
-takes it only when the busy time read nine clocks of drain high agrees,
-and bounds a send from early and from ending past the guard. With a single
-term on the exact busy time the bench reported sends up to 47 ns past the
-lead time at 240 ns, where the owner case is often within two clocks of
-its threshold. The low term never exceeds the high one and its owner is
-never newer, so the two bound every order of owner choices.
+The pacing model keeps two allowance terms, because the egress page
+(Busy time) has the owner case decided on the wire time left on the MAC as
+the scheduler reads it when the commit lands, up to three clocks old. A
+commit whose allowance exceeds the busy time less four clocks of drain by
+up to three clocks of drain may find the busy time covering it in the
+scheduler, and then the term keeps its older owner, which reaches the MAC
+and clears the term sooner. The high term takes the owner case on the exact
+busy time of the clock after the decision, and bounds a send from late. The
+low term takes it only when the busy time read three clocks of drain high
+agrees, and bounds a send from early and from ending past the guard. With a
+single term on the exact busy time the bench reported sends up to 47 ns
+past the lead time at 240 ns, where the owner case is often within two
+clocks of its threshold. The low term never exceeds the high one and its
+owner is never newer, so the two bound every order of owner choices.
 
 .. list-table::
    :header-rows: 1
@@ -1163,8 +1164,9 @@ never newer, so the two bound every order of owner choices.
        time less the nine clocks of stale busy time that the egress page
        allows, one clock from a decision to the commit that the bench sees,
        and 1 ns of rounding.
-   * - ``tb_egress_pace_lead260``, ``tb_egress_pace_lead240``
-     - As ``tb_egress_pace_100g`` with the lead time set to 260 and 240 ns,
+   * - ``tb_egress_pace_lead260``, ``tb_egress_pace_lead240``,
+       ``tb_egress_pace_lead200``
+     - As ``tb_egress_pace_100g`` with the lead time set to 260, 240 and 200 ns,
        close to the allowance plus a long frame, where the allowance term of
        the busy time decides when frames are committed. The same limits
        apply around the lead time.
