@@ -157,6 +157,8 @@ module tb_cycle_timer;
   int          announced;
   int          announce_due;
   int          unannounced;
+  int          announce_required;
+  int          announce_late;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -614,6 +616,7 @@ module tb_cycle_timer;
   // announced, a swap boundary may be, and no other is.
   function automatic void check_announce(string kind, bit quiet);
     longint tc_ns;
+    if (kind == "normal" && quiet) announce_required++;
     if (ahead_clock < 0) begin
       if (kind == "normal" && quiet) begin
         unannounced++;
@@ -624,6 +627,7 @@ module tb_cycle_timer;
     announce_due++;
     check(kind == "normal" || kind == "swap", $sformatf("%s boundary b=%0d announced at clock %0d", kind,
                                                         m_b, ahead_clock));
+    if (clock - ahead_clock == ANNOUNCE_LEAD - 1) announce_late++;
     check(clock - ahead_clock == ANNOUNCE_LEAD || clock - ahead_clock == ANNOUNCE_LEAD - 1, $sformatf(
           "%s boundary b=%0d fell due at clock %0d, announced at %0d", kind, m_b, clock, ahead_clock));
     check(ahead_bank_seen == m_bank, $sformatf("%s boundary b=%0d announced with bank %0b, expected %0b",
@@ -1164,6 +1168,8 @@ module tb_cycle_timer;
     announced = 0;
     announce_due = 0;
     unannounced = 0;
+    announce_required = 0;
+    announce_late = 0;
     reset_clock = 0;
     m_outcome_clock = 0;
     outcome_forward = 0;
@@ -1240,8 +1246,8 @@ module tb_cycle_timer;
     $display("progress: remain_ns delays consistent with the model %b", remain_delays);
     $display("progress: %0d boundaries, %0d remain_ns and %0d remain_now_ns values checked", taken,
              remain_checks, remain_now_checks);
-    $display("progress: %0d remain_commit_ns values checked, %0d announcements, %0d of them followed by their boundary",
-             remain_commit_checks, announced, announce_due);
+    $display("progress: %0d remain_commit_ns values checked, %0d announcements, %0d of them followed by their boundary, %0d of them one clock late, %0d boundaries that had to be announced",
+             remain_commit_checks, announced, announce_due, announce_late, announce_required);
     check(remain_commit_checks > 0, "no remain_commit_ns value was checked");
     check(announce_due > 0 || test_name == "reset", "no boundary announcement was checked");
     if (errors == 0 && checks > 0) begin
