@@ -1196,7 +1196,11 @@ owner is never newer, so the two bound every order of owner choices.
        ns of wire time left, so the third frame is checked while the first
        is on the wire and the second is presented and not taken. Every
        judged frame must be dropped as described above, and at least 3 drops
-       must be decided by the frames ahead.
+       must be decided by the frames ahead. The stall is longer than the 16
+       clocks for which the interface page lets a MAC hold a presented beat
+       while its wire is idle, so that the frames ahead decide. The test
+       judges the departure rule, which holds for any MAC, and not the
+       boundary, which the guard keeps only for a MAC within that bound.
    * - ``tb_egress_depart_race``
      - One-beat frames after forward steps that land 400 ns before a
        boundary, so that departure drops meet MAC takes on the same clock.
