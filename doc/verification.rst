@@ -325,9 +325,10 @@ egress page recommends (Guard), 47 ns.
        ``top_bank_pattern_mix``
      - Design review case 12 on port 0, Tc = 10 µs, N = 4, window [1, 1],
        guard 47 ns (the egress page's recommended guard) and allowance
-       123 ns (the read path latency of the egress page). Every 16 clocks each pipe sends one DetNet frame whose
-       first beat has the phase that puts its head at position 0 of group 0
-       under a placement by slot, and three best-effort frames behind it, all
+       123 ns (the read path latency of the egress page). Every 16 clocks
+       each pipe sends one DetNet frame whose first beat has the phase that
+       puts its head at position 0 of group 0 under a placement by slot,
+       and three best-effort frames behind it, all
        of 64, 128, 133 or 1,518 bytes, or each of 64 to 1,518 bytes drawn
        at random (``_mix``). Interface budgets hold DetNet to half the port,
        in stream bytes for ``_mix``.
@@ -1121,7 +1122,8 @@ time to the end of the cycle it waits for, or at least Tc less the guard
 and four clocks of drain, the room it is checked against while the release
 is open. The bench also counts the drops
 due that the frames ahead decide, where ``K + W`` stays below the room by 40
-ns (the 13-clock margin, the rewriter's register and rounding) and more.
+ns or more, far more than the margin of one clock, the rewriter's register
+and rounding.
 
 The pacing model keeps two allowance terms, because the egress page
 (Busy time) has the owner case decided on the wire time left on the MAC as
