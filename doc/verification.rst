@@ -1106,8 +1106,9 @@ does. Released ahead, it moves on without the hold in front of the last
 stage, and can end before its boundary is taken. Its wire start is then
 judged at the end of the test against the clock on which its boundary fell
 due, found from the node times of the clocks before the boundary was
-taken. In a test without PTP steps the first early frame of every boundary
-must be taken by the MAC on that clock or the one after.
+taken. In a test without PTP steps or a read lane held across a boundary,
+the first early frame of every boundary must be taken by the MAC on that
+clock or the one after.
 
 Every ``REWRITE_CYCLE`` frame is judged as its first beat enters the last
 stage. With ``K`` the wire time the bench's MAC has left, ``U`` the frames

@@ -1372,7 +1372,7 @@ module tb_egress;
     logic stepped;
     early_offset_min = 1 << 30;
     early_offset_max = -(1 << 30);
-    stepped = (scenario == 2) || (scenario == 5) || (scenario == 6);
+    stepped = (scenario == 2) || (scenario == 5) || (scenario == 6) || (scenario == 8);
     traffic_on = 1'b0;
     run_clocks(8000);
 
@@ -1385,7 +1385,8 @@ module tb_egress;
     queued = 0;
     // The first early frame of a boundary reaches the MAC on the clock the
     // boundary falls due, or one later when the announcement rounds late.
-    // Only runs without a PTP step are held to this.
+    // Only runs without a PTP step or a read lane held across a boundary are
+    // held to this.
     foreach (committed_early[id]) begin
       longint b;
       b = frames[id].target;
