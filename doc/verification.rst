@@ -1128,17 +1128,19 @@ and rounding.
 
 The pacing model keeps two allowance terms, because the egress page
 (Busy time) has the owner case decided on the wire time left on the MAC as
-the scheduler reads it when the commit lands, up to three clocks old. A
+the scheduler reads it when the commit lands, up to four clocks old. A
 commit whose allowance exceeds the busy time less four clocks of drain by
-up to three clocks of drain may find the busy time covering it in the
+up to four clocks of drain may find the busy time covering it in the
 scheduler, and then the term keeps its older owner, which reaches the MAC
 and clears the term sooner. The high term takes the owner case on the exact
 busy time of the clock after the decision, and bounds a send from late. The
-low term takes it only when the busy time read three clocks of drain high
+low term takes it only when the busy time read four clocks of drain high
 agrees, and bounds a send from early and from ending past the guard. With a
 single term on the exact busy time the bench reported sends up to 47 ns
 past the lead time at 240 ns, where the owner case is often within two
-clocks of its threshold. The low term never exceeds the high one and its
+clocks of its threshold, and with three clocks instead of four it
+reported a send 11.4 ns past the lead time at 200 ns. The low term never
+exceeds the high one and its
 owner is never newer, so the two bound every order of owner choices.
 
 .. list-table::

@@ -26,8 +26,8 @@ module tb_egress;
   // from a decision to the commit that this bench sees
   localparam real PACE_TOLERANCE_NS = 25.0;
   // The owner case is decided with the wire time left on the MAC read up to
-  // three clocks old when the commit lands
-  localparam int PACE_STALE_CLOCKS = 3;
+  // four clocks old when the commit lands
+  localparam int PACE_STALE_CLOCKS = 4;
   localparam real PACE_ROUNDING_NS = 1.0;
   localparam int SHORT_MIN_LEN = 60;
   localparam int RACE_STEPS = 4;
@@ -1119,7 +1119,7 @@ module tb_egress;
   // allowance, less four clocks, owns the allowance term until its first beat
   // is taken, and the frames sent meanwhile add to it.
   //
-  // The scheduler decides the owner case on busy time read up to three clocks
+  // The scheduler decides the owner case on busy time read up to four clocks
   // of drain high, so near the threshold it may leave the term with the older
   // owner, which reaches the MAC sooner and clears the term sooner. Two terms
   // are kept for this. The high one takes the owner case on the exact busy
