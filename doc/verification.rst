@@ -1120,8 +1120,8 @@ scheduler's room is never longer than the bench's, so this holds whatever
 the margin. From a PTP step until the boundary after next the bench does not
 know the boundary times and judges no frame. An early frame's room is the
 time to the end of the cycle it waits for, or at least Tc less the guard
-and four clocks of drain, the room it is checked against while the release
-is open. The bench also counts the drops
+and four clocks of drain, which is never less than the room the egress
+page gives it while the release is open. The bench also counts the drops
 due that the frames ahead decide, where ``K + W`` stays below the room by 40
 ns or more, far more than the margin of one clock, the rewriter's register
 and rounding.
