@@ -821,14 +821,14 @@ is compared with the model on these points:
        taken. 0 whenever ``remain_now_ns`` is 0, and at least the lower
        value when ``remain_now_ns`` is at its top.
    * - ``ahead``, ``ahead_bank``, ``ahead_len_ns``
-     - One clock long, and followed by a normal or swap boundary that falls
-       due 5 clocks later, or 4 when the prediction from the last advance
-       rounds late. No other boundary is announced. A normal boundary that
+     - One clock long, and followed by a normal boundary that falls due 5
+       clocks later, or 4 when the prediction from the last advance rounds
+       late. No other boundary is announced, a swap point included. A
+       normal boundary that
        falls due with every earlier boundary taken and no step, start,
        swap or derivation in the 20 clocks before must have been announced.
        ``ahead_bank`` is the bank in force from that boundary and
-       ``ahead_len_ns`` its Tc, or half the new Tc (either rounding) at a
-       swap. An announcement with no boundary after it is accepted only
+       ``ahead_len_ns`` its Tc. An announcement with no boundary after it is accepted only
        with a step within 10 clocks before it or after it.
 
 Steps are placed in mid-cycle, at least several hundred nanoseconds from a
@@ -1107,8 +1107,8 @@ stage, and can end before its boundary is taken. Its wire start is then
 judged at the end of the test against the clock on which its boundary fell
 due, found from the node times of the clocks before the boundary was
 taken. In a test without PTP steps or a read lane held across a boundary,
-the first early frame of every boundary must be taken by the MAC on that
-clock or the one after.
+the first early frame of every boundary but a swap point, which is not
+announced, must be taken by the MAC on that clock or the one after.
 
 Every ``REWRITE_CYCLE`` frame is judged as its first beat enters the last
 stage. With ``K`` the wire time the bench's MAC has left, ``U`` the frames

@@ -538,6 +538,7 @@ module tb_egress;
 
   real boundary_at[longint];
   longint due_clock[longint];
+  logic bank_at[longint];
   longint timer_bcount;
   logic [TIME_W-1:0] node_ring[NODE_RING];
   int early_deferred[$];
@@ -547,6 +548,7 @@ module tb_egress;
     if (rst_n && tmr.boundary && tmr.boundary_ready) begin
       longint boundary_ns;
       boundary_at[longint'(tmr.bcount)] = now_ns();
+      bank_at[longint'(tmr.bcount)] = tmr.bank;
       timer_bcount <= longint'(tmr.bcount);
       boundary_ns = longint'(ptp_ns) - (longint'(ptp_ns) % TC_NS);
       for (longint c = clock_count; c > clock_count - NODE_RING + 1; c--) begin
@@ -1386,7 +1388,7 @@ module tb_egress;
     // The first early frame of a boundary reaches the MAC on the clock the
     // boundary falls due, or one later when the announcement rounds late.
     // Only runs without a PTP step or a read lane held across a boundary are
-    // held to this.
+    // held to this, and never at a swap point, which is not announced.
     foreach (committed_early[id]) begin
       longint b;
       b = frames[id].target;
@@ -1396,10 +1398,12 @@ module tb_egress;
     end
     foreach (early_first[b]) begin
       longint offset;
+      logic swap_point;
       offset = early_first[b] - due_clock[b];
+      swap_point = bank_at.exists(b - 1) && (bank_at[b] != bank_at[b-1]);
       if (offset < early_offset_min) early_offset_min = offset;
       if (offset > early_offset_max) early_offset_max = offset;
-      if (!stepped) begin
+      if (!stepped && !swap_point) begin
         checks++;
         if ((offset < 0) || (offset > 1)) begin
           fail($sformatf("first early frame of boundary count %0d taken %0d clocks after it fell due", b,

@@ -598,7 +598,7 @@ module tb_cycle_timer;
   endfunction
 
   // Note an announcement. It is one clock long and names the bank and the
-  // shortest length of the cycle that the next boundary starts.
+  // length of the cycle that the next boundary starts.
   function automatic void note_ahead();
     check(!ahead_prev, "ahead high on two clocks in a row");
     check(tmr.running, "ahead while the timer is not running");
@@ -613,7 +613,7 @@ module tb_cycle_timer;
   // A boundary falls due on this clock. An announced one was announced 5
   // clocks before, or 4 when the prediction from the last advance rounds late.
   // A normal boundary away from steps, starts and untaken boundaries must be
-  // announced, a swap boundary may be, and no other is.
+  // announced, and no other is, a swap point included.
   function automatic void check_announce(string kind, bit quiet);
     longint tc_ns;
     if (kind == "normal" && quiet) announce_required++;
@@ -625,22 +625,15 @@ module tb_cycle_timer;
       return;
     end
     announce_due++;
-    check(kind == "normal" || kind == "swap", $sformatf("%s boundary b=%0d announced at clock %0d", kind,
-                                                        m_b, ahead_clock));
+    check(kind == "normal", $sformatf("%s boundary b=%0d announced at clock %0d", kind, m_b, ahead_clock));
     if (clock - ahead_clock == ANNOUNCE_LEAD - 1) announce_late++;
     check(clock - ahead_clock == ANNOUNCE_LEAD || clock - ahead_clock == ANNOUNCE_LEAD - 1, $sformatf(
           "%s boundary b=%0d fell due at clock %0d, announced at %0d", kind, m_b, clock, ahead_clock));
     check(ahead_bank_seen == m_bank, $sformatf("%s boundary b=%0d announced with bank %0b, expected %0b",
                                                kind, m_b, ahead_bank_seen, m_bank));
     tc_ns = longint'(cfg.port_cfg[0][m_bank].tc_ns);
-    if (kind == "swap") begin
-      check(ahead_len_seen == tc_ns / 2 || ahead_len_seen == (tc_ns + 1) / 2, $sformatf(
-            "swap boundary b=%0d announced with a length of %0d ns, half of %0d expected", m_b,
-            ahead_len_seen, tc_ns));
-    end else begin
-      check(ahead_len_seen == tc_ns, $sformatf("boundary b=%0d announced with a length of %0d ns, Tc %0d",
-                                               m_b, ahead_len_seen, tc_ns));
-    end
+    check(ahead_len_seen == tc_ns, $sformatf("boundary b=%0d announced with a length of %0d ns, Tc %0d",
+                                             m_b, ahead_len_seen, tc_ns));
     ahead_clock = -1;
   endfunction
 
