@@ -158,8 +158,10 @@ counters are compared within the number of such frames. This happens for:
   the totals;
 - a DetNet frame whose end in its cycle lies between the earliest and the
   latest start the scheduler can give it, where the latest is checked against
-  the time to the boundary less 14 clocks of drain, its rounding and one more
-  clock of tolerance for the design's pipeline;
+  the time to the boundary less two clocks of drain (the egress page's
+  margin of one clock, and one clock for the head of the queue dequeued by
+  the previous decision, which is compared with a newer room), its rounding
+  and one more clock of tolerance for the design's pipeline;
 - a DetNet frame behind a MAC that held a first beat back while its wire was
   idle. The testbench reports every such clock to the model, which moves the
   latest end of every DetNet frame of the running cycle that has not left by
@@ -237,7 +239,9 @@ Top-level tests
 ---------------
 
 Every test runs on a fixed seed with the design starting from a random state.
-Tc is 4 µs unless stated.
+Tc is 4 µs unless stated. Every port of every test, and of the three-node
+chain (``top_chain_be0``, ``top_chain_be200``), uses the guard that the
+egress page recommends (Guard), 47 ns.
 
 .. list-table::
    :header-rows: 1
@@ -320,10 +324,11 @@ Tc is 4 µs unless stated.
        ``top_bank_pattern_133``, ``top_bank_pattern_1518``,
        ``top_bank_pattern_mix``
      - Design review case 12 on port 0, Tc = 10 µs, N = 4, window [1, 1],
-       guard 100 ns and allowance 123 ns (the read path latency of the
-       egress page). Every 16 clocks each pipe sends one DetNet frame whose
-       first beat has the phase that puts its head at position 0 of group 0
-       under a placement by slot, and three best-effort frames behind it, all
+       guard 47 ns (the egress page's recommended guard) and allowance
+       123 ns (the read path latency of the egress page). Every 16 clocks
+       each pipe sends one DetNet frame whose first beat has the phase that
+       puts its head at position 0 of group 0 under a placement by slot,
+       and three best-effort frames behind it, all
        of 64, 128, 133 or 1,518 bytes, or each of 64 to 1,518 bytes drawn
        at random (``_mix``). Interface budgets hold DetNet to half the port,
        in stream bytes for ``_mix``.
@@ -341,13 +346,13 @@ Tc is 4 µs unless stated.
      - Every frame of the flow admitted and sent.
    * - ``top_dwrr_detnet``
      - As ``top_dwrr_share``, with DetNet paced at 50 % of port 0's wire time
-       (60 to 1,514 bytes) over four interfaces, guard 100 ns and allowance
+       (60 to 1,514 bytes) over four interfaces, guard 47 ns and allowance
        123 ns.
      - As ``top_dwrr_share``, and no DetNet frame lost. Best effort must fill
        95 % of the time that DetNet leaves free.
    * - ``top_mac_stall_last_detnet``
      - Design review case 23. 78 DetNet frames of 1,518 bytes fill one
-       cycle of port 0 back to back, Tc = 10 µs, N = 4, guard 100 ns and
+       cycle of port 0 back to back, Tc = 10 µs, N = 4, guard 47 ns and
        allowance 123 ns. When the MAC
        finishes the 76th, it holds ``tready`` low in front of the 77th until
        its wire has run idle long enough that the 78th could end no earlier
@@ -808,6 +813,23 @@ is compared with the model on these points:
        1 ns lower. On the outcome clock itself either value is taken.
        The value is also compared with the model's time left less the
        steps, in the same window as ``remain_ns``.
+   * - ``remain_commit_ns``
+     - ``remain_now_ns`` of the same clock less 13 advances of the node time
+       of 4 clocks before (on a step clock the advance without the step),
+       rounded down. Because only the whole nanoseconds of ``remain_now_ns``
+       are seen, either of the two values that its fraction allows is
+       taken. 0 whenever ``remain_now_ns`` is 0, and at least the lower
+       value when ``remain_now_ns`` is at its top.
+   * - ``ahead``, ``ahead_bank``, ``ahead_len_ns``
+     - One clock long, and followed by a normal boundary that falls due 5
+       clocks later, or 4 when the prediction from the last advance rounds
+       late. No other boundary is announced, a swap point included. A
+       normal boundary that
+       falls due with every earlier boundary taken and no step, start,
+       swap or derivation in the 20 clocks before must have been announced.
+       ``ahead_bank`` is the bank in force from that boundary and
+       ``ahead_len_ns`` its Tc. An announcement with no boundary after it is accepted only
+       with a step within 10 clocks before it or after it.
 
 Steps are placed in mid-cycle, at least several hundred nanoseconds from a
 boundary in both time bases, so that the outcome does not depend on clocks
@@ -1079,6 +1101,49 @@ frames were committed before the boundary into their cycle. At the end it closes
 the last events arrive and checks that every frame the MAC saw is counted
 once as sent.
 
+An early frame is followed through the third stage by the release that
+the scheduler shows on ``depart``, registered once more as the rewriter
+does. Released ahead, it moves on without the hold in front of the last
+stage, and can end before its boundary is taken. Its wire start is then
+judged at the end of the test against the clock on which its boundary fell
+due, found from the node times of the clocks before the boundary was
+taken. In a test without PTP steps or a read lane held across a boundary,
+the first early frame of every boundary but a swap point, which is not
+announced, must be taken by the MAC on that clock or the one after.
+
+Every ``REWRITE_CYCLE`` frame is judged as its first beat enters the last
+stage. With ``K`` the wire time the bench's MAC has left, ``U`` the frames
+that passed this point and whose first beat the MAC has not taken, and the
+room the time to the boundary less the guard and four clocks of drain, a
+frame whose ``K + U + W`` passes the room by more than 6 ns (two clocks of
+reporting and 1 ns of rounding) must be dropped at departure. The
+scheduler's room is never longer than the bench's, so this holds whatever
+the margin. From a PTP step until the boundary after next the bench does not
+know the boundary times and judges no frame. An early frame's room is the
+time to the end of the cycle it waits for, or at least Tc less the guard
+and four clocks of drain, which is never less than the room the egress
+page gives it while the release is open. The bench also counts the drops
+due that the frames ahead decide, where ``K + W`` stays below the room by 40
+ns or more, far more than the margin of one clock, the rewriter's register
+and rounding.
+
+The pacing model keeps two allowance terms, because the egress page
+(Busy time) has the owner case decided on the wire time left on the MAC as
+the scheduler reads it when the commit lands, up to four clocks old. A
+commit whose allowance exceeds the busy time less four clocks of drain by
+up to four clocks of drain may find the busy time covering it in the
+scheduler, and then the term keeps its older owner, which reaches the MAC
+and clears the term sooner. The high term takes the owner case on the exact
+busy time of the clock after the decision, and bounds a send from late. The
+low term takes it only when the busy time read four clocks of drain high
+agrees, and bounds a send from early and from ending past the guard. With a
+single term on the exact busy time the bench reported sends up to 47 ns
+past the lead time at 240 ns, where the owner case is often within two
+clocks of its threshold, and with three clocks instead of four it
+reported a send 11.4 ns past the lead time at 200 ns. The low term never
+exceeds the high one and its
+owner is never newer, so the two bound every order of owner choices.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -1106,11 +1171,42 @@ once as sent.
        time less the nine clocks of stale busy time that the egress page
        allows, one clock from a decision to the commit that the bench sees,
        and 1 ns of rounding.
-   * - ``tb_egress_pace_lead260``, ``tb_egress_pace_lead240``
-     - As ``tb_egress_pace_100g`` with the lead time set to 260 and 240 ns,
+   * - ``tb_egress_pace_lead260``, ``tb_egress_pace_lead240``,
+       ``tb_egress_pace_lead200``
+     - As ``tb_egress_pace_100g`` with the lead time set to 260, 240 and 200 ns,
        close to the allowance plus a long frame, where the allowance term of
        the busy time decides when frames are committed. The same limits
        apply around the lead time.
+   * - ``tb_egress_owner``
+     - Tests that a take of its owner clears the allowance term (egress
+       page, Busy time). One best-effort class is sent in bursts of two
+       frames, each after the wire has run dry, with the allowance at 600 ns
+       and the lead time at 640 ns, so that the first frame of every burst
+       owns the term. With frames of 9,000 bytes the term would hold the
+       next head back for about 500 ns after its owner is taken. A head that
+       starts before the lead time by the high term, less the nine clocks of
+       stale busy time and 1 ns of rounding, must be sent within 4 clocks
+       (a decision every two clocks, the dequeue register, and one clock for
+       the order of the bench's updates). With frames of 200 bytes the term
+       stacks over several commits, and every send is checked from early
+       against the low term. The test counts the takes of an owner whose
+       term would still hold a waiting head back by 50 ns or more, and the
+       clocks on which the low term alone holds a head back, and needs 5
+       takes with the long frames and 5 clocks with the short ones.
+   * - ``tb_egress_depart_ahead``
+     - Tests the frames ahead in the departure check (egress page,
+       Departure check). On a port with a byte time of 1,000,000 fs, three
+       one-beat DetNet frames are queued 790 ns before a boundary, and the
+       MAC holds every first beat for a stall of 190 to 300 ns, in twelve
+       cycles. After the stall the MAC takes a frame only with less than 20
+       ns of wire time left, so the third frame is checked while the first
+       is on the wire and the second is presented and not taken. Every
+       judged frame must be dropped as described above, and at least 3 drops
+       must be decided by the frames ahead. The stall is longer than the 16
+       clocks for which the interface page lets a MAC hold a presented beat
+       while its wire is idle, so that the frames ahead decide. The test
+       judges the departure rule, which holds for any MAC, and not the
+       boundary, which the guard keeps only for a MAC within that bound.
    * - ``tb_egress_depart_race``
      - One-beat frames after forward steps that land 400 ns before a
        boundary, so that departure drops meet MAC takes on the same clock.

@@ -7,7 +7,7 @@ module tb_egress;
   localparam real CLOCK_NS = 2.5;
   localparam int TC_NS = 10000;
   localparam int GUARD_NS = 300;
-  localparam int ALLOW_NS = 150;
+  localparam int DEFAULT_ALLOW_NS = 150;
   localparam int DEFAULT_LEAD_NS = 1200;
   localparam int READ_LATENCY = 24;
   localparam int FLUSH_CLOCKS = 3;
@@ -16,6 +16,7 @@ module tb_egress;
   localparam int DETNET_SHARE_BYTES = 45000;
   localparam int STALL_LEAD_NS = 4000;
   localparam int STALL_NS = 3000;
+  localparam real MAC_ROOM_NS = 100.0;
   localparam int WATCHDOG_CLOCKS = 20000;
   localparam int DEFAULT_BYTE_TIME_FS = 80000;
   localparam int PACE_CYCLES = 6;
@@ -24,6 +25,9 @@ module tb_egress;
   // Nine clocks of stale busy time that the egress page allows, and the clock
   // from a decision to the commit that this bench sees
   localparam real PACE_TOLERANCE_NS = 25.0;
+  // The owner case is decided with the wire time left on the MAC read up to
+  // four clocks old when the commit lands
+  localparam int PACE_STALE_CLOCKS = 4;
   localparam real PACE_ROUNDING_NS = 1.0;
   localparam int SHORT_MIN_LEN = 60;
   localparam int RACE_STEPS = 4;
@@ -33,6 +37,38 @@ module tb_egress;
   localparam int HOLD_BEFORE_NS = 3000;
   localparam int HOLD_AFTER_CLOCKS = 20;
   localparam int EVENT_SETTLE_CLOCKS = 8;
+  // An allowance far above the read latency and a lead time just past it, so
+  // that the allowance term alone holds a frame back until its owner is taken
+  localparam int OWNER_ALLOW_NS = 600;
+  localparam int OWNER_LEAD_NS = 640;
+  localparam int OWNER_CLASS = 0;
+  localparam int OWNER_LONG_BYTES = 9000;
+  localparam int OWNER_SHORT_BYTES = 200;
+  localparam int OWNER_BACKLOG = 6;
+  localparam int OWNER_CYCLES = 4;
+  // A decision every two clocks, the dequeue register, and one clock for the
+  // order in which this bench updates its model
+  localparam int OWNER_LIVE_CLOCKS = 4;
+  localparam real OWNER_SETTLE_NS = 100.0;
+  localparam real OWNER_END_SLACK_NS = 50.0;
+  localparam int OWNER_MIN_EVENTS = 5;
+  localparam real OWNER_DECIDES_NS = 50.0;
+  localparam int OWNER_BURST = 2;
+  localparam real DEPART_TOLERANCE_NS = 6.0;
+  // Three one-beat DetNet frames pushed this long before a boundary, with the
+  // MAC holding its first beats for a stall of growing length
+  localparam real AHEAD_PUSH_NS = 790.0;
+  localparam real AHEAD_STALL_FIRST_NS = 190.0;
+  localparam real AHEAD_STALL_STEP_NS = 10.0;
+  localparam int AHEAD_TRIALS = 12;
+  localparam int AHEAD_FRAMES = 3;
+  localparam int AHEAD_MIN_DUE = 3;
+  // The MAC takes a first beat only with less than this wire time left, so
+  // that it holds the second frame while the third is checked
+  localparam real AHEAD_MAC_ROOM_NS = 20.0;
+  // Largest shortfall of the departure room against the boundary: the
+  // 13-clock margin, one clock of the rewriter's register and rounding
+  localparam real DEPART_ROOM_SHORT_NS = 40.0;
 
   // Clock, reset and node time
   logic clk;
@@ -139,6 +175,8 @@ module tb_egress;
   );
 
 
+  logic committed_early[int];
+
   // Frames of the test
   typedef enum int {
     FATE_QUEUED,
@@ -173,6 +211,7 @@ module tb_egress;
   int errors;
   int scenario;
   int lead_ns;
+  int allow_ns;
   int sent_detnet;
   int sent_best_effort;
   int sent_demoted;
@@ -420,7 +459,10 @@ module tb_egress;
         job.meta.cycle_id = c.cycle_id;
         job.meta.rewrite = c.rewrite;
         read_jobs.push_back(job);
-        if ((c.rewrite == REWRITE_CYCLE) && (frames[id].target == timer_bcount + 1)) early_commits++;
+        if ((c.rewrite == REWRITE_CYCLE) && (frames[id].target == timer_bcount + 1)) begin
+          early_commits++;
+          committed_early[id] = 1'b1;
+        end
         checks++;
         if (c.rewrite != (frames[id].detnet ? (frames[id].demoted ? REWRITE_DEMOTED :
                                                 REWRITE_CYCLE) : REWRITE_NONE)) begin
@@ -485,17 +527,37 @@ module tb_egress;
 
   // Ready follows registered state only, so it never moves on a clock edge
   logic mac_room_q;
+  real mac_room_ns = MAC_ROOM_NS;
   logic mac_closed = 1'b0;
   assign mac.tready = rst_n && (mac_in_frame || (mac_room_q && !mac_closed));
 
-  // Boundaries and cycle seen by the scheduler, in test time
+  // Boundaries and cycle seen by the scheduler, in test time. Each boundary
+  // also gets the clock on which it fell due, the first whose node time is
+  // at or past it, found back from its take in the node times of recent clocks.
+  localparam int NODE_RING = 64;
+
   real boundary_at[longint];
+  longint due_clock[longint];
+  logic bank_at[longint];
   longint timer_bcount;
+  logic [TIME_W-1:0] node_ring[NODE_RING];
+  int early_deferred[$];
 
   always @(posedge clk) begin
+    node_ring[clock_count%NODE_RING] = ptp_ns;
     if (rst_n && tmr.boundary && tmr.boundary_ready) begin
+      longint boundary_ns;
       boundary_at[longint'(tmr.bcount)] = now_ns();
+      bank_at[longint'(tmr.bcount)] = tmr.bank;
       timer_bcount <= longint'(tmr.bcount);
+      boundary_ns = longint'(ptp_ns) - (longint'(ptp_ns) % TC_NS);
+      for (longint c = clock_count; c > clock_count - NODE_RING + 1; c--) begin
+        if ((longint'(node_ring[c%NODE_RING]) >= boundary_ns) &&
+            (longint'(node_ring[(c-1)%NODE_RING]) < boundary_ns)) begin
+          due_clock[longint'(tmr.bcount)] = c;
+          break;
+        end
+      end
     end
   end
 
@@ -517,7 +579,7 @@ module tb_egress;
       end
     end
     if (rst_n) begin
-      mac_room_q <= ((wire_free - now_ns()) < 100.0) &&
+      mac_room_q <= ((wire_free - now_ns()) < mac_room_ns) &&
           !((now_ns() >= stall_start) && (now_ns() < stall_end));
     end
   end
@@ -588,7 +650,11 @@ module tb_egress;
     frames[id].fate = FATE_SENT;
     if (frames[id].detnet && !frames[id].demoted) begin
       sent_detnet++;
-      if (frames[id].target != timer_bcount) begin
+      // An early frame can end before its boundary is taken, so its start is
+      // judged at the end against the clock its boundary fell due
+      if (committed_early.exists(id) && (frames[id].target == timer_bcount + 1)) begin
+        early_deferred.push_back(id);
+      end else if (frames[id].target != timer_bcount) begin
         fail($sformatf(
              "DetNet frame %0d for boundary count %0d left in %0d",
              id,
@@ -667,13 +733,29 @@ module tb_egress;
   int window_checks;
   int window_aborts;
 
-  // An early frame waits with its first beat in the given stage until the
-  // boundary into its cycle is reported and the limits have followed it
+  // The release of early frames as the rewriter sees it, registered once more
+  logic release_open_q;
+  logic [TAG_W-1:0] release_tag_q;
+
+  // An early frame with its first beat in the given stage, released ahead of
+  // its boundary while the release is open for its tag
+  function automatic logic released_ahead(input int stage);
+    int id;
+    if (!front_valid[stage] || !front_first[stage]) return 1'b0;
+    id = front_id[stage];
+    if ((read_rewrite[id] != REWRITE_CYCLE) || !committed_early.exists(id)) return 1'b0;
+    return release_open_q && (TAG_W'(frames[id].target) == release_tag_q);
+  endfunction
+
+  // An early frame waits with its first beat in the given stage until it is
+  // released ahead, or else until the boundary into its cycle is reported and
+  // the limits have followed it
   function automatic logic early_held(input int stage);
     int id;
     if (!front_valid[stage] || !front_first[stage]) return 1'b0;
     id = front_id[stage];
     if (read_rewrite[id] != REWRITE_CYCLE) return 1'b0;
+    if (released_ahead(stage)) return 1'b0;
     return (TAG_W'(frames[id].target) == TAG_W'(depart.tag_now + 1'b1)) ||
         ((TAG_W'(frames[id].target) == depart.tag_now) && depart.check_hold);
   endfunction
@@ -700,9 +782,62 @@ module tb_egress;
     return 1'b0;
   endfunction
 
+  // Departure check of the egress page, from the bench's own wire and
+  // boundary times. The frame's room is at most the time to the boundary
+  // less the guard, so a frame whose wire time left on the MAC, frames ahead
+  // not started and own wire time pass that room by more than four clocks of
+  // drain must be dropped. Two clocks and 1 ns cover the reporting and
+  // rounding. From a PTP step until the next boundary but one the bench's
+  // boundary times are not known, and no frame is judged.
+  logic drop_due_prev;
+  string drop_due_text;
+  longint judged_from_bcount;
+  int depart_judged;
+  int depart_due;
+  int depart_due_by_ahead;
+
+  function automatic logic departure_due(input int id);
+    real backlog;
+    real ahead_ns;
+    real wire_ns;
+    real room;
+    logic due;
+    if (timer_bcount < judged_from_bcount) return 1'b0;
+    if (!boundary_at.exists(timer_bcount)) return 1'b0;
+    backlog = (wire_taken_end > now_ns()) ? wire_taken_end - now_ns() : 0.0;
+    ahead_ns = 0.0;
+    foreach (passing[i]) ahead_ns += real'(frames[passing[i]].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    wire_ns = real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    room = to_boundary_ns() - real'(GUARD_NS) - 4.0 * CLOCK_NS;
+
+    // An early frame released ahead is checked against the length of the
+    // cycle it waits for, counted from now, up to the clock the limits follow
+    // the boundary. Its room is taken as the longer of the two.
+    if (committed_early.exists(id)) begin
+      if (longint'(frames[id].target) > timer_bcount) room += real'(TC_NS);
+      else if (room < real'(TC_NS) - real'(GUARD_NS) - 4.0 * CLOCK_NS) begin
+        room = real'(TC_NS) - real'(GUARD_NS) - 4.0 * CLOCK_NS;
+      end
+    end
+    depart_judged++;
+    due = backlog + ahead_ns + wire_ns > room + DEPART_TOLERANCE_NS;
+    if (due) begin
+      checks++;
+      depart_due++;
+      // Without the frames ahead the frame would pass even the shortest room
+      if (backlog + wire_ns + DEPART_ROOM_SHORT_NS <= room - DEPART_TOLERANCE_NS) depart_due_by_ahead++;
+      drop_due_text = $sformatf("wire left %0.1f ns, frames ahead %0.1f ns, own %0.1f ns, room %0.1f ns",
+                                backlog, ahead_ns, wire_ns, room);
+    end
+    return due;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < FRONT_STAGES; i++) front_valid[i] = 1'b0;
+      drop_due_prev = 1'b0;
+      release_open_q = 1'b0;
+      release_tag_q = '0;
       entered_prev = -1;
       last_valid = 1'b0;
       buffer_beats = 0;
@@ -731,7 +866,12 @@ module tb_egress;
         end
       end else if (entered_prev >= 0) begin
         passing.push_back(entered_prev);
+        if (drop_due_prev) begin
+          fail($sformatf("DetNet frame %0d passed the departure check: %s", entered_prev,
+                         drop_due_text));
+        end
       end
+      drop_due_prev = 1'b0;
       checks++;
       if (depart.taken_valid != (mac_first_prev || stat.depart_drop_valid)) begin
         fail($sformatf(
@@ -757,7 +897,7 @@ module tb_egress;
           mac_current_id = -1;
         end else begin
           mac_current_id = passing.pop_front();
-          if (mac_current_id == pace_owner) pace_owner = -1;
+          pace_take(mac_current_id);
           mac_first_prev = 1'b1;
           mac_first_prev_id = mac_current_id;
           first_taken_at[mac_current_id] = clock_count;
@@ -800,13 +940,16 @@ module tb_egress;
         if (rd.ready && !advance) fail("read data taken with the rewriter's output buffer full");
         move_fourth = advance && (rd.ready || (early_held(2) && !(front_valid[FRONT_STAGES-1] &&
             front_first[FRONT_STAGES-1] && (read_rewrite[front_id[FRONT_STAGES-1]] == REWRITE_CYCLE) &&
-            ((entered_prev >= 0) || depart.check_hold))));
+            ((entered_prev >= 0) || (depart.check_hold && !released_ahead(FRONT_STAGES - 1))))));
         if (advance) begin
           if (last_valid && !dropped_at_departure.exists(last_id)) buffer_beats++;
           last_valid = 1'b0;
         end
         if (move_fourth && front_valid[FRONT_STAGES-1]) begin
-          if (front_first[FRONT_STAGES-1]) entered_now = front_id[FRONT_STAGES-1];
+          if (front_first[FRONT_STAGES-1]) begin
+            entered_now = front_id[FRONT_STAGES-1];
+            if (read_rewrite[entered_now] == REWRITE_CYCLE) drop_due_prev = departure_due(entered_now);
+          end
           if (front_last[FRONT_STAGES-1]) last_entered_at[front_id[FRONT_STAGES-1]] = clock_count;
           last_valid = 1'b1;
           last_id = front_id[FRONT_STAGES-1];
@@ -828,6 +971,8 @@ module tb_egress;
         if (rd.valid && (read_beat == 0)) read_rewrite[read_job.id] = read_job.meta.rewrite;
       end
       entered_prev = entered_now;
+      release_open_q = depart.release_open;
+      release_tag_q = depart.release_tag;
     end
   end
 
@@ -836,6 +981,7 @@ module tb_egress;
 
   always @(posedge clk) begin
     if (rst_n && ptp_step && (step_delta_q > 0)) forward_steps.push_back(clock_count);
+    if (rst_n && ptp_step) judged_from_bcount = timer_bcount + 2;
   end
 
   // Traffic: DetNet frames for the next cycles within a byte share, best effort to saturate
@@ -974,55 +1120,85 @@ module tb_egress;
   // port's byte time. A frame that the busy time does not cover by the
   // allowance, less four clocks, owns the allowance term until its first beat
   // is taken, and the frames sent meanwhile add to it.
+  //
+  // The scheduler decides the owner case on busy time read up to four clocks
+  // of drain high, so near the threshold it may leave the term with the older
+  // owner, which reaches the MAC sooner and clears the term sooner. Two terms
+  // are kept for this. The high one takes the owner case on the exact busy
+  // time and bounds a send from late. The low one takes it only when the
+  // stale reading agrees and bounds a send from early.
   logic pace_check;
   real pace_pending;
-  real pace_term;
-  int pace_owner;
+  real pace_term[2];
+  int pace_owner[2];
   int pace_last_id;
   real pace_low;
   real pace_high;
   int pace_sends;
   int pace_paced;
+  int pace_owner_splits;
+
+  localparam int PACE_LOW = 0;
+  localparam int PACE_HIGH = 1;
 
   function automatic real pace_backlog_end();
     return ((wire_taken_end > now_ns()) ? wire_taken_end : now_ns()) + pace_pending;
   endfunction
 
+  // Start of a frame sent now by one of the two terms, and that term's update
+  function automatic real pace_commit(input int side, input real backlog_end, input real wire_ns);
+    real start;
+    real stale_ns;
+    logic owns;
+    start = (backlog_end > now_ns() + real'(allow_ns)) ? backlog_end : now_ns() + real'(allow_ns);
+    if ((pace_owner[side] >= 0) && (pace_term[side] > start)) start = pace_term[side];
+    stale_ns = (side == PACE_LOW) ? real'(PACE_STALE_CLOCKS) * CLOCK_NS : 0.0;
+    owns = now_ns() + real'(allow_ns) > backlog_end + stale_ns - 4.0 * CLOCK_NS;
+    if (owns) begin
+      if ((pace_owner[side] < 0) || (pace_term[side] < now_ns() + real'(allow_ns))) begin
+        pace_term[side] = now_ns() + real'(allow_ns);
+      end
+      pace_term[side] += wire_ns;
+      pace_owner[side] = pace_last_id;
+    end else if (pace_owner[side] >= 0) begin
+      pace_term[side] += wire_ns;
+    end
+    return start;
+  endfunction
+
   task automatic pace_send(input int id);
     real backlog_end;
-    real start;
+    real start_low;
+    real start_high;
+    real ahead_low;
     real ahead;
     real finish;
     real wire_ns;
     wire_ns = real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
     backlog_end = pace_backlog_end();
-    start = (backlog_end > now_ns() + real'(ALLOW_NS)) ? backlog_end : now_ns() + real'(ALLOW_NS);
-    if ((pace_owner >= 0) && (pace_term > start)) start = pace_term;
-    finish = start + wire_ns;
-    if (now_ns() + real'(ALLOW_NS) > backlog_end - 4.0 * CLOCK_NS) begin
-      if ((pace_owner < 0) || (pace_term < now_ns() + real'(ALLOW_NS))) pace_term = now_ns() + real'(ALLOW_NS);
-      pace_term += wire_ns;
-      pace_owner = id;
-    end else if (pace_owner >= 0) begin
-      pace_term += wire_ns;
-    end
-    pace_pending += wire_ns;
     pace_last_id = id;
-    ahead = start - now_ns();
+    start_low = pace_commit(PACE_LOW, backlog_end, wire_ns);
+    start_high = pace_commit(PACE_HIGH, backlog_end, wire_ns);
+    if (pace_owner[PACE_LOW] != pace_owner[PACE_HIGH]) pace_owner_splits++;
+    finish = start_low + wire_ns;
+    pace_pending += wire_ns;
+    ahead_low = start_low - now_ns();
+    ahead = start_high - now_ns();
     if (!pace_check) return;
     pace_sends++;
     checks++;
-    if (ahead >= real'(lead_ns) + PACE_ROUNDING_NS) begin
-      fail($sformatf("frame %0d sent %0.1f ns ahead of its start, lead time %0d ns", id, ahead,
-                     lead_ns));
+    if (ahead_low >= real'(lead_ns) + PACE_ROUNDING_NS) begin
+      fail($sformatf("frame %0d sent %0.1f ns ahead of its start, lead time %0d ns", id,
+                     ahead_low, lead_ns));
     end
     checks++;
     if (finish > to_boundary_ns() + now_ns() - real'(GUARD_NS) + PACE_ROUNDING_NS) begin
       fail($sformatf("frame %0d ends %0.1f ns before the boundary, guard %0d ns", id,
                      to_boundary_ns() + now_ns() - finish, GUARD_NS));
     end
-    // Within a cycle and away from its end the lead time alone paces the sends
-    if ((now_ns() - boundary_at[timer_bcount] >= PACE_FROM_NS) &&
+    // Within a cycle and away from its end the lead time alone paces the
+    // sends at saturation. Bursts after an idle wire have a check of their own.
+    if (!owner_check && (now_ns() - boundary_at[timer_bcount] >= PACE_FROM_NS) &&
         (to_boundary_ns() >= PACE_UNTIL_NS)) begin
       pace_paced++;
       checks++;
@@ -1035,15 +1211,121 @@ module tb_egress;
     end
   endtask
 
+  // Clear a term whose owner the MAC has taken
+  function automatic void pace_take(input int id);
+    if ((pace_owner[PACE_HIGH] == id) && owner_check && owner_head_waits &&
+        (pace_term[PACE_HIGH] - pace_backlog_end() >= OWNER_DECIDES_NS)) begin
+      owner_releases++;
+    end
+    for (int side = 0; side < 2; side++) begin
+      if (pace_owner[side] == id) pace_owner[side] = -1;
+    end
+  endfunction
+
+  // Allowance owner check. With one class backlogged away from the boundary,
+  // a head that starts before the lead time by the high term, less the stale
+  // busy time, must be sent within a few clocks. The events where the term
+  // decides are counted: a take of the owner while the term would hold a
+  // waiting head back well past the busy time, and clocks where the low term
+  // holds back a head that the busy time alone would let go.
+  logic owner_check;
+  logic owner_feed;
+  logic owner_head_waits;
+  int owner_length;
+  int owner_fit_clocks;
+  int owner_late_id;
+  int owner_live_max;
+  int owner_releases;
+  int owner_holds;
+
+  function automatic real pace_start_now(input int side);
+    real start;
+    start = pace_backlog_end();
+    if (start < now_ns() + real'(allow_ns)) start = now_ns() + real'(allow_ns);
+    if ((pace_owner[side] >= 0) && (pace_term[side] > start)) start = pace_term[side];
+    return start;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !owner_check) begin
+      owner_fit_clocks = 0;
+      owner_head_waits = 1'b0;
+    end else begin
+      int id;
+      real base;
+      real room;
+      real wire_ns;
+      logic settled;
+      logic fits;
+      id = int'(queues.head[NUM_BE_CLASSES+OWNER_CLASS].head_cell);
+      base = pace_backlog_end();
+      if (base < now_ns() + real'(allow_ns)) base = now_ns() + real'(allow_ns);
+      wire_ns = real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
+      room = to_boundary_ns() - real'(GUARD_NS) - OWNER_END_SLACK_NS;
+      settled = queues.nonempty[NUM_BE_CLASSES+OWNER_CLASS] &&
+          (now_ns() - boundary_at[timer_bcount] >= OWNER_SETTLE_NS) &&
+          (pace_start_now(PACE_HIGH) - now_ns() + wire_ns <= room);
+      fits = settled && (pace_start_now(PACE_HIGH) - now_ns() + PACE_TOLERANCE_NS +
+                         PACE_ROUNDING_NS < real'(lead_ns));
+      owner_head_waits = settled && (pace_start_now(PACE_HIGH) - now_ns() >= real'(lead_ns));
+      if (settled && (base - now_ns() + PACE_TOLERANCE_NS + PACE_ROUNDING_NS < real'(lead_ns)) &&
+          (pace_start_now(PACE_LOW) - now_ns() >= real'(lead_ns) + PACE_ROUNDING_NS)) begin
+        owner_holds++;
+      end
+      if (queues.deq_valid || !fits) begin
+        owner_fit_clocks = 0;
+      end else begin
+        owner_fit_clocks++;
+        if (owner_fit_clocks > owner_live_max) owner_live_max = owner_fit_clocks;
+        checks++;
+        if ((owner_fit_clocks > OWNER_LIVE_CLOCKS) && (owner_late_id != id)) begin
+          owner_late_id = id;
+          fail($sformatf("frame %0d of %0d bytes fits %0.1f ns ahead of its start but was not sent in %0d clocks",
+                         id, frames[id].length, pace_start_now(PACE_HIGH) - now_ns(),
+                         OWNER_LIVE_CLOCKS));
+        end
+      end
+    end
+  end
+
+  // Keep the owner class backlogged with frames of one length
+  always @(posedge clk) begin
+    if (rst_n && owner_feed && (queue_frames[NUM_BE_CLASSES+OWNER_CLASS].size() < OWNER_BACKLOG)) begin
+      int id;
+      id = make_frame(1'b0, owner_length, NUM_BE_CLASSES + OWNER_CLASS, 0, OWNER_CLASS);
+      frames[id].error = 1'b0;
+      queue_frames[NUM_BE_CLASSES+OWNER_CLASS].push_back(id);
+    end
+  end
+
   // A frame dropped at departure or discarded leaves the busy time, which
   // keeps what it was before the drop until the frames sent so far are taken
   function automatic void pace_drop(input int id);
     real backlog_end;
     backlog_end = pace_backlog_end();
-    if ((pace_owner < 0) || (pace_term < backlog_end)) pace_term = backlog_end;
-    pace_owner = pace_last_id;
+    for (int side = 0; side < 2; side++) begin
+      if ((pace_owner[side] < 0) || (pace_term[side] < backlog_end)) pace_term[side] = backlog_end;
+      pace_owner[side] = pace_last_id;
+    end
     pace_pending -= real'(frames[id].length + WIRE_OVERHEAD_BYTES) * byte_ns;
   endfunction
+
+  // Send bursts of the owner class, each after the wire has run dry, so that
+  // every burst starts a busy stretch with a frame that owns the allowance term
+  task automatic owner_bursts(input longint until_count);
+    while (timer_bcount < until_count) begin
+      int sends;
+      sends = pace_sends;
+      owner_feed = 1'b1;
+      while ((pace_sends < sends + OWNER_BURST) && (timer_bcount < until_count)) run_clocks(1);
+      owner_feed = 1'b0;
+      while (((queue_frames[NUM_BE_CLASSES+OWNER_CLASS].size() > 0) ||
+              (pace_backlog_end() > now_ns())) && (timer_bcount < until_count)) begin
+        run_clocks(1);
+      end
+      run_clocks(EVENT_SETTLE_CLOCKS);
+    end
+  endtask
 
   task automatic wait_boundary(input longint count);
     while (timer_bcount < count) run_clocks(1);
@@ -1066,7 +1348,7 @@ module tb_egress;
     cfg.port_cfg[PORT][bank].tc_ns = TC_W'(TC_NS);
     cfg.port_cfg[PORT][bank].phase_ns = '0;
     cfg.port_cfg[PORT][bank].guard_ns = 16'(GUARD_NS);
-    cfg.port_cfg[PORT][bank].allowance_ns = 16'(ALLOW_NS);
+    cfg.port_cfg[PORT][bank].allowance_ns = 16'(allow_ns);
     cfg.port_cfg[PORT][bank].lead_ns = 16'(lead_ns);
     cfg.port_cfg[PORT][bank].overhead_bytes = 8'(WIRE_OVERHEAD_BYTES);
     cfg.port_cfg[PORT][bank].byte_time_fs = BYTE_TIME_W'(byte_time_fs);
@@ -1077,6 +1359,7 @@ module tb_egress;
     for (int c = 0; c < NUM_BE_CLASSES; c++) begin
       cfg.port_cfg[PORT][bank].quantum[c] = QUANTUM_W'(1600 * (1 + c % 2));
     end
+    if (scenario == 9) cfg.port_cfg[PORT][bank].quantum[OWNER_CLASS] = QUANTUM_W'(MAX_FRAME_BYTES);
     for (int k = 0; k < MAX_N; k++) begin
       cfg.port_cfg[PORT][bank].cycle_to_dscp[k] = DSCP_W'((k << 2) | 3);
     end
@@ -1085,6 +1368,13 @@ module tb_egress;
   // Final accounting and the boundary check of every DetNet frame sent
   task automatic finish_test();
     int queued;
+    longint early_first[longint];
+    longint early_offset_min;
+    longint early_offset_max;
+    logic stepped;
+    early_offset_min = 1 << 30;
+    early_offset_max = -(1 << 30);
+    stepped = (scenario == 2) || (scenario == 5) || (scenario == 6) || (scenario == 8);
     traffic_on = 1'b0;
     run_clocks(8000);
 
@@ -1095,6 +1385,48 @@ module tb_egress;
     while (mac_in_frame) run_clocks(1);
     run_clocks(EVENT_SETTLE_CLOCKS);
     queued = 0;
+    // The first early frame of a boundary reaches the MAC on the clock the
+    // boundary falls due, or one later when the announcement rounds late.
+    // Only runs without a PTP step or a read lane held across a boundary are
+    // held to this, and never at a swap point, which is not announced.
+    foreach (committed_early[id]) begin
+      longint b;
+      b = frames[id].target;
+      if (first_taken_at.exists(id) && due_clock.exists(b)) begin
+        if (!early_first.exists(b) || (first_taken_at[id] < early_first[b])) early_first[b] = first_taken_at[id];
+      end
+    end
+    foreach (early_first[b]) begin
+      longint offset;
+      logic swap_point;
+      offset = early_first[b] - due_clock[b];
+      swap_point = bank_at.exists(b - 1) && (bank_at[b] != bank_at[b-1]);
+      if (offset < early_offset_min) early_offset_min = offset;
+      if (offset > early_offset_max) early_offset_max = offset;
+      if (!stepped && !swap_point) begin
+        checks++;
+        if ((offset < 0) || (offset > 1)) begin
+          fail($sformatf("first early frame of boundary count %0d taken %0d clocks after it fell due", b,
+                         offset));
+        end
+      end
+    end
+    if (early_first.size() > 0) begin
+      $display("early frames: first of %0d boundaries taken %0d to %0d clocks after the boundary fell due",
+               early_first.size(), early_offset_min, early_offset_max);
+    end
+    foreach (early_deferred[i]) begin
+      int id;
+      id = early_deferred[i];
+      checks++;
+      if (!due_clock.exists(frames[id].target)) begin
+        fail($sformatf("early DetNet frame %0d for boundary count %0d left before it, never taken",
+                       id, frames[id].target));
+      end else if (first_taken_at[id] < due_clock[frames[id].target]) begin
+        fail($sformatf("early DetNet frame %0d taken on clock %0d, its boundary fell due on %0d", id,
+                       first_taken_at[id], due_clock[frames[id].target]));
+      end
+    end
     foreach (frames[id]) begin
       if (frames[id].fate == FATE_SENT && frames[id].detnet && !frames[id].demoted) begin
         checks++;
@@ -1125,7 +1457,9 @@ module tb_egress;
     $display("events: scheduler drops %0d, departure drops %0d, time aborts %0d", stat_drops,
              stat_depart_drops, stat_aborts);
     $display("DetNet commits for the next cycle before its boundary: %0d", early_commits);
-    if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7)) fail("no DetNet frame was sent");
+    $display("departure checks judged %0d, drops due %0d, of which %0d by the frames ahead",
+             depart_judged, depart_due, depart_due_by_ahead);
+    if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7) && (scenario != 9)) fail("no DetNet frame was sent");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d", errors);
     $finish;
@@ -1133,7 +1467,10 @@ module tb_egress;
 
   initial begin
     if (!$value$plusargs("scenario=%d", scenario)) scenario = 0;
-    if (!$value$plusargs("lead_ns=%d", lead_ns)) lead_ns = DEFAULT_LEAD_NS;
+    if (!$value$plusargs("lead_ns=%d", lead_ns)) lead_ns = (scenario == 9) ? OWNER_LEAD_NS : DEFAULT_LEAD_NS;
+    if (!$value$plusargs("allowance_ns=%d", allow_ns)) begin
+      allow_ns = (scenario == 9) ? OWNER_ALLOW_NS : DEFAULT_ALLOW_NS;
+    end
     rst_n = 1'b0;
     time_fx = 80'd1_700_000_000_000_000_123 << FRAC_W;
     ptp_step = 1'b0;
@@ -1159,8 +1496,20 @@ module tb_egress;
     race_with_take = 0;
     pace_check = 1'b0;
     pace_pending = 0.0;
-    pace_term = 0.0;
-    pace_owner = -1;
+    pace_term = '{0.0, 0.0};
+    pace_owner = '{-1, -1};
+    pace_owner_splits = 0;
+    owner_check = 1'b0;
+    owner_feed = 1'b0;
+    judged_from_bcount = 0;
+    depart_judged = 0;
+    depart_due = 0;
+    depart_due_by_ahead = 0;
+    owner_length = OWNER_LONG_BYTES;
+    owner_late_id = -1;
+    owner_live_max = 0;
+    owner_releases = 0;
+    owner_holds = 0;
     pace_last_id = -1;
     pace_low = 1.0e9;
     pace_high = -1.0e9;
@@ -1191,8 +1540,8 @@ module tb_egress;
     rst_n = 1'b1;
     run_clocks(4);
     cfg.global_cfg.port_enable[PORT] = 1'b1;
-    $display("scenario %0d: Tc %0d ns, guard %0d ns, byte time %0d fs", scenario, TC_NS, GUARD_NS,
-             byte_time_fs);
+    $display("scenario %0d: Tc %0d ns, guard %0d ns, allowance %0d ns, lead time %0d ns, byte time %0d fs",
+             scenario, TC_NS, GUARD_NS, allow_ns, lead_ns, byte_time_fs);
     wait_boundary(2);
     traffic_on = 1'b1;
     last_progress = clock_count;
@@ -1351,6 +1700,8 @@ module tb_egress;
         be_fill = 1'b0;
         $display("pacing: %0d sends, %0d paced by the lead time alone, %0.1f to %0.1f ns ahead",
                  pace_sends, pace_paced, pace_low, pace_high);
+        $display("pacing: %0d sends left the two allowance terms with different owners",
+                 pace_owner_splits);
         checks++;
         if (pace_paced < 100) fail($sformatf("only %0d sends paced by the lead time", pace_paced));
       end
@@ -1410,6 +1761,67 @@ module tb_egress;
         if (boundary_drops != discard_commits) begin
           fail($sformatf("%0d boundary drops reported for %0d discarded commits", boundary_drops,
                          discard_commits));
+        end
+      end
+
+      // Allowance owner: long frames, whose term only a take of its owner
+      // clears in time, then short ones, whose term stacks over several commits
+      9: begin
+        int releases_long;
+        int holds_long;
+        traffic_on = 1'b0;
+        wait_boundary(4);
+        pace_check  = 1'b1;
+        owner_check = 1'b1;
+        $display("owner: bursts of %0d frames of %0d bytes", OWNER_BURST, OWNER_LONG_BYTES);
+        owner_bursts(4 + OWNER_CYCLES);
+        releases_long = owner_releases;
+        holds_long = owner_holds;
+        owner_length = OWNER_SHORT_BYTES;
+        $display("owner: bursts of %0d frames of %0d bytes", OWNER_BURST, OWNER_SHORT_BYTES);
+        owner_bursts(4 + 2 * OWNER_CYCLES);
+        owner_check = 1'b0;
+        pace_check  = 1'b0;
+        $display("owner: %0d sends, %0d and %0d takes of an owner holding the head back, %0d and %0d clocks held by the low term alone",
+                 pace_sends, releases_long, owner_releases - releases_long, holds_long,
+                 owner_holds - holds_long);
+        $display("owner: a fitting head waited at most %0d clocks", owner_live_max);
+        checks++;
+        if (releases_long < OWNER_MIN_EVENTS) begin
+          fail($sformatf("only %0d takes of an owner held a long head back", releases_long));
+        end
+        checks++;
+        if (owner_holds - holds_long < OWNER_MIN_EVENTS) begin
+          fail($sformatf("the low term alone held a short head back on only %0d clocks",
+                         owner_holds - holds_long));
+        end
+      end
+
+      // Frames ahead in the departure check: on a slow port the MAC holds
+      // the first beats of two one-beat DetNet frames, and the third one is
+      // checked once the first is taken, with the second not yet started
+      // because the MAC takes a frame only when its wire is nearly idle
+      10: begin
+        traffic_on = 1'b0;
+        mac_room_ns = AHEAD_MAC_ROOM_NS;
+        for (int k = 0; k < AHEAD_TRIALS; k++) begin
+          real stall_ns;
+          wait_boundary(timer_bcount + 1);
+          run_clocks(int'((to_boundary_ns() - AHEAD_PUSH_NS) / CLOCK_NS));
+          stall_ns = AHEAD_STALL_FIRST_NS + real'(k) * AHEAD_STALL_STEP_NS;
+          stall_start = now_ns();
+          stall_end = now_ns() + stall_ns;
+          $display("trial %0d: %0d frames %0.1f ns before boundary count %0d, MAC stall %0.1f ns", k,
+                   AHEAD_FRAMES, to_boundary_ns(), timer_bcount + 1, stall_ns);
+          current_burst(AHEAD_FRAMES, BEAT_BYTES);
+        end
+        wait_boundary(timer_bcount + 2);
+        $display("frames ahead: %0d departure drops due, %0d decided by the frames ahead, %0d dropped",
+                 depart_due, depart_due_by_ahead, stat_depart_drops);
+        checks++;
+        if (depart_due_by_ahead < AHEAD_MIN_DUE) begin
+          fail($sformatf("only %0d departure drops were decided by the frames ahead",
+                         depart_due_by_ahead));
         end
       end
 
