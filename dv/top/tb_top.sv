@@ -1232,8 +1232,8 @@ module tb_top;
     // reports a free is not specified, so admission is left open
     gtm_set(F_BE_OPEN, 0, 0, 1);
 
-    // Allowance for the read lane's 40 clocks and the rewriter's 5, and the recommended guard
-    for (int bank = 0; bank < 2; bank++) cfg.port_egress(0, bank, GUARD_NS, 120, LEAD_NS, OVERHEAD, BYTE_FS);
+    // Set the allowance register's minimum and the recommended guard
+    for (int bank = 0; bank < 2; bank++) cfg.port_egress(0, bank, GUARD_NS, 123, LEAD_NS, OVERHEAD, BYTE_FS);
     fork
       while (feeding) begin
         for (int pipe = 0; pipe < 4; pipe++) begin
