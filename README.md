@@ -37,9 +37,9 @@ These work in the default build and are exercised by `make test`:
 - PE regulator with 1,024 flows a pipe, per-cycle byte and cell contracts in both banks, placement in the earliest cycle with room within the look-ahead, and epoch tags with a scrubber.
 - Admission with per-port DetNet reserves, the shared best-effort pool with per-class dynamic thresholds, the charge-then-refund rule for same-clock requests, a per-group floor, and an enqueue at a fixed 96 clocks after the last beat with the descriptor completed from the write lane's placement record.
 - Buffer manager with 16 banks on the four-clock window rotation, four write lanes and four read lanes, free lists, reclaim, SECDED on data, links and free-list entries, and error injection. Short frames (one to three beats) are staged until their verdict and spread over the banks by a per-(lane, queue) history, so every queue is read at line rate whatever bank its frames arrive for.
-- Queue manager with 64 queues kept as chains of 8-descriptor blocks in the block RAM, with only pointers, counts, the tail block being filled and two head descriptors per visible queue in flops. Head blocks are cached in per-port head RAMs, and the write-back buffer keeps its block data in RAM. Four enqueues a clock go into any mix of queues, four into one queue included. A detach hands over pointers only, a merge re-appends through the target's tail block, and block reads are granted by urgency, so a queue that holds frames never reads as empty under four ports dequeuing every two clocks.
-- Cycle timer per port with phase, Tc from 2 to 20 us and N from 3 to 8, PTP step handling (stretch, skipped boundaries, resynchronization) and the shadow swap. Its running times are kept in halves with a registered carry, so no clock holds more than one carry chain of about 32 bits in front of a compare.
-- Egress scheduler per port with boundary ordering, a transmit time model that drains exactly at every accepted byte time and holds the egress latency allowance for a frame only until its first beat reaches the MAC, early commits of the next cycle queue held in the rewriter until the boundary, the guard and lead time, stale-head removal, and DWRR over eight best-effort classes in which a class passed over for time keeps its deficit and is credited its quantum. The read lanes serve committed frames in commit order ahead of reclaim, within a bound of 49 clocks that the allowance register's minimum (123 ns) covers.
+- Queue manager with 64 queues kept as chains of 8-descriptor blocks in the block RAM, with only pointers, counts, the tail block being filled and two head descriptors per visible queue in flops. Head blocks are cached in per-port head RAMs, and the write-back buffer keeps its block data in RAM. Every descriptor block is SECDED-coded once when it fills, and the code word is kept and decoded on every read in the write-back, head and block RAMs alike, with error injection into each. Four enqueues a clock go into any mix of queues, four into one queue included. A detach hands over pointers only, a merge re-appends through the target's tail block, and block reads are granted by urgency, so a queue that holds frames never reads as empty under four ports dequeuing every two clocks.
+- Cycle timer per port with phase, Tc from 2 to 20 us and N from 3 to 8, PTP step handling (stretch, skipped boundaries, resynchronization) and the shadow swap. Its running times are kept in halves with a registered carry, so no clock holds more than one carry chain of about 32 bits in front of a compare. It publishes the time left as it will stand on the clock a commit takes effect, and announces each normal boundary 5 clocks ahead. It is built from three parts: node time and step measurement, the derivation with its divider, and the time left with the boundaries.
+- Egress scheduler per port with boundary ordering, a transmit time model that drains exactly at every accepted byte time and holds the egress latency allowance for a frame only until its first beat reaches the MAC, a margin of one clock on the timer's time left at the commit clock, early commits of the next cycle queue held in the rewriter and released so that their first beat reaches the MAC on the boundary clock, the guard (47 ns recommended, derived in the egress page) and lead time, stale-head removal, and DWRR over eight best-effort classes in which a class passed over for time keeps its deficit and is credited its quantum. The read lanes serve committed frames in commit order ahead of reclaim, within a bound of 49 clocks that the allowance register's minimum (123 ns) covers. It is built from the DWRR search, the boundary ordering and the commit path as parts of their own.
 - Header rewriter per port with MPLS TC and DSCP marking from the bank active at release, demotion marking, the incremental IPv4 checksum, a departure check of every DetNet frame with the frames ahead that the MAC has not started, aborts, and MAC outputs driven from flops.
 - AXI4-Lite register block with both table banks, swap control, interrupts, error injection, 64-bit counters, buffer occupancy registers (free cells per group, reserve, shared, per-class and reclaim cells, cells in flight, descriptor blocks) and error causes with their counters and a health register, and a 64-bit over-contract counter for each of the 1,024 PE flows of every pipe, held in RAM behind an increment pipeline that takes one drop a clock per pipe. The register map is in [doc/interface.rst](doc/interface.rst) and the C header in [sw/gt_tcqf_regs.h](sw/gt_tcqf_regs.h).
 - The MPLS-only transit build (`rtl/gt_tcqf_mpls.f`) leaves out the PE regulator and IP support, and passes lint, elab and its tests.
@@ -48,85 +48,90 @@ The specification is in `doc/`: one page per unit, the interface page, the verif
 
 ## Measured results
 
-Each figure below names the make target that measured it. All simulation figures come from fixed seeds listed in `dv/tests.list`.
+Each figure below names the make target that measured it. All simulation figures come from fixed seeds listed in `dv/tests.list`, and every top-level test and the chain run with the recommended guard of 47 ns.
 
 | Requirement | Target | Measured | Make target and test |
 | --- | --- | --- | --- |
-| DetNet at 50 %, best effort at 200 %, frames 64 to 9,216 bytes on four pipes | no admitted DetNet frame lost, last byte before its boundary | 2,782 admitted DetNet frames, none lost, worst margin 4,162 ns before the boundary | `make test`, `top_target_load` |
-| Three chained instances, Tc = 4 us, N = 4, link variation 0.45 Tc, 0 % best effort | latency spread at most 2 Tc plus one 9,216-byte serialization (8,739 ns) | 4,900 ns | `make test`, `top_chain_be0` |
-| The same at 200 % best effort | 8,739 ns | 5,133 ns | `make test`, `top_chain_be200` |
+| DetNet at 50 %, best effort at 200 %, frames 64 to 9,216 bytes on four pipes | no admitted DetNet frame lost, last byte before its boundary | 2,782 admitted DetNet frames, none lost, worst margin 4,200 ns before the boundary | `make test`, `top_target_load` |
+| Three chained instances, Tc = 4 us, N = 4, link variation 0.45 Tc, 0 % best effort | latency spread at most 2 Tc plus one 9,216-byte serialization (8,739 ns) | 4,901 ns | `make test`, `top_chain_be0` |
+| The same at 200 % best effort | 8,739 ns | 4,917 ns | `make test`, `top_chain_be200` |
 | Link variation 0.45 Tc, N = 4 | zero late frames | 0 late | `make test`, `top_variation_045` |
 | Link variation 0.6 Tc | late count equal to the model's | 14 and 14 | `make test`, `top_variation_060` |
 | One interface at twice its budget, one flow at three times its contract | others see zero loss and unchanged cycles | zero loss, every other frame in its chosen cycle | `make test`, `top_isolation_iface`, `top_isolation_flow` |
-| DWRR under saturation, frames up to 1,518 bytes | each class within 2 % of its share over 50 cycles | every class within 1.1 % of its share (worst class 1, 54,970 ppm against 55,555) | `make test`, `top_dwrr_share` |
-| The same with DetNet at 50 % on the port | each class within 2 % of its share | every class within 1.3 % of its share (worst class 7, 219,374 ppm against 222,222) | `make test`, `top_dwrr_detnet` |
-| Best effort fills the time DetNet leaves free | at least 95 % at every frame size up to 1,518 bytes | 96.4 % beside DetNet at 50 % (`top_dwrr_detnet`); 96.6 % in the one-bank patterns of 64, 128 and 133 bytes and of random sizes from 64 to 1,518 bytes; 98.1 % of the wire busy with best effort alone (`top_dwrr_share`); 94.5 % with 1,518-byte frames (missed after two attempts, see Known issues) | `make test`, `top_dwrr_detnet`, `top_bank_pattern_64`, `_128`, `_133`, `_mix`, `_1518`, `top_dwrr_share` |
+| DWRR under saturation, frames up to 1,518 bytes | each class within 2 % of its share over 50 cycles | every class within 1.1 % of its share, the wire 98.1 % busy | `make test`, `top_dwrr_share` |
+| The same with DetNet at 50 % on the port | each class within 2 % of its share | missed: classes 0, 6 and 7 are 3.7 %, 2.5 % and 3.4 % off their shares (see Known issues) | `make test`, `top_dwrr_detnet` |
+| Best effort fills the time DetNet leaves free | at least 95 % at every frame size up to 1,518 bytes | 96.9 % with 1,518-byte frames, 98.0 % with 64, 98.4 % with 128, 98.3 % with 133 and 98.0 % with random sizes from 64 to 1,518 bytes in the one-bank patterns, 98.2 % beside DetNet at 50 % in `top_dwrr_detnet` | `make test`, `top_bank_pattern_1518`, `_64`, `_128`, `_133`, `_mix`, `top_dwrr_detnet` |
 | Short frames of one queue for one bank (design review cases 10 to 13) | each queue read at line rate | 600 64-byte frames of one queue read in 613 clocks against 1,612 of wire time; no admitted DetNet frame lost at the top level | `make test`, `bm_adversarial`, `bm_same_slot`, `top_round_robin_64`, `top_bank_pattern_64` |
-| Over-contract drops counted per PE flow | each flow's counter equals the model's, every other flow reads 0 | the offending flow counts 118 of 118 in `top_isolation_flow`, read 2,668 times during the traffic; counters on every pipe and in the layout build equal the model, and the register test carries a count past 32 bits | `make test`, `top_isolation_flow`, `top_flow_counters`, `top_layout_flow_counters`, `regs_flow_counters` |
+| Over-contract drops counted per PE flow | each flow's counter equals the model's, every other flow reads 0 | the offending flow counts 118 of 118 in `top_isolation_flow`; counters on every pipe and in the layout build equal the model, and the register test carries a count past 32 bits | `make test`, `top_isolation_flow`, `top_flow_counters`, `top_layout_flow_counters`, `regs_flow_counters` |
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 97.9 % of lines (4,888 of 4,992) and 95.6 % of branches (1,398 of 1,462) over 33 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 96.6 % and 94.1 %, egress 99.4 % and 96.6 %, register block 99.8 % and 100 %, statistics 99.4 % and 98.8 %, with no exclusion but ten constant functions; all 65 cover points hit | `make coverage` (in `make ci`) |
-| Mutants | every one caught, at most two waived | 42 rows across every unit, 23 in control logic: 40 caught by their tests, 2 waived (one equivalent, one unreachable), which are checked for their line but not run. Rows whose lines the queue manager rebuild removed left the table, and new rows were drawn on the new files | `make mutants` (in `make ci`) |
-| Formal proofs | proofs pass, bounded ones with their depth | 40 of 40 proofs pass, in 1,015 s on four jobs beside the other CI streams. Unbounded: FIFO, RMW pipeline, buffer free lists, read position of every read lane, write lane quiet in reset, no bank accessed twice in a clock across the whole buffer manager (lanes as stand-ins), cell ownership of the read lane and of the reclaim walker, admission in-flight, shared and reclaim accounts and answers for several events a clock, and every admission account for restricted inputs (k-induction at depth 6). SECDED complete. Bounded: write-lane cell ownership at 20 clocks (reaches the first release), admission account moves at 12, queue order at 13 and queue heads and counts at 16 (reach a block read back from the block RAM), scheduler at 24 | `make formal` (in `make ci`) |
-| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | not run on the final tree. On the tree with the restructured cycle timer and the earlier queue manager it missed by 11 ps in the layout estimate (41 min on 3 threads), on the egress scheduler's transmit model (port 2, `drain_fraction` to `drain_accum`), with no cycle timer path among the latest: 2,265,771 cells, 348,828 registers, 2,235,098 um2, 1,637 macros, ideal-clock worst slack -6.1 ns and total -12,710 ns before buffering. The rebuilt queue manager alone misses by 277 ps (next row), so the final tree misses by at least that | `make synth` |
-| The same, MPLS-only build | no negative slack | met by 2 ps in the layout estimate on the same tree as the row above (23 min on 4 threads), latest path the egress scheduler's `lead_ns` to `conv_part`: 2,143,747 cells, 334,970 registers, 2,148,881 um2, 1,381 macros. Not run with the rebuilt queue manager | `make synth BUILD=gt_tcqf_mpls` |
-| The queue manager alone, full size | at most about 50,000 flops, synthesis within 20 minutes, no negative slack | 59,369 flops (missed), synthesis in about 8.5 minutes cold and 3.5 with the build cache (met), missed 400 MHz by 277 ps in the layout estimate after two attempts (586 ps after the first). 722,059 cells, 196,479 um2, 374 macros. Latest path from the dequeue port through the queue pop into the byte count, then the registered merge target fanning out to 72 list comparators | `make synth TOP=gt_queue_manager` |
-| CI on two cores | within 45 minutes | missed. `.ci/run` of this tree passed from a clean clone with an empty HOME in 26 min 26 s on eight cores, using 143 CPU-minutes (116 passed and 2 known failures in the simulator, 293 model cases, 33 tests under coverage, 40 proofs, 40 mutants caught and 2 waived), so two cores need at least 72 minutes. The three streams of `make ci` now run side by side and each mutant's test ends at its first error, but the new tests and proofs added more than these saved. No run on an unshared two-core machine was made | `.ci/run` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 97.8 % of lines (5,008 of 5,122) and 95.6 % of branches (1,473 of 1,540) over 33 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 96.2 % and 94.3 %, egress 99.5 % and 96.5 %, timer 97.2 % and 98.1 %, register block 99.8 % and 100 %, with no exclusion but ten constant functions; all 67 cover points hit | `make coverage` (in `make ci`) |
+| Mutants | every one caught, at most two waived | 51 rows across every unit, 28 in control logic: 49 caught by their tests, 2 waived (one equivalent, one unreachable), which are checked for their line but not run. Rows m50 to m59 were drawn on the queue manager's SECDED lines. Row m53 left the table with its line, a head RAM read branch shown to be unreachable and removed | `make mutants` (in `make ci`) |
+| Formal proofs | proofs pass, bounded ones with their depth | 47 of 47 proofs pass, using 780 s of processor time. Unbounded: FIFO, RMW pipeline, buffer free lists, read position of every read lane, write lane quiet in reset, no bank accessed twice in a clock across the whole buffer manager (lanes as stand-ins), cell ownership of the read lane and of the reclaim walker, every admission account (in flight, reserve, shared, per class, reclaim) and the answers for several events a clock, by k-induction with 17 lemmas. SECDED complete. Bounded: the whole queue manager at two ports at 6 clocks (order, no descriptor lost or duplicated, counts, never hidden; a descriptor sent and reclaimed, a block written back and freed, a detach), one queue's order at 13 clocks and heads and counts at 16 (reach a block read back from the block RAM), write-lane cell ownership at 20 clocks (reaches the first release), admission account moves at 12, scheduler at 24 | `make formal` (in `make ci`) |
+| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | met with 54 ps to spare in the layout estimate, latest path in admission (`u_verdict/s2_refund_q` to `u_accounts/class_q`): 1,658,645 cells, 241,639 registers, 2,452,865 um2, 3,183 macros, ideal-clock worst slack -9.2 ns and total -44,432 ns before buffering, 5 min 28 s on 3 threads | `make synth` |
+| The same, MPLS-only build | no negative slack | met with 7 ps to spare in the layout estimate, latest path the same admission path: 1,555,540 cells, 226,139 registers, 2,291,421 um2, 2,543 macros, ideal-clock worst slack -9.4 ns and total -46,958 ns before buffering, 5 min 42 s on 3 threads | `make synth BUILD=gt_tcqf_mpls` |
+| The queue manager alone, full size | at most about 50,000 flops, synthesis within 20 minutes, no negative slack | 65,608 flops (missed, accepted), synthesis in 98 s on 2 threads in a fresh work tree (met), missed 400 MHz by 52 ps in the layout estimate (34 ps on the port paths), after four attempts over two rounds of work (-586, -277, -174 and -118 ps before the last change). 715,156 cells, 244,423 um2, 637 macros. SECDED on the head and write-back RAMs added 2,132 flops, 40,878 cells and 38 macros. Latest path from the merge lanes of the detach across two module borders into a queue's lane select and the write-back entry | `make synth TOP=gt_queue_manager` |
+| CI on two cores | within 45 minutes | 41 min 38 s, from a run that failed at its last step, so not shown by a passing run. `.ci/run` from a clean clone with an empty HOME, held to two cores with taskset (synthesis and a netlist simulation ran on the other six cores in its first 12 minutes), took 41 min 38 s and 80 CPU-minutes (user 4,544 s, system 258 s), and failed only at its last step because nine mutant rows named lines that had moved. After those rows followed their lines, the same `.ci/run` on eight cores passed in 11 min 24 s and 77 CPU-minutes: 122 passed and 1 known failure in the simulator, 293 model cases, 33 tests under coverage, 47 proofs, 49 mutants caught and 2 waived. A passing run on two cores was not made | `.ci/run` |
 
-The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 2.2 million cells, far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. The SDC gives every port but the clock its own minimum and maximum input or output delay, and the layout report checks this on the final layout. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Seven of the eleven units pass every check:
+The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 1.6 million cells (1,598,188 in the `make gatesim` run), far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. Every port but the clock has its own minimum and maximum delay, 5 % and 40 % of the period, against a virtual clock whose source latency (200 ps) stands for the clock tree insertion delay at the registers that drive and capture these ports in the chip. The figure lies between the insertion delays measured at the fast and the slow corner of the unit layouts, and the layout report lists each unit's own. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Nine of the eleven units pass every check. Each run used four cores.
 
 | Unit | Cells | Macros | Routed, DRC | Setup slack, slow corner | Hold slack, fast corner | Routed netlist against RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gt_cycle_timer` | 10,367 | 0 | yes, 0 | +191.2 ps | +11.3 ps | equivalent | passed, on the timer before its datapath was split |
-| `gt_parser` | 10,647 | 0 | yes, 0 | +195.2 ps | +16.3 ps | equivalent | passed |
-| `gt_pe_regulator` | 16,236 | 16 | yes, 0 | +87.2 ps | +12.2 ps | equivalent | passed |
-| `gt_mapper` | 19,614 | 44 | yes, 0 | +252.8 ps | +15.3 ps | equivalent | passed |
-| `gt_header_rewriter` | 38,020 | 0 | yes, 0 | +68.4 ps | +17.0 ps | equivalent | passed |
-| `gt_egress_scheduler` | 39,839 | 0 | yes, 0 | +32.2 ps | +17.5 ps | equivalent | passed |
-| `gt_register_block` | 84,592 | 8 | yes, 0 | +177.5 ps | +13.3 ps | equivalent | passed |
-| `gt_statistics` | 141,504 | 112 | yes, 0 | +162.5 ps | -0.06 ps | not run | missed after two attempts; before the per-flow counters' last read-path change it passed every check (138,848 cells, +198.9 ps, +13.0 ps, equivalent) |
-| `gt_admission` | 104,119 | 6 | yes, 0 | -7.2 ps | -110.0 ps (-235.6 ps at the slow corner) | not run | missed |
-| `gt_buffer_manager` | 474,577 | 916 | | | | | not finished: global placement at iteration 60 after 22 minutes |
-| `gt_queue_manager` | | | | | | | not run on the rebuilt queue manager |
+| `gt_cycle_timer` | 10,577 | 0 | yes, 0 | +188.7 ps | +17.6 ps | equivalent | passed |
+| `gt_parser` | 9,277 | 0 | yes, 0 | +192.3 ps | +16.3 ps | equivalent | passed |
+| `gt_pe_regulator` | 13,889 | 16 | yes, 0 | +282.7 ps | +11.6 ps | equivalent | passed |
+| `gt_mapper` | 16,916 | 44 | yes, 0 | +234.0 ps | +16.9 ps | equivalent | passed |
+| `gt_header_rewriter` | 33,422 | 0 | yes, 0 | +264.6 ps | +16.6 ps | equivalent | passed |
+| `gt_egress_scheduler` | 35,615 | 0 | yes, 0 | +143.1 ps | +9.9 ps | equivalent | passed |
+| `gt_register_block` | 76,688 | 8 | yes, 0 | +110.3 ps | +1.3 ps | equivalent | passed |
+| `gt_statistics` | 108,671 | 112 | yes, 0 | +291.9 ps | +3.4 ps | equivalent | passed |
+| `gt_admission` | 92,409 | 6 | yes, 0 | +117.8 ps | +10.1 ps | equivalent | passed |
+| `gt_queue_manager` | 630,864 | 328 | | | | | not laid out: its synthesis misses 400 MHz by 66 ps, so the flow stops before placement |
+| `gt_buffer_manager` | 481,888 | 916 | | | | | not finished: the repair after the clock tree ran out of memory at 16.5 GB |
 
-The mapper's router spacing faults came from the `fakeregfile_128x64` macro, whose supply stripes start 24 nm from its pins. The 1R1W RAM wrapper now builds from the 32x46 and 64x64 register files only, and the project's own macro snap and reroute scripts were taken out of the layout config. The cycle timer, admission and buffer manager rows ran on the RTL before the timer's datapath change and the read lane's discard queue. Each unit run used four cores.
+These runs used the RTL of the units as they stand, except that the cycle timer, egress scheduler and header rewriter rows ran before their last change for the release on the boundary clock, and the queue manager row before its registered block return. The buffer manager's die is set mostly by the halos of its 916 macros (a 3.36 mm2 core at 9.3 % utilization), and its clock tree reaches the registers at about 1.46 ns, far past the 200 ps that its ports are timed against.
 
-The synthesized netlist of the whole layout build leaves reset with every control output known when started from X and passes the top-level transit test against the model, both by `make gatesim`, on the RTL before the queue manager rebuild and this round's egress, timer and counter changes. It was not repeated on this tree.
+`make gatesim` synthesized the layout build in about 12 minutes, on the tree before the queue manager's registered block return and the last test and model updates, and ran its netlist from unknown state. The reset check passed: every control output is known after reset (1,801 checks). The top-level transit test against the model failed: after 4,000 clocks the ingress `tready` outputs went unknown and 5 of 32 frames left. The same test on the RTL of that tree passes, and the RTL run from unknown state fails the same way, from a head descriptor slot of `gt_qm_queue` that has no reset and that the egress scheduler reads for an empty best-effort queue (the pending length and tag) before it looks at the queue's nonempty flag. In silicon the value is masked, so this is the pessimism of unknown values in simulation, but it was traced through the netlist only as far as the same X at the same clock. The netlist test was not repeated on the final tree.
 
 ## Verification
 
 Unit testbenches check the buffer manager, queue manager, admission, cycle timer, PE regulator and egress scheduler against independent models written from their specification pages. The top-level testbench drives `gt_tcqf_top` through its ports and checks every frame against the C reference model in `dv/model/` over DPI, compares the occupancy registers with the model at quiet points, and decodes the egress pcap captures with tshark to check TC, DSCP, TTL and IPv4 checksums. Register and interrupt tests, the requirement cases (`dv/top/tb_top_cases.svh`), a three-node chain, a short run of the layout build, and egress and common-block benches complete the list. Every test starts the unit under test from a random state and runs with its bound checkers, including the top-level checker of cell conservation and reserve isolation and the buffer checker that tracks the owner of every cell. `make coverage` builds the register testbench (the whole top level), the egress and the cycle timer benches once each under Verilator and runs the tests of `dv/coverage/tests.list`. The lines that only the MPLS-only build compiles are counted as missed, because no MPLS-only top level is built for coverage. The test plan is [doc/verification.rst](doc/verification.rst). The tools that run each step are listed in [tools/README.rst](tools/README.rst).
 
-This is not release 1.0. These stand in the way: 400 MHz is missed on the full build (the rebuilt queue manager alone by 277 ps), four of the eleven units of the layout build are not laid out clean, best effort falls short of 95 % with 1,518-byte frames, the netlist test predates the last RTL changes, the queue manager's head and write-back RAMs have no SECDED, CI takes longer than 45 minutes on two cores, and several proofs hold only at small sizes, for restricted inputs or to a bounded depth (see Known issues).
+This is not release 1.0. Both builds meet 400 MHz in the synthesis estimate, but these stand in the way (see Known issues):
+
+- The queue manager and the buffer manager of the layout build are not laid out, and the queue manager alone misses the clock by 52 ps.
+- The netlist test from unknown state fails on an unknown head descriptor that the scheduler reads for an empty queue, and was not run on the final tree.
+- The DWRR shares beside DetNet miss 2 % with the test's quanta.
+- A PTP step just before a boundary aborts released early frames that are already on the wire.
+- Several proofs hold only at small sizes or to a bounded depth.
 
 ## Known issues
 
 Each line names a failing test, a missed target, a limit or a part not built, with its reason.
 
-- `top_bank_pattern_1518` fails one target, after two attempts. No DetNet frame is lost and DetNet holds 49.2 % of the port, but best effort fills 94.5 % of the time DetNet leaves free, against 95 %. Of the 279 ns idle in each cycle, the guard takes 100, the 13-clock margin 32, the end of the cycle where the next 1,518-byte head no longer fits about 120 and the restart after the boundary 27, measured with the idle monitor of `dv/top/tb_top_idle.f`. The 64, 128, 133-byte and mixed patterns reach 96.6 %.
-- `tb_egress_pace_lead240` fails. With the lead time set to 240 ns, close to the allowance plus a long frame, the scheduler sends best-effort frames up to 47 ns further ahead of their start than the lead time allows by the bench's busy time. At 260, 300 and 1,200 ns it does not. Whether the scheduler or the bench's busy time is wrong in this range is not known.
-- Mutant m36 (the commit that makes a frame the owner of the allowance term) is not caught by the pacing tests at the default lead time, in which the owner term never decides a commit, so its row runs `tb_egress_pace_lead260`, which catches it.
-- `.ci/run` needs at least 72 minutes on two cores (143 CPU-minutes, 26 min 26 s on eight), against 45. The coverage build of the register testbench took 1,240 s of wall time beside the other streams.
-- `make synth` was not run on the final tree. The rebuilt queue manager alone misses 400 MHz by 277 ps in the layout estimate after two attempts, from the dequeue port through the queue pop into the byte count, and from the registered merge target into the lists' lane selects. On the tree before the rebuild the full build missed by 11 ps on the egress scheduler's transmit model and the MPLS-only build met the clock by 2 ps.
-- The queue manager holds 59,369 flops against a budget of about 50,000, after two attempts. Its per-queue state (64 queues of about 700 flops) is most of it.
-- The queue manager's head RAMs and write-back RAMs hold descriptor blocks without SECDED (design review row 27). A bit flipped there changes a descriptor with no ECC event, and an injection into the block RAM is seen only in a block that is read back from it, not in the four blocks a queue caches.
-- A flush of several full cycle queues is merged out through one slot per port, about eight descriptors every five clocks, so `flush_done` can come thousands of clocks late after a resynchronization with full queues (design review row 28).
-- Of the eleven units of the layout build, seven pass `make pnr-units`. Statistics misses hold at the fast corner by 0.06 ps after two attempts. Admission misses hold at both corners (-110.0 ps fast, -235.6 ps slow) and setup by 7.2 ps, because its input ports are timed against an ideal clock while the clock tree reaches its registers at about 300 ps and hold repair stops at its buffer limit; timing the ports against the clock that reaches the neighbouring units' registers is a constraint change not yet made. The buffer manager (474,577 cells, 916 macros) did not finish global placement in 22 minutes, because the read lanes' context arrays are built from flops. The rebuilt queue manager was not laid out. The cycle timer was laid out before its datapath change.
+- `top_dwrr_detnet` fails its share target. With the guard of 47 ns and early frames released on the boundary clock, classes 0, 6 and 7 get 26,758, 199,218 and 214,755 ppm of the best-effort bytes against shares of 27,777, 194,444 and 222,222. Every decision follows the DWRR rules of the egress page, and over the 50-cycle window every class is credited the same 54 quanta, so each class's error is the change in the credit it holds between the window's two ends (class 7 ends it holding 37.7 KB). With the test's quanta of 1,536 bytes times the class number plus one, one quantum plus one 1,518-byte frame, the rules' own bound on held credit, is 3.7 % of class 0's share over 50 cycles, so no DWRR order can keep class 0 within 2 % wherever the window ends. At a guard of 100 ns the test passed because its window happened to end where little credit was held. Two rule changes were tried and did not meet the target (a passed-over class raised to one quantum instead of credited one, and a deficit cap of one quantum plus one frame). Holding the turn at a class whose head does not fit, instead of crediting it, is the next rule to try; it would change the egress page, the model and the RTL together.
+- A PTP step on one of the clocks from 7 before a boundary to 7 after it closes the release of early frames, and a released early frame of 2 to 15 beats already on the wire is aborted at its last beat and counted with reason PTP step (design review row 40). No test steps within 8 clocks of a boundary.
+- When the scheduler takes a boundary more than 8 clocks after it falls due, a best-effort frame committed behind the held early frames can end up to 7.5 ns past the guard's limit, which no departure check sees (design review row 51).
+- The margin of one clock, the time left at the commit clock and the boundary announcement rest on the node time advancing evenly, within one part in 256 over 13 clocks, frequency corrections included (interface page). Any other change of the node time must come as a PTP step.
+- The guard of 47 ns rests on the MAC contract of the interface page: while its wire is idle the MAC takes a presented beat within 16 clocks (40 ns) in all per cycle, its fixed latency counted once. A MAC that holds beats longer needs a larger guard by the egress page's formula.
+- The queue manager misses 400 MHz in its own synthesis, after four attempts over two rounds of work (-586, -277, -174 and -118 ps). Alone, with its ports timed against the virtual clock, it misses by 52 ps, on the merge lanes from the detach across two module borders into every queue's lane select. Inside the full and MPLS-only builds its paths meet the clock.
+- The queue manager holds about 65,600 flops against the plan's budget of about 50,000. The budget was accepted as missed, and the registered count steps and block return of the timing work added about 6,000.
+- The two-core figure of `.ci/run` (41 min 38 s) comes from a run that failed at the mutant step on nine stale rows; the passing run after the fix was made on eight cores. `make ci` runs formal and the mutants on half the jobs even after the other streams have ended, so on two cores one core idles for the last ten minutes of the run.
+- The netlist test of `make gatesim` fails from unknown state, and ran only on the tree before the queue manager's registered block return. A head descriptor slot of `gt_qm_queue` has no reset, and the egress scheduler reads the pending best-effort queue's head length and tag before it checks that the queue holds a frame. The value is masked in silicon, but in simulation from unknown state the X reaches the dequeue and the ingress `tready` outputs. Gating that read by the queue's nonempty flag made the RTL run from unknown state pass on a copy; it is not in this tree, and the netlist run was not repeated.
+- Of the eleven units of the layout build, nine pass `make pnr-units`. The queue manager stops at the synthesis gate (66 ps short in the layout build), and the buffer manager's layout ran out of memory after its clock tree (see the layout table). Moving the read lanes' context fields into RAM was tried and reverted, because the fields fit below the RAM wrapper's 4,096-bit threshold and stayed flops, so the unit did not shrink.
 - The 1R1W RAM wrapper leaves out `fakeregfile_128x64`, whose pins route with spacing faults, so such arrays take twice as many 64x64 macros (the mapper 22 to 44, the buffer manager 288 to 576).
-- The equivalence proof of a routed unit takes x and undriven bits of the RTL reference as don't care, such as the slices of a shared interface that another unit drives.
-- The netlist test and the reset check from X (`make gatesim`) ran on the synthesized layout build before the queue manager rebuild and this round's egress, timer and counter changes, and were not repeated on this tree. Only the transit test is sized for the layout build.
-- The admission reserve and class accounts are proved only for restricted inputs (one event of each kind a clock, one-cell frames, alpha code 6, unbounded by k-induction at depth 6, and moves alone bounded at 12 clocks). Their proofs with several events a clock were undecided after 8 to 9 minutes of processor time and are not in `make formal`. The in-flight, shared and reclaim accounts are proved for several events a clock. Every admission proof assumes one-cell free and allocation reports and no admission refusal reason from the mapper.
-- The queue manager's proofs cover one visible queue with blocks of two descriptors, bounded at 13 clocks (order, no descriptor lost or duplicated) and 16 clocks (counts, and a head whenever the queue holds frames), which reach a block read back from the block RAM. Merges, drop and stale lists, reclaim and the write-back buffer are checked by the bound checker in simulation only. The scheduler proofs are bounded at 24 clocks.
-- Write-lane cell ownership is bounded at 20 clocks, which reaches the first release of the tracked cell but not its reuse. No bank accessed twice in a clock is proved for the whole buffer manager with its lanes as stand-ins, which rest on read-lane proofs with 2 contexts (32 in the unit). No proof of cell ownership across the whole unit has been run; the buffer checker asserts it for every cell in simulation.
-- A one-beat DetNet frame, or a last beat, that the MAC holds back after it is presented can leave after its boundary, because AXI4-Stream cannot withdraw a beat. The MAC must take a presented beat within the guard. A store-and-forward MAC or a fixed latency before the medium must be added to the guard.
-- The egress margin (13 clocks) and the 8-clock hold after a boundary rest on the cycle timer showing node time on its time-left output 4 clocks late and the new time left 2 clocks after a take, and the clock on which ingress sees a new cycle rests on the queue manager answering a detach at t0+3.
-- No test catches the loss of the frames-ahead term in the departure check or of the allowance owner in the transmit model: two such mutants, tried by hand, survived `top_mac_stall_last_detnet` and `top_bank_pattern_64`, and are not in the mutant table.
-- The per-flow over-contract counters keep a counter RAM and a read mirror per pipe, 64 more macros in the statistics unit of the default build (112 in all). The statistics unit's own synthesis meets 400 MHz by 16 ps (73 ps before), on the interface counter sum.
+- The equivalence proof of a routed unit takes x and undriven bits of the RTL reference as don't care, such as the slices of a shared interface that another unit drives. The splits of the egress scheduler and of admission into parts were checked by their tests, proofs and mutants, and not proved equal to the unsplit units (the cycle timer's split was).
+- The queue manager's proof of the whole unit (two ports of two cycle and two best-effort queues, blocks of two descriptors, SECDED replaced by pass-through stand-ins) is bounded at 6 clocks: a descriptor is sent on clock 3 and reclaimed on clock 6, a block is written back and freed, and a detach comes on clock 4, but no merge and no block read back from the block RAM fall inside that bound. The single-queue proofs (order bounded at 13 clocks, heads and counts at 16) reach a block read back. Merges are checked by the bound checker in simulation only.
+- Every admission account is proved unbounded for several events a clock, with 17 lemmas that tie each stage to the ledger, at two ports, two classes and an enqueue latency of 9. Every admission proof assumes one-cell free and allocation reports and no admission refusal reason from the mapper. Account moves alone are bounded at 12 clocks.
+- Write-lane cell ownership is bounded at 20 clocks, which reaches the first release of the tracked cell but not its reuse. No bank accessed twice in a clock is proved for the whole buffer manager with its lanes as stand-ins, which rest on read-lane proofs with 2 contexts (32 in the unit). The buffer checker asserts cell ownership for every cell in simulation.
+- A flush of several full cycle queues is merged out through one slot per port, about eight descriptors every five clocks, so `flush_done` can come thousands of clocks late after a resynchronization with full queues (design review row 28).
+- The queue manager reports errors found on the same clock in two of its RAMs as one event, because its error outputs are one bit each.
 - The write lanes stop taking beats when a group's free list falls below 152 rows, so the buffer headroom must be at least 4 x 152 cells plus the cells in flight, or a lane can stop while the accounts show room.
 - `qm_wb_worst` reaches 56 unsent write-back entries against the derived bound of 66. No unit test flushes during that sequence, and none sweeps a block read across each clock of a write-back write.
 - The lost-descriptor, block-overrun and admission pairing errors cannot be reached by traffic or by a memory injection. Injection code 5 raises them to test the reporting path only.
 - Stale heads are removed one every two clocks, not one a clock. The egress specification bounds the delay this adds.
 - A frame is enqueued 96 clocks (240 ns) after its last beat, to cover the longest wait of a staged short frame. A frame decided with the current cycle (d = 0) near the end of the cycle can reach its queue after the boundary and is then removed as a stale head.
+- The idle monitor of `dv/top/tb_top_idle.f`, which splits a cycle's idle time into its causes, is not in the test list and still names the old 13-clock margin.
 
 ## Running
 
@@ -134,7 +139,7 @@ The flow runs from the repository root with GNU make. It needs the simulator and
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | Runs `lint` and `elab`, then three streams side by side (`dv/scripts/ci_streams.sh`): `test` followed by `model-check`, `coverage`, and `formal` followed by `mutants`. Each stream's lines are marked with its name as they come, and the run closes with the regression summary. Its `test` step leaves out the tests of `dv/coverage/tests.list`, because `coverage` runs them under Verilator with assertions on and fails on any of them that fails, so that each test runs once. It fails when any stream fails. |
+| `make ci` | Runs four streams side by side (`dv/scripts/ci_streams.sh`): `lint` followed by `elab`, `test` followed by `model-check`, `coverage`, and `formal` followed by `mutants`. Each stream's lines are marked with its name as they come, each stream's processor time is printed at the end, and the run closes with the regression summary. Its `test` step leaves out the tests of `dv/coverage/tests.list`, because `coverage` runs them under Verilator with assertions on and fails on any of them that fails, so that each test runs once. It fails when any stream fails. |
 | `make lint` | Lints both builds (`rtl/gt_tcqf.f` and `rtl/gt_tcqf_mpls.f`), and the default build with its bound checkers, with Verilator `-Wall` and slang. Any warning fails unless `rtl/lint/` waives it with a reason. |
 | `make elab` | Elaborates both builds for synthesis and refuses latches, combinational loops, multiply driven nets, asynchronous resets and three-state drivers, and undriven nets once the top level is listed. |
 | `make test` | Runs every test of `dv/tests.list` in the simulator, with assertions on and a random start state in the unit under test. |
