@@ -36,3 +36,13 @@ export PLACE_DENSITY ?= 0.60
 # Repair hold with 20 ps to spare, because the fast corner lost a few ps
 # between the repair and the routed extraction
 export HOLD_SLACK_MARGIN = 20
+
+# Buffer manager
+# Its die is set by the RAM macros and their halos, not by its cells. The
+# macro pins are on one vertical edge, so the halo is wide beside that edge
+# and narrow above and below, and the macros are packed at a higher
+# utilization to keep the clock tree short.
+ifeq ($(DESIGN_NAME),gt_buffer_manager)
+export MACRO_PLACE_HALO = 6 2
+export CORE_UTILIZATION = 65
+endif
