@@ -37,12 +37,13 @@ export PLACE_DENSITY ?= 0.60
 # between the repair and the routed extraction
 export HOLD_SLACK_MARGIN = 20
 
-# Buffer manager
-# Its die is set by the RAM macros and their halos, not by its cells. The
-# macro pins are on one vertical edge, so the halo is wide beside that edge
-# and narrow above and below, and the macros are packed at a higher
-# utilization to keep the clock tree short.
-ifeq ($(DESIGN_NAME),gt_buffer_manager)
+# Buffer and queue managers
+# Their dies are set by the RAM macros and their halos, not by their cells.
+# The macro pins are on one vertical edge, so the halo is wide beside that
+# edge and narrow above and below, and the macros are packed at a higher
+# utilization. The buffer manager routed clean this way on 16.5 % of the
+# routing resources.
+ifneq ($(filter $(DESIGN_NAME),gt_buffer_manager gt_queue_manager),)
 export MACRO_PLACE_HALO = 6 2
 export CORE_UTILIZATION = 65
 endif
