@@ -8,7 +8,6 @@
 # processor time of each stream is printed at the end.
 set -u
 jobs=${1:-$(nproc)}
-half=$(( jobs / 2 > 0 ? jobs / 2 : 1 ))
 # The coverage build compiles on up to four jobs, which bounds its memory
 cover=$(( jobs < 4 ? jobs : 4 ))
 out=build/ci
@@ -41,9 +40,11 @@ seconds() {
 
 start=$SECONDS
 echo "CI streams: lint and elab, test and model-check on $jobs jobs, coverage on $cover,"\
-  "formal and mutants on $half, side by side"
-# Start the streams with the longest serial work first, so that it is never left to the end
-stream proofs "formal FORMAL_JOBS=$half" "mutants JOBS=$half" &
+  "formal and mutants on $jobs, side by side"
+# Start the streams with the longest serial work first, so that it is never left to the end.
+# Every stream may use every core: the streams share them while they overlap, and
+# the last one to finish is not held to a part of the machine.
+stream proofs "formal FORMAL_JOBS=$jobs" "mutants JOBS=$jobs" &
 stream coverage "coverage JOBS=$cover" &
 stream sim "test EXCEPT=dv/coverage/tests.list JOBS=$jobs" "model-check" &
 stream checks "lint" "elab" &
