@@ -180,7 +180,8 @@ Enqueue
 -------
 
 An enqueue lane presented on clock t is registered and placed into its queue
-on clock t + 1. Enqueues of one clock into one queue are placed in lane order
+on clock t + 1. The lane's queue number is decoded before the register, so
+every queue has its own registered valid flag for each lane. Enqueues of one clock into one queue are placed in lane order
 (pipe 0 first), and every list holds its descriptors in the order they were
 placed. If the queue held no descriptor, ``head`` and ``nonempty`` show the
 new one on clock t + 2. There is no ready, and every lane is accepted on
@@ -250,7 +251,11 @@ these sources that holds it:
   with the word in the flops one clock later.
 
 Each port's head RAM has one read a clock, which the port's dequeue uses.
-No other queue of the port ever needs it. A queue's heads fall below two only
+No other queue of the port ever needs it. A queue asks for the read whenever
+its next head position lies in a cached block whose word it does not hold,
+without regard to its dequeue, and the head RAM takes the request of the
+dequeued queue. The dequeue, which arrives late in the clock, therefore only
+selects a request. A queue's heads fall below two only
 by a dequeue, whose own read is answered on the next clock, when exactly one
 descriptor is wanted and it lies in the block that was read. After reset or
 a detach the heads load from the tail block and this clock's placements,
@@ -471,7 +476,8 @@ into a one-block staging buffer of its own, frees each block as it lands, and
 merges the descriptors in order into the tail block of the target, up to
 four a clock. The merge lanes are granted and registered on one clock and
 placed on the next, so that placement and the write-back allocation start
-from flops. A merge takes no more descriptors than the target's tail block
+from flops. Every list that a merge can reach has its own registered valid
+flag for each merge lane. A merge takes no more descriptors than the target's tail block
 had room for on the clock of its grant. Enqueues of that clock can move the
 target's fill, so a merge may complete the tail block and start the next
 one, which is a single fill. It skips the descriptors of the first block
@@ -577,8 +583,8 @@ frame holds at least one cell, so at most ``BUF_CELLS`` descriptors exist,
 and all blocks but a list's read block and tail block are full, except the
 first and last block of a slot's list. The blocks outside the free supply
 are therefore at most ``BUF_CELLS / 8`` full blocks, 72 tail blocks, 72 read
-blocks, 8 slot blocks, the 4 freed blocks held in the ports' return
-registers and the 52 freed blocks that may wait to enter the free FIFO,
+blocks, 8 slot blocks, the 4 blocks freed by dequeues on the clock before
+and the 52 freed blocks that may wait to enter the free FIFO,
 2,256 in all (336 in the layout build). ``blocks_used`` counts them, reads
 72 when the queue manager is empty and its return queue has drained, and the
 checker asserts that it never passes the bound. With the 78 blocks of the
@@ -597,17 +603,20 @@ block, so once filled the free buffer and the held write-back entries
 together stay at 78 or more, and at least ten blocks are free for every
 clock.
 
-A block freed by a dequeue is held for a clock in its port's return
-register, because the dequeue decision leaves no time to reach the return
-queue in the same clock. Freed blocks enter a return queue of 52 block
+A block freed by a dequeue is returned on the clock after the dequeue,
+because the dequeue decision leaves no time to reach the return queue in the
+same clock. The queue registers only that its read block finished, and takes
+the block number from its slot ring on the next clock, which still holds it
+because the landings and short fills of the dequeue's clock go to other
+slots. Freed blocks enter a return queue of 52 block
 numbers in flops, which writes one a clock into the free FIFO. A port frees a block only when one of
 its dequeues finishes a read block, so at most once every two clocks, and
 its 16 queues start with at most 16 nearly finished read blocks, so the
 ports free at most min(2n + 4, 64 + n/4) blocks in n clocks. A merge or reclaim read, which frees its block, is
 issued only while the return queue holds eight or fewer, and at most four
 reads are in flight, so the queue never holds more than 8 + 4 + 38 = 50.
-The return registers delay every port by the same clock, so the ports' bound
-holds for the blocks entering the queue as well.
+This delays every port by the same clock, so the ports' bound holds for the
+blocks entering the queue as well.
 
 Errors
 ------

@@ -42,7 +42,7 @@ module gt_qm_detach
     output logic  [     LIST_W-1:0] merge_target,
     output logic  [MERGE_LANES-1:0] merge_valid,
     output desc_t [MERGE_LANES-1:0] merge_desc,
-    output logic  [NUM_QUEUE_LISTS-1:0] merge_hit,
+    output logic  [NUM_QUEUE_LISTS-1:0][MERGE_LANES-1:0] merge_lane_valid,
     output desc_t [NUM_PORTS-1:0][MERGE_LANES-1:0] merge_lane_desc,
     output logic  [  NUM_PORTS-1:0] slot_busy,
     output logic  [  NUM_PORTS-1:0][COUNT_W-1:0] slot_frames,
@@ -605,8 +605,9 @@ module gt_qm_detach
     end
   end
 
-  // Flag the target list by a flop of its own, and copy the lanes per port, so that no list
-  // compares a broadcast list number and no lane drives every list of the unit
+  // Give every target list its own lane valid flops, and copy the lanes per port, so that the
+  // first lanes of placement start from a flop at each list and no lane drives every list. The
+  // granted port's room is the merge count, because the grant is one-hot
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_merge_out
     localparam int LIST0 = p * LISTS_PER_PORT;
 
@@ -614,14 +615,16 @@ module gt_qm_detach
       if ((i >= NUM_BE_CLASSES) && (i <= DROP_INDEX)) begin : g_target
         always_ff @(posedge clk) begin
           if (!rst_n) begin
-            merge_hit[LIST0+i] <= 1'b0;
+            merge_lane_valid[LIST0+i] <= '0;
           end else begin
-            merge_hit[LIST0+i] <= merge_fire && merge_take[p] &&
-                (slot_target_q[p] == LIST_W'(LIST0 + i));
+            for (int j = 0; j < MERGE_LANES; j++) begin
+              merge_lane_valid[LIST0+i][j] <= merge_fire && merge_take[p] &&
+                  (slot_target_q[p] == LIST_W'(LIST0 + i)) && (FILL_W'(j) < merge_room[p]);
+            end
           end
         end
       end else begin : g_never
-        assign merge_hit[LIST0+i] = 1'b0;
+        assign merge_lane_valid[LIST0+i] = '0;
       end
     end
 

@@ -57,7 +57,7 @@ module gt_qm_queue
     input  logic [  BLOCK_W-1:0] land_block,
     output logic [   SLOT_W-1:0] land_slot,
 
-    // Block finished by a dequeue
+    // Block finished by a dequeue, the clock after it
     output logic               free_valid,
     output logic [BLOCK_W-1:0] free_block,
 
@@ -102,7 +102,7 @@ module gt_qm_queue
   logic        [         SLOT_W-1:0]            landed_slot;
   logic                                         take_pop;
   logic                                         finished;
-  logic        [        BLOCK_W-1:0]            finished_block;
+  logic                                         finished_q;
 
   // Counts of this clock
   counts_t                                      counts;
@@ -181,7 +181,6 @@ module gt_qm_queue
     short_slot = '0;
     landed = 1'b0;
     landed_slot = st.land_ptr;
-    finished_block = st.slot_block[st.first];
     target_tail = 1'b0;
     target_slot = 1'b0;
     target_ring = '0;
@@ -325,8 +324,9 @@ module gt_qm_queue
         (hr_index_in == reg_index);
   end
 
-  assign hr_req = !detach && reg_slot && st.slot_valid[reg_ring] && !reg_match &&
-      ((st.head_n < HEAD_N_W'(NUM_HEAD)) || pop);
+  // Ask without the dequeue: the head RAM reads only for the dequeued queue, which has room for
+  // a head once its dequeue is counted, and the dequeue arrives late from the port
+  assign hr_req = !detach && reg_slot && st.slot_valid[reg_ring] && !reg_match;
   assign hr_slot = reg_ring;
   assign hr_index = reg_index;
   assign hr_bank = st.slot_bank[reg_ring];
@@ -361,6 +361,16 @@ module gt_qm_queue
       st.inflight <= nx.inflight;
       st.uncached <= nx.uncached;
       st.gen <= nx.gen;
+    end
+  end
+
+  // Free the finished block a clock later, off the dequeue's path. Its slot keeps the block on
+  // that clock, because landings and short fills of the dequeue's clock go to other slots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finished_q <= 1'b0;
+    end else begin
+      finished_q <= finished;
     end
   end
 
@@ -406,8 +416,8 @@ module gt_qm_queue
   assign fetch_block = st.fetch;
   assign land_slot = st.land_ptr;
 
-  assign free_valid = finished;
-  assign free_block = finished_block;
+  assign free_valid = finished_q;
+  assign free_block = st.slot_block[st.first-1'b1];
 
   assign counts = apply_step(st.counted, st.step);
   assign frames = counts.frames;

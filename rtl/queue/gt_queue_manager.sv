@@ -107,10 +107,13 @@ module gt_queue_manager
   logic      [      NUM_PORTS-1:0]                reclaim_read_req;
   logic      [      NUM_PORTS-1:0][  BLOCK_W-1:0] reclaim_read_block;
 
-  // Registered requests
+  // Registered requests, the enqueue flags and queue numbers watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic      [      NUM_PIPES-1:0]                enq_valid_q;
   qid_t      [      NUM_PIPES-1:0]                enq_qid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   desc_t     [      NUM_PIPES-1:0]                enq_desc_q;
+  logic      [     NUM_QUEUES-1:0][  NUM_PIPES-1:0] enq_hit_q;
   logic      [      NUM_PORTS-1:0]                deq_valid_q;
   logic      [      NUM_PORTS-1:0][   QIDX_W-1:0] deq_queue_q;
   deq_op_e   [      NUM_PORTS-1:0]                deq_op_q;
@@ -141,9 +144,9 @@ module gt_queue_manager
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [         LIST_W-1:0]                merge_target;
   desc_t     [    MERGE_LANES-1:0]                merge_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic      [    MERGE_LANES-1:0]                merge_valid;
-  logic      [NUM_QUEUE_LISTS-1:0]                merge_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [NUM_QUEUE_LISTS-1:0][MERGE_LANES-1:0] merge_lane_valid;
   desc_t     [      NUM_PORTS-1:0][MERGE_LANES-1:0] merge_lane_desc;
   // Slot state is watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -164,10 +167,6 @@ module gt_queue_manager
   logic      [     WB_COUNT_W-1:0]                unsent;
   logic      [    NUM_RETURNS-1:0]                return_valid;
   logic      [    NUM_RETURNS-1:0][  BLOCK_W-1:0] return_block;
-  logic      [      NUM_PORTS-1:0]                port_free_valid;
-  logic      [      NUM_PORTS-1:0][  BLOCK_W-1:0] port_free_block;
-  logic      [      NUM_PORTS-1:0]                port_free_valid_q;
-  logic      [      NUM_PORTS-1:0][  BLOCK_W-1:0] port_free_block_q;
   logic      [ RETURN_COUNT_W-1:0]                return_count;
   logic                                           store_overflow;
   logic                                           store_single;
@@ -230,6 +229,19 @@ module gt_queue_manager
     enq_desc_q <= enq.desc;
   end
 
+  // Decode each lane's queue before the register, so that placement starts from a flop
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_enq_hit
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        enq_hit_q[q] <= '0;
+      end else begin
+        for (int k = 0; k < NUM_PIPES; k++) begin
+          enq_hit_q[q][k] <= enq.valid[k] && (enq.qid[k] == QID_W'(q));
+        end
+      end
+    end
+  end
+
   // Take the dequeues straight from the schedulers, which register them
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_deq
     localparam int Q0 = p * QUEUES_PER_PORT;
@@ -265,7 +277,8 @@ module gt_queue_manager
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_route_port
     for (genvar i = 0; i < LISTS_PER_PORT; i++) begin : g_route_list
       localparam int L = p * LISTS_PER_PORT + i;
-      localparam logic [QID_W-1:0] QID = QID_W'(p * QUEUES_PER_PORT + i);
+      // Only visible queues take enqueues, the other lists name queue 0 unread
+      localparam int Q = (i < QUEUES_PER_PORT) ? p * QUEUES_PER_PORT + i : 0;
 
       always_comb begin
         lane_valid[L] = '0;
@@ -274,7 +287,7 @@ module gt_queue_manager
         // Merge lanes reach best-effort queues and the drop list
         if ((i >= NUM_BE_CLASSES) && (i <= DROP_INDEX)) begin
           for (int j = 0; j < MERGE_LANES; j++) begin
-            lane_valid[L][MERGE_LANE0+j] = merge_valid[j] && merge_hit[L];
+            lane_valid[L][MERGE_LANE0+j] = merge_lane_valid[L][j];
             lane_desc[L][MERGE_LANE0+j]  = merge_lane_desc[p][j];
           end
         end
@@ -282,7 +295,7 @@ module gt_queue_manager
         // Admission lanes reach the visible queues
         if (i < QUEUES_PER_PORT) begin
           for (int k = 0; k < NUM_PIPES; k++) begin
-            lane_valid[L][ENQ_LANE0+k] = enq_valid_q[k] && (enq_qid_q[k] == QID);
+            lane_valid[L][ENQ_LANE0+k] = enq_hit_q[Q][k];
             lane_desc[L][ENQ_LANE0+k]  = enq_desc_q[k];
           end
         end
@@ -606,7 +619,7 @@ module gt_queue_manager
       .merge_target(merge_target),
       .merge_valid(merge_valid),
       .merge_desc(merge_desc),
-      .merge_hit(merge_hit),
+      .merge_lane_valid(merge_lane_valid),
       .merge_lane_desc(merge_lane_desc),
       .slot_busy(slot_busy),
       .slot_frames(slot_frames),
@@ -626,32 +639,20 @@ module gt_queue_manager
       .demote_bytes(demote_bytes)
   );
 
-  // Return finished blocks: one a port from its dequeue, and a staged block
+  // Return finished blocks: one a port from its dequeue of the clock before, which the queue
+  // registers, and a staged block. A port dequeues one queue a clock, so its frees are one-hot
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_return
     localparam int Q0 = p * QUEUES_PER_PORT;
     always_comb begin
-      port_free_valid[p] = 1'b0;
-      port_free_block[p] = '0;
+      return_valid[p] = 1'b0;
+      return_block[p] = '0;
       for (int i = 0; i < QUEUES_PER_PORT; i++) begin
         if (free_valid[Q0+i]) begin
-          port_free_valid[p] = 1'b1;
-          port_free_block[p] = free_block[Q0+i];
+          return_valid[p] = 1'b1;
+          return_block[p] = return_block[p] | free_block[Q0+i];
         end
       end
     end
-
-    // Hold a dequeue's freed block a clock, off the dequeue path
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        port_free_valid_q[p] <= 1'b0;
-      end else begin
-        port_free_valid_q[p] <= port_free_valid[p];
-      end
-      port_free_block_q[p] <= port_free_block[p];
-    end
-
-    assign return_valid[p] = port_free_valid_q[p];
-    assign return_block[p] = port_free_block_q[p];
   end
   assign return_valid[NUM_PORTS] = (|land_reader[NUM_PORTS-1:0]) || merge_free;
   assign return_block[NUM_PORTS] = done_block;
