@@ -62,11 +62,12 @@ module gt_qm_queue_formal
   logic   [   SLOT_W-1:0]                  land_slot;
   logic                                    free_valid;
   logic   [  BLOCK_W-1:0]                  free_block;
+  counts_t                                 count_base;
+  count_step_t                             count_step;
   logic   [  COUNT_W-1:0]                  frames;
   // Cells and bytes follow the frame count and are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [  COUNT_W-1:0]                  cells;
-  logic   [  BYTES_W-1:0]                  bytes;
+  counts_t                                 counts;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Memories of the harness: block RAM with links, the queue's four head RAM slots
@@ -123,10 +124,13 @@ module gt_qm_queue_formal
       .land_slot(land_slot),
       .free_valid(free_valid),
       .free_block(free_block),
-      .frames(frames),
-      .cells(cells),
-      .bytes(bytes)
+      .count_base(count_base),
+      .count_step(count_step)
   );
+
+  // Count as the queue manager's ports do
+  assign counts = apply_step(count_base, count_step);
+  assign frames = counts.frames;
 
   // Enqueue on the first lanes, tagged
   always_comb begin

@@ -51,6 +51,7 @@ module gt_qm_block_store
   localparam int FIFO_COUNT_W = $clog2(NUM_BLOCKS + 1);
   localparam int COUNTER_FILLS = 4;
   localparam int FILL_CNT_W = $clog2(COUNTER_FILLS + 1);
+  localparam int RANK_W = $clog2(NUM_SOURCES);
 
   // Write-back entries
   logic        [    WB_DEPTH-1:0]                   live_q;
@@ -64,6 +65,11 @@ module gt_qm_block_store
   logic        [  WB_COUNT_W-1:0]                   unsent_q;
   logic        [ NUM_SOURCES-1:0][  WB_INDEX_W-1:0] push_entry;
   logic        [ NUM_SOURCES-1:0][  WB_INDEX_W-1:0] entry_next;
+  logic        [ NUM_SOURCES-1:0][    WB_DEPTH-1:0] entry_hot;
+  logic        [ NUM_SOURCES-1:0][      RANK_W-1:0] push_rank;
+  logic        [ NUM_SOURCES-1:0]                   ranked_valid;
+  logic        [ NUM_SOURCES-1:0][     BLOCK_W-1:0] ranked_block;
+  logic        [ NUM_SOURCES-1:0][    SOURCE_W-1:0] ranked_source;
   logic        [   NUM_TAKES-1:0][     BLOCK_W-1:0] fresh_next;
   logic        [  WB_COUNT_W-1:0]                   push_count;
   logic        [    WB_DEPTH-1:0]                   push_mark;
@@ -204,6 +210,7 @@ module gt_qm_block_store
     taken = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
       push_entry[s] = entry_next[count];
+      push_rank[s]  = RANK_W'($countones(push_valid & ((NUM_SOURCES'(1) << s) - 1'b1)));
       if (push_valid[s]) begin
         count = count + 1'b1;
       end
@@ -231,15 +238,43 @@ module gt_qm_block_store
       .push_code(push_code)
   );
 
+  // Mark each fill's entry from the next entries decoded off the registered ring, so that the
+  // late fill flags only select. The fills are first lined up by rank, the j-th fill taking the
+  // j-th next entry, and ranks and entries are distinct, so every select is an OR
+  always_comb begin
+    for (int j = 0; j < NUM_SOURCES; j++) begin
+      for (int e = 0; e < WB_DEPTH; e++) begin
+        entry_hot[j][e] = (entry_next[j] == WB_INDEX_W'(e));
+      end
+    end
+  end
+
+  always_comb begin
+    ranked_valid = '0;
+    ranked_block = '0;
+    ranked_source = '0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      for (int j = 0; j <= s; j++) begin
+        if (push_valid[s] && (push_rank[s] == RANK_W'(j))) begin
+          ranked_valid[j] = 1'b1;
+          ranked_block[j] = ranked_block[j] | push_block[s];
+          ranked_source[j] = ranked_source[j] | SOURCE_W'(s);
+        end
+      end
+    end
+  end
+
   always_comb begin
     push_mark = '0;
     push_mark_block = '0;
     push_mark_source = '0;
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (push_valid[s]) begin
-        push_mark[push_entry[s]] = 1'b1;
-        push_mark_block[push_entry[s]] = push_block[s];
-        push_mark_source[push_entry[s]] = SOURCE_W'(s);
+    for (int j = 0; j < NUM_SOURCES; j++) begin
+      for (int e = 0; e < WB_DEPTH; e++) begin
+        if (ranked_valid[j] && entry_hot[j][e]) begin
+          push_mark[e] = 1'b1;
+          push_mark_block[e] = push_mark_block[e] | ranked_block[j];
+          push_mark_source[e] = push_mark_source[e] | ranked_source[j];
+        end
       end
     end
   end

@@ -61,10 +61,9 @@ module gt_qm_queue
     output logic               free_valid,
     output logic [BLOCK_W-1:0] free_block,
 
-    // Counts
-    output logic [COUNT_W-1:0] frames,
-    output logic [COUNT_W-1:0] cells,
-    output logic [BYTES_W-1:0] bytes
+    // Counts before this clock's registered change, and the change
+    output counts_t     count_base,
+    output count_step_t count_step
 );
 
   localparam logic [FILL_W-1:0] FULL = FILL_W'(BLOCK_DESCS);
@@ -420,8 +419,7 @@ module gt_qm_queue
   assign free_block = st.slot_block[st.first-1'b1];
 
   assign counts = apply_step(st.counted, st.step);
-  assign frames = counts.frames;
-  assign cells = counts.cells;
-  assign bytes = counts.bytes;
+  assign count_base = st.counted;
+  assign count_step = st.step;
 
 endmodule

@@ -59,11 +59,12 @@ module gt_queue_manager
   // Fills and detaches of the lists
   logic      [NUM_QUEUE_LISTS-1:0]                fill_valid;
   logic      [NUM_QUEUE_LISTS-1:0][LANE_CNT_W-1:0] fill_lane;
-  logic      [NUM_QUEUE_LISTS-1:0][ SOURCE_W-1:0] fill_source;
+  logic      [NUM_QUEUE_LISTS-1:0][NUM_SOURCES-1:0] fill_from;
   logic      [NUM_QUEUE_LISTS-1:0][  BLOCK_W-1:0] fill_block;
   block_t    [NUM_QUEUE_LISTS-1:0]                fill_data;
   // Drop and stale lists never fill a head RAM
   /* verilator lint_off UNUSEDSIGNAL */
+  logic      [NUM_QUEUE_LISTS-1:0][ SOURCE_W-1:0] fill_source;
   logic      [NUM_QUEUE_LISTS-1:0]                fill_short;
   logic      [NUM_QUEUE_LISTS-1:0][   SLOT_W-1:0] fill_slot;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -90,6 +91,8 @@ module gt_queue_manager
   logic      [     NUM_QUEUES-1:0][   SLOT_W-1:0] land_slot;
   logic      [     NUM_QUEUES-1:0]                free_valid;
   logic      [     NUM_QUEUES-1:0][  BLOCK_W-1:0] free_block;
+  counts_t   [     NUM_QUEUES-1:0]                count_base;
+  count_step_t [   NUM_QUEUES-1:0]                count_step;
   logic      [NUM_QUEUE_LISTS-1:0][  COUNT_W-1:0] list_frames;
   logic      [NUM_QUEUE_LISTS-1:0][  COUNT_W-1:0] list_cells;
   logic      [NUM_QUEUE_LISTS-1:0][  BYTES_W-1:0] list_bytes;
@@ -322,8 +325,30 @@ module gt_queue_manager
         end
       end
 
+      // Name the source once more one-hot, so that the gather and the fresh block select on
+      // compares of the lane alone
+      always_comb begin
+        fill_from[L] = '0;
+        fill_from[L][SRC_SLOT] = (fill_lane[L] < LANE_CNT_W'(ENQ_LANE0));
+        for (int k = 0; k < NUM_PIPES; k++) begin
+          fill_from[L][k] = (fill_lane[L] == LANE_CNT_W'(ENQ_LANE0 + k));
+        end
+        fill_from[L][SRC_REDIRECT0+p] = (fill_lane[L] >= LANE_CNT_W'(REDIRECT_LANE));
+      end
+
       // Hand each list the fresh block of its fill, or of its detach
-      assign fresh_for[L] = detach[L] ? fresh_block[DETACH_TAKE] : fresh_block[fill_source[L]];
+      always_comb begin
+        fresh_for[L] = '0;
+        if (detach[L]) begin
+          fresh_for[L] = fresh_block[DETACH_TAKE];
+        end else begin
+          for (int s = 0; s < NUM_SOURCES; s++) begin
+            if (fill_from[L][s]) begin
+              fresh_for[L] = fresh_for[L] | fresh_block[s];
+            end
+          end
+        end
+      end
     end
   end
 
@@ -377,10 +402,15 @@ module gt_queue_manager
           .land_slot(land_slot[Q]),
           .free_valid(free_valid[Q]),
           .free_block(free_block[Q]),
-          .frames(list_frames[L]),
-          .cells(list_cells[L]),
-          .bytes(list_bytes[L])
+          .count_base(count_base[Q]),
+          .count_step(count_step[Q])
       );
+
+      // Add the registered change again here for the ports. The queue's own sum serves its detach
+      // and its next count, and this one is timed against the ports as a whole, not against the
+      // share of the clock that the queue, built once for every place, is given
+      assign {list_frames[L], list_cells[L], list_bytes[L]} =
+          apply_step(count_base[Q], count_step[Q]);
 
       assign port_if[p].head[i] = head[Q];
       assign port_if[p].nonempty[i] = head_valid[Q];
@@ -460,7 +490,7 @@ module gt_queue_manager
               ((i >= NUM_BE_CLASSES) && (i <= DROP_INDEX) && (s == SRC_SLOT)) ||
               ((i >= DROP_INDEX) && (s == SRC_REDIRECT0 + p))) begin
             if (fill_valid[p*LISTS_PER_PORT+i] &&
-                (fill_source[p*LISTS_PER_PORT+i] == SOURCE_W'(s))) begin
+                fill_from[p*LISTS_PER_PORT+i][s]) begin
               push_valid[s] = 1'b1;
               push_block[s] = push_block[s] | fill_block[p*LISTS_PER_PORT+i];
               push_data[s]  = push_data[s] | fill_data[p*LISTS_PER_PORT+i];
