@@ -129,23 +129,28 @@ package gt_qm_pkg;
                                              input desc_t [NUM_LANES-1:0] lane_desc);
     placement_t                                out;
     desc_t      [2*BLOCK_DESCS-1:0]            view;
+    logic       [    NUM_LANES-1:0][LANE_CNT_W-1:0] ahead;
     logic       [    NUM_LANES-1:0][POS_SUM_W-1:0] lane_pos;
+    logic       [   LANE_CNT_W-1:0]            count;
     logic       [    POS_SUM_W-1:0]            end_pos;
     out = '0;
     view = '0;
-    lane_pos = '0;
 
-    // Number the valid lanes from the tail fill on
-    end_pos = POS_SUM_W'(fill);
+    // Count the valid lanes ahead of each lane on its own, and add the tail fill once to each
+    // count, so that neither the fill nor the first lanes ripple through the counts of all lanes
     for (int k = 0; k < NUM_LANES; k++) begin
-      lane_pos[k] = end_pos;
+      ahead[k] = LANE_CNT_W'($countones(lane_valid & ((NUM_LANES'(1) << k) - 1'b1)));
       if (lane_valid[k]) begin
         out.add_cells = out.add_cells + LANE_CELLS_W'(lane_desc[k].cells);
         out.add_bytes = out.add_bytes + LANE_BYTES_W'(lane_desc[k].length);
-        out.placed = out.placed + 1'b1;
-        end_pos = end_pos + 1'b1;
       end
     end
+    count = LANE_CNT_W'($countones(lane_valid));
+    for (int k = 0; k < NUM_LANES; k++) begin
+      lane_pos[k] = POS_SUM_W'(fill) + POS_SUM_W'(ahead[k]);
+    end
+    end_pos = POS_SUM_W'(fill) + POS_SUM_W'(count);
+    out.placed = count;
 
     // Fill each position from the old tail or its lane
     for (int j = 0; j < 2 * BLOCK_DESCS; j++) begin
@@ -157,9 +162,10 @@ package gt_qm_pkg;
       end
     end
 
-    // Name the lane that completes the block
+    // Name the lane that completes the block, by its count against the room left
     for (int k = 0; k < NUM_LANES; k++) begin
-      if (lane_valid[k] && (lane_pos[k] == POS_SUM_W'(BLOCK_DESCS - 1))) begin
+      if (lane_valid[k] &&
+          (POS_SUM_W'(ahead[k]) == POS_SUM_W'(BLOCK_DESCS - 1) - POS_SUM_W'(fill))) begin
         out.last_lane = LANE_CNT_W'(k);
       end
     end
