@@ -218,7 +218,10 @@ Dequeue and heads
 -----------------
 
 ``head[i]`` is the oldest descriptor of queue i and ``nonempty[i]`` says it
-is valid. The scheduler drives the dequeue from its own register. A dequeue
+is valid. The head slots hold data and are not reset, so the head of an
+empty queue can be unknown in simulation, and a reader qualifies it with
+``nonempty[i]`` before any state takes its value. The scheduler drives the
+dequeue from its own register. A dequeue
 presented on clock t removes the head on that clock, and ``head`` and
 ``nonempty`` show the next descriptor from clock t + 1. A port dequeues at
 most once every two clocks, and you must not dequeue an empty queue. The

@@ -319,8 +319,8 @@ module gt_egress_scheduler
 
   // Decide: work out the choice for each value of the pending queue's three flags from registered
   // state alone, and let the flags, compared from its new head, pick one at the end
-  assign pend_len = queues.head[la_pend_queue].length;
-  assign pend_tag = queues.head[la_pend_queue].tag;
+  assign pend_len = pend_nonempty ? queues.head[la_pend_queue].length : '0;
+  assign pend_tag = pend_nonempty ? queues.head[la_pend_queue].tag : '0;
   assign pend_nonempty = queues.nonempty[la_pend_queue];
   assign pend_fits = !avail_len[AVAIL_W-1] &&
       ((|avail_len[AVAIL_W-2:LEN_W]) || (pend_len <= avail_len[LEN_W-1:0]));
