@@ -100,30 +100,58 @@ equivalence:
 	echo "Verdict: EQUIVALENT (both steps)" | tee -a check.log
 
 # Run the synthesized netlist from unknown state: the reset check and one
-# top-level test, with the kit's cell models and no timing
+# top-level test, with the kit's cell models and no timing. A run passes only
+# when the simulator exits 0, the test passes, no error is logged and the
+# output watch reports no unknown value
 GATE = $(OUT)/gate
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
 GATE_SEED ?= 11
 GATE_TEST ?= +TEST=transit +FRAMES=40
 GATE_WATCH ?= 200
 
-.PHONY: gatesim
+# Judge the log of a top-level run: log, exit code, name of the run
+define judge_top
+  if [ $(2) -ne 0 ] || ! grep -q '^TEST PASSED' $(1) || grep -Eq '^(ERROR|FATAL)|TEST FAILED' $(1) || \
+    ! grep -q '^x watch: .* no unknown output' $(1); then \
+    grep -E '^(ERROR|FATAL)' $(1) | head -n 20; tail -n 15 $(1); \
+    grep -h '^x watch:' $(1) || echo "no summary of the output watch in $(1)"; \
+    echo "$(3) failed: $(GATE_TEST), exit $(2)"; exit 1; fi; \
+  grep '^TEST PASSED' $(1) | sed 's/^/$(3) $(GATE_TEST): /'; \
+  grep -h '^x watch:' $(1) | tail -n 1; \
+  grep -h '^check_pcap: .*frames checked' $(1) || true
+endef
+
+.PHONY: gatesim gatesim-rtl
 gatesim:
 	@echo "-- netlist simulation of $(DESIGN_NAME) from unknown state, logs in $(GATE)"
+	@[ -s $(OUT)/synth/$(DESIGN_NAME).v ] || { echo "no netlist $(OUT)/synth/$(DESIGN_NAME).v"; exit 1; }
+	@[ -n "$(CELL_MODELS)" ] || { echo "no cell models under $(FLOW_HOME)/platforms/asap7/verilog/stdcell"; exit 1; }
 	@rm -rf $(GATE) && mkdir -p $(GATE)
 	@{ echo $(abspath $(OUT))/synth/$(DESIGN_NAME).v; ls $(abspath $(MACRO_MODELS))/*.sv; \
 	  for model in $(CELL_MODELS); do echo $$model; done; } > $(GATE)/netlist.f
 	@start=$$(date +%s); \
 	  poppy sim -f $(GATE)/netlist.f dv/gate/tb_gate_reset.sv --top tb_gate_reset \
-	  -nospecify --seed 1 --threads 1 +WATCH_CLOCKS=$(GATE_WATCH) > $(GATE)/reset.log 2>&1; \
-	  echo "reset check ran $$(( $$(date +%s) - start )) s"; \
-	  grep -q '^TEST PASSED' $(GATE)/reset.log || { tail -n 25 $(GATE)/reset.log; echo "reset from unknown state failed"; exit 1; }
+	  -nospecify --seed 1 --threads 1 +WATCH_CLOCKS=$(GATE_WATCH) > $(GATE)/reset.log 2>&1; status=$$?; \
+	  echo "reset check ran $$(( $$(date +%s) - start )) s, exit $$status"; \
+	  { [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(GATE)/reset.log && ! grep -Eq '^(ERROR|FATAL)|TEST FAILED' $(GATE)/reset.log; } \
+	  || { tail -n 25 $(GATE)/reset.log; echo "reset from unknown state failed"; exit 1; }
 	@grep '^TEST PASSED' $(GATE)/reset.log | sed 's/^/reset from unknown state: /'
 	@start=$$(date +%s); \
 	  poppy sim -f $(GATE)/netlist.f -f dv/gate/tb_gate_top.f --top tb_top -nospecify \
 	  --seed $(GATE_SEED) --threads 1 +seed=$(GATE_SEED) $(GATE_TEST) +OUT=$(abspath $(GATE))/top \
-	  > $(GATE)/top.log 2>&1; \
-	  echo "netlist test ran $$(( $$(date +%s) - start )) s"; \
-	  grep -q '^TEST PASSED' $(GATE)/top.log && ! grep -Eq '^(ERROR|FATAL)|TEST FAILED' $(GATE)/top.log \
-	  || { tail -n 25 $(GATE)/top.log; echo "netlist test failed: $(GATE_TEST)"; exit 1; }
-	@grep '^TEST PASSED' $(GATE)/top.log | sed 's/^/netlist test $(GATE_TEST): /'
+	  > $(GATE)/top.log 2>&1; status=$$?; \
+	  echo "netlist test ran $$(( $$(date +%s) - start )) s, exit $$status"; \
+	  grep -h '^tb_top: ended at clock' $(GATE)/top.log || true; \
+	  $(call judge_top,$(GATE)/top.log,$$status,netlist test)
+
+# Run the layout build's RTL from unknown state with the netlist's test: four
+# states and no random start, with the checkers bound in and the output watch
+gatesim-rtl:
+	@echo "-- RTL simulation of the layout build from unknown state, logs in $(OUT)/rtl"
+	@rm -rf $(OUT)/rtl && mkdir -p $(OUT)/rtl
+	@start=$$(date +%s); \
+	  poppy sim -f dv/gate/tb_gate_rtl.f --top tb_top --seed $(GATE_SEED) --threads 1 \
+	  +seed=$(GATE_SEED) $(GATE_TEST) +OUT=$(abspath $(OUT))/rtl/top > $(OUT)/rtl/top.log 2>&1; status=$$?; \
+	  echo "RTL test ran $$(( $$(date +%s) - start )) s, exit $$status"; \
+	  grep -h '^tb_top: ended at clock' $(OUT)/rtl/top.log || true; \
+	  $(call judge_top,$(OUT)/rtl/top.log,$$status,RTL test)

@@ -24,7 +24,7 @@ GATE_OUT ?= build/gate
 GATE_CORES ?= 2
 ELAB_OUT ?= build/elab
 
-.PHONY: check-tools $(addprefix elab-,$(BUILDS)) gatesim gatesim-synth gatesim-run
+.PHONY: check-tools $(addprefix elab-,$(BUILDS)) gatesim gatesim-synth gatesim-run gatesim-rtl
 
 # Fail early when a tool of the flow is missing
 TOOL_COMMANDS := poppy gatesyn verilator slang
@@ -68,22 +68,32 @@ pnr:
 	@$(FLIST) check rtl/gt_tcqf.f
 	@$(MAKE) --no-print-directory -f tools/pnr.mk DESIGN_NAME=$(TOP) FILELIST=rtl/gt_tcqf.f OUT=$(PNR_OUT) MACRO_MODELS=$(MACRO_MODELS)
 
-# Synthesize the reduced build and run its netlist from unknown state, without
-# the layout; gatesim-run repeats the simulations on the last netlist
+# Run the layout build's RTL from unknown state, synthesize it and run its
+# netlist from unknown state, without the layout. gatesim-rtl and gatesim-run
+# repeat the simulations, the latter on the last netlist. Synthesis goes on
+# where only timing is missed, because the netlist is simulated without timing
 gatesim:
+	@$(MAKE) --no-print-directory gatesim-rtl
 	@$(MAKE) --no-print-directory gatesim-synth || \
-	  { grep -qx 'timing is not met' $(GATE_OUT)/synth.txt && \
+	  { grep -qx 'timing is not met' $(GATE_OUT)/synth.txt && [ -s $(GATE_OUT)/synth/$(TOP).v ] && \
 	  echo "note: the netlist is simulated without timing, so it runs although timing is not met"; }
 	@$(MAKE) --no-print-directory gatesim-run
 
 gatesim-synth:
 	@$(FLIST) check rtl/gt_tcqf.f
 	@mkdir -p $(GATE_OUT)
-	@$(SYNTH) DESIGN_NAME=$(TOP) FILELIST=rtl/gt_tcqf.f OUT=$(GATE_OUT)/synth MACRO_MODELS=$(MACRO_MODELS) \
-	  EXTRA_DEFINES=-DGT_LAYOUT_BUILD NUM_CORES=$(GATE_CORES) | tee $(GATE_OUT)/synth.txt
+	@start=$$(date +%s); \
+	  $(SYNTH) DESIGN_NAME=$(TOP) FILELIST=rtl/gt_tcqf.f OUT=$(GATE_OUT)/synth MACRO_MODELS=$(MACRO_MODELS) \
+	  EXTRA_DEFINES=-DGT_LAYOUT_BUILD NUM_CORES=$(GATE_CORES) | tee $(GATE_OUT)/synth.txt; status=$$?; \
+	  echo "synthesis ran $$(( $$(date +%s) - start )) s on $(GATE_CORES) threads" | tee -a $(GATE_OUT)/synth.txt; \
+	  exit $$status
 
 gatesim-run:
 	@$(MAKE) --no-print-directory -f tools/pnr.mk gatesim DESIGN_NAME=$(TOP) OUT=$(GATE_OUT) MACRO_MODELS=$(MACRO_MODELS)
+
+gatesim-rtl:
+	@$(FLIST) check dv/gate/tb_gate_rtl.f
+	@$(MAKE) --no-print-directory -f tools/pnr.mk gatesim-rtl OUT=$(GATE_OUT)
 
 # Lay out each unit of syn/units.list, or those named by PNR_UNITS, then list every unit
 PNR_UNITS_OUT ?= build/pnr-units
