@@ -445,8 +445,9 @@ keeps a choice for each value of its three flags (not empty and fits, within
 the deficit, within the deficit plus quantum, or for a cycle queue not
 empty, stale and fits), and the flags compared on the decision clock pick
 one. The pending queue's head length and tag are taken as zero while it is
-empty, so no value of an empty queue's head slot reaches the flags. The
-order of service is exactly that of the rules above. The classes
+empty, and every flag compared ahead is 0 for an empty queue, so no value of
+an empty queue's head slot reaches a flag or a decision. The order of
+service is exactly that of the rules above. The classes
 that a search passes over are found on the look-ahead clock as well, and the
 dequeue leaves from a register, so every path from the heads ends in a
 register of the scheduler.

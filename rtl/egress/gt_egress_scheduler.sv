@@ -264,8 +264,10 @@ module gt_egress_scheduler
       la_pend_cycle <= pend_valid && !pend_queue[QIDX_W-1];
       la_pend_queue <= pend_queue;
       la_cycle_nonempty <= queues.nonempty[{1'b0, cur_id}];
-      la_cycle_stale <= queues.head[{1'b0, cur_id}].tag != cur_tag;
-      la_cycle_fits <= ($signed(AVAIL_W'(queues.head[{1'b0, cur_id}].length)) <= avail_len_ahead);
+      la_cycle_stale <= queues.nonempty[{1'b0, cur_id}] &&
+          (queues.head[{1'b0, cur_id}].tag != cur_tag);
+      la_cycle_fits <= queues.nonempty[{1'b0, cur_id}] &&
+          ($signed(AVAIL_W'(queues.head[{1'b0, cur_id}].length)) <= avail_len_ahead);
       la_next_ok        <= !(pend_valid && (pend_queue == {1'b0, next_id})) && (early_gap == '0) &&
           queues.nonempty[{1'b0, next_id}] &&
           (queues.head[{1'b0, next_id}].tag == (cur_tag + 1'b1)) &&
