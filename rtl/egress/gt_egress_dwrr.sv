@@ -78,7 +78,8 @@ module gt_egress_dwrr
       ahead_fits[c] = queues.nonempty[NUM_BE_CLASSES+c] &&
           ($signed(AVAIL_W'(ahead_len[c])) <= avail_len_ahead);
       ahead_within[c] = ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit[c]);
-      ahead_within_plus[c] = ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit_plus[c]);
+      ahead_within_plus[c] = queues.nonempty[NUM_BE_CLASSES+c] &&
+          ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit_plus[c]);
     end
   end
 
@@ -146,11 +147,11 @@ module gt_egress_dwrr
       la_turn_pend <= turn && pend_mask[pointer];
       la_open_found <= search_open[BE_CLASS_W];
       la_open_class <= search_open[BE_CLASS_W-1:0];
-      la_open_plus <= search_open[BE_CLASS_W] && ahead_within_plus[search_open[BE_CLASS_W-1:0]];
+      la_open_plus <= ahead_within_plus[search_open[BE_CLASS_W-1:0]];
       la_with_found <= search_with[BE_CLASS_W];
       la_with_class <= search_with[BE_CLASS_W-1:0];
       la_with_pend <= pend_mask[search_with[BE_CLASS_W-1:0]];
-      la_with_plus <= search_with[BE_CLASS_W] && ahead_within_plus[search_with[BE_CLASS_W-1:0]];
+      la_with_plus <= ahead_within_plus[search_with[BE_CLASS_W-1:0]];
       la_open_passed <= passed_over(ahead_waiting, ahead_fits & ~pend_mask, search_start);
       la_with_passed <= passed_over(
           ahead_waiting, (ahead_fits & ~pend_mask) | pend_mask, search_start
