@@ -520,8 +520,16 @@ Netlist simulation
 ``make gatesim`` synthesizes the layout build of ``gt_tcqf_top`` and
 simulates the netlist with the kit's cell models and the macro models, without
 timing, from unknown values in every register and memory. It is not part of
-``make ci``, because the synthesis alone takes about 40 minutes and 8 GB.
+``make ci``, because the synthesis alone takes about 15 minutes and 6 GB.
 ``make gatesim-run`` repeats the two checks on the last netlist.
+
+Before the synthesis, ``make gatesim`` runs the netlist test on the RTL of the
+layout build (``make gatesim-rtl``, file list ``dv/gate/tb_gate_rtl.f``). The
+simulation has four states and no random start, so every register and memory
+starts unknown as in the netlist, and the checkers are bound in. A data
+register that is not reset, read without its valid flag, shows there within
+about a minute. The head slots of the queue manager are such registers (see
+the queue manager page, Dequeue and heads).
 
 The reset check ``tb_gate_reset`` (``dv/gate``) first confirms that the
 control outputs are unknown before the first clock. It then holds reset for
@@ -534,6 +542,16 @@ go in on every pipe and out of every port and are checked against the model as
 in RTL simulation. The testbench's own check that every pipe and port output
 is 0 from the second clock of reset applies there too.
 
+Both top-level runs carry the output watch ``gt_gate_x_watch``, bound into
+``gt_tcqf_top``. It confirms that the control outputs are unknown before the
+first clock. From the second clock of reset on, it flags every clock on which
+``tready`` of a pipe, ``tvalid`` of a port, an AXI4-Lite ready or valid output
+or ``irq`` is unknown, and every valid beat or AXI4-Lite response with an
+unknown ``tlast``, ``tkeep``, ``tuser``, response code or read data bit. It
+ends with the number of clocks watched. A run passes only when the simulator
+exits with 0, the test ends with ``TEST PASSED``, no error is logged and the
+watch saw no unknown output.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 46 20
@@ -541,26 +559,29 @@ is 0 from the second clock of reset applies there too.
    * - Figure
      - Result
      - Target
+   * - RTL run from unknown state
+     - passed, 291 checks, 38 frames checked against the model, 16,223
+       clocks watched with no unknown output, 17 s with the build
+     - ``make gatesim-rtl``
    * - Layout build netlist
-     - 2,174,918 cells, 348,099 registers, 827 macros. The layout estimate
-       misses 400 MHz by 121 ps (the 64-bit add of the statistics unit),
-       which the netlist checks do not depend on.
+     - 1,595,266 cells, 250,228 registers, 1,610 macros. The layout estimate
+       meets 400 MHz with 42 ps to spare.
      - ``make gatesim-synth``
    * - Synthesis run
-     - 36 min 53 s on 3 threads, 8.0 GB at its peak
+     - 12 min 28 s on 3 threads (``GATE_CORES=3``), 5.8 GB at its peak
      - ``make gatesim-synth``
    * - Reset from unknown state
-     - passed, 1,801 checks, 121 s with the build of the netlist
+     - passed, 1,801 checks, 31 s with the build of the netlist
      - ``make gatesim-run``
-   * - Simulator speed on the netlist
-     - 18 clocks a second on the reset check (2,000 more clocks took 113 s
-       more) and about 34 in the transit test, on a loaded machine
-     - ``make gatesim-run GATE_WATCH=2200``
    * - Transit test on the netlist
      - passed, 291 checks. 38 of the 40 frames left and were checked, and 2
-       were dropped as the model predicts. 16,225 clocks in 585 s with the
-       build of the netlist, 6.3 GB at its peak
+       were dropped as the model predicts. 16,225 clocks in 513 s with the
+       build of the netlist (about 32 clocks a second), 16,223 clocks watched
+       with no unknown output
      - ``make gatesim-run``
+   * - Whole run
+     - 21 min 49 s, 5.9 GB at its peak
+     - ``make gatesim GATE_CORES=3``
 
 Unit layouts
 ------------
