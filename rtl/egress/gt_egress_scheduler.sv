@@ -264,8 +264,10 @@ module gt_egress_scheduler
       la_pend_cycle <= pend_valid && !pend_queue[QIDX_W-1];
       la_pend_queue <= pend_queue;
       la_cycle_nonempty <= queues.nonempty[{1'b0, cur_id}];
-      la_cycle_stale <= queues.head[{1'b0, cur_id}].tag != cur_tag;
-      la_cycle_fits <= ($signed(AVAIL_W'(queues.head[{1'b0, cur_id}].length)) <= avail_len_ahead);
+      la_cycle_stale <= queues.nonempty[{1'b0, cur_id}] &&
+          (queues.head[{1'b0, cur_id}].tag != cur_tag);
+      la_cycle_fits <= queues.nonempty[{1'b0, cur_id}] &&
+          ($signed(AVAIL_W'(queues.head[{1'b0, cur_id}].length)) <= avail_len_ahead);
       la_next_ok        <= !(pend_valid && (pend_queue == {1'b0, next_id})) && (early_gap == '0) &&
           queues.nonempty[{1'b0, next_id}] &&
           (queues.head[{1'b0, next_id}].tag == (cur_tag + 1'b1)) &&
@@ -319,8 +321,8 @@ module gt_egress_scheduler
 
   // Decide: work out the choice for each value of the pending queue's three flags from registered
   // state alone, and let the flags, compared from its new head, pick one at the end
-  assign pend_len = queues.head[la_pend_queue].length;
-  assign pend_tag = queues.head[la_pend_queue].tag;
+  assign pend_len = pend_nonempty ? queues.head[la_pend_queue].length : '0;
+  assign pend_tag = pend_nonempty ? queues.head[la_pend_queue].tag : '0;
   assign pend_nonempty = queues.nonempty[la_pend_queue];
   assign pend_fits = !avail_len[AVAIL_W-1] &&
       ((|avail_len[AVAIL_W-2:LEN_W]) || (pend_len <= avail_len[LEN_W-1:0]));
