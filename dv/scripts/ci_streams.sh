@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Side-by-side CI streams
 #   ci_streams.sh JOBS
-# Runs lint and elaboration, the simulation regression, the coverage run and
+# Runs lint, elaboration and the RTL run from unknown state, the simulation regression, the coverage run and
 # the proofs with the mutants as four streams at once, so that no serial step
 # leaves a core idle. Each stream's lines are shown as they come, marked with
 # the stream's name, and the script fails when any stream fails. The
@@ -39,7 +39,7 @@ seconds() {
 }
 
 start=$SECONDS
-echo "CI streams: lint and elab, test and model-check on $jobs jobs, coverage on $cover,"\
+echo "CI streams: lint, elab and the RTL run from unknown state, test and model-check on $jobs jobs, coverage on $cover,"\
   "formal and mutants on $jobs, side by side"
 # Start the streams with the longest serial work first, so that it is never left to the end.
 # Every stream may use every core: the streams share them while they overlap, and
@@ -47,7 +47,7 @@ echo "CI streams: lint and elab, test and model-check on $jobs jobs, coverage on
 stream proofs "formal FORMAL_JOBS=$jobs" "mutants JOBS=$jobs" &
 stream coverage "coverage JOBS=$cover" &
 stream sim "test EXCEPT=dv/coverage/tests.list JOBS=$jobs" "model-check" &
-stream checks "lint" "elab" &
+stream checks "lint" "elab" "gatesim-rtl" &
 wait
 
 # Judge every stream
