@@ -94,7 +94,7 @@ both a corrected lane and an uncorrectable lane pulses only
 Clock, window and rotation
 --------------------------
 
-A free-running count ``t`` starts at 0 on the first clock after reset. The
+A free-running count ``t`` starts at 0 on the first clock after the unit leaves reset. The
 window is ``m = t / 4`` and the position is ``t mod 4``.
 
 .. list-table::
@@ -501,11 +501,63 @@ waiting or it is the reclaim port's turn, which comes every fifth clock.
 Initialization
 --------------
 
-Reset clears all control state and holds ``tready``, ``commit.ready``,
-``reclaim.ready`` and ``egress.valid`` low. A frame in flight is abandoned.
-After reset the write-lane pools fill from the free lists for 32 clocks, then
-``init_done`` rises and stays high until the next reset. No RAM content is
+The unit enters and leaves reset one clock after ``rst_n``. It takes
+``rst_n`` into one register at its boundary, and every block inside it,
+common blocks included, is reset and gated by that copy. This is done because
+the unit's clock tree is about 1 ns deep and ``rst_n`` arrives 40 % of the
+period into the clock, so ``rst_n`` used directly in the logic would start
+long cones and reach the outputs, and those paths cannot meet timing across
+the unit. One register drives the whole unit, and its fan-out is buffered in
+the layout. ``rst_n`` must be held low for at least two clocks, so that the
+unit is in reset for at least one.
+
+While the unit is in reset, it clears all control state and holds ``tready``,
+``commit.ready``, ``reclaim.ready`` and ``egress.valid`` low. A frame in
+flight is abandoned. After reset the write-lane pools fill from the free lists
+for 32 clocks, then ``init_done`` rises and stays high until the next reset.
+``init_done`` therefore rises 33 clocks after ``rst_n``. No RAM content is
 assumed, because every row is written before it is read.
+
+On the first clock on which ``rst_n`` is low, the unit still runs, and its
+registered outputs show that clock on the next one as well. On the first
+clock after ``rst_n`` rises, the unit is still in reset. The rest of the chip
+is not affected by this, for the reasons in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Output
+     - Receiver and why the delay is harmless
+   * - ``tready``
+     - The top level closes every ingress pipe while ``rst_n`` is low, in
+       both ``tvalid`` and ``tready``, so ``s<i>_tready`` is low on every clock
+       of reset and the write lanes take no beat on the first clock. After
+       reset the pipes stay closed until the clock after ``init_done``.
+   * - ``commit.ready``
+     - The egress schedulers are in reset on the first clock, so nothing they
+       send is kept. The unit clears the commit a clock later. After reset no
+       frame has been admitted, so no scheduler has a commit to present
+       before ``init_done``.
+   * - ``reclaim.ready``
+     - The queue manager is in reset on the first clock. After reset it holds
+       no frame to drop until the pipes open.
+   * - ``egress.valid``
+     - The header rewriters are in reset on the first clock and keep no
+       beat. After reset no frame is committed until the pipes open.
+   * - ``init_done``
+     - It can stay high for the first two clocks of reset, while the top
+       level's pipe gate and the register block are themselves in reset. After
+       reset it is low until initialization ends.
+   * - ``cells`` and ECC pulses
+     - Allocation, free and error events of the last running clock can appear
+       on the first two clocks of reset, while admission and the register
+       block are in reset. After reset ``group_free`` shows every row of the
+       group free, as it does through initialization.
+   * - ``cfg.inject_valid``
+     - This input is a register of the register block, so the earliest
+       injection after reset comes on the second clock after ``rst_n`` rises,
+       when the unit has left reset.
 
 ECC and error injection
 -----------------------
