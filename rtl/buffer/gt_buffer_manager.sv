@@ -36,6 +36,9 @@ module gt_buffer_manager
 
   typedef logic [GROUP_W-1:0] group_t;
 
+  // Unit reset
+  logic unit_rst_n;
+
   // Rotation
   logic [3:0] phase;
   logic [GROUP_W-1:0] window;
@@ -117,9 +120,16 @@ module gt_buffer_manager
   logic [2:0] inject_double;
   logic [NUM_GROUPS-1:0][1:0] data_flip;
 
+  // Register the reset at the unit boundary
+  // Every block of the unit is reset and gated by this copy, so no logic cone or output starts at
+  // the rst_n port. The unit enters and leaves reset one clock after rst_n.
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   // Count clocks in windows of four
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       phase <= '0;
     end else begin
       phase <= phase + 1'b1;
@@ -136,7 +146,7 @@ module gt_buffer_manager
 
   // Prime the pools before opening the ports
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       init_count <= '0;
       init_done  <= 1'b0;
     end else begin
@@ -151,7 +161,7 @@ module gt_buffer_manager
 
   // Stop the write lanes while any free list is down to the floor
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       cells_low <= 1'b1;
     end else begin
       cells_low <= 1'b0;
@@ -173,7 +183,7 @@ module gt_buffer_manager
         .POOL_DEPTH(POOL_DEPTH)
     ) u_lane (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .phase(phase),
         .init_done(init_done),
         .cells_low(cells_low),
@@ -220,7 +230,7 @@ module gt_buffer_manager
         .NUM_CTX(READ_CONTEXTS)
     ) u_lane (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .phase(phase),
         .init_done(init_done),
         .commit_valid(commit.valid[r]),
@@ -320,7 +330,7 @@ module gt_buffer_manager
         .NUM_SRC(NUM_SRC)
     ) u_list (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .push_valid(list_push_valid[g]),
         .push_row(list_push_row[g]),
         .push_ready(list_push_ready[g]),
@@ -336,7 +346,7 @@ module gt_buffer_manager
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       bank_link_read_q <= '0;
     end else begin
       bank_link_read_q <= bank_link_read;
@@ -346,7 +356,7 @@ module gt_buffer_manager
   // Reclaim walker
   gt_reclaim_walker u_walker (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .init_done(init_done),
       .reclaim(reclaim),
       .discard_valid(discard_valid),
@@ -374,7 +384,7 @@ module gt_buffer_manager
 
   // Arm and place error injection, lowest group first
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       inject_armed  <= '0;
       inject_double <= '0;
     end else begin
@@ -422,7 +432,7 @@ module gt_buffer_manager
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       cells.free_valid <= '0;
     end else begin
       cells.free_valid <= src_valid & src_ready;
@@ -449,7 +459,7 @@ module gt_buffer_manager
 
   // Register the error events
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       ecc_corrected     <= '0;
       ecc_uncorrectable <= '0;
       ecc_fatal         <= '0;

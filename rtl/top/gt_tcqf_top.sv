@@ -238,8 +238,9 @@ module gt_tcqf_top
 
   // Close a pipe before that, and for one clock on a regulator hold. Both tready and the
   // tvalid that the write lane and parser see are gated, so no unit takes a beat that the
-  // source still holds.
-  assign ingress_open      = {NUM_PIPES{init_seen}} & ~pe_hold;
+  // source still holds. The buffer manager enters reset a clock after rst_n, so rst_n itself
+  // closes the pipes to keep tready low on every clock of reset.
+  assign ingress_open      = {NUM_PIPES{rst_n && init_seen}} & ~pe_hold;
 
   // Pipe 0 ports
   assign ingress[0].tvalid = s0_tvalid && ingress_open[0];
