@@ -640,7 +640,8 @@
             $sformatf("pipe %0d: first beat after reset taken on clock %0d, initialization done on %0d", w,
                       accepted[w], init_done_clk));
     end
-    check(init_done_clk - reset_end_clk == INIT_CLOCKS,
+    // The unit leaves reset one clock after rst_n rises
+    check(init_done_clk - reset_end_clk == INIT_CLOCKS + 1,
           $sformatf("initialization took %0d clocks", init_done_clk - reset_end_clk));
     $display("[%0d] after reset: initialization done after %0d clocks, first beats taken after %0d clocks",
              cycle, init_done_clk - reset_end_clk, accepted[0] - reset_end_clk);

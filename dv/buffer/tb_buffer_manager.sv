@@ -768,14 +768,17 @@ module tb_buffer_manager;
   endfunction
 
   // Initialization and ready during reset
+  // The unit enters and leaves reset one clock after rst_n, so these checks follow a delayed copy.
+  bit unit_rst_n = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    unit_rst_n <= rst_n;
+    if (!unit_rst_n) begin
       init_seen <= 1'b0;
       reset_clocks++;
 
-      // Flops hold random values until the first reset edge has passed
-      if (reset_clocks > 1) begin
+      // Flops hold random values until the unit's first reset edge, the second one, has passed
+      if (reset_clocks > 1 && cycle >= 2) begin
         for (int w = 0; w < NUM_PIPES; w++)
           check(in_tready[w] !== 1'b1, $sformatf("pipe %0d ready in reset", w));
         for (int p = 0; p < NUM_PORTS; p++) begin

@@ -114,6 +114,7 @@ module gt_bank_access_formal
 `ifdef FORMAL
   logic [1:0] reset_count = '0;
   logic started;
+  logic unit_rst_n;
   logic [3:0] count;
   logic [GROUP_W-1:0] window;
   logic [POS_W-1:0] position;
@@ -136,9 +137,14 @@ module gt_bank_access_formal
     end
   end
 
+  // Follow the unit into and out of reset one clock after rst_n
+  always_ff @(posedge clk) begin
+    unit_rst_n <= rst_n;
+  end
+
   // Count clocks from reset as the rotation of the specification does
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       count <= '0;
     end else begin
       count <= count + 1'b1;
@@ -153,7 +159,7 @@ module gt_bank_access_formal
     assign lane_write[w] = u_dut.g_write[w].u_lane.write_valid;
 
     always_comb begin
-      if (started && rst_n) begin
+      if (started && unit_rst_n) begin
         assert (u_dut.g_write[w].u_lane.phase == count);
       end
     end
@@ -164,7 +170,7 @@ module gt_bank_access_formal
     assign lane_link[r] = u_dut.g_read[r].u_lane.link_read_valid;
 
     always_comb begin
-      if (started && rst_n) begin
+      if (started && unit_rst_n) begin
         assert (u_dut.g_read[r].u_lane.phase == count);
       end
     end
@@ -173,7 +179,7 @@ module gt_bank_access_formal
   // Route every lane's access to the group it owns, write at the position of the clock only, read
   // any other position, and give the link port to one reader
   always_comb begin
-    if (started && rst_n) begin
+    if (started && unit_rst_n) begin
       assert (u_dut.write_pos == position);
       for (int g = 0; g < NUM_GROUPS; g++) begin
         assert (u_dut.bank_write_valid[g] == lane_write[GROUP_W'(g)-window]);
@@ -188,7 +194,7 @@ module gt_bank_access_formal
 
   // Reach a clock that takes every bank, and one on which the walker and a read lane read links
   always_comb begin
-    if (started && rst_n) begin
+    if (started && unit_rst_n) begin
       cover ((u_dut.bank_write_valid == '1) && ($countones(u_dut.bank_read_valid) == 12));
       cover ((u_dut.reader_link != '0) && (u_dut.walk_link_valid != '0));
     end

@@ -455,9 +455,19 @@ module gt_buffer_manager_checker
   end
 
   // Nothing accepted before initialization ends
+  // The unit's reset register holds no known value until the first clock of reset has passed,
+  // so this check starts on the clock after that.
+  bit reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   a_closed_in_init :
-  assert property (@(posedge clk) !init_done |-> (in_ready == '0) && (commit_ready == '0) &&
-                   !reclaim_ready)
+  assert property (@(posedge clk) reset_seen && !init_done |-> (in_ready == '0) &&
+                   (commit_ready == '0) && !reclaim_ready)
   else $error("a port accepted before initialization ended");
 
   a_init_stays :
@@ -565,7 +575,7 @@ endmodule
 
 bind gt_buffer_manager gt_buffer_manager_checker u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .init_done(init_done),
     .write_pos(write_pos),
     .bank_write_valid(bank_write_valid),

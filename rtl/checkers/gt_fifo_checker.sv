@@ -51,7 +51,7 @@ module gt_fifo_checker #(
   else $error("FIFO count does not follow pushes and pops");
 
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (32'(count) < DEPTH) |-> push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (32'(count) < DEPTH) |-> push_ready)
   else $error("FIFO refused a push with room");
 
   a_pop_held :
