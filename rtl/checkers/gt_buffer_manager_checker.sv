@@ -457,9 +457,11 @@ module gt_buffer_manager_checker
   // Nothing accepted before initialization ends
   // The unit's reset register holds no known value until the first clock of reset has passed,
   // so this check starts on the clock after that.
-  bit reset_seen = 1'b0;
+  bit reset_seen;
 
-  always_ff @(posedge clk) begin
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       reset_seen <= 1'b1;
     end
