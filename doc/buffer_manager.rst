@@ -502,20 +502,21 @@ Initialization
 --------------
 
 The unit enters and leaves reset one clock after ``rst_n``. It takes
-``rst_n`` into one register at its boundary, and every block inside it,
-common blocks included, is reset and gated by that copy. This is done because
+``rst_n`` into registers at its boundary, and every block inside it, common
+blocks included, is reset and gated by one of these copies. This is done because
 the unit's clock tree is about 1 ns deep and ``rst_n`` arrives 40 % of the
 period into the clock, so ``rst_n`` used directly in the logic would start
 long cones and reach the outputs, and those paths cannot meet timing across
-the unit. One register drives the whole unit, and its fan-out is buffered in
-the layout. ``rst_n`` must be held low for at least two clocks, so that the
+the unit. Each write lane, read lane and free list has its own copy, and one
+more copy serves the rest of the unit, so the fan-out of each copy stays within
+its block. ``rst_n`` must be held low for at least two clocks, so that the
 unit is in reset for at least one.
 
 While the unit is in reset, it clears all control state and holds ``tready``,
 ``commit.ready``, ``reclaim.ready`` and ``egress.valid`` low. A frame in
 flight is abandoned. After reset the write-lane pools fill from the free lists
 for 32 clocks, then ``init_done`` rises and stays high until the next reset.
-``init_done`` therefore rises 33 clocks after ``rst_n``. No RAM content is
+``init_done`` therefore rises 33 clocks after ``rst_n`` rises. No RAM content is
 assumed, because every row is written before it is read.
 
 On the first clock on which ``rst_n`` is low, the unit still runs, and its
