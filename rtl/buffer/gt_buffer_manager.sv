@@ -38,6 +38,9 @@ module gt_buffer_manager
 
   // Unit reset
   logic unit_rst_n;
+  logic [NUM_PIPES-1:0] write_rst_n;
+  logic [NUM_PORTS-1:0] read_rst_n;
+  logic [NUM_GROUPS-1:0] list_rst_n;
 
   // Rotation
   logic [3:0] phase;
@@ -121,10 +124,14 @@ module gt_buffer_manager
   logic [NUM_GROUPS-1:0][1:0] data_flip;
 
   // Register the reset at the unit boundary
-  // Every block of the unit is reset and gated by this copy, so no logic cone or output starts at
-  // the rst_n port. The unit enters and leaves reset one clock after rst_n.
+  // Every block of the unit is reset and gated by these copies, so no logic cone or output starts
+  // at the rst_n port. The unit enters and leaves reset one clock after rst_n. Each lane and free
+  // list has its own copy to keep the fan-out of each one within its block.
   always_ff @(posedge clk) begin
-    unit_rst_n <= rst_n;
+    unit_rst_n  <= rst_n;
+    write_rst_n <= {NUM_PIPES{rst_n}};
+    read_rst_n  <= {NUM_PORTS{rst_n}};
+    list_rst_n  <= {NUM_GROUPS{rst_n}};
   end
 
   // Count clocks in windows of four
@@ -183,7 +190,7 @@ module gt_buffer_manager
         .POOL_DEPTH(POOL_DEPTH)
     ) u_lane (
         .clk(clk),
-        .rst_n(unit_rst_n),
+        .rst_n(write_rst_n[w]),
         .phase(phase),
         .init_done(init_done),
         .cells_low(cells_low),
@@ -230,7 +237,7 @@ module gt_buffer_manager
         .NUM_CTX(READ_CONTEXTS)
     ) u_lane (
         .clk(clk),
-        .rst_n(unit_rst_n),
+        .rst_n(read_rst_n[r]),
         .phase(phase),
         .init_done(init_done),
         .commit_valid(commit.valid[r]),
@@ -330,7 +337,7 @@ module gt_buffer_manager
         .NUM_SRC(NUM_SRC)
     ) u_list (
         .clk(clk),
-        .rst_n(unit_rst_n),
+        .rst_n(list_rst_n[g]),
         .push_valid(list_push_valid[g]),
         .push_row(list_push_row[g]),
         .push_ready(list_push_ready[g]),
