@@ -30,7 +30,8 @@ and port 1 has ``m1_tready``.
    * - ``rst_n``
      - in
      - 1
-     - Synchronous reset, active low.
+     - Synchronous reset, active low. Hold it low for at least two clocks,
+       because the buffer manager registers it and follows one clock later.
    * - ``s<i>_tvalid``
      - in
      - 1
