@@ -78,7 +78,8 @@ module gt_egress_dwrr
       ahead_fits[c] = queues.nonempty[NUM_BE_CLASSES+c] &&
           ($signed(AVAIL_W'(ahead_len[c])) <= avail_len_ahead);
       ahead_within[c] = ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit[c]);
-      ahead_within_plus[c] = ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit_plus[c]);
+      ahead_within_plus[c] = queues.nonempty[NUM_BE_CLASSES+c] &&
+          ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit_plus[c]);
     end
   end
 

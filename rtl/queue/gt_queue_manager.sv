@@ -59,11 +59,12 @@ module gt_queue_manager
   // Fills and detaches of the lists
   logic      [NUM_QUEUE_LISTS-1:0]                fill_valid;
   logic      [NUM_QUEUE_LISTS-1:0][LANE_CNT_W-1:0] fill_lane;
-  logic      [NUM_QUEUE_LISTS-1:0][ SOURCE_W-1:0] fill_source;
+  logic      [NUM_QUEUE_LISTS-1:0][NUM_SOURCES-1:0] fill_from;
   logic      [NUM_QUEUE_LISTS-1:0][  BLOCK_W-1:0] fill_block;
   block_t    [NUM_QUEUE_LISTS-1:0]                fill_data;
   // Drop and stale lists never fill a head RAM
   /* verilator lint_off UNUSEDSIGNAL */
+  logic      [NUM_QUEUE_LISTS-1:0][ SOURCE_W-1:0] fill_source;
   logic      [NUM_QUEUE_LISTS-1:0]                fill_short;
   logic      [NUM_QUEUE_LISTS-1:0][   SLOT_W-1:0] fill_slot;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -90,6 +91,8 @@ module gt_queue_manager
   logic      [     NUM_QUEUES-1:0][   SLOT_W-1:0] land_slot;
   logic      [     NUM_QUEUES-1:0]                free_valid;
   logic      [     NUM_QUEUES-1:0][  BLOCK_W-1:0] free_block;
+  counts_t   [     NUM_QUEUES-1:0]                count_base;
+  count_step_t [   NUM_QUEUES-1:0]                count_step;
   logic      [NUM_QUEUE_LISTS-1:0][  COUNT_W-1:0] list_frames;
   logic      [NUM_QUEUE_LISTS-1:0][  COUNT_W-1:0] list_cells;
   logic      [NUM_QUEUE_LISTS-1:0][  BYTES_W-1:0] list_bytes;
@@ -107,10 +110,13 @@ module gt_queue_manager
   logic      [      NUM_PORTS-1:0]                reclaim_read_req;
   logic      [      NUM_PORTS-1:0][  BLOCK_W-1:0] reclaim_read_block;
 
-  // Registered requests
+  // Registered requests, the enqueue flags and queue numbers watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic      [      NUM_PIPES-1:0]                enq_valid_q;
   qid_t      [      NUM_PIPES-1:0]                enq_qid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   desc_t     [      NUM_PIPES-1:0]                enq_desc_q;
+  logic      [     NUM_QUEUES-1:0][  NUM_PIPES-1:0] enq_hit_q;
   logic      [      NUM_PORTS-1:0]                deq_valid_q;
   logic      [      NUM_PORTS-1:0][   QIDX_W-1:0] deq_queue_q;
   deq_op_e   [      NUM_PORTS-1:0]                deq_op_q;
@@ -141,9 +147,9 @@ module gt_queue_manager
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [         LIST_W-1:0]                merge_target;
   desc_t     [    MERGE_LANES-1:0]                merge_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic      [    MERGE_LANES-1:0]                merge_valid;
-  logic      [NUM_QUEUE_LISTS-1:0]                merge_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [NUM_QUEUE_LISTS-1:0][MERGE_LANES-1:0] merge_lane_valid;
   desc_t     [      NUM_PORTS-1:0][MERGE_LANES-1:0] merge_lane_desc;
   // Slot state is watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -164,10 +170,6 @@ module gt_queue_manager
   logic      [     WB_COUNT_W-1:0]                unsent;
   logic      [    NUM_RETURNS-1:0]                return_valid;
   logic      [    NUM_RETURNS-1:0][  BLOCK_W-1:0] return_block;
-  logic      [      NUM_PORTS-1:0]                port_free_valid;
-  logic      [      NUM_PORTS-1:0][  BLOCK_W-1:0] port_free_block;
-  logic      [      NUM_PORTS-1:0]                port_free_valid_q;
-  logic      [      NUM_PORTS-1:0][  BLOCK_W-1:0] port_free_block_q;
   logic      [ RETURN_COUNT_W-1:0]                return_count;
   logic                                           store_overflow;
   logic                                           store_single;
@@ -230,6 +232,19 @@ module gt_queue_manager
     enq_desc_q <= enq.desc;
   end
 
+  // Decode each lane's queue before the register, so that placement starts from a flop
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_enq_hit
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        enq_hit_q[q] <= '0;
+      end else begin
+        for (int k = 0; k < NUM_PIPES; k++) begin
+          enq_hit_q[q][k] <= enq.valid[k] && (enq.qid[k] == QID_W'(q));
+        end
+      end
+    end
+  end
+
   // Take the dequeues straight from the schedulers, which register them
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_deq
     localparam int Q0 = p * QUEUES_PER_PORT;
@@ -265,7 +280,8 @@ module gt_queue_manager
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_route_port
     for (genvar i = 0; i < LISTS_PER_PORT; i++) begin : g_route_list
       localparam int L = p * LISTS_PER_PORT + i;
-      localparam logic [QID_W-1:0] QID = QID_W'(p * QUEUES_PER_PORT + i);
+      // Only visible queues take enqueues, the other lists name queue 0 unread
+      localparam int Q = (i < QUEUES_PER_PORT) ? p * QUEUES_PER_PORT + i : 0;
 
       always_comb begin
         lane_valid[L] = '0;
@@ -274,7 +290,7 @@ module gt_queue_manager
         // Merge lanes reach best-effort queues and the drop list
         if ((i >= NUM_BE_CLASSES) && (i <= DROP_INDEX)) begin
           for (int j = 0; j < MERGE_LANES; j++) begin
-            lane_valid[L][MERGE_LANE0+j] = merge_valid[j] && merge_hit[L];
+            lane_valid[L][MERGE_LANE0+j] = merge_lane_valid[L][j];
             lane_desc[L][MERGE_LANE0+j]  = merge_lane_desc[p][j];
           end
         end
@@ -282,7 +298,7 @@ module gt_queue_manager
         // Admission lanes reach the visible queues
         if (i < QUEUES_PER_PORT) begin
           for (int k = 0; k < NUM_PIPES; k++) begin
-            lane_valid[L][ENQ_LANE0+k] = enq_valid_q[k] && (enq_qid_q[k] == QID);
+            lane_valid[L][ENQ_LANE0+k] = enq_hit_q[Q][k];
             lane_desc[L][ENQ_LANE0+k]  = enq_desc_q[k];
           end
         end
@@ -309,8 +325,30 @@ module gt_queue_manager
         end
       end
 
+      // Name the source once more one-hot, so that the gather and the fresh block select on
+      // compares of the lane alone
+      always_comb begin
+        fill_from[L] = '0;
+        fill_from[L][SRC_SLOT] = (fill_lane[L] < LANE_CNT_W'(ENQ_LANE0));
+        for (int k = 0; k < NUM_PIPES; k++) begin
+          fill_from[L][k] = (fill_lane[L] == LANE_CNT_W'(ENQ_LANE0 + k));
+        end
+        fill_from[L][SRC_REDIRECT0+p] = (fill_lane[L] >= LANE_CNT_W'(REDIRECT_LANE));
+      end
+
       // Hand each list the fresh block of its fill, or of its detach
-      assign fresh_for[L] = detach[L] ? fresh_block[DETACH_TAKE] : fresh_block[fill_source[L]];
+      always_comb begin
+        fresh_for[L] = '0;
+        if (detach[L]) begin
+          fresh_for[L] = fresh_block[DETACH_TAKE];
+        end else begin
+          for (int s = 0; s < NUM_SOURCES; s++) begin
+            if (fill_from[L][s]) begin
+              fresh_for[L] = fresh_for[L] | fresh_block[s];
+            end
+          end
+        end
+      end
     end
   end
 
@@ -364,10 +402,15 @@ module gt_queue_manager
           .land_slot(land_slot[Q]),
           .free_valid(free_valid[Q]),
           .free_block(free_block[Q]),
-          .frames(list_frames[L]),
-          .cells(list_cells[L]),
-          .bytes(list_bytes[L])
+          .count_base(count_base[Q]),
+          .count_step(count_step[Q])
       );
+
+      // Add the registered change again here for the ports. The queue's own sum serves its detach
+      // and its next count, and this one is timed against the ports as a whole, not against the
+      // share of the clock that the queue, built once for every place, is given
+      assign {list_frames[L], list_cells[L], list_bytes[L]} =
+          apply_step(count_base[Q], count_step[Q]);
 
       assign port_if[p].head[i] = head[Q];
       assign port_if[p].nonempty[i] = head_valid[Q];
@@ -447,7 +490,7 @@ module gt_queue_manager
               ((i >= NUM_BE_CLASSES) && (i <= DROP_INDEX) && (s == SRC_SLOT)) ||
               ((i >= DROP_INDEX) && (s == SRC_REDIRECT0 + p))) begin
             if (fill_valid[p*LISTS_PER_PORT+i] &&
-                (fill_source[p*LISTS_PER_PORT+i] == SOURCE_W'(s))) begin
+                fill_from[p*LISTS_PER_PORT+i][s]) begin
               push_valid[s] = 1'b1;
               push_block[s] = push_block[s] | fill_block[p*LISTS_PER_PORT+i];
               push_data[s]  = push_data[s] | fill_data[p*LISTS_PER_PORT+i];
@@ -606,7 +649,7 @@ module gt_queue_manager
       .merge_target(merge_target),
       .merge_valid(merge_valid),
       .merge_desc(merge_desc),
-      .merge_hit(merge_hit),
+      .merge_lane_valid(merge_lane_valid),
       .merge_lane_desc(merge_lane_desc),
       .slot_busy(slot_busy),
       .slot_frames(slot_frames),
@@ -626,32 +669,20 @@ module gt_queue_manager
       .demote_bytes(demote_bytes)
   );
 
-  // Return finished blocks: one a port from its dequeue, and a staged block
+  // Return finished blocks: one a port from its dequeue of the clock before, which the queue
+  // registers, and a staged block. A port dequeues one queue a clock, so its frees are one-hot
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_return
     localparam int Q0 = p * QUEUES_PER_PORT;
     always_comb begin
-      port_free_valid[p] = 1'b0;
-      port_free_block[p] = '0;
+      return_valid[p] = 1'b0;
+      return_block[p] = '0;
       for (int i = 0; i < QUEUES_PER_PORT; i++) begin
         if (free_valid[Q0+i]) begin
-          port_free_valid[p] = 1'b1;
-          port_free_block[p] = free_block[Q0+i];
+          return_valid[p] = 1'b1;
+          return_block[p] = return_block[p] | free_block[Q0+i];
         end
       end
     end
-
-    // Hold a dequeue's freed block a clock, off the dequeue path
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        port_free_valid_q[p] <= 1'b0;
-      end else begin
-        port_free_valid_q[p] <= port_free_valid[p];
-      end
-      port_free_block_q[p] <= port_free_block[p];
-    end
-
-    assign return_valid[p] = port_free_valid_q[p];
-    assign return_block[p] = port_free_block_q[p];
   end
   assign return_valid[NUM_PORTS] = (|land_reader[NUM_PORTS-1:0]) || merge_free;
   assign return_block[NUM_PORTS] = done_block;
