@@ -493,11 +493,15 @@ egress page before and while the RTL landed.
        at its last beat, although the egress page said it leaves as if the
        step came after the boundary.
      - Medium
-     - Open. The RTL still aborts them. The egress page (PTP steps) now
-       says which released frames leave whole and which are aborted and
-       counted with reason PTP step.
-     - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back`` (steps away
-       from ``u``). No test steps within 8 clocks of ``u``.
+     - A step closes the release only for early frames not yet started. A
+       frame whose first beat passed its check released ahead keeps the
+       checks of its release (``N``, tag passed) up to its last beat, and
+       ``N`` goes on falling until the next announcement (rewriter and
+       scheduler RTL, egress page, PTP steps and Departure check). It leaves
+       whole and is counted as sent.
+     - ``tb_egress_step_release`` (a forward and a backward step on each
+       clock from ``u-7`` to ``u+7`` with a released 10-beat frame),
+       ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back``.
    * - 41
      - The 1/256 part taken off the announcement moves it to ``u-4`` when
        the node time at ``u`` is less than 0.1 ns past the boundary, while
@@ -580,6 +584,9 @@ egress page before and while the RTL landed.
      - Low
      - Not fixed. The egress page states the error (up to 7.5 ns past
        ``R - G`` for a take 3 clocks late), which the guard does not cover.
+       It lies in the allowance term of the scheduler's transmit model for
+       frames still held at the take, which the fix of row 40 does not
+       touch.
      - Not tested.
    * - 52
      - The even-advance rule exempted frequency corrections, so a servo

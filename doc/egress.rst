@@ -734,13 +734,18 @@ boundary) reaches the last stage while the limits still belong to cycle
 starts instead: it is dropped if ``K + U + W > N - G - 4 r_max``, where ``N``
 is ``floor(tmr.ahead_len_ns * rate / 256)`` as the scheduler latches it
 with the announcement (``depart.bound_next``), the length of that cycle, less
-the drain of every clock since the announcement. The cycle
+the drain of every clock since the announcement. ``N`` goes on falling after
+the release closes, until the next announcement. The cycle
 starts 5 clocks after the announcement, or later, so ``N`` counts it from no
 later than its start, before ``u`` and after it alike, and the check errs on
-the safe side however long the release stays open. For the abort checks below the same
-frame, beat by beat, uses ``N`` in place of ``R`` and passes the tag check.
-Every other frame is checked against ``b`` and ``R`` as before, whatever
-the release.
+the safe side however long the frame takes to leave.
+
+A frame whose first beat passes this check is released ahead up to its last
+beat. For the abort checks below it uses ``N`` in place of ``R`` and passes
+the tag check on every later beat, even when the release closes meanwhile
+(after a PTP step, when ``running`` falls, or when the limits follow the
+boundary). Every other frame is checked against ``b`` and ``R`` as before,
+whatever the release.
 
 ``K`` falls by ``r(i)`` every clock, never below 0, and grows by ``W`` on the
 clock the MAC takes a frame's first beat, when that frame also leaves ``U``.
@@ -798,7 +803,8 @@ derivation lands, which errs on the safe side. With ``s`` the clock on which
        ``depart.release_open`` falls (for a step in either direction). The
        departure limits read 0 from ``s+5`` to ``s+9``: a ``REWRITE_CYCLE``
        frame whose last beat enters the last stage meanwhile is aborted
-       unless ``K`` is 0, and so is a one-beat frame. A first beat that
+       unless ``K`` is 0, and so is a one-beat frame, unless it was
+       released ahead. A first beat that
        enters at ``s+5`` is still checked against the old limit.
    * - ``s+6``
      - A ``REWRITE_CYCLE`` frame whose first beat is next to enter the last
@@ -825,17 +831,46 @@ In the same way, an early frame released ahead is not recalled once its
 first beat has moved into the last stage, which the first one does on
 ``u-2``. A step on one of the 8 clocks from ``u-7`` to ``u`` therefore cannot
 stop it, and its first beat is presented on ``u`` of the time base before
-the step. The step closes the release all the same, so the frame's later
-beats are checked against ``b`` and ``R`` again. A one-beat frame, or one
-whose last beat was loaded for the MAC before ``s+6``, leaves whole. A frame
-whose last beat reaches the last stage after that and before the limits
-follow the boundary is aborted, because its tag is not yet ``b mod 16`` or
-``R`` is still that of the old boundary, and is counted as a drop of reason
-PTP step. Such a step never delays the boundary itself, which is raised at
-``u+4``, because a step derivation ends 79 clocks after the step and swap
-boundaries are never announced. A step on ``u-8`` or earlier holds every
-early frame, which is then sent or dropped by the rules of its late
-release.
+the step. Such a frame leaves whole, in the cycle it was released for, after
+a step of either direction on any clock. The step closes the release only
+for the early frames whose first beat has not yet moved into the last stage.
+A frame already started keeps the checks of its release up to its last beat
+(see Departure check), so neither its tag nor the limits of the old boundary
+can abort it. It is marked with cycle ID ``n`` from the bank latched with the
+announcement and is counted as a sent DetNet frame. Only its own time check
+against ``N`` can still abort it, when the MAC holds it back past the end of
+that cycle.
+
+The early frames not yet started stay held, in the third stage or in front
+of the last stage, and take the late release. They are checked once the
+scheduler has taken the boundary into ``b + 1`` and the limits have followed
+it, with the released frames ahead of them in ``K`` and ``U``, and are sent,
+or dropped with reason PTP step. A step on ``u-8`` or earlier holds every
+early frame in this way.
+
+A step near the boundary never delays the boundary itself. The timer raises
+it at ``u+4`` on its old schedule, because a step derivation ends 79 clocks
+after the step and swap boundaries are never announced, so cycle ``b + 1``
+starts on ``u`` as the port counts cycles and the released frames are the
+first ones in it. After a forward step of ``x`` ns cycle ``b + 1`` ends
+``x`` sooner, and a step before ``u`` also puts the node time on ``u`` ``x``
+past the boundary. After a backward step of ``x`` ns the released frames
+start up to ``x`` before the boundary of the new time base, and the timer
+stretches cycle ``b + 1`` to its end in the new time base (cycle timer page,
+PTP steps).
+
+The transmit model needs no rule of its own for these frames. Each one is in
+``Q`` until the MAC takes its first beat and in ``K`` from then on, and a
+step changes ``R`` only. The frames committed after the take therefore start
+behind the wire time that the released frames have left, and a DetNet frame
+among them is checked at departure with that time ahead of it.
+
+Note that ``N`` does not see a step. A forward step that leaves less of cycle
+``b + 1`` than the released frames still need lets them end after that
+cycle. This takes a step of nearly a whole cycle, because the early frames
+add up to less than ``A`` plus one frame. They still leave whole and are
+counted as sent, like a frame whose last beat entered the last stage before
+``s+5``.
 
 Header rewrite
 --------------
@@ -998,14 +1033,14 @@ Where requests meet
    * - PTP step after a boundary is announced
      - ``depart.release_open`` falls at ``s+5``. Early frames not yet in the
        last stage at ``s+6`` wait for their late release. A frame already
-       there is presented on ``u`` (see PTP steps).
+       there is presented on ``u`` and leaves whole (see PTP steps).
    * - Swap armed for a boundary already announced
      - Not allowed (cycle timer page, Boundary announcement). A swap
        boundary is never announced, so its early frames take the late
        release.
    * - Port disabled after a boundary is announced
      - ``running`` falls and closes the release. Early frames whose first
-       beat has moved into the last stage leave, and the others wait in the
+       beat has moved into the last stage leave whole, and the others wait in the
        rewriter until the port runs again and their boundary is taken, or
        are dropped by the rules of the late release.
    * - Boundary announced while another boundary or an orphan flush is
