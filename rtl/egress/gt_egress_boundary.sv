@@ -58,8 +58,7 @@ module gt_egress_boundary
   logic [           MODEL_W:0] elapsed_sum;
   logic [         MODEL_W-1:0] release_bound;
   logic [         MODEL_W-1:0] release_limit;
-  logic [         MODEL_W-1:0] bound_src;
-  logic [         MODEL_W-1:0] limit_src;
+  logic                        announce;
 
   // Published cycle
   logic                        cycle_running;
@@ -232,11 +231,7 @@ module gt_egress_boundary
   end
 
   assign elapsed_sum = {1'b0, release_elapsed} + {1'b0, drain};
-
-  // Take the next cycle's limits on the announcement and keep them while the release is open,
-  // because the timer's next boundary moves on at the take
-  assign bound_src = tmr.ahead ? bound_next : release_bound;
-  assign limit_src = tmr.ahead ? limit_next : release_limit;
+  assign announce = tmr.ahead && tmr.running && !tmr.step;
 
   // Release early frames ahead of an announced boundary, until the limits follow it after the
   // take. A step closes the release, because the boundary may move.
@@ -251,18 +246,23 @@ module gt_egress_boundary
       release_bound       <= '0;
       release_limit       <= '0;
     end else begin
-      // Count the next cycle from the announcement, which is no later than its start, so the
-      // limits stay safe while the release stays open after the boundary
-      if (!depart.release_open) begin
-        release_elapsed <= '0;
+      // Count the next cycle from the announcement, which is no later than its start, up to the
+      // next announcement. The limits then stay safe for a frame released ahead after the release
+      // closes, and the timer's next boundary, which moves on at the take, is never used.
+      if (announce) begin
+        release_elapsed   <= '0;
+        depart.bound_next <= bound_next;
+        depart.limit_next <= limit_next;
       end else begin
         release_elapsed <= elapsed_sum[MODEL_W] ? '1 : elapsed_sum[MODEL_W-1:0];
+        depart.bound_next <= (release_bound > release_elapsed) ?
+            release_bound - release_elapsed : '0;
+        depart.limit_next <= (release_limit > release_elapsed) ?
+            release_limit - release_elapsed : '0;
       end
-      depart.bound_next <= (bound_src > release_elapsed) ? bound_src - release_elapsed : '0;
-      depart.limit_next <= (limit_src > release_elapsed) ? limit_src - release_elapsed : '0;
       if (tmr.step || !tmr.running) begin
         depart.release_open <= 1'b0;
-      end else if (tmr.ahead) begin
+      end else if (announce) begin
         depart.release_open <= 1'b1;
         depart.release_tag  <= cur_tag + 1'b1;
         depart.bank_next    <= tmr.ahead_bank;

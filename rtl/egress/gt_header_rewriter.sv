@@ -54,7 +54,7 @@ module gt_header_rewriter
     logic [LEN_W-1:0]   length;
     logic [1:0]         step_gen;
     logic               check;
-    logic               early;
+    logic               ahead;
     logic [TAG_W-1:0]   tag;
   } out_beat_t;
 
@@ -85,7 +85,7 @@ module gt_header_rewriter
   logic                                bank_next_q;
   logic                                ahead_patch;
   logic                                ahead_enter;
-  logic                                ahead_load;
+  logic                                ahead_beat;
   logic                                take;
   logic                                in_frame;
   patch_t                              patch;
@@ -120,7 +120,9 @@ module gt_header_rewriter
   logic                                out_drop;
   logic                                out_abort;
   logic                                out_time_abort;
+  logic                                out_ahead;
   logic                                frame_drop;
+  logic                                frame_ahead;
   logic                                frame_error;
   logic        [     MODEL_W-1:0]      backlog;
   logic        [       MODEL_W:0]      backlog_drained;
@@ -158,6 +160,10 @@ module gt_header_rewriter
   assign ahead_patch = stage[2].entry.early && release_q && (stage[2].entry.tag == release_tag_q);
   assign ahead_enter = stage[LAST-1].entry.early && release_q &&
       (stage[LAST-1].entry.tag == release_tag_q);
+
+  // Keep a frame whose first beat was released ahead on the next cycle's checks to its last beat,
+  // because a step or the take can close the release while it is already on the wire
+  assign ahead_beat = ahead_enter || (!stage[LAST-1].first && frame_ahead);
 
   // Hold a DetNet frame ahead of the last stage until the limits follow a forward PTP step or a
   // boundary, and for a clock after another first beat entered, so that the frames ahead are
@@ -426,18 +432,22 @@ module gt_header_rewriter
       out_drop       <= 1'b0;
       out_abort      <= 1'b0;
       out_time_abort <= 1'b0;
+      out_ahead      <= 1'b0;
       frame_drop     <= 1'b0;
+      frame_ahead    <= 1'b0;
       frame_error    <= 1'b0;
     end else if (advance) begin
       if (stage_valid[LAST-1] && move_last) begin
         if (stage[LAST-1].first) begin
-          out_drop   <= enter_late;
-          frame_drop <= enter_late;
+          out_drop    <= enter_late;
+          frame_drop  <= enter_late;
+          frame_ahead <= ahead_enter;
         end else begin
           out_drop <= frame_drop;
         end
+        out_ahead <= ahead_beat;
         frame_error <= (stage[LAST-1].first ? 1'b0 : frame_error) || stage[LAST-1].error;
-        out_time_abort <= stage[LAST-1].last && stage[LAST-1].entry.check && (ahead_enter ?
+        out_time_abort <= stage[LAST-1].last && stage[LAST-1].entry.check && (ahead_beat ?
             (end_estimate > (MODEL_W + 1)'(bound_next_q)) :
             ((stage[LAST-1].entry.tag != depart.tag_now) ||
              (end_estimate > (MODEL_W + 1)'(depart.bound))));
@@ -447,6 +457,7 @@ module gt_header_rewriter
         out_drop       <= 1'b0;
         out_abort      <= 1'b0;
         out_time_abort <= 1'b0;
+        out_ahead      <= 1'b0;
       end
     end
   end
@@ -470,7 +481,7 @@ module gt_header_rewriter
     skid_in.length     = stage[LAST].entry.length;
     skid_in.step_gen   = stage[LAST].entry.step_gen;
     skid_in.check      = stage[LAST].entry.check;
-    skid_in.early      = stage[LAST].entry.early;
+    skid_in.ahead      = out_ahead;
     skid_in.tag        = stage[LAST].entry.tag;
   end
 
@@ -513,11 +524,10 @@ module gt_header_rewriter
   assign load_beat = skid_full ? skid_spare : skid_in;
   assign load_over = ({1'b0, backlog} > {1'b0, bound_q});
   assign load_over_own = (({1'b0, backlog} + {1'b0, load_beat.wire_time}) > {1'b0, bound_q});
-  assign ahead_load = load_beat.early && release_q && (load_beat.tag == release_tag_q);
   assign load_over_next = ({1'b0, backlog} > {1'b0, bound_next_q});
   assign load_over_next_own = (({1'b0, backlog} + {1'b0, load_beat.wire_time}) >
                                {1'b0, bound_next_q});
-  assign load_late = load_beat.last && load_beat.check && (ahead_load ?
+  assign load_late = load_beat.last && load_beat.check && (load_beat.ahead ?
       ((load_beat.first || first_taken) ? load_over_next_own : load_over_next) :
       ((load_beat.tag != depart.tag_now) ||
        ((load_beat.first || first_taken) ? load_over_own : load_over)));
