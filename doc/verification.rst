@@ -1160,6 +1160,18 @@ owner is never newer, so the two bound every order of owner choices.
      - Steps of half a cycle forward and back behind 40 DetNet frames, and
        40 steps of 10 to 40 ns while four-beat DetNet frames leave back to
        back, whose frames ending while the limits read 0 must be aborted.
+   * - ``tb_egress_step_release``
+     - Tests released early frames under a PTP step near the boundary
+       (egress page, PTP steps). Before each of 30 boundaries a 10-beat
+       early frame and one of 2 to 4 beats are queued for the next cycle,
+       and a step of 5 to 1,000 ns is made on one clock from ``u-7`` to
+       ``u+7``, forward and back on each. ``u`` is found from the bench's
+       node time before the step. The 10-beat frame must be taken on ``u``
+       (or ``u+1``), checked into the last stage by ``s+5``, and sent whole,
+       with no time abort. The frame behind must be checked into the last
+       stage on the clock after it reaches the third stage when that is
+       ``s+5`` or earlier, and otherwise no earlier than 9 clocks after the
+       take, and must be sent. Both cases must occur.
    * - ``tb_egress_swap_lower_n``
      - A swap from N = 8 to N = 4, and a frame of the old N that arrives in
        a queue above the new N.

@@ -69,6 +69,24 @@ module tb_egress;
   // Largest shortfall of the departure room against the boundary: the
   // 13-clock margin, one clock of the rewriter's register and rounding
   localparam real DEPART_ROOM_SHORT_NS = 40.0;
+  // A step forward and one back on each clock from u-7 to u+7, with a
+  // 10-beat early frame released on u and a shorter one behind it
+  localparam int RELEASE_SPAN = 7;
+  localparam int RELEASE_BEATS = 10;
+  localparam int BEHIND_MIN_BEATS = 2;
+  localparam int BEHIND_MAX_BEATS = 4;
+  localparam int RELEASE_STEP_UNITS_MAX = 200;
+  localparam int RELEASE_STEP_UNIT_NS = 5;
+  localparam int RELEASE_AFTER_CLOCKS = 200;
+  localparam int RELEASE_FROM_NS = 2000;
+  localparam int RELEASE_UNTIL_NS = 8000;
+  // The rewriter sees a release closed by a step from s+6, so a first beat
+  // checked into the last stage on s+5 at the latest is released ahead
+  localparam int RELEASE_LAST_ENTRY = 5;
+  // A held early frame is checked once the limits follow its boundary, 9
+  // clocks after the take
+  localparam int LATE_ENTRY_CLOCKS = 9;
+  localparam logic [TIME_W+FRAC_W-1:0] ADVANCE_FX = 80'h28000;
 
   // Clock, reset and node time
   logic clk;
@@ -538,6 +556,7 @@ module tb_egress;
 
   real boundary_at[longint];
   longint due_clock[longint];
+  longint take_clock[longint];
   logic bank_at[longint];
   longint timer_bcount;
   logic [TIME_W-1:0] node_ring[NODE_RING];
@@ -548,6 +567,7 @@ module tb_egress;
     if (rst_n && tmr.boundary && tmr.boundary_ready) begin
       longint boundary_ns;
       boundary_at[longint'(tmr.bcount)] = now_ns();
+      take_clock[longint'(tmr.bcount)] = clock_count;
       bank_at[longint'(tmr.bcount)] = tmr.bank;
       timer_bcount <= longint'(tmr.bcount);
       boundary_ns = longint'(ptp_ns) - (longint'(ptp_ns) % TC_NS);
@@ -725,6 +745,9 @@ module tb_egress;
   int mac_current_id;
   longint first_taken_at[int];
   longint last_entered_at[int];
+  longint first_entered_at[int];
+  longint third_stage_at[int];
+  logic started_ahead[int];
   rewrite_e read_rewrite[int];
   longint forward_steps[$];
   longint drain_units;
@@ -765,10 +788,12 @@ module tb_egress;
     return longint'(frames[id].length + WIRE_OVERHEAD_BYTES) * 16;
   endfunction
 
-  // Expect an abort when the last beat enters while the limits read 0 after a forward step
+  // Expect an abort when the last beat enters while the limits read 0 after a forward step. A
+  // frame released ahead keeps the next cycle's checks to its last beat and is never aborted so.
   function automatic logic window_abort_due(input int id);
     longint entered;
     longint held;
+    if (started_ahead.exists(id)) return 1'b0;
     entered = last_entered_at[id];
     held = first_taken_at.exists(id) ? entered - first_taken_at[id] : 0;
     foreach (forward_steps[i]) begin
@@ -945,9 +970,14 @@ module tb_egress;
           if (last_valid && !dropped_at_departure.exists(last_id)) buffer_beats++;
           last_valid = 1'b0;
         end
+        if (front_valid[2] && front_first[2] && !third_stage_at.exists(front_id[2])) begin
+          third_stage_at[front_id[2]] = clock_count;
+        end
         if (move_fourth && front_valid[FRONT_STAGES-1]) begin
           if (front_first[FRONT_STAGES-1]) begin
             entered_now = front_id[FRONT_STAGES-1];
+            first_entered_at[entered_now] = clock_count;
+            if (released_ahead(FRONT_STAGES - 1)) started_ahead[entered_now] = 1'b1;
             if (read_rewrite[entered_now] == REWRITE_CYCLE) drop_due_prev = departure_due(entered_now);
           end
           if (front_last[FRONT_STAGES-1]) last_entered_at[front_id[FRONT_STAGES-1]] = clock_count;
@@ -1342,6 +1372,133 @@ module tb_egress;
     end
   endtask
 
+  // Step on a chosen clock around the boundary after the next early commits.
+  // The boundary falls due on u, the first clock whose node time is at or past
+  // it, and the first beat of the first early frame is presented on u. That
+  // frame leaves whole whatever the step. The frame behind it is released
+  // ahead only if its first beat is checked into the last stage by s+5, and
+  // otherwise waits until the limits follow its boundary.
+  int release_trials;
+  int release_whole;
+  int behind_ahead;
+  int behind_held;
+
+  task automatic release_trial(input int offset, input logic forward);
+    longint target;
+    int queue;
+    int released;
+    int behind;
+    longint boundary_ns;
+    logic [TIME_W+FRAC_W-1:0] boundary_fx;
+    longint due;
+    longint step_at;
+    longint delta;
+    longint third;
+    logic expect_ahead;
+    int aborts_before;
+
+    // Start well inside a cycle of the node time, which a step of the trial before may have moved
+    while (((longint'(ptp_ns) % TC_NS) < RELEASE_FROM_NS) ||
+           ((longint'(ptp_ns) % TC_NS) > RELEASE_UNTIL_NS)) begin
+      run_clocks(1);
+    end
+
+    // Queue both frames for the next cycle while its queue is empty
+    last_progress = clock_count;
+    target = longint'(cycle.bcount[PORT]) + 1;
+    queue = (int'(cycle.cycle_id[PORT]) + 1) % int'(cycle.n[PORT]);
+    checks++;
+    if (queue_frames[queue].size() != 0) begin
+      fail($sformatf("cycle queue %0d holds %0d frames before the trial", queue,
+                     queue_frames[queue].size()));
+    end
+    released = make_frame(1'b1, $urandom_range((RELEASE_BEATS - 1) * BEAT_BYTES + 1,
+                                               RELEASE_BEATS * BEAT_BYTES), queue, target, 0);
+    behind = make_frame(1'b1, $urandom_range((BEHIND_MIN_BEATS - 1) * BEAT_BYTES + 1,
+                                             BEHIND_MAX_BEATS * BEAT_BYTES), queue, target, 0);
+    queue_frames[queue].push_back(released);
+    queue_frames[queue].push_back(behind);
+
+    // Find u from the node time, which advances 2.5 ns a clock without a step
+    boundary_ns = (longint'(ptp_ns) / TC_NS + 1) * TC_NS;
+    boundary_fx = (TIME_W + FRAC_W)'(boundary_ns) << FRAC_W;
+    due = clock_count + longint'((boundary_fx - time_fx + ADVANCE_FX - 1) / ADVANCE_FX);
+    step_at = due + offset;
+    delta = longint'($urandom_range(1, RELEASE_STEP_UNITS_MAX)) * RELEASE_STEP_UNIT_NS;
+    if (!forward) delta = -delta;
+    aborts_before = stat_aborts;
+
+    // The step is seen on the clock after the one on which it is set up
+    while (clock_count < step_at - 1) run_clocks(1);
+    $display("trial %0d: step %0d ns on u%0s%0d, boundary count %0d, frames %0d (%0d B) and %0d (%0d B)",
+             release_trials, delta, (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset,
+             target, released, frames[released].length, behind, frames[behind].length);
+    step_time(delta);
+    wait_boundary(target);
+    run_clocks(RELEASE_AFTER_CLOCKS);
+    release_trials++;
+
+    // The boundary fell due on u of the schedule before the step
+    due_clock[target] = due;
+
+    // The released frame leaves whole from u, or u+1 when the announcement rounds late
+    checks++;
+    if (frames[released].fate != FATE_SENT) begin
+      fail($sformatf("released frame %0d not sent whole after a step on u%0d (fate %0d)",
+                     released, offset, frames[released].fate));
+    end else begin
+      release_whole++;
+    end
+    checks++;
+    if (!first_taken_at.exists(released) || (first_taken_at[released] < due) ||
+        (first_taken_at[released] > due + 1)) begin
+      fail($sformatf("released frame %0d taken on clock %0d, u is %0d", released,
+                     first_taken_at.exists(released) ? first_taken_at[released] : -1, due));
+    end
+    checks++;
+    if (!first_entered_at.exists(released) ||
+        (first_entered_at[released] > step_at + RELEASE_LAST_ENTRY)) begin
+      fail($sformatf("released frame %0d was not checked into the last stage by s+%0d", released,
+                     RELEASE_LAST_ENTRY));
+    end
+
+    // The frame behind is released ahead or waits for the limits to follow the boundary
+    checks++;
+    if (!third_stage_at.exists(behind) || !first_entered_at.exists(behind) ||
+        !take_clock.exists(target)) begin
+      fail($sformatf("frame %0d behind the released one never reached the last stage", behind));
+      return;
+    end
+    third = third_stage_at[behind];
+    expect_ahead = (third + 1 <= step_at + RELEASE_LAST_ENTRY);
+    $display("  released frame taken on u+%0d, frame behind in the third stage on u+%0d and checked on u+%0d, take on u+%0d",
+             first_taken_at[released] - due, third - due, first_entered_at[behind] - due,
+             take_clock[target] - due);
+    checks++;
+    if (expect_ahead) begin
+      behind_ahead++;
+      if (first_entered_at[behind] != third + 1) begin
+        fail($sformatf("frame %0d in the third stage on clock %0d entered the last stage on %0d, not released ahead",
+                       behind, third, first_entered_at[behind]));
+      end
+    end else begin
+      behind_held++;
+      if (first_entered_at[behind] < take_clock[target] + LATE_ENTRY_CLOCKS) begin
+        fail($sformatf("frame %0d entered the last stage on clock %0d, before the limits followed the take on %0d",
+                       behind, first_entered_at[behind], take_clock[target]));
+      end
+    end
+    checks++;
+    if (frames[behind].fate != FATE_SENT) begin
+      fail($sformatf("frame %0d behind the released one not sent (fate %0d)", behind,
+                     frames[behind].fate));
+    end
+    checks++;
+    if (stat_aborts != aborts_before) begin
+      fail($sformatf("%0d time aborts reported in a trial with no MAC hold", stat_aborts - aborts_before));
+    end
+  endtask
+
   // Settings of the port
   task automatic configure(input int bank, input int n);
     cfg.port_cfg[PORT][bank].n = N_W'(n);
@@ -1374,7 +1531,8 @@ module tb_egress;
     logic stepped;
     early_offset_min = 1 << 30;
     early_offset_max = -(1 << 30);
-    stepped = (scenario == 2) || (scenario == 5) || (scenario == 6) || (scenario == 8);
+    stepped = (scenario == 2) || (scenario == 5) || (scenario == 6) || (scenario == 8) ||
+        (scenario == 11);
     traffic_on = 1'b0;
     run_clocks(8000);
 
@@ -1522,6 +1680,10 @@ module tb_egress;
     early_commits = 0;
     boundary_drops = 0;
     discard_commits = 0;
+    release_trials = 0;
+    release_whole = 0;
+    behind_ahead = 0;
+    behind_held = 0;
     // Drain per clock from the byte time, at least the wire time of a 2.5 ns clock rounded down
     if (!$value$plusargs("byte_time_fs=%d", byte_time_fs)) byte_time_fs = DEFAULT_BYTE_TIME_FS;
     byte_ns = real'(byte_time_fs) / 1.0e6;
@@ -1822,6 +1984,22 @@ module tb_egress;
         if (depart_due_by_ahead < AHEAD_MIN_DUE) begin
           fail($sformatf("only %0d departure drops were decided by the frames ahead",
                          depart_due_by_ahead));
+        end
+      end
+
+      // PTP steps near the boundary with a released early frame on the wire
+      11: begin
+        traffic_on = 1'b0;
+        wait_boundary(timer_bcount + 4);
+        for (int offset = -RELEASE_SPAN; offset <= RELEASE_SPAN; offset++) begin
+          release_trial(offset, 1'b1);
+          release_trial(offset, 1'b0);
+        end
+        $display("release: %0d trials, %0d released frames whole, frames behind %0d released ahead and %0d held",
+                 release_trials, release_whole, behind_ahead, behind_held);
+        checks++;
+        if ((behind_ahead == 0) || (behind_held == 0)) begin
+          fail("the frames behind were not both released ahead and held");
         end
       end
 
