@@ -1162,11 +1162,12 @@ owner is never newer, so the two bound every order of owner choices.
        back, whose frames ending while the limits read 0 must be aborted.
    * - ``tb_egress_step_release``
      - Tests released early frames under a PTP step near the boundary
-       (egress page, PTP steps). Before each of 30 boundaries a 10-beat
-       early frame and one of 2 to 4 beats are queued for the next cycle,
-       and a step of 5 to 1,000 ns is made on one clock from ``u-7`` to
-       ``u+7``, forward and back on each. ``u`` is found from the bench's
-       node time before the step. The 10-beat frame must be taken on ``u``
+       (egress page, PTP steps). Before each of 30 boundaries an early
+       frame of 2 to 15 beats (10 for the steps on ``u-3``) and one of 2 to
+       4 beats are queued for the next cycle, and a step of 5 to 1,000 ns is
+       made on one clock from ``u-7`` to ``u+7``, forward and back on each.
+       ``u`` is found from the bench's node time before the step. The first
+       frame must be taken on ``u``
        (or ``u+1``), checked into the last stage by ``s+5``, and sent whole,
        with no time abort. The frame behind must be checked into the last
        stage on the clock after it reaches the third stage when that is

@@ -69,10 +69,14 @@ module tb_egress;
   // Largest shortfall of the departure room against the boundary: the
   // 13-clock margin, one clock of the rewriter's register and rounding
   localparam real DEPART_ROOM_SHORT_NS = 40.0;
-  // A step forward and one back on each clock from u-7 to u+7, with a
-  // 10-beat early frame released on u and a shorter one behind it
+  // A step forward and one back on each clock from u-7 to u+7, with an
+  // early frame of 2 to 15 beats released on u and a shorter one behind it.
+  // The frame is of 10 beats for the steps on u-3.
   localparam int RELEASE_SPAN = 7;
-  localparam int RELEASE_BEATS = 10;
+  localparam int RELEASE_MIN_BEATS = 2;
+  localparam int RELEASE_MAX_BEATS = 15;
+  localparam int RELEASE_CASE_OFFSET = -3;
+  localparam int RELEASE_CASE_BEATS = 10;
   localparam int BEHIND_MIN_BEATS = 2;
   localparam int BEHIND_MAX_BEATS = 4;
   localparam int RELEASE_STEP_UNITS_MAX = 200;
@@ -1396,6 +1400,7 @@ module tb_egress;
     longint third;
     logic expect_ahead;
     int aborts_before;
+    int beats;
 
     // Start well inside a cycle of the node time, which a step of the trial before may have moved
     while (((longint'(ptp_ns) % TC_NS) < RELEASE_FROM_NS) ||
@@ -1412,8 +1417,10 @@ module tb_egress;
       fail($sformatf("cycle queue %0d holds %0d frames before the trial", queue,
                      queue_frames[queue].size()));
     end
-    released = make_frame(1'b1, $urandom_range((RELEASE_BEATS - 1) * BEAT_BYTES + 1,
-                                               RELEASE_BEATS * BEAT_BYTES), queue, target, 0);
+    beats = (offset == RELEASE_CASE_OFFSET) ? RELEASE_CASE_BEATS : RELEASE_MIN_BEATS +
+        (release_trials % (RELEASE_MAX_BEATS - RELEASE_MIN_BEATS + 1));
+    released = make_frame(1'b1, $urandom_range((beats - 1) * BEAT_BYTES + 1, beats * BEAT_BYTES),
+                          queue, target, 0);
     behind = make_frame(1'b1, $urandom_range((BEHIND_MIN_BEATS - 1) * BEAT_BYTES + 1,
                                              BEHIND_MAX_BEATS * BEAT_BYTES), queue, target, 0);
     queue_frames[queue].push_back(released);
