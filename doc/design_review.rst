@@ -495,13 +495,18 @@ egress page before and while the RTL landed.
      - Medium
      - A step closes the release only for early frames not yet started. A
        frame whose first beat passed its check released ahead keeps the
-       checks of its release (``N``, tag passed) up to its last beat, and
-       ``N`` goes on falling until the next announcement (rewriter and
-       scheduler RTL, egress page, PTP steps and Departure check). It leaves
-       whole and is counted as sent.
-     - ``tb_egress_step_release`` (a forward and a backward step on each
-       clock from ``u-7`` to ``u+7`` with a released 10-beat frame),
-       ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back``.
+       checks of its release up to its last beat: ``N`` in place of ``R``,
+       which goes on falling until the next announcement and takes in
+       forward steps from ``s+11``, and an abort only once a boundary past
+       its own is taken (rewriter and scheduler RTL, egress page, PTP steps
+       and Departure check). It leaves whole and is counted as sent while it
+       fits its cycle. A released frame whose last beat is checked from
+       ``s+5`` to ``s+10`` does not see the step yet.
+     - ``tb_egress_step_release`` (forward and backward steps on each clock
+       from ``u-7`` to ``u+7`` with released frames of 1 to 15 beats, in
+       both announcement phases, and steps that make a released long frame
+       overrun, skip or jump), ``top_ptp_step_early_fwd``,
+       ``top_ptp_step_early_back``.
    * - 41
      - The 1/256 part taken off the announcement moves it to ``u-4`` when
        the node time at ``u`` is less than 0.1 ns past the boundary, while
@@ -586,7 +591,10 @@ egress page before and while the RTL landed.
        ``R - G`` for a take 3 clocks late), which the guard does not cover.
        It lies in the allowance term of the scheduler's transmit model for
        frames still held at the take, which the fix of row 40 does not
-       touch.
+       touch. The page now gives the error as the drain of the clocks the
+       late release comes after ``u+21``, which a forward step after
+       ``u+7`` also causes, and says that the wait of a take is not bounded
+       there.
      - Not tested.
    * - 52
      - The even-advance rule exempted frequency corrections, so a servo

@@ -555,7 +555,8 @@ frame goes through these steps:
        steps), the frame stays held until the scheduler reports the
        boundary into ``b + 1`` and the departure limits have followed it,
        9 clocks after the take. It then reaches the MAC 13 clocks after the
-       take, or later when the take waits.
+       take, or 14 clocks after a forward step that closed the limits
+       (``s+14``) if that is later, or later still when the take waits.
    * - Marking
      - The frame's TC or DSCP is worked out as it leaves the third stage,
        from the cycle ID ``n`` and the bank in force from the boundary
@@ -586,13 +587,16 @@ the boundary without the margin (``floor(remain_commit_ns * rate / 256)``),
 ``H`` is taken before the frame. ``R0`` reaches ``B`` 6 clocks after the
 ``remain_commit_ns`` it comes from, so it understates the time to the
 boundary by 3 clocks. ``X`` covers these 3 clocks and a late release up to
-21 clocks after the boundary, which holds when the take comes by ``u+8``.
-A later take (a boundary raised up to 5 clocks late after a step
-derivation, or one that waits for another boundary or an orphan flush)
-releases the held frames after ``B`` has drained past them. DetNet frames
-committed behind them are then caught by the departure check, but a
-best-effort frame can end up to the extra delay (7.5 ns for a take 3 clocks
-later) past ``R - G``, which the guard does not cover. From the first early commit until the
+21 clocks after the boundary, which holds when the take comes by ``u+8``
+and no forward step comes after ``u+7``. A later take (a boundary raised up
+to 5 clocks late after a step derivation, or one that waits for another
+boundary or an orphan flush) or a later forward step releases the held
+frames after ``B`` has drained past them. DetNet frames committed behind
+them are then caught by the departure check, but a best-effort frame can
+end past ``R - G`` by the drain of the clocks the release comes after
+``u+21`` (7.5 ns for a take 3 clocks later), which the guard does not
+cover. This page does not bound the wait of a take behind another boundary
+or an orphan flush. From the first early commit until the
 boundary is taken, ``B`` is also set to ``max(B, R0 + X + H)`` on every
 clock on which ``remain_commit_ns`` has settled (no jump for 8 clocks, as
 for the decision pause), with the newest commit as its owner. A PTP step in
@@ -734,18 +738,22 @@ boundary) reaches the last stage while the limits still belong to cycle
 starts instead: it is dropped if ``K + U + W > N - G - 4 r_max``, where ``N``
 is ``floor(tmr.ahead_len_ns * rate / 256)`` as the scheduler latches it
 with the announcement (``depart.bound_next``), the length of that cycle, less
-the drain of every clock since the announcement. ``N`` goes on falling after
-the release closes, until the next announcement. The cycle
+the drain of every clock since the announcement and less every forward PTP
+step since, converted with ``rate_up`` (a step counts as at most 65,535 ns).
+A forward step reaches ``N`` in the rewriter's checks from ``s+11``. ``N``
+goes on falling after the release closes, until the next announcement. The cycle
 starts 5 clocks after the announcement, or later, so ``N`` counts it from no
 later than its start, before ``u`` and after it alike, and the check errs on
 the safe side however long the frame takes to leave.
 
 A frame whose first beat passes this check is released ahead up to its last
-beat. For the abort checks below it uses ``N`` in place of ``R`` and passes
-the tag check on every later beat, even when the release closes meanwhile
-(after a PTP step, when ``running`` falls, or when the limits follow the
-boundary). Every other frame is checked against ``b`` and ``R`` as before,
-whatever the release.
+beat. For the abort checks below it uses ``N`` in place of ``R`` on every
+later beat, even when the release closes meanwhile (after a PTP step, when
+``running`` falls, or when the limits follow the boundary). In place of the
+tag check it is aborted once a boundary past its own is taken (``b`` is
+neither its tag nor its tag less 1, modulo 16), which only a skipped or jump
+boundary after a PTP step can do while it leaves. Every other frame is
+checked against ``b`` and ``R`` as before, whatever the release.
 
 ``K`` falls by ``r(i)`` every clock, never below 0, and grows by ``W`` on the
 clock the MAC takes a frame's first beat, when that frame also leaves ``U``.
@@ -768,8 +776,9 @@ on that clock. A frame of two or more beats whose first beat the MAC holds
 back across the boundary is therefore aborted.
 
 Note that a beat once presented cannot be withdrawn or changed. A one-beat
-DetNet frame, or a last beat, that the MAC holds back with ``tready`` low
-across its boundary after it was presented therefore leaves late. The guard
+DetNet frame that the MAC holds back with ``tready`` low across its boundary
+after it was presented therefore leaves late. The last beat of a longer
+frame cannot be held, because the MAC keeps ``tready`` high within a frame. The guard
 covers a hold of up to ``t_mac`` (see Guard), and a MAC that holds a beat
 longer breaks the boundary. The check also assumes that a frame ahead whose
 first beat is presented starts on the wire when the MAC takes it, so a MAC
@@ -802,9 +811,9 @@ derivation lands, which errs on the safe side. With ``s`` the clock on which
      - ``remain_commit_ns`` shows the time left in the new time base, and
        ``depart.release_open`` falls (for a step in either direction). The
        departure limits read 0 from ``s+5`` to ``s+9``: a ``REWRITE_CYCLE``
-       frame whose last beat enters the last stage meanwhile is aborted
-       unless ``K`` is 0, and so is a one-beat frame, unless it was
-       released ahead. A first beat that
+       frame that was not released ahead is aborted if its last beat enters
+       the last stage meanwhile, unless ``K`` is 0, and a one-beat frame
+       always is. A first beat that
        enters at ``s+5`` is still checked against the old limit.
    * - ``s+6``
      - A ``REWRITE_CYCLE`` frame whose first beat is next to enter the last
@@ -829,17 +838,27 @@ reason PTP step.
 
 In the same way, an early frame released ahead is not recalled once its
 first beat has moved into the last stage, which the first one does on
-``u-2``. A step on one of the 8 clocks from ``u-7`` to ``u`` therefore cannot
-stop it, and its first beat is presented on ``u`` of the time base before
-the step. Such a frame leaves whole, in the cycle it was released for, after
-a step of either direction on any clock. The step closes the release only
-for the early frames whose first beat has not yet moved into the last stage.
-A frame already started keeps the checks of its release up to its last beat
-(see Departure check), so neither its tag nor the limits of the old boundary
-can abort it. It is marked with cycle ID ``n`` from the bank latched with the
-announcement and is counted as a sent DetNet frame. Only its own time check
-against ``N`` can still abort it, when the MAC holds it back past the end of
-that cycle.
+``u-2`` (``u-1`` when the announcement comes on ``u-4``). A step on one of
+the clocks from ``u-7`` to ``u`` (``u-6`` to ``u`` when the announcement
+comes on ``u-4``) therefore cannot stop it, and its first beat is presented
+on ``u`` (``u+1``) of the time base before the step. A step on ``u-7`` when
+the announcement would come on ``u-4`` suppresses it (cycle timer page,
+Boundary announcement), and every early frame then takes the late release.
+
+The step closes the release only for the early frames whose first beat has
+not yet moved into the last stage. A frame already started keeps the checks
+of its release up to its last beat (see Departure check), after a step of
+either direction on any clock. Neither its tag nor the limits of the old
+boundary, nor the limits that read 0 after a forward step, can abort it. It
+leaves whole, in the cycle it was released for, as long as it still fits
+that cycle: its last beat is aborted only if ``K`` has passed ``N``, which
+takes in forward steps, or if a boundary past its own has been taken, or if
+one of its beats carries ``error``. A frame that leaves whole is marked with
+cycle ID ``n`` from the bank latched with the announcement and is counted as
+a sent DetNet frame. A frame aborted by the time check is counted as a drop
+of reason PTP step (boundary when no step came after its commit), like every
+DetNet frame that a forward step makes overrun after it started. Within the MAC contract its time check can fail
+only after a forward step.
 
 The early frames not yet started stay held, in the third stage or in front
 of the last stage, and take the late release. They are checked once the
@@ -852,12 +871,27 @@ A step near the boundary never delays the boundary itself. The timer raises
 it at ``u+4`` on its old schedule, because a step derivation ends 79 clocks
 after the step and swap boundaries are never announced, so cycle ``b + 1``
 starts on ``u`` as the port counts cycles and the released frames are the
-first ones in it. After a forward step of ``x`` ns cycle ``b + 1`` ends
-``x`` sooner, and a step before ``u`` also puts the node time on ``u`` ``x``
-past the boundary. After a backward step of ``x`` ns the released frames
-start up to ``x`` before the boundary of the new time base, and the timer
-stretches cycle ``b + 1`` to its end in the new time base (cycle timer page,
-PTP steps).
+first ones in it. How the cycle ends depends on the outcome of the step
+derivation at ``s+79`` (cycle timer page, PTP steps), with ``d`` the time
+from ``u`` to ``s+79``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step of ``x`` ns
+     - Cycle ``b + 1``
+   * - Forward, ``x < Tc - d``
+     - Kept, and it ends ``x`` sooner. A step before ``u`` also puts the
+       node time on ``u`` ``x`` past the boundary.
+   * - Backward, ``x < Tc + d``
+     - Kept, and stretched to its end in the new time base. The released
+       frames start up to ``x`` before the boundary of the new time base.
+   * - Forward, larger
+     - Ended by skipped boundaries from ``s+80``, or by a jump past
+       ``N - 1`` cycles.
+   * - Backward, larger
+     - Ended by a jump with ``resync``, raised at ``s+80``.
 
 The transmit model needs no rule of its own for these frames. Each one is in
 ``Q`` until the MAC takes its first beat and in ``K`` from then on, and a
@@ -865,12 +899,12 @@ step changes ``R`` only. The frames committed after the take therefore start
 behind the wire time that the released frames have left, and a DetNet frame
 among them is checked at departure with that time ahead of it.
 
-Note that ``N`` does not see a step. A forward step that leaves less of cycle
-``b + 1`` than the released frames still need lets them end after that
-cycle. This takes a step of nearly a whole cycle, because the early frames
-add up to less than ``A`` plus one frame. They still leave whole and are
-counted as sent, like a frame whose last beat entered the last stage before
-``s+5``.
+Note that a forward step reaches ``N`` 7 clocks after ``tmr.step``. A
+released frame whose last beat is checked from ``s+5`` to ``s+10`` is
+checked against ``N`` without the step, so a forward step larger than the
+time left of cycle ``b + 1`` less that frame's ``K`` lets it end in the next
+cycle, counted as sent. Its ``K`` at the last beat is at most its own wire
+time less the time the MAC took to take its beats.
 
 Header rewrite
 --------------
