@@ -20,6 +20,8 @@ module gt_egress_boundary
     input  logic                  [ MODEL_W-1:0] guard_wide,
     input  logic                  [ MODEL_W-1:0] bound_next,
     input  logic                  [ MODEL_W-1:0] limit_next,
+    input  logic                  [ MODEL_W-1:0] step_u,
+    output logic                  [        15:0] step_ns,
     output state_e                               state,
     output logic                                 accept,
     output logic                  [ CYCLE_W-1:0] cur_id,
@@ -204,6 +206,18 @@ module gt_egress_boundary
   // Close the departure check from a forward step until its time left has been converted
   assign step_forward = tmr.step && !tmr.step_delta_ns[TIME_W-1];
 
+  // Pass the size of a forward step to the model for one clock, held at 65,535 ns, which is
+  // longer than any cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_ns <= '0;
+    end else if (step_forward) begin
+      step_ns <= (|tmr.step_delta_ns[TIME_W-1:16]) ? '1 : tmr.step_delta_ns[15:0];
+    end else begin
+      step_ns <= '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step_block <= '0;
@@ -230,7 +244,7 @@ module gt_egress_boundary
     end
   end
 
-  assign elapsed_sum = {1'b0, release_elapsed} + {1'b0, drain};
+  assign elapsed_sum = {1'b0, release_elapsed} + {1'b0, drain} + {1'b0, step_u};
   assign announce = tmr.ahead && tmr.running && !tmr.step;
 
   // Release early frames ahead of an announced boundary, until the limits follow it after the
@@ -247,8 +261,9 @@ module gt_egress_boundary
       release_limit       <= '0;
     end else begin
       // Count the next cycle from the announcement, which is no later than its start, up to the
-      // next announcement. The limits then stay safe for a frame released ahead after the release
-      // closes, and the timer's next boundary, which moves on at the take, is never used.
+      // next announcement, with every forward step as time gone. The limits then stay safe for a
+      // frame released ahead after the release closes, and the timer's next boundary, which
+      // moves on at the take, is never used.
       if (announce) begin
         release_elapsed   <= '0;
         depart.bound_next <= bound_next;

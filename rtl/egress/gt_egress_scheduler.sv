@@ -83,6 +83,8 @@ module gt_egress_scheduler
   logic        [       MODEL_W-1:0]                bound_u;
   logic        [       MODEL_W-1:0]                bound_next;
   logic        [       MODEL_W-1:0]                limit_next;
+  logic        [              15:0]                step_ns;
+  logic        [       MODEL_W-1:0]                step_u;
   logic signed [       AVAIL_W-1:0]                avail_len;
   logic                                            lead_ok;
   logic signed [       AVAIL_W-1:0]                avail_len_ahead;
@@ -184,6 +186,7 @@ module gt_egress_scheduler
       .overhead       (overhead),
       .remain_commit_ns(tmr.remain_commit_ns),
       .next_len_ns    (tmr.ahead_len_ns),
+      .step_ns        (step_ns),
       .sent_q         (sent_q),
       .sent_early_q   (sent_early_q),
       .sent_len_q     (sent_len_q),
@@ -204,6 +207,7 @@ module gt_egress_scheduler
       .guard_wide     (guard_wide),
       .bound_next     (bound_next),
       .limit_next     (limit_next),
+      .step_u         (step_u),
       .avail_len      (avail_len),
       .lead_ok        (lead_ok),
       .avail_len_ahead(avail_len_ahead)
@@ -227,6 +231,8 @@ module gt_egress_scheduler
       .guard_wide     (guard_wide),
       .bound_next     (bound_next),
       .limit_next     (limit_next),
+      .step_u         (step_u),
+      .step_ns        (step_ns),
       .state          (state),
       .accept         (accept),
       .cur_id         (cur_id),

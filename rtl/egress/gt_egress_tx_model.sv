@@ -12,6 +12,7 @@ module gt_egress_tx_model
     input  logic        [            7:0] overhead,
     input  logic        [   REMAIN_W-1:0] remain_commit_ns,
     input  logic        [   REMAIN_W-1:0] next_len_ns,
+    input  logic        [           15:0] step_ns,
     input  logic                          sent_q,
     input  logic                          sent_early_q,
     input  logic        [      LEN_W-1:0] sent_len_q,
@@ -32,6 +33,7 @@ module gt_egress_tx_model
     output logic        [    MODEL_W-1:0] guard_wide,
     output logic        [    MODEL_W-1:0] bound_next,
     output logic        [    MODEL_W-1:0] limit_next,
+    output logic        [    MODEL_W-1:0] step_u,
     output logic signed [      LEN_W+2:0] avail_len,
     output logic                          lead_ok,
     output logic signed [      LEN_W+2:0] avail_len_ahead
@@ -46,12 +48,13 @@ module gt_egress_tx_model
   localparam int SLICE_W = 6;
   localparam int SLICES = 3;
   localparam int PART_W = 16 + SLICE_W;
-  localparam int NUM_CONV = 5;
+  localparam int NUM_CONV = 6;
   localparam int CONV_REMAIN = 0;
   localparam int CONV_GUARD = 1;
   localparam int CONV_ALLOW = 2;
   localparam int CONV_LEAD = 3;
   localparam int CONV_NEXT = 4;
+  localparam int CONV_STEP = 5;
   localparam int PROD_W = 16 + RATE_W + 1;
   localparam int LEN_S_W = MODEL_W - 2;
   localparam int MARGIN_W = MODEL_W + 2;
@@ -221,6 +224,7 @@ module gt_egress_tx_model
   assign conv_in[CONV_ALLOW]  = allowance_ns;
   assign conv_in[CONV_LEAD]   = lead_ns;
   assign conv_in[CONV_NEXT]   = next_len_ns;
+  assign conv_in[CONV_STEP]   = step_ns;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -229,7 +233,7 @@ module gt_egress_tx_model
       conv_sum  <= '0;
     end else begin
       for (int i = 0; i < NUM_CONV; i++) begin
-        if ((i == CONV_GUARD) || (i == CONV_ALLOW)) begin
+        if ((i == CONV_GUARD) || (i == CONV_ALLOW) || (i == CONV_STEP)) begin
           rate_copy[i] <= rate_up;
         end else begin
           rate_copy[i] <= (SLICES * SLICE_W)'(rate);
@@ -272,6 +276,7 @@ module gt_egress_tx_model
       guard_wide   <= '0;
       bound_next   <= '0;
       limit_next   <= '0;
+      step_u       <= '0;
       remain_u     <= '0;
       release_u    <= '0;
       rebase_floor <= '0;
@@ -291,6 +296,7 @@ module gt_egress_tx_model
       remain_u <= MODEL_W'(remain_prod >> 8);
       bound_next <= MODEL_W'(next_prod >> 8);
       limit_next <= (bound_next > guard_wide) ? bound_next - guard_wide : '0;
+      step_u <= MODEL_W'((conv_sum[CONV_STEP] + 255) >> 8);
       release_u <= {drain_ceil[MODEL_W-5:0], 4'b0000} + {drain_ceil[MODEL_W-4:0], 3'b000};
       rebase_floor <= remain_u + release_u + held_wire;
     end

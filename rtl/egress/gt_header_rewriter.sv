@@ -86,6 +86,8 @@ module gt_header_rewriter
   logic                                ahead_patch;
   logic                                ahead_enter;
   logic                                ahead_beat;
+  logic                                ahead_passed;
+  logic                                load_passed;
   logic                                take;
   logic                                in_frame;
   patch_t                              patch;
@@ -164,6 +166,10 @@ module gt_header_rewriter
   // Keep a frame whose first beat was released ahead on the next cycle's checks to its last beat,
   // because a step or the take can close the release while it is already on the wire
   assign ahead_beat = ahead_enter || (!stage[LAST-1].first && frame_ahead);
+
+  // Note a boundary taken past the cycle of a released frame, a skip or a jump after a PTP step
+  assign ahead_passed = (tag_now_q != stage[LAST-1].entry.tag) &&
+      ((tag_now_q + 1'b1) != stage[LAST-1].entry.tag);
 
   // Hold a DetNet frame ahead of the last stage until the limits follow a forward PTP step or a
   // boundary, and for a clock after another first beat entered, so that the frames ahead are
@@ -448,7 +454,7 @@ module gt_header_rewriter
         out_ahead <= ahead_beat;
         frame_error <= (stage[LAST-1].first ? 1'b0 : frame_error) || stage[LAST-1].error;
         out_time_abort <= stage[LAST-1].last && stage[LAST-1].entry.check && (ahead_beat ?
-            (end_estimate > (MODEL_W + 1)'(bound_next_q)) :
+            (ahead_passed || (end_estimate > (MODEL_W + 1)'(bound_next_q))) :
             ((stage[LAST-1].entry.tag != depart.tag_now) ||
              (end_estimate > (MODEL_W + 1)'(depart.bound))));
         out_abort <= stage[LAST-1].last && ((stage[LAST-1].first ? 1'b0 : frame_error) ||
@@ -524,11 +530,12 @@ module gt_header_rewriter
   assign load_beat = skid_full ? skid_spare : skid_in;
   assign load_over = ({1'b0, backlog} > {1'b0, bound_q});
   assign load_over_own = (({1'b0, backlog} + {1'b0, load_beat.wire_time}) > {1'b0, bound_q});
+  assign load_passed = (tag_now_q != load_beat.tag) && ((tag_now_q + 1'b1) != load_beat.tag);
   assign load_over_next = ({1'b0, backlog} > {1'b0, bound_next_q});
   assign load_over_next_own = (({1'b0, backlog} + {1'b0, load_beat.wire_time}) >
                                {1'b0, bound_next_q});
   assign load_late = load_beat.last && load_beat.check && (load_beat.ahead ?
-      ((load_beat.first || first_taken) ? load_over_next_own : load_over_next) :
+      (load_passed || ((load_beat.first || first_taken) ? load_over_next_own : load_over_next)) :
       ((load_beat.tag != depart.tag_now) ||
        ((load_beat.first || first_taken) ? load_over_own : load_over)));
 
