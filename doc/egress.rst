@@ -534,9 +534,10 @@ frame goes through these steps:
        timer page, Boundary announcement). The scheduler registers it as
        ``depart.release_open``, with the tag ``(b + 1) mod 16`` of the released
        frames as ``depart.release_tag``. The release is high from ``u-4``
-       until the departure limits follow the boundary after its take, and
-       the rewriter registers it once more, so the release is open at the
-       third stage from ``u-3``. An early frame whose tag is the release
+       to the clock ``t0+6`` after the take on ``t0`` (see Boundary
+       ordering), unless a step or a stop closes it sooner, and the rewriter
+       registers it once more, so the release is open at the third stage
+       from ``u-3`` to ``t0+7``. An early frame whose tag is the release
        tag is released ahead while the release is open. It is not held in
        front of the last stage after the take, as other DetNet frames are
        until the limits follow. The held frame then
