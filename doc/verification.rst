@@ -1161,18 +1161,28 @@ owner is never newer, so the two bound every order of owner choices.
        40 steps of 10 to 40 ns while four-beat DetNet frames leave back to
        back, whose frames ending while the limits read 0 must be aborted.
    * - ``tb_egress_step_release``
-     - Tests released early frames under a PTP step near the boundary
-       (egress page, PTP steps). Before each of 30 boundaries an early
-       frame of 2 to 15 beats (10 for the steps on ``u-3``) and one of 2 to
-       4 beats are queued for the next cycle, and a step of 5 to 1,000 ns is
-       made on one clock from ``u-7`` to ``u+7``, forward and back on each.
-       ``u`` is found from the bench's node time before the step. The first
-       frame must be taken on ``u``
-       (or ``u+1``), checked into the last stage by ``s+5``, and sent whole,
-       with no time abort. The frame behind must be checked into the last
-       stage on the clock after it reaches the third stage when that is
-       ``s+5`` or earlier, and otherwise no earlier than 9 clocks after the
-       take, and must be sent. Both cases must occur.
+     - Tests early frames under a PTP step near the boundary (egress page,
+       PTP steps). Before each of 60 boundaries an early frame of 1 to 15
+       beats (10 for the steps on ``u-3``) and one of 2 to 4 beats are
+       queued for the next cycle, and a step of 1 to 1,004 ns is made on
+       one clock from ``u-7`` to ``u+7``, forward and back on each, with
+       the node time 0.5 ns past the boundary on ``u`` (announcement on
+       ``u-5``) or exactly on it (announcement on ``u-4``). Six more
+       boundaries release a frame of 9,212 bytes and step it forward by
+       8,000 ns (fits) and 9,500 ns (overruns) on ``u-3`` and on ``u+30``
+       (back by 8,000 ns there), forward by 12,000 ns (skip) and back by
+       10,600 ns (jump). ``u`` and the announcement come from the bench's
+       node time before the step. An early frame must be checked into the
+       last stage three clocks after the announcement, or on the clock
+       after it reaches the third stage, when that is no later than
+       ``s+5`` and ``t0+7`` and the announcement came before ``s+3``, and
+       otherwise no earlier than ``t0+9``. A released frame must be taken
+       on the fifth clock after the announcement. It must be aborted, with
+       one abort of reason PTP step, when it ends 20 ns or more past its
+       cycle in the node time after the step or a later boundary is taken
+       before its last beat, and otherwise sent whole with no abort when it
+       ends 60 ns or more before. Every frame behind must be sent. Each
+       kind of outcome must occur.
    * - ``tb_egress_swap_lower_n``
      - A swap from N = 8 to N = 4, and a frame of the old N that arrives in
        a queue above the new N.

@@ -69,18 +69,17 @@ module tb_egress;
   // Largest shortfall of the departure room against the boundary: the
   // 13-clock margin, one clock of the rewriter's register and rounding
   localparam real DEPART_ROOM_SHORT_NS = 40.0;
-  // A step forward and one back on each clock from u-7 to u+7, with an
-  // early frame of 2 to 15 beats released on u and a shorter one behind it.
-  // The frame is of 10 beats for the steps on u-3.
+  // A step forward and one back on each clock from u-7 to u+7, in both
+  // announcement phases, with an early frame of 1 to 15 beats released on u
+  // and a shorter one behind it. The frame is of 10 beats for the steps on u-3.
   localparam int RELEASE_SPAN = 7;
-  localparam int RELEASE_MIN_BEATS = 2;
+  localparam int RELEASE_MIN_BEATS = 1;
   localparam int RELEASE_MAX_BEATS = 15;
   localparam int RELEASE_CASE_OFFSET = -3;
   localparam int RELEASE_CASE_BEATS = 10;
   localparam int BEHIND_MIN_BEATS = 2;
   localparam int BEHIND_MAX_BEATS = 4;
-  localparam int RELEASE_STEP_UNITS_MAX = 200;
-  localparam int RELEASE_STEP_UNIT_NS = 5;
+  localparam int RELEASE_STEP_MAX_NS = 1000;
   localparam int RELEASE_AFTER_CLOCKS = 200;
   localparam int RELEASE_FROM_NS = 2000;
   localparam int RELEASE_UNTIL_NS = 8000;
@@ -90,6 +89,30 @@ module tb_egress;
   // A held early frame is checked once the limits follow its boundary, 9
   // clocks after the take
   localparam int LATE_ENTRY_CLOCKS = 9;
+  // Without a step the release closes for the scheduler on the seventh clock
+  // after the take, so the rewriter checks a first beat released ahead on that
+  // clock at the latest
+  localparam int RELEASE_TAKE_ENTRY = 7;
+  // Announcement on u-4 below 10 a / 256 past the boundary, in 2^-16 ns;
+  // a step derivation starts 3 clocks after the step and ends at s+79; the
+  // rewriter sees a boundary count 3 clocks after its take
+  localparam longint ANNOUNCE_PHASE_FX = 6400;
+  localparam longint RELEASE_PHASE_FX = 32768;
+  localparam int STEP_DERIVE_CLOCKS = 3;
+  localparam int STEP_OUTCOME_CLOCKS = 79;
+  localparam int TAG_SEEN_CLOCKS = 3;
+  // A released frame of the largest size, stepped so that it still fits, so
+  // that it overruns its shortened cycle, late after u, across a skipped
+  // boundary and across a jump. The end is judged with 20 ns of rounding
+  // past the cycle, and 60 ns before it for the announcement's 5 clocks.
+  localparam int LONG_FIT_NS = 8000;
+  localparam int LONG_OVER_STEP_NS = 9500;
+  localparam int LONG_SKIP_NS = 12000;
+  localparam int LONG_JUMP_NS = 10600;
+  localparam int LONG_LATE_OFFSET = 30;
+  localparam int LONG_MIN_ABORTS = 4;
+  localparam real LONG_OVER_NS = 20.0;
+  localparam real LONG_UNDER_NS = 60.0;
   localparam logic [TIME_W+FRAC_W-1:0] ADVANCE_FX = 80'h28000;
 
   // Clock, reset and node time
@@ -1376,18 +1399,52 @@ module tb_egress;
     end
   endtask
 
-  // Step on a chosen clock around the boundary after the next early commits.
-  // The boundary falls due on u, the first clock whose node time is at or past
-  // it, and the first beat of the first early frame is presented on u. That
-  // frame leaves whole whatever the step. The frame behind it is released
-  // ahead only if its first beat is checked into the last stage by s+5, and
-  // otherwise waits until the limits follow its boundary.
+  // Step on a chosen clock around a boundary after its early commits, and
+  // judge each early frame by the egress page. The boundary falls due on u,
+  // the first clock whose node time is at or past it. It is announced on u-5,
+  // or on u-4 when the node time on u is less than 10 a / 256 past it, unless
+  // a step derivation starts by then (s+3). An early frame is released ahead
+  // when its first beat is checked into the last stage by s+5, three clocks
+  // after the announcement or the clock after it reaches the third stage,
+  // and otherwise waits until the limits follow its boundary. A released
+  // frame leaves whole unless it ends past its cycle in the node time after
+  // the step, or a later boundary is taken before its last beat.
   int release_trials;
+  longint release_next_ns;
   int release_whole;
+  int release_aborted;
+  int release_suppressed;
   int behind_ahead;
   int behind_held;
+  int stat_step_aborts;
 
-  task automatic release_trial(input int offset, input logic forward);
+  always @(posedge clk) begin
+    if (rst_n && stat.abort_valid && (stat.abort_reason == DROP_PTP_STEP)) stat_step_aborts++;
+  end
+
+  // Check where an early frame was checked into the last stage
+  task automatic judge_entry(input int id, input longint arrive, input longint announce,
+                             input logic suppressed, input longint step_at, input longint take,
+                             output logic ahead);
+    longint entry;
+    entry = ((arrive > announce + 2) ? arrive : announce + 2) + 1;
+    ahead = !suppressed && (entry <= step_at + RELEASE_LAST_ENTRY) &&
+        (entry <= take + RELEASE_TAKE_ENTRY);
+    checks++;
+    if (!first_entered_at.exists(id)) begin
+      fail($sformatf("early frame %0d never reached the last stage", id));
+    end else if (ahead && (first_entered_at[id] != entry)) begin
+      fail($sformatf("early frame %0d checked into the last stage on clock %0d, expected %0d released ahead",
+                     id, first_entered_at[id], entry));
+    end else if (!ahead && (first_entered_at[id] < take + LATE_ENTRY_CLOCKS)) begin
+      fail($sformatf("early frame %0d checked into the last stage on clock %0d, before the limits followed the take on %0d",
+                     id, first_entered_at[id], take));
+    end
+  endtask
+
+  task automatic release_trial(input int offset, input logic forward, input int size_ns,
+                               input int released_length, input logic with_behind,
+                               input logic next_phase_zero);
     longint target;
     int queue;
     int released;
@@ -1395,20 +1452,39 @@ module tb_egress;
     longint boundary_ns;
     logic [TIME_W+FRAC_W-1:0] boundary_fx;
     longint due;
+    longint phase_fx;
+    longint announce;
+    logic suppressed;
     longint step_at;
     longint delta;
-    longint third;
-    logic expect_ahead;
+    logic ahead;
+    logic behind_released;
+    real cycle_end_ns;
+    logic kept;
+    logic passed;
+    logic must_abort;
+    logic must_leave;
     int aborts_before;
-    int beats;
+    int step_aborts_before;
 
-    // Start well inside a cycle of the node time, which a step of the trial before may have moved
-    while (((longint'(ptp_ns) % TC_NS) < RELEASE_FROM_NS) ||
-           ((longint'(ptp_ns) % TC_NS) > RELEASE_UNTIL_NS)) begin
-      run_clocks(1);
+    // Start well inside a cycle. After a trial whose cycle was kept, the next
+    // boundary is one Tc after that trial's in the node time after its step.
+    // Otherwise it is the next one on the grid once the node time is inside a cycle.
+    if (release_next_ns == 0) begin
+      while (((longint'(ptp_ns) % TC_NS) < RELEASE_FROM_NS) ||
+             ((longint'(ptp_ns) % TC_NS) > RELEASE_UNTIL_NS)) begin
+        run_clocks(1);
+      end
+      boundary_ns = (longint'(ptp_ns) / TC_NS + 1) * TC_NS;
+    end else begin
+      boundary_ns = release_next_ns;
+      while (boundary_ns - longint'(ptp_ns) < longint'(TC_NS - RELEASE_UNTIL_NS)) begin
+        boundary_ns += TC_NS;
+      end
+      while (boundary_ns - longint'(ptp_ns) > longint'(TC_NS - RELEASE_FROM_NS)) run_clocks(1);
     end
 
-    // Queue both frames for the next cycle while its queue is empty
+    // Queue the frames for the next cycle while its queue is empty
     last_progress = clock_count;
     target = longint'(cycle.bcount[PORT]) + 1;
     queue = (int'(cycle.cycle_id[PORT]) + 1) % int'(cycle.n[PORT]);
@@ -1417,92 +1493,129 @@ module tb_egress;
       fail($sformatf("cycle queue %0d holds %0d frames before the trial", queue,
                      queue_frames[queue].size()));
     end
-    beats = (offset == RELEASE_CASE_OFFSET) ? RELEASE_CASE_BEATS : RELEASE_MIN_BEATS +
-        (release_trials % (RELEASE_MAX_BEATS - RELEASE_MIN_BEATS + 1));
-    released = make_frame(1'b1, $urandom_range((beats - 1) * BEAT_BYTES + 1, beats * BEAT_BYTES),
-                          queue, target, 0);
-    behind = make_frame(1'b1, $urandom_range((BEHIND_MIN_BEATS - 1) * BEAT_BYTES + 1,
-                                             BEHIND_MAX_BEATS * BEAT_BYTES), queue, target, 0);
+    released = make_frame(1'b1, released_length, queue, target, 0);
     queue_frames[queue].push_back(released);
-    queue_frames[queue].push_back(behind);
+    behind = -1;
+    if (with_behind) begin
+      behind = make_frame(1'b1, $urandom_range((BEHIND_MIN_BEATS - 1) * BEAT_BYTES + 1,
+                                               BEHIND_MAX_BEATS * BEAT_BYTES), queue, target, 0);
+      queue_frames[queue].push_back(behind);
+    end
 
-    // Find u from the node time, which advances 2.5 ns a clock without a step
-    boundary_ns = (longint'(ptp_ns) / TC_NS + 1) * TC_NS;
+    // Find u and the announcement from the node time, which advances 2.5 ns a clock
     boundary_fx = (TIME_W + FRAC_W)'(boundary_ns) << FRAC_W;
     due = clock_count + longint'((boundary_fx - time_fx + ADVANCE_FX - 1) / ADVANCE_FX);
+    phase_fx = longint'(time_fx + (TIME_W + FRAC_W)'(due - clock_count) * ADVANCE_FX - boundary_fx);
+    announce = (phase_fx >= ANNOUNCE_PHASE_FX) ? due - 5 : due - 4;
     step_at = due + offset;
-    delta = longint'($urandom_range(1, RELEASE_STEP_UNITS_MAX)) * RELEASE_STEP_UNIT_NS;
-    if (!forward) delta = -delta;
+    suppressed = (step_at + STEP_DERIVE_CLOCKS <= announce);
+
+    // Size the step so that the node time of the next trial has the phase it needs
+    delta = 0;
+    for (int adjust = 0; adjust < 5; adjust++) begin
+      longint trial_delta;
+      longint phase_after;
+      trial_delta = forward ? longint'(size_ns + adjust) : -longint'(size_ns + adjust);
+      phase_after = (phase_fx + (trial_delta << FRAC_W)) % longint'(ADVANCE_FX);
+      if (phase_after < 0) phase_after += longint'(ADVANCE_FX);
+      if ((delta == 0) && (phase_after == (next_phase_zero ? 0 : RELEASE_PHASE_FX))) begin
+        delta = trial_delta;
+      end
+    end
     aborts_before = stat_aborts;
+    step_aborts_before = stat_step_aborts;
 
     // The step is seen on the clock after the one on which it is set up
     while (clock_count < step_at - 1) run_clocks(1);
-    $display("trial %0d: step %0d ns on u%0s%0d, boundary count %0d, frames %0d (%0d B) and %0d (%0d B)",
+    $display("trial %0d: step %0d ns on u%0s%0d, announcement on u-%0d%0s, boundary count %0d, frame %0d of %0d B%0s",
              release_trials, delta, (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset,
-             target, released, frames[released].length, behind, frames[behind].length);
+             due - announce, suppressed ? " (suppressed)" : "", target, released,
+             released_length, with_behind ? $sformatf(", frame %0d behind", behind) : "");
     step_time(delta);
     wait_boundary(target);
-    run_clocks(RELEASE_AFTER_CLOCKS);
+    while (mac_in_frame || (frames[released].fate == FATE_QUEUED) ||
+           (with_behind && (frames[behind].fate == FATE_QUEUED))) begin
+      run_clocks(1);
+    end
+    run_clocks(EVENT_SETTLE_CLOCKS);
     release_trials++;
 
     // The boundary fell due on u of the schedule before the step
     due_clock[target] = due;
+    checks++;
+    if (!take_clock.exists(target) || !third_stage_at.exists(released)) begin
+      fail($sformatf("boundary count %0d or frame %0d was not seen", target, released));
+      return;
+    end
 
-    // The released frame leaves whole from u, or u+1 when the announcement rounds late
+    // The first frame is released on the announcement unless the step came first
+    judge_entry(released, third_stage_at[released], announce, suppressed, step_at,
+                take_clock[target], ahead);
+    if (suppressed) release_suppressed++;
     checks++;
-    if (frames[released].fate != FATE_SENT) begin
-      fail($sformatf("released frame %0d not sent whole after a step on u%0d (fate %0d)",
-                     released, offset, frames[released].fate));
+    if (ahead && (!first_taken_at.exists(released) || (first_taken_at[released] != announce + 5))) begin
+      fail($sformatf("released frame %0d taken on clock %0d, expected %0d", released,
+                     first_taken_at.exists(released) ? first_taken_at[released] : -1,
+                     announce + 5));
+    end
+
+    // Judge its end against its cycle in the node time after the step, or a later boundary
+    kept = forward ? (delta < TC_NS - (step_at + STEP_OUTCOME_CLOCKS - due) * 5 / 2) :
+        (-delta < TC_NS + (step_at + STEP_OUTCOME_CLOCKS - due) * 5 / 2);
+    release_next_ns = kept ? boundary_ns + TC_NS : 0;
+    cycle_end_ns = real'(due) * CLOCK_NS + real'(TC_NS) - real'(phase_fx) / 65536.0 - real'(delta);
+    passed = take_clock.exists(target + 1) && last_entered_at.exists(released) &&
+        (take_clock[target+1] + TAG_SEEN_CLOCKS <= last_entered_at[released]);
+    must_abort = ahead && (passed || (kept && (frames[released].wire_end > cycle_end_ns + LONG_OVER_NS)));
+    must_leave = kept && !passed &&
+        (frames[released].wire_end < cycle_end_ns - LONG_UNDER_NS);
+    $display("  taken on u%0s%0d, checked on u%0s%0d, ends %0.1f ns before its cycle ends%0s",
+             (first_taken_at[released] < due) ? "-" : "+",
+             (first_taken_at[released] < due) ? due - first_taken_at[released] : first_taken_at[released] - due,
+             (first_entered_at[released] < due) ? "-" : "+",
+             (first_entered_at[released] < due) ? due - first_entered_at[released] : first_entered_at[released] - due,
+             cycle_end_ns - frames[released].wire_end,
+             !kept ? " (cycle not kept)" : (passed ? " (a later boundary came first)" : ""));
+    checks++;
+    if (must_abort) begin
+      release_aborted++;
+      if (frames[released].fate != FATE_ABORTED) begin
+        fail($sformatf("released frame %0d not aborted (fate %0d)", released, frames[released].fate));
+      end else if (stat_step_aborts != step_aborts_before + 1) begin
+        fail($sformatf("released frame %0d aborted with %0d aborts of reason PTP step", released,
+                       stat_step_aborts - step_aborts_before));
+      end
+    end else if (must_leave) begin
+      if (frames[released].fate != FATE_SENT) begin
+        fail($sformatf("released frame %0d not sent whole after a step on u%0d (fate %0d)",
+                       released, offset, frames[released].fate));
+      end else begin
+        release_whole++;
+      end
+      checks++;
+      if (stat_aborts != aborts_before) begin
+        fail($sformatf("%0d time aborts reported in a trial whose frames fit", stat_aborts - aborts_before));
+      end
     end else begin
-      release_whole++;
-    end
-    checks++;
-    if (!first_taken_at.exists(released) || (first_taken_at[released] < due) ||
-        (first_taken_at[released] > due + 1)) begin
-      fail($sformatf("released frame %0d taken on clock %0d, u is %0d", released,
-                     first_taken_at.exists(released) ? first_taken_at[released] : -1, due));
-    end
-    checks++;
-    if (!first_entered_at.exists(released) ||
-        (first_entered_at[released] > step_at + RELEASE_LAST_ENTRY)) begin
-      fail($sformatf("released frame %0d was not checked into the last stage by s+%0d", released,
-                     RELEASE_LAST_ENTRY));
+      fail($sformatf("trial of frame %0d too close to its cycle end to judge", released));
     end
 
     // The frame behind is released ahead or waits for the limits to follow the boundary
-    checks++;
-    if (!third_stage_at.exists(behind) || !first_entered_at.exists(behind) ||
-        !take_clock.exists(target)) begin
-      fail($sformatf("frame %0d behind the released one never reached the last stage", behind));
-      return;
-    end
-    third = third_stage_at[behind];
-    expect_ahead = (third + 1 <= step_at + RELEASE_LAST_ENTRY);
-    $display("  released frame taken on u+%0d, frame behind in the third stage on u+%0d and checked on u+%0d, take on u+%0d",
-             first_taken_at[released] - due, third - due, first_entered_at[behind] - due,
-             take_clock[target] - due);
-    checks++;
-    if (expect_ahead) begin
-      behind_ahead++;
-      if (first_entered_at[behind] != third + 1) begin
-        fail($sformatf("frame %0d in the third stage on clock %0d entered the last stage on %0d, not released ahead",
-                       behind, third, first_entered_at[behind]));
+    if (with_behind) begin
+      checks++;
+      if (!third_stage_at.exists(behind)) begin
+        fail($sformatf("frame %0d behind the released one never reached the third stage", behind));
+        return;
       end
-    end else begin
-      behind_held++;
-      if (first_entered_at[behind] < take_clock[target] + LATE_ENTRY_CLOCKS) begin
-        fail($sformatf("frame %0d entered the last stage on clock %0d, before the limits followed the take on %0d",
-                       behind, first_entered_at[behind], take_clock[target]));
+      judge_entry(behind, third_stage_at[behind], announce, suppressed, step_at, take_clock[target],
+                  behind_released);
+      if (behind_released) behind_ahead++;
+      else behind_held++;
+      checks++;
+      if (frames[behind].fate != FATE_SENT) begin
+        fail($sformatf("frame %0d behind the released one not sent (fate %0d)", behind,
+                       frames[behind].fate));
       end
-    end
-    checks++;
-    if (frames[behind].fate != FATE_SENT) begin
-      fail($sformatf("frame %0d behind the released one not sent (fate %0d)", behind,
-                     frames[behind].fate));
-    end
-    checks++;
-    if (stat_aborts != aborts_before) begin
-      fail($sformatf("%0d time aborts reported in a trial with no MAC hold", stat_aborts - aborts_before));
     end
   endtask
 
@@ -1688,7 +1801,11 @@ module tb_egress;
     boundary_drops = 0;
     discard_commits = 0;
     release_trials = 0;
+    release_next_ns = 0;
     release_whole = 0;
+    release_aborted = 0;
+    release_suppressed = 0;
+    stat_step_aborts = 0;
     behind_ahead = 0;
     behind_held = 0;
     // Drain per clock from the byte time, at least the wire time of a 2.5 ns clock rounded down
@@ -1994,19 +2111,42 @@ module tb_egress;
         end
       end
 
-      // PTP steps near the boundary with a released early frame on the wire
+      // PTP steps near the boundary with a released early frame on the wire:
+      // a step forward and one back on each clock from u-7 to u+7, in both
+      // announcement phases, with a first frame of 1 to 15 beats, then long
+      // frames that a large step makes overrun, skip or jump
       11: begin
+        int trial;
         traffic_on = 1'b0;
         wait_boundary(timer_bcount + 4);
+        trial = 0;
         for (int offset = -RELEASE_SPAN; offset <= RELEASE_SPAN; offset++) begin
-          release_trial(offset, 1'b1);
-          release_trial(offset, 1'b0);
+          for (int pass = 0; pass < 4; pass++) begin
+            int beats;
+            int length;
+            beats = (offset == RELEASE_CASE_OFFSET) ? RELEASE_CASE_BEATS : RELEASE_MIN_BEATS +
+                (trial % (RELEASE_MAX_BEATS - RELEASE_MIN_BEATS + 1));
+            // The next trial's node time is 0.5 ns past its boundary, or exactly on it
+            length = (beats == 1) ? $urandom_range(MIN_FRAME_BYTES, BEAT_BYTES) :
+                $urandom_range((beats - 1) * BEAT_BYTES + 1, beats * BEAT_BYTES);
+            release_trial(offset, (pass % 2) == 0, $urandom_range(1, RELEASE_STEP_MAX_NS), length,
+                          1'b1, ((pass + 1) % 4) >= 2);
+            trial++;
+          end
         end
-        $display("release: %0d trials, %0d released frames whole, frames behind %0d released ahead and %0d held",
-                 release_trials, release_whole, behind_ahead, behind_held);
+        release_trial(-3, 1'b1, LONG_FIT_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        release_trial(-3, 1'b1, LONG_OVER_STEP_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        release_trial(LONG_LATE_OFFSET, 1'b0, LONG_FIT_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        release_trial(LONG_LATE_OFFSET, 1'b1, LONG_OVER_STEP_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        release_trial(-3, 1'b1, LONG_SKIP_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        release_trial(-3, 1'b0, LONG_JUMP_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        $display("release: %0d trials, %0d released frames whole, %0d aborted, %0d announcements suppressed, frames behind %0d released ahead and %0d held",
+                 release_trials, release_whole, release_aborted, release_suppressed, behind_ahead,
+                 behind_held);
         checks++;
-        if ((behind_ahead == 0) || (behind_held == 0)) begin
-          fail("the frames behind were not both released ahead and held");
+        if ((behind_ahead == 0) || (behind_held == 0) || (release_suppressed == 0) ||
+            (release_aborted < LONG_MIN_ABORTS)) begin
+          fail("the trials did not reach every case");
         end
       end
 
