@@ -594,7 +594,8 @@ egress page before and while the RTL landed.
        touch. The page now gives the error as the drain of the clocks the
        late release comes after ``u+21``, which a forward step after
        ``u+7`` also causes, and says that the wait of a take is not bounded
-       there.
+       there. The late release reaches the MAC 12 clocks after the take, not
+       13 as the page said, so the bound holds for a take by ``u+9``.
      - Not tested.
    * - 52
      - The even-advance rule exempted frequency corrections, so a servo

@@ -558,9 +558,10 @@ frame goes through these steps:
        point), or a step or a stop of the timer closed the release (see PTP
        steps), the frame stays held until the scheduler reports the
        boundary into ``b + 1`` and the departure limits have followed it,
-       9 clocks after the take. It then reaches the MAC 13 clocks after the
-       take, or 14 clocks after a forward step that closed the limits
-       (``s+14``) if that is later, or later still when the take waits.
+       9 clocks after the take. It is checked as it moves into the last
+       stage on the clock after, ``t0+10``, and reaches the MAC on
+       ``t0+12``, or on ``s+14`` after a forward step that closed the limits
+       if that is later, or later still when the take waits.
    * - Marking
      - The frame's TC or DSCP is worked out as it leaves the third stage,
        from the cycle ID ``n`` and the bank in force from the boundary
@@ -591,7 +592,7 @@ the boundary without the margin (``floor(remain_commit_ns * rate / 256)``),
 ``H`` is taken before the frame. ``R0`` reaches ``B`` 6 clocks after the
 ``remain_commit_ns`` it comes from, so it understates the time to the
 boundary by 3 clocks. ``X`` covers these 3 clocks and a late release up to
-21 clocks after the boundary, which holds when the take comes by ``u+8``
+21 clocks after the boundary, which holds when the take comes by ``u+9``
 and no forward step comes after ``u+7``. A later take (a boundary raised up
 to 5 clocks late after a step derivation, or one that waits for another
 boundary or an orphan flush) or a later forward step releases the held
