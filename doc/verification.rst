@@ -1176,8 +1176,9 @@ owner is never newer, so the two bound every order of owner choices.
        last stage three clocks after the announcement, or on the clock
        after it reaches the third stage, when that is no later than
        ``s+5`` and ``t0+7`` and the announcement came before ``s+3``, and
-       otherwise no earlier than ``t0+9``. A released frame must be taken
-       on the fifth clock after the announcement. It must be aborted, with
+       otherwise on ``t0+10``, or on ``s+12`` while a forward step holds
+       it, and never on the clock after another first beat. The first frame
+       must be taken two clocks after its check. It must be aborted, with
        one abort of reason PTP step, when it ends 20 ns or more past its
        cycle in the node time after the step or a later boundary is taken
        before its last beat, and otherwise sent whole with no abort when it

@@ -89,6 +89,10 @@ module tb_egress;
   // A held early frame is checked once the limits follow its boundary, 9
   // clocks after the take
   localparam int LATE_ENTRY_CLOCKS = 9;
+  // A forward step holds DetNet first beats in front of the last stage from
+  // s+6 until the limits follow it, and they are checked from s+12
+  localparam int STEP_HOLD_FIRST = 6;
+  localparam int STEP_HOLD_END = 12;
   // Without a step the release closes for the scheduler on the seventh clock
   // after the take, so the rewriter checks a first beat released ahead on that
   // clock at the latest
@@ -1422,23 +1426,31 @@ module tb_egress;
     if (rst_n && stat.abort_valid && (stat.abort_reason == DROP_PTP_STEP)) stat_step_aborts++;
   end
 
-  // Check where an early frame was checked into the last stage
+  // Check where an early frame was checked into the last stage. Released
+  // ahead, it moves on from the third stage. Held, it is checked on the
+  // clock after the limits follow the take, on s+12 instead while a forward
+  // step holds it, and never on the clock after another first beat.
   task automatic judge_entry(input int id, input longint arrive, input longint announce,
-                             input logic suppressed, input longint step_at, input longint take,
-                             output logic ahead);
-    longint entry;
+                             input logic suppressed, input longint step_at, input logic forward,
+                             input longint take, input longint entry_before, output logic ahead,
+                             output longint entry);
     entry = ((arrive > announce + 2) ? arrive : announce + 2) + 1;
     ahead = !suppressed && (entry <= step_at + RELEASE_LAST_ENTRY) &&
         (entry <= take + RELEASE_TAKE_ENTRY);
+    if (!ahead) begin
+      entry = arrive + 1;
+      if (entry < take + LATE_ENTRY_CLOCKS + 1) entry = take + LATE_ENTRY_CLOCKS + 1;
+      if (entry < entry_before + 2) entry = entry_before + 2;
+      if (forward && (entry >= step_at + STEP_HOLD_FIRST) && (entry < step_at + STEP_HOLD_END)) begin
+        entry = step_at + STEP_HOLD_END;
+      end
+    end
     checks++;
     if (!first_entered_at.exists(id)) begin
       fail($sformatf("early frame %0d never reached the last stage", id));
-    end else if (ahead && (first_entered_at[id] != entry)) begin
-      fail($sformatf("early frame %0d checked into the last stage on clock %0d, expected %0d released ahead",
-                     id, first_entered_at[id], entry));
-    end else if (!ahead && (first_entered_at[id] < take + LATE_ENTRY_CLOCKS)) begin
-      fail($sformatf("early frame %0d checked into the last stage on clock %0d, before the limits followed the take on %0d",
-                     id, first_entered_at[id], take));
+    end else if (first_entered_at[id] != entry) begin
+      fail($sformatf("early frame %0d checked into the last stage on clock %0d, expected %0d %0s",
+                     id, first_entered_at[id], entry, ahead ? "released ahead" : "held"));
     end
   endtask
 
@@ -1458,6 +1470,7 @@ module tb_egress;
     longint step_at;
     longint delta;
     logic ahead;
+    longint entry;
     logic behind_released;
     real cycle_end_ns;
     logic kept;
@@ -1549,14 +1562,13 @@ module tb_egress;
     end
 
     // The first frame is released on the announcement unless the step came first
-    judge_entry(released, third_stage_at[released], announce, suppressed, step_at,
-                take_clock[target], ahead);
+    judge_entry(released, third_stage_at[released], announce, suppressed, step_at, forward,
+                take_clock[target], -1, ahead, entry);
     if (suppressed) release_suppressed++;
     checks++;
-    if (ahead && (!first_taken_at.exists(released) || (first_taken_at[released] != announce + 5))) begin
-      fail($sformatf("released frame %0d taken on clock %0d, expected %0d", released,
-                     first_taken_at.exists(released) ? first_taken_at[released] : -1,
-                     announce + 5));
+    if (!first_taken_at.exists(released) || (first_taken_at[released] != entry + 2)) begin
+      fail($sformatf("early frame %0d taken on clock %0d, expected %0d", released,
+                     first_taken_at.exists(released) ? first_taken_at[released] : -1, entry + 2));
     end
 
     // Judge its end against its cycle in the node time after the step, or a later boundary
@@ -1607,8 +1619,8 @@ module tb_egress;
         fail($sformatf("frame %0d behind the released one never reached the third stage", behind));
         return;
       end
-      judge_entry(behind, third_stage_at[behind], announce, suppressed, step_at, take_clock[target],
-                  behind_released);
+      judge_entry(behind, third_stage_at[behind], announce, suppressed, step_at, forward,
+                  take_clock[target], first_entered_at[released], behind_released, entry);
       if (behind_released) behind_ahead++;
       else behind_held++;
       checks++;
