@@ -12,6 +12,7 @@ module gt_egress_tx_model
     input  logic        [            7:0] overhead,
     input  logic        [   REMAIN_W-1:0] remain_commit_ns,
     input  logic        [   REMAIN_W-1:0] next_len_ns,
+    input  logic        [           15:0] step_ns,
     input  logic                          sent_q,
     input  logic                          sent_early_q,
     input  logic        [      LEN_W-1:0] sent_len_q,
@@ -32,6 +33,7 @@ module gt_egress_tx_model
     output logic        [    MODEL_W-1:0] guard_wide,
     output logic        [    MODEL_W-1:0] bound_next,
     output logic        [    MODEL_W-1:0] limit_next,
+    output logic        [    MODEL_W-1:0] step_u,
     output logic signed [      LEN_W+2:0] avail_len,
     output logic                          lead_ok,
     output logic signed [      LEN_W+2:0] avail_len_ahead
