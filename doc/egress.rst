@@ -749,7 +749,8 @@ A forward step reaches ``N`` in the rewriter's checks from ``s+11``. ``N``
 goes on falling after the release closes, until the next announcement. The cycle
 starts 5 clocks after the announcement, or later, so ``N`` counts it from no
 later than its start, before ``u`` and after it alike, and the check errs on
-the safe side however long the frame takes to leave.
+the safe side however long the frame takes to leave, except in the clocks
+that a forward step takes to reach ``N`` (see PTP steps).
 
 A frame whose first beat passes this check is released ahead up to its last
 beat. For the abort checks below it uses ``N`` in place of ``R`` on every
