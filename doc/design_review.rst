@@ -505,8 +505,9 @@ egress page before and while the RTL landed.
      - ``tb_egress_step_release`` (forward and backward steps on each clock
        from ``u-7`` to ``u+7`` with released frames of 1 to 15 beats, in
        both announcement phases, and steps that make a released long frame
-       overrun, skip or jump), ``top_ptp_step_early_fwd``,
-       ``top_ptp_step_early_back``.
+       overrun, skip or jump), ``top_ptp_step_near_fwd``,
+       ``top_ptp_step_near_back``, ``top_ptp_step_near_long``,
+       ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back``.
    * - 41
      - The 1/256 part taken off the announcement moves it to ``u-4`` when
        the node time at ``u`` is less than 0.1 ns past the boundary, while
