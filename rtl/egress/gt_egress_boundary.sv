@@ -20,6 +20,8 @@ module gt_egress_boundary
     input  logic                  [ MODEL_W-1:0] guard_wide,
     input  logic                  [ MODEL_W-1:0] bound_next,
     input  logic                  [ MODEL_W-1:0] limit_next,
+    input  logic                  [ MODEL_W-1:0] step_u,
+    output logic                  [        15:0] step_ns,
     output state_e                               state,
     output logic                                 accept,
     output logic                  [ CYCLE_W-1:0] cur_id,
@@ -58,8 +60,7 @@ module gt_egress_boundary
   logic [           MODEL_W:0] elapsed_sum;
   logic [         MODEL_W-1:0] release_bound;
   logic [         MODEL_W-1:0] release_limit;
-  logic [         MODEL_W-1:0] bound_src;
-  logic [         MODEL_W-1:0] limit_src;
+  logic                        announce;
 
   // Published cycle
   logic                        cycle_running;
@@ -205,6 +206,18 @@ module gt_egress_boundary
   // Close the departure check from a forward step until its time left has been converted
   assign step_forward = tmr.step && !tmr.step_delta_ns[TIME_W-1];
 
+  // Pass the size of a forward step to the model for one clock, held at 65,535 ns, which is
+  // longer than any cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_ns <= '0;
+    end else if (step_forward) begin
+      step_ns <= (|tmr.step_delta_ns[TIME_W-1:16]) ? '1 : tmr.step_delta_ns[15:0];
+    end else begin
+      step_ns <= '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step_block <= '0;
@@ -231,12 +244,8 @@ module gt_egress_boundary
     end
   end
 
-  assign elapsed_sum = {1'b0, release_elapsed} + {1'b0, drain};
-
-  // Take the next cycle's limits on the announcement and keep them while the release is open,
-  // because the timer's next boundary moves on at the take
-  assign bound_src = tmr.ahead ? bound_next : release_bound;
-  assign limit_src = tmr.ahead ? limit_next : release_limit;
+  assign elapsed_sum = {1'b0, release_elapsed} + {1'b0, drain} + {1'b0, step_u};
+  assign announce = tmr.ahead && tmr.running && !tmr.step;
 
   // Release early frames ahead of an announced boundary, until the limits follow it after the
   // take. A step closes the release, because the boundary may move.
@@ -251,18 +260,24 @@ module gt_egress_boundary
       release_bound       <= '0;
       release_limit       <= '0;
     end else begin
-      // Count the next cycle from the announcement, which is no later than its start, so the
-      // limits stay safe while the release stays open after the boundary
-      if (!depart.release_open) begin
-        release_elapsed <= '0;
+      // Count the next cycle from the announcement, which is no later than its start, up to the
+      // next announcement, with every forward step as time gone. The limits then stay safe for a
+      // frame released ahead after the release closes, and the timer's next boundary, which
+      // moves on at the take, is never used.
+      if (announce) begin
+        release_elapsed   <= '0;
+        depart.bound_next <= bound_next;
+        depart.limit_next <= limit_next;
       end else begin
         release_elapsed <= elapsed_sum[MODEL_W] ? '1 : elapsed_sum[MODEL_W-1:0];
+        depart.bound_next <= (release_bound > release_elapsed) ?
+            release_bound - release_elapsed : '0;
+        depart.limit_next <= (release_limit > release_elapsed) ?
+            release_limit - release_elapsed : '0;
       end
-      depart.bound_next <= (bound_src > release_elapsed) ? bound_src - release_elapsed : '0;
-      depart.limit_next <= (limit_src > release_elapsed) ? limit_src - release_elapsed : '0;
       if (tmr.step || !tmr.running) begin
         depart.release_open <= 1'b0;
-      end else if (tmr.ahead) begin
+      end else if (announce) begin
         depart.release_open <= 1'b1;
         depart.release_tag  <= cur_tag + 1'b1;
         depart.bank_next    <= tmr.ahead_bank;
