@@ -1894,6 +1894,190 @@ int gtm_dwrr_replay(int port) {
   return bad;
 }
 
+/* DWRR rules beside DetNet. The rules of the egress page run on their own,
+   decision by decision, over cycles of the port's active bank: DetNet first in
+   every cycle on detnet_ppm of it, then best effort of eight backlogged
+   classes with frames of 60 to max_length bytes, each committed only if it
+   ends by the boundary less the guard, starts no earlier than the allowance
+   and before the lead time. The best-effort bytes of each class are sampled
+   16 times a cycle, and every window of that many cycles is measured. */
+#define RULES_PHASES 16
+#define RULES_MIN_LENGTH 60
+
+static struct {
+  long long error_ppm[GTM_CLASSES];
+  long long credit[GTM_CLASSES];
+  long long fill_ppm;
+  long long over;
+  long long windows;
+  long long window_bytes;
+  unsigned long long state;
+} rules;
+
+static int rules_length(int max_length) {
+  rules.state ^= rules.state << 13;
+  rules.state ^= rules.state >> 7;
+  rules.state ^= rules.state << 17;
+  return RULES_MIN_LENGTH + (int)((rules.state >> 11) % (unsigned long long)(max_length - RULES_MIN_LENGTH + 1));
+}
+
+void gtm_dwrr_rules(int port, int cycles, int window, int detnet_ppm, int max_length, unsigned seed) {
+  bank_t *bk = active(port);
+  long long clock_fs = 2500000;
+  long long tc = (long long)bk->tc * 1000000;
+  long long allowance = (long long)bk->allowance * 1000000;
+  long long guard = (long long)bk->guard * 1000000;
+  long long lead = (long long)bk->lead * 1000000;
+  long long quantum_sum = 0;
+  long long deficit[GTM_CLASSES] = {0};
+  long long sent[GTM_CLASSES] = {0};
+  int head[GTM_CLASSES];
+  int pointer = 0;
+  int turn = 0;
+  long long wire_end = 0;
+  long long free_fs = 0;
+  long long busy_fs = 0;
+  long long samples = (long long)cycles * RULES_PHASES;
+  long long *bytes = (long long *)calloc((size_t)(samples + 1) * GTM_CLASSES, sizeof(long long));
+
+  memset(&rules, 0, sizeof(rules));
+  rules.state = 0x9E3779B97F4A7C15ULL ^ seed;
+  for (int c = 0; c < GTM_CLASSES; c++) {
+    quantum_sum += bk->quantum[c];
+    head[c] = rules_length(max_length);
+  }
+
+  for (int cycle = 0; cycle < cycles; cycle++) {
+    long long begin = (long long)cycle * tc;
+    long long end = begin + tc;
+    long long detnet = 0;
+    int phase = 0;
+
+    /* DetNet of the cycle leaves first, from the boundary on */
+    while (detnet * 1000000 < (long long)detnet_ppm * tc)
+      detnet += (long long)(rules_length(1514) + bk->overhead) * bk->byte_fs;
+    wire_end = begin + detnet;
+    free_fs += tc - detnet;
+
+    /* Best effort from the last DetNet commit, one decision every two clocks */
+    long long t = begin + detnet - lead;
+    t -= t % clock_fs;
+    if (t < begin + 13 * clock_fs) t = begin + 13 * clock_fs;
+    for (; t < end; t += 2 * clock_fs) {
+      while (phase < RULES_PHASES && t >= begin + tc * phase / RULES_PHASES) {
+        memcpy(&bytes[((long long)cycle * RULES_PHASES + phase) * GTM_CLASSES], sent, sizeof(sent));
+        phase++;
+      }
+      long long busy = wire_end > t ? wire_end - t : 0;
+      long long start = busy > allowance ? busy : allowance;
+      long long remain = end - (t + clock_fs);
+      int eligible[GTM_CLASSES];
+      int e = -1;
+
+      /* Early window and a full lead: no best effort */
+      if (remain <= allowance && busy <= remain) continue;
+      if (start >= lead) continue;
+      for (int c = 0; c < GTM_CLASSES; c++)
+        eligible[c] = start + (long long)(head[c] + bk->overhead) * bk->byte_fs <= remain - guard;
+
+      /* Step 1, else a search that credits the classes passed over */
+      if (turn && eligible[pointer] && head[pointer] <= deficit[pointer]) {
+        e = pointer;
+      } else {
+        int from = turn ? pointer + 1 : pointer;
+        for (int j = 0; j < GTM_CLASSES; j++) {
+          if (eligible[(from + j) % GTM_CLASSES]) {
+            e = (from + j) % GTM_CLASSES;
+            break;
+          }
+        }
+        if (e < 0) continue;
+        for (int j = from; j % GTM_CLASSES != e; j++) {
+          int c = j % GTM_CLASSES;
+          deficit[c] = deficit[c] + bk->quantum[c] < DEFICIT_MAX ? deficit[c] + bk->quantum[c] : DEFICIT_MAX;
+        }
+        deficit[e] = deficit[e] + bk->quantum[e] < DEFICIT_MAX ? deficit[e] + bk->quantum[e] : DEFICIT_MAX;
+        if (head[e] > deficit[e]) {
+          pointer = (e + 1) % GTM_CLASSES;
+          turn = 0;
+          continue;
+        }
+        pointer = e;
+        turn = 1;
+      }
+
+      /* Send the head of e */
+      deficit[e] -= head[e];
+      wire_end = t + start + (long long)(head[e] + bk->overhead) * bk->byte_fs;
+      busy_fs += (long long)(head[e] + bk->overhead) * bk->byte_fs;
+      sent[e] += head[e];
+      head[e] = rules_length(max_length);
+      for (int c = 0; c < GTM_CLASSES; c++)
+        if (deficit[c] > rules.credit[c]) rules.credit[c] = deficit[c];
+    }
+    while (phase < RULES_PHASES) {
+      memcpy(&bytes[((long long)cycle * RULES_PHASES + phase) * GTM_CLASSES], sent, sizeof(sent));
+      phase++;
+    }
+  }
+
+  /* Every window after the first cycles, against the shares of the quanta */
+  long long span = (long long)window * RULES_PHASES;
+  for (long long i = 2 * RULES_PHASES; i + span < samples; i++) {
+    long long total = 0;
+    long long got[GTM_CLASSES];
+    int over = 0;
+    for (int c = 0; c < GTM_CLASSES; c++) {
+      got[c] = bytes[(i + span) * GTM_CLASSES + c] - bytes[i * GTM_CLASSES + c];
+      total += got[c];
+    }
+    if (total == 0 || quantum_sum == 0) continue;
+    rules.windows++;
+    rules.window_bytes = total;
+    for (int c = 0; c < GTM_CLASSES; c++) {
+      if (bk->quantum[c] == 0) continue;
+      long long error = got[c] * quantum_sum - bk->quantum[c] * total;
+      long long ppm = (error < 0 ? -error : error) * 1000000 / (bk->quantum[c] * total);
+      if (ppm > rules.error_ppm[c]) rules.error_ppm[c] = ppm;
+      if (ppm > 20000) over = 1;
+    }
+    rules.over += over;
+  }
+  rules.fill_ppm = free_fs ? (long long)((double)busy_fs * 1e6 / (double)free_fs) : 0;
+  free(bytes);
+}
+
+long long gtm_dwrr_rules_result(int kind, int cls) {
+  switch (kind) {
+    case GTM_RULES_ERROR_PPM: return rules.error_ppm[cls];
+    case GTM_RULES_CREDIT: return rules.credit[cls];
+    case GTM_RULES_FILL_PPM: return rules.fill_ppm;
+    case GTM_RULES_OVER: return rules.over;
+    case GTM_RULES_WINDOWS: return rules.windows;
+    case GTM_RULES_WINDOW_BYTES: return rules.window_bytes;
+    default: return -1;
+  }
+}
+
+/* Bound on a class's error over a window of window_bytes best-effort bytes,
+   in ppm of its share: a round part done, its own credit held at either end,
+   and the others' held credit, each credit at most one largest frame plus a
+   quantum (egress page, Deficit weighted round robin) */
+long long gtm_dwrr_bound_ppm(int port, int cls, long long window_bytes, int max_length) {
+  bank_t *bk = active(port);
+  long long sum = 0;
+  for (int c = 0; c < GTM_CLASSES; c++) sum += bk->quantum[c];
+  if (sum == 0 || bk->quantum[cls] == 0 || window_bytes <= 0) return -1;
+  long long own = bk->quantum[cls];
+  long long others = 0;
+  for (int c = 0; c < GTM_CLASSES; c++)
+    if (c != cls && bk->quantum[c] > 0) others += max_length + bk->quantum[c];
+
+  /* Bytes scaled by the sum: q Q_k + (q - Q_k)(L + Q_k) + Q_k * others */
+  long long scaled = sum * own + (sum - own) * (max_length + own) + own * others;
+  return scaled * 1000000 / (own * window_bytes);
+}
+
 /* Occupancy */
 static long long in_flight(int port) {
   long long cells = 0;

@@ -213,6 +213,29 @@ long long gtm_dwrr_checks(void);
    which the class queue of the port was surely empty, from the departures */
 long long gtm_be_empty(int port, int cls, long long from, long long to, int kind);
 
+/* DWRR rules of the egress page run beside DetNet over the port's active
+   bank, with every class backlogged: detnet_ppm of each cycle is DetNet,
+   frames are 60 to max_length bytes, and every window of window cycles is
+   measured. Results by kind: worst error of a class in ppm of its share,
+   most credit a class held, best-effort wire time in ppm of the time DetNet
+   leaves free, windows with a class more than 2 % off its share, windows
+   measured, best-effort bytes of the last window. */
+enum gtm_rules {
+  GTM_RULES_ERROR_PPM = 0,
+  GTM_RULES_CREDIT,
+  GTM_RULES_FILL_PPM,
+  GTM_RULES_OVER,
+  GTM_RULES_WINDOWS,
+  GTM_RULES_WINDOW_BYTES
+};
+void gtm_dwrr_rules(int port, int cycles, int window, int detnet_ppm, int max_length, unsigned seed);
+long long gtm_dwrr_rules_result(int kind, int cls);
+
+/* Bound on a class's share error over a window of window_bytes best-effort
+   bytes, in ppm of its share, with credit held up to one quantum plus one
+   frame of max_length bytes */
+long long gtm_dwrr_bound_ppm(int port, int cls, long long window_bytes, int max_length);
+
 /* Accounts as the model holds them */
 long long gtm_reserve_used(int port);
 long long gtm_shared_used(void);

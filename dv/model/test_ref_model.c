@@ -937,6 +937,74 @@ static void case_dwrr_credit(void) {
   printf("  done\n");
 }
 
+/* DWRR shares over 50 cycles beside DetNet at half of port 0, by the rules of
+   the egress page alone, at the top-level tests' timing */
+static void rules_quanta(int unit, int weight_from) {
+  gtm_reset();
+  gtm_set(GTM_PORT_N, 0, 0, 4);
+  gtm_set(GTM_PORT_TC_NS, 0, 0, 10000);
+  gtm_set(GTM_PORT_GUARD_NS, 0, 0, 47);
+  gtm_set(GTM_PORT_ALLOWANCE_NS, 0, 0, 123);
+  gtm_set(GTM_PORT_LEAD_NS, 0, 0, 400);
+  gtm_set(GTM_PORT_OVERHEAD, 0, 0, 24);
+  gtm_set(GTM_PORT_BYTE_TIME_FS, 0, 0, 80000);
+  for (int c = 0; c < 8; c++) gtm_set(GTM_PORT_QUANTUM, 0, c, (long long)unit * (c + weight_from));
+  gtm_dwrr_rules(0, 4000, 50, 500000, 1518, 11);
+}
+
+static long long rules_worst(void) {
+  long long worst = 0;
+  for (int c = 0; c < 8; c++)
+    if (gtm_dwrr_rules_result(GTM_RULES_ERROR_PPM, c) > worst) worst = gtm_dwrr_rules_result(GTM_RULES_ERROR_PPM, c);
+  return worst;
+}
+
+static void case_dwrr_quanta(void) {
+  printf("case: DWRR shares over 50 cycles beside DetNet, quanta against the share bound\n");
+
+  /* Quanta of 1,536 (c + 1): one quantum plus one frame is past 2 % of class 0's share */
+  rules_quanta(1536, 1);
+  long long window = gtm_dwrr_rules_result(GTM_RULES_WINDOW_BYTES, 0);
+  long long windows = gtm_dwrr_rules_result(GTM_RULES_WINDOWS, 0);
+  long long over_wide = gtm_dwrr_rules_result(GTM_RULES_OVER, 0);
+  printf("  quanta 1,536 (c + 1): %lld windows of about %lld bytes, %lld over 2 %%, worst %lld ppm, fill %lld ppm\n",
+         windows, window, over_wide, rules_worst(), gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0));
+  CHECK(windows > 3000 && window > 2800000 && window < 3100000, "%lld windows of %lld bytes", windows, window);
+  CHECK(gtm_dwrr_bound_ppm(0, 0, window, 1518) > 20000, "class 0 bound %lld ppm", gtm_dwrr_bound_ppm(0, 0, window, 1518));
+  CHECK(over_wide > 0 && rules_worst() > 20000, "the rules alone miss 2 %% in %lld windows, worst %lld ppm", over_wide,
+        rules_worst());
+
+  /* Quanta of 64 (c + 1), the same shares: class 0 is below the share floor */
+  rules_quanta(64, 1);
+  window = gtm_dwrr_rules_result(GTM_RULES_WINDOW_BYTES, 0);
+  windows = gtm_dwrr_rules_result(GTM_RULES_WINDOWS, 0);
+  printf("  quanta 64 (c + 1): %lld over 2 %%, worst %lld ppm, class 0 bound %lld ppm, fill %lld ppm\n",
+         gtm_dwrr_rules_result(GTM_RULES_OVER, 0), rules_worst(), gtm_dwrr_bound_ppm(0, 0, window, 1518),
+         gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0));
+  CHECK(gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0) >= 950000, "fill %lld ppm",
+        gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0));
+  CHECK(gtm_dwrr_bound_ppm(0, 0, window, 1518) > 20000, "a share of 1/36 is below the floor, bound %lld ppm",
+        gtm_dwrr_bound_ppm(0, 0, window, 1518));
+  CHECK(gtm_dwrr_rules_result(GTM_RULES_OVER, 0) * 10 < over_wide, "%lld windows over 2 %% against %lld",
+        gtm_dwrr_rules_result(GTM_RULES_OVER, 0), over_wide);
+
+  /* Quanta of 48 (c + 3): every share above the floor, every class within its bound and 2 % */
+  rules_quanta(48, 3);
+  window = gtm_dwrr_rules_result(GTM_RULES_WINDOW_BYTES, 0);
+  printf("  quanta 48 (c + 3): %lld over 2 %%, worst %lld ppm, fill %lld ppm\n", gtm_dwrr_rules_result(GTM_RULES_OVER, 0),
+         rules_worst(), gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0));
+  CHECK(gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0) >= 950000, "fill %lld ppm",
+        gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0));
+  CHECK(gtm_dwrr_rules_result(GTM_RULES_OVER, 0) == 0, "%lld windows over 2 %%", gtm_dwrr_rules_result(GTM_RULES_OVER, 0));
+  for (int c = 0; c < 8; c++) {
+    long long bound = gtm_dwrr_bound_ppm(0, c, window, 1518);
+    long long worst = gtm_dwrr_rules_result(GTM_RULES_ERROR_PPM, c);
+    CHECK(bound <= 20000 && worst <= bound, "class %d: worst %lld ppm, bound %lld ppm", c, worst, bound);
+  }
+  gtm_reset();
+  printf("  done\n");
+}
+
 /* Sizes of the layout build, and a reset back to the default build */
 static void case_build_sizes(void) {
   printf("case: buffer and flow table sizes of the layout build\n");
@@ -980,6 +1048,7 @@ int main(void) {
   case_dwrr();
   case_open_ranges();
   case_dwrr_credit();
+  case_dwrr_quanta();
   case_build_sizes();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
