@@ -1190,18 +1190,25 @@ module tb_top;
   // Best-effort departures of a port against the DWRR rules, replayed by the
   // model once the port's best effort has drained, and the saturation that
   // the share target assumes: no class queue empty between from and to
-  task automatic dwrr_order(int port, longint from_clock, longint to_clock);
+  task automatic dwrr_order(int port, longint from_clock, longint to_clock, bit replay = 1);
     int unexplained;
     longint start;
     wait_idle(2000000);
     start = clock;
     while (clock - last_progress < 2000 && clock - start < 2000000) @(posedge clk);
-    unexplained = gtm_dwrr_replay(port);
-    $display("tb_top: DWRR replay of port %0d: %0d passed-over classes checked, %0d departures the rules cannot explain",
-             port, gtm_dwrr_checks(), unexplained);
-    check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
-                                      gtm_error()));
-    check(gtm_dwrr_checks() > 0, $sformatf("port %0d: the DWRR replay found no class it could judge", port));
+
+    // The replay needs every turn to send, so quanta below the largest frame skip it
+    if (replay) begin
+      unexplained = gtm_dwrr_replay(port);
+      $display("tb_top: DWRR replay of port %0d: %0d passed-over classes checked, %0d departures the rules cannot explain",
+               port, gtm_dwrr_checks(), unexplained);
+      check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
+                                        gtm_error()));
+      check(gtm_dwrr_checks() > 0, $sformatf("port %0d: the DWRR replay found no class it could judge", port));
+    end else begin
+      $display("tb_top: DWRR replay of port %0d skipped: quanta below the largest frame give turns without a send",
+               port);
+    end
     for (int c = 0; c < 8; c++) begin
       longint gaps = gtm_be_empty(port, c, from_clock, to_clock, 0);
       longint clocks = gtm_be_empty(port, c, from_clock, to_clock, 1);
@@ -1282,8 +1289,10 @@ module tb_top;
   // Best effort at saturation on port 0 next to DetNet at half its line rate:
   // DWRR shares over the measured cycles, and best effort busy on at least
   // 95 % of the time that DetNet leaves free. DetNet is paced at 50 % of the
-  // wire time over four interfaces whose budgets allow 60 %.
-  task automatic test_dwrr_detnet(int cycles);
+  // wire time over four interfaces whose budgets allow 60 %. A quantum unit
+  // above 0 sets class c's quantum to unit * (c + weight_from) bytes in both
+  // banks, in place of the common setup's.
+  task automatic test_dwrr_detnet(int cycles, int quantum_unit = 0, int weight_from = 1);
     int n = 4;
     int tc = 10000;
     int dmax = 2;
@@ -1312,6 +1321,13 @@ module tb_top;
     for (int f = 0; f < 4; f++)
       for (int bank = 0; bank < 2; bank++)
         cfg.iface(f, 0, bank, 1, mode_of(f), offset_of(f, 0, n), byte_budget, cell_budget);
+
+    // Quanta of the test
+    if (quantum_unit > 0) begin
+      for (int bank = 0; bank < 2; bank++)
+        for (int c = 0; c < 8; c++) cfg.quantum(0, bank, c, quantum_unit * (c + weight_from));
+      $display("tb_top: quanta of port 0 are %0d bytes times the class number plus %0d", quantum_unit, weight_from);
+    end
     egress_spec();
     gtm_set(F_BE_OPEN, 0, 0, 1);
     for (int i = 0; i < 4; i++) begin
@@ -1383,7 +1399,7 @@ module tb_top;
     check(lost == 0, $sformatf("%0d admitted DetNet frames lost", lost));
     check(margin_count > 0 && worst_margin_ns >= 0, $sformatf("worst margin %0d ns", worst_margin_ns));
     track_margin = 0;
-    dwrr_order(0, clock_start, clock_end);
+    dwrr_order(0, clock_start, clock_end, quantum_unit == 0 || quantum_unit * weight_from >= 1518);
     finish_test(100);
   endtask
 
@@ -2027,6 +2043,8 @@ module tb_top;
       "round_robin_64": test_bank_pattern(60, 1, frames);
       "contract_phase": test_contract_phase(frames);
       "dwrr_detnet": test_dwrr_detnet(frames);
+      "dwrr_detnet_quanta": test_dwrr_detnet(frames, 64, 1);
+      "dwrr_detnet_floor": test_dwrr_detnet(frames, 48, 3);
       "pe_line_rate": test_pe_line_rate(frames);
       "wrong_pipe": test_wrong_pipe(frames);
       "swap_occupied": test_swap_occupied(frames);
