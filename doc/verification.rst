@@ -206,6 +206,11 @@ beat at the MAC, plus 16 for the queue manager) and would have ended at least
 500 ns before the cycle's end less the guard. From the same record the model
 finds every stretch in which a class queue was surely empty, which the DWRR
 tests use to check that every class stayed backlogged while they measured.
+The model also runs the DWRR rules on their own beside DetNet, decision by
+decision with the fit test at the cycle's end, over thousands of cycles, and
+measures each class's share error over every window of 50 cycles. Its own
+test uses this to check a choice of quanta against the share bound of the
+egress page.
 The model has no model of ECC
 errors, error injection, the reclaim engine's timing or interrupts.
 
@@ -350,6 +355,12 @@ egress page recommends (Guard), 47 ns.
        123 ns.
      - As ``top_dwrr_share``, and no DetNet frame lost. Best effort must fill
        95 % of the time that DetNet leaves free.
+   * - ``top_dwrr_detnet_quanta``, ``top_dwrr_detnet_floor``
+     - As ``top_dwrr_detnet``, with quanta in proportion to the shares and a
+       small sum: 64 (c + 1) bytes (shares of 1/36 to 8/36, sum 2,304), and
+       48 (c + 3) bytes (every share at least 5.8 %, sum 2,496).
+     - As ``top_dwrr_detnet``, except the DWRR replay, which needs quanta of
+       at least the largest frame. Saturation is still checked.
    * - ``top_mac_stall_last_detnet``
      - Design review case 23. 78 DetNet frames of 1,518 bytes fill one
        cycle of port 0 back to back, Tc = 10 µs, N = 4, guard 47 ns and
