@@ -533,6 +533,14 @@ static void step_start(int p, long long ticks) {
   port_t *pt = &m.port[p];
   pt->step_clock = m.clock;
   pt->step_shift += ticks;
+
+  /* A cycle kept across a backward step is stretched, not repeated, so its
+     frames may leave from the stepped node time on, before the boundary it
+     began at */
+  if (ticks < 0) {
+    int i = (int)mod(pt->b, BHIST);
+    if (m.now < pt->bstart[i]) pt->bstart[i] = m.now;
+  }
   pt->step_due = m.clock + STEP_OUTCOME;
   for (int i = pt->seq.head; i != -1; i = m.frames[i].next) {
     m.frames[i].step_hit = 1;
