@@ -176,6 +176,35 @@ module tb_top;
     end
   end
 
+  // A step planned on a clock counted from the clock u on which port 0's node
+  // time first reaches a boundary. The step is applied on the negedge after
+  // the clock before, so the DUT sees ptp.step high on u + plan_offset.
+  longint plan_boundary_ns = -1;
+  int plan_offset;
+  longint plan_step_ns;
+  longint plan_u;
+  longint plan_s;
+
+  function automatic void plan_step();
+    longint now;
+    longint due;
+    if (ptp.step) plan_s = clock;
+    if (plan_boundary_ns < 0) return;
+    now = longint'(ptp.ns) * 65536 + longint'(ptp.frac);
+    if (plan_u < 0 && now >= plan_boundary_ns * 65536) plan_u = clock;
+    due = plan_u >= 0 ? plan_u : clock + (plan_boundary_ns * 65536 - now + 163839) / 163840;
+    if (clock == due + plan_offset - 1) begin
+      plan_u = due;
+      pending_step_ns = plan_step_ns;
+      last_step_clock = clock;
+      plan_boundary_ns = -1;
+    end
+  endfunction
+
+  // First clock and abort flag of every departure, by model id
+  longint depart_first_clock[int];
+  bit depart_abort[int];
+
   // Scoreboard of one departure
   function automatic void score(int port, tb_departure d);
     int tag;
@@ -201,6 +230,8 @@ module tb_top;
       fail_check($sformatf("port %0d: frame 0x%08h left before its last beat went in", port, tag));
       return;
     end
+    depart_first_clock[id] = d.first_clock;
+    depart_abort[id] = d.abort;
     if (gtm_depart(id, port, d.first_clock, d.start_ns, d.end_ns, int'(d.abort)) != 0) begin
       fail_check($sformatf("port %0d: %s", port, gtm_error()));
       model_errors = gtm_errors();
@@ -368,6 +399,7 @@ module tb_top;
       end
     end else if (running) begin
       gtm_clock(clock, longint'(ptp.ns), int'(ptp.frac), int'(ptp.step));
+      plan_step();
       for (int i = 0; i < 4; i++) begin
         automatic int sent_before = npu[i].sent;
         if (count_ready && npu[i].busy() && !s_vif[i].tready) ready_low[i]++;
@@ -2038,6 +2070,8 @@ module tb_top;
       "mac_stall_last_detnet": test_mac_stall_last_detnet();
       "ptp_step_early_fwd": test_ptp_step_early(1);
       "ptp_step_early_back": test_ptp_step_early(-1);
+      "ptp_step_near_fwd": test_ptp_step_near(1);
+      "ptp_step_near_back": test_ptp_step_near(-1);
       "swap_early_commit": test_swap_early_commit();
       "mac_stall_held": test_mac_stall_held();
       "round_robin_64": test_bank_pattern(60, 1, frames);

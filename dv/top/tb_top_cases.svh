@@ -1349,6 +1349,71 @@
     finish_early_case();
   endtask
 
+  // Design review row 40: a PTP step on one of the clocks from u-7 to u+7
+  // around a boundary of port 0, with early frames of the next cycle queue
+  // released ahead and on the wire. One boundary a case, each case with its
+  // own offset from u, frame length (2 to 15 beats) and step size. A frame
+  // whose first beat the MAC has taken leaves whole, and the model judges
+  // every departure, drop and counter.
+  task automatic test_ptp_step_near(int direction);
+    int sizes[3] = '{40, 400, 4000};
+    int cases = 0;
+    int started = 0;
+    early_setup(4);
+    feed_best_effort(4'b0001);
+    wait_clocks(2 * 4000);
+    for (int i = 0; i < 15; i++) begin
+      int offset = i - 7;
+      int beats = 2 + (i * 5) % 14;
+      int length = 64 * beats - 8;
+      int step_ns = direction * sizes[i % 3];
+      int count = (SPEC_ALLOWANCE_NS * 125 / 10 + length - 1) / length + 2;
+      int first_tag;
+      longint boundary_ns;
+      int offered = 0;
+      int on_wire = 0;
+      int aborted = 0;
+      int dropped = 0;
+
+      // Early frames of the next cycle, then the step on u + offset
+      wait_phase(5);
+      boundary_ns = next_boundary_ns(0);
+      first_tag = next_tag;
+      offer_next_cycle(0, count, length, 0, 4);
+      plan_u = -1;
+      plan_s = -1;
+      plan_offset = offset;
+      plan_step_ns = step_ns;
+      plan_boundary_ns = boundary_ns;
+      while (plan_boundary_ns >= 0 || plan_s < 0) @(posedge clk);
+      wait_clocks(3 * 4000);
+
+      // Every frame of the case that started on the wire left whole
+      for (int tag = first_tag; tag < first_tag + count; tag++) begin
+        int id = sent[tag].model_id;
+        if (id < 0) continue;
+        offered++;
+        if (depart_first_clock.exists(id)) begin
+          on_wire++;
+          if (depart_abort[id]) aborted++;
+        end else if (gtm_verdict(id, V_FATE) == 2 || gtm_verdict(id, V_DROP) != 0) begin
+          dropped++;
+        end
+      end
+      $display("tb_top: step %0d ns on u%s%0d (u = clock %0d, step on clock %0d), %0d frames of %0d beats: %0d started, %0d aborted, %0d not sent",
+               step_ns, offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, plan_u, plan_s, offered, beats, on_wire,
+               aborted, dropped);
+      check(plan_s - plan_u == offset, $sformatf("step on u%+0d, planned on u%+0d", plan_s - plan_u, offset));
+      check(offered == count, $sformatf("%0d of %0d early frames admitted", offered, count));
+      check(aborted == 0, $sformatf("%0d of %0d early frames on the wire aborted by a step on u%+0d", aborted, on_wire,
+                                    offset));
+      cases++;
+      if (on_wire > 0) started++;
+    end
+    check(cases == 15 && started == 15, $sformatf("%0d of %0d cases had an early frame on the wire", started, cases));
+    finish_early_case();
+  endtask
+
   // Design review case 24: swaps at a boundary with early frames held.
   // Port 0 goes from N = 4 to N = 3, whose ID does not follow, so its early
   // frames are dropped and counted. Port 1 goes to N = 5, whose ID follows,
