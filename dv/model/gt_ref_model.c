@@ -1550,6 +1550,12 @@ static void log_best_effort(int port, int id, long long first_clock, long long s
   f->dep_bank = pt->bank;
 }
 
+/* Earliest clock after u on which a late-released frame reaches the MAC: the
+   take on u+4 and 13 clocks from the take (egress page, Early commit near a
+   boundary). A step from u-7 on finds the first early frame released. */
+#define LATE_RELEASE_MAC 17
+#define STEP_NEAR 7
+
 int gtm_depart(int id, int port, long long first_clock, long long start_ns, long long end_ns, int aborted) {
   if (id < 0 || id >= m.nframes) {
     fail("unknown frame %d left port %d", id, port);
@@ -1558,7 +1564,6 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
   frame_t *f = &m.frames[id];
   port_t *pt = &m.port[port];
   int result = 0;
-  (void)first_clock;
   if (f->depart_seen) {
     fail("frame %d left twice", id);
     return 1;
@@ -1604,6 +1609,24 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     long long start = gtm_boundary_ns(port, b);
     long long end = gtm_boundary_ns(port, b + 1);
     if (end == NO_TIME && b == pt->b) end = pt->next_ns;
+
+    /* Released ahead of its boundary: nothing else of the cycle reaches the
+       MAC before the earliest late release. Such a frame leaves whole after a
+       step, and a forward step can make it end past its shortened cycle. */
+    int released = 0;
+    int stepped = 0;
+    if (start != NO_TIME) {
+      long long u = pt->bclock[mod(b, BHIST)];
+      released = first_clock >= u && first_clock < u + LATE_RELEASE_MAC;
+      stepped = released && pt->step_clock >= u - STEP_NEAR;
+    }
+    if (released && aborted && end_ns <= end - active(port)->guard) {
+      fail("DetNet frame %d on port %d, released ahead of count b=%lld with its first beat at the MAC on u+%lld, was "
+           "aborted although it ends at %lld ns, inside its cycle [%lld, %lld)",
+           id, port, b, first_clock - pt->bclock[mod(b, BHIST)], end_ns, start, end);
+      result = 1;
+    }
+    if (stepped && !aborted && end_ns > end) end = end_ns;
 
     /* The DSCP is written as the frame is released in its cycle, from the bank of that cycle */
     if (start != NO_TIME && f->tag_kind >= 2)

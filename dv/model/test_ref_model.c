@@ -511,6 +511,75 @@ static void case_step(void) {
   printf("  done\n");
 }
 
+/* Worked cases of the egress page, PTP steps: a step of 100 ns forward and
+   then back on u-3 with 600-byte early frames released ahead. The frame on
+   the wire leaves whole in the cycle it was released for. */
+static void case_step_released(void) {
+  printf("case: PTP steps on u-3 with early frames released ahead\n");
+  base_config(4, 10000);
+  gtm_set(GTM_IF_OFFSET, 0, 0, 1);
+  enable(0);
+
+  /* Count 1 is k = 100, ID 0. TC 0 maps to ID 1, count 2 from 1,010,000 */
+  run_to_ns(1005000);
+  int a = send(0, 600, 0, tuser(0, 0, 0, 8));
+  int b = send(0, 600, 0, tuser(0, 0, 0, 8));
+  int c = send(0, 600, 0, tuser(0, 0, 0, 8));
+  run(20);
+  CHECK(v(a, GTM_V_TARGET_B) == 2 && v(c, GTM_V_TARGET_B) == 2, "early frames for count 2");
+  while (time_ns + 8 < 1010000) run(1);
+  step(100);
+  long long u = -1;
+  while (u < 0) {
+    run(1);
+    if (gtm_bcount(0) == 2) u = clock_now;
+  }
+  CHECK(gtm_boundary_ns(0, 2) >= 1010090 && gtm_boundary_ns(0, 2) <= 1010110,
+        "count 2 raised on the old schedule, 100 ns past the boundary, at %lld", gtm_boundary_ns(0, 2));
+  run(30);
+
+  /* The first frame's first beat went to the MAC on u, the second right behind it */
+  CHECK(gtm_depart(a, 0, u, gtm_boundary_ns(0, 2), gtm_boundary_ns(0, 2) + 50, 1) != 0,
+        "an abort of a frame released ahead and inside its cycle is caught");
+  CHECK(strstr(gtm_error(), "released ahead") != NULL, "caught as released ahead: %s", gtm_error());
+  CHECK(gtm_depart(b, 0, u + 10, gtm_boundary_ns(0, 2) + 50, gtm_boundary_ns(0, 2) + 100, 0) == 0,
+        "the second released frame leaves whole: %s", gtm_error());
+  int errors = gtm_errors();
+
+  /* The third took the late release and leaves as a frame of count 2 */
+  run(40);
+  CHECK(gtm_depart(c, 0, u + 40, gtm_boundary_ns(0, 2) + 150, gtm_boundary_ns(0, 2) + 200, 0) == 0,
+        "the late-released frame leaves: %s", gtm_error());
+  CHECK(gtm_sent_frames(0, 0) == 2, "two DetNet frames sent, got %lld", gtm_sent_frames(0, 0));
+
+  /* Back by 100 ns on u-3 of count 3: the released frames start before the
+     boundary of the new time base and belong to count 3 */
+  run(100);
+  run_to_ns(1014000);
+  int d = send(0, 600, 1, tuser(0, 0, 0, 8));
+  int e = send(0, 600, 1, tuser(0, 0, 0, 8));
+  run(20);
+  CHECK(v(d, GTM_V_TARGET_B) == 3 && v(e, GTM_V_TARGET_B) == 3, "early frames for count 3");
+  while (time_ns + 8 < 1020000) run(1);
+  step(-100);
+  u = -1;
+  while (u < 0) {
+    run(1);
+    if (gtm_bcount(0) == 3) u = clock_now;
+  }
+  CHECK(gtm_boundary_ns(0, 3) < 1020000, "count 3 raised on the old schedule before 1,020,000 of the new time, at %lld",
+        gtm_boundary_ns(0, 3));
+  run(30);
+  CHECK(gtm_depart(d, 0, u, gtm_boundary_ns(0, 3), gtm_boundary_ns(0, 3) + 50, 0) == 0,
+        "the released frame leaves before the boundary of the new time base: %s", gtm_error());
+  CHECK(gtm_depart(e, 0, u + 10, gtm_boundary_ns(0, 3) + 50, gtm_boundary_ns(0, 3) + 100, 0) == 0,
+        "the second released frame leaves: %s", gtm_error());
+  CHECK(gtm_errors() == errors, "no other error: %s", gtm_error());
+  CHECK(gtm_sent_frames(0, 0) == 4, "four DetNet frames sent, got %lld", gtm_sent_frames(0, 0));
+  gtm_reset();
+  printf("  done\n");
+}
+
 /* N changed from 4 to 5 at a swap where both sequences restart at 0 */
 static void case_swap(void) {
   printf("case: N from 4 to 5 at a swap\n");
@@ -1039,6 +1108,7 @@ int main(void) {
   case_parse();
   case_threshold();
   case_step();
+  case_step_released();
   case_swap();
   case_length_charge();
   case_contract_phase();

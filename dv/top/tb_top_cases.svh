@@ -1353,8 +1353,9 @@
   // around a boundary of port 0, with early frames of the next cycle queue
   // released ahead and on the wire. One boundary a case, each case with its
   // own offset from u, frame length (2 to 15 beats) and step size. A frame
-  // whose first beat the MAC has taken leaves whole, and the model judges
-  // every departure, drop and counter.
+  // whose first beat the MAC has taken leaves whole. The frames that reach
+  // the MAC before the earliest late release (u+17) were released ahead, and
+  // the model judges every departure, drop and counter.
   task automatic test_ptp_step_near(int direction);
     int sizes[3] = '{40, 400, 4000};
     int cases = 0;
@@ -1372,6 +1373,7 @@
       longint boundary_ns;
       int offered = 0;
       int on_wire = 0;
+      int released = 0;
       int aborted = 0;
       int dropped = 0;
 
@@ -1395,22 +1397,24 @@
         offered++;
         if (depart_first_clock.exists(id)) begin
           on_wire++;
+          if (depart_first_clock[id] < plan_u + 17) released++;
           if (depart_abort[id]) aborted++;
         end else if (gtm_verdict(id, V_FATE) == 2 || gtm_verdict(id, V_DROP) != 0) begin
           dropped++;
         end
       end
-      $display("tb_top: step %0d ns on u%s%0d (u = clock %0d, step on clock %0d), %0d frames of %0d beats: %0d started, %0d aborted, %0d not sent",
+      $display("tb_top: step %0d ns on u%s%0d (u = clock %0d, step on clock %0d), %0d frames of %0d beats: %0d started, %0d of them released ahead, %0d aborted, %0d not sent",
                step_ns, offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, plan_u, plan_s, offered, beats, on_wire,
-               aborted, dropped);
+               released, aborted, dropped);
       check(plan_s - plan_u == offset, $sformatf("step on u%+0d, planned on u%+0d", plan_s - plan_u, offset));
       check(offered == count, $sformatf("%0d of %0d early frames admitted", offered, count));
       check(aborted == 0, $sformatf("%0d of %0d early frames on the wire aborted by a step on u%+0d", aborted, on_wire,
                                     offset));
       cases++;
-      if (on_wire > 0) started++;
+      if (released > 0) started++;
     end
-    check(cases == 15 && started == 15, $sformatf("%0d of %0d cases had an early frame on the wire", started, cases));
+    check(cases == 15 && started == 15, $sformatf("%0d of %0d cases had a released early frame on the wire", started,
+                                                  cases));
     finish_early_case();
   endtask
 
