@@ -431,6 +431,35 @@ class stays backlogged and every head fits, each class receives a share of
 the best-effort bytes equal to its quantum over the sum of the quanta, to
 within one quantum plus one largest frame per class.
 
+Over a window the error of each share can be bounded, and the quanta chosen
+to keep it small. While every class stays backlogged, each class is
+credited once a round, by its turn or by being passed over, so over any
+window the classes receive the same number of quanta to within one. The
+bytes that a class sends in the window are its quanta less the change in
+the credit it holds. A class holds less than one largest frame ``L`` after
+its turn and at most ``L`` plus its quantum during it. At the end of a cycle
+a class whose head no longer fits is also credited once for every round that
+the classes that still fit take, so it can hold more there. Over a window of
+``T`` best-effort bytes, with ``q`` the sum of the quanta and
+``s(k) = quantum(k) / q``, the bytes of class ``k`` differ from ``s(k) T`` by
+at most
+
+``L (1 + 6 s(k)) + quantum(k) (3 - 2 s(k))``
+
+plus the credit gathered at the cycle ends on either side of the window. To
+hold every class within 2 % of its share, choose the quanta in proportion to
+the shares and make their sum as small as the decisions allow. A round takes
+up to eight decisions without a send, and a decision is made every two
+clocks, so ``q`` must be at least
+``16 t_clk L_min / ((L_min + overhead) t_byte - 2 t_clk)``, which is 1,400
+bytes at 100GbE with 60-byte frames. A class then stays within 2 % of its
+share when the share is at least ``L / (0.02 T - 6 L - 3 q)``. Over 50 cycles
+of 10 us with DetNet on half of each cycle, ``T`` is about 2.96 MB, and with
+``L`` of 1,518 bytes and ``q`` of 2,304 bytes (quanta of 64 (k + 1) bytes)
+every share must be at least 3.5 %. No choice of quanta guarantees 2 % to a
+smaller share over such a window, because the credit that can be held at
+the window's ends alone is more than that.
+
 Decision pipeline
 ~~~~~~~~~~~~~~~~~
 
