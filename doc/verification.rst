@@ -380,6 +380,17 @@ egress page recommends (Guard), 47 ns.
        boundary into ``b``.
      - All 20 frames of count ``b`` leave inside it, none is dropped, and no
        DetNet frame leaves outside its cycle. Counters against the model.
+   * - ``top_ptp_step_near_fwd``, ``top_ptp_step_near_back``
+     - Design review row 40. Best effort on port 0 and, for each of 15
+       boundaries, enough DetNet frames of one length for the next cycle to
+       fill the allowance, so the first ones are released ahead. A PTP step
+       on one of the clocks from ``u-7`` to ``u+7``, a different one at each
+       boundary, forward or back by 40 ns, 400 ns or 4 µs in turn, with
+       frames of 2 to 15 beats.
+     - No frame of a case that started on the wire is aborted, and every
+       case has a frame released ahead (first beat at the MAC before
+       ``u+17``). The model fails an abort of a frame released ahead that
+       ends inside its cycle, and judges every departure, drop and counter.
    * - ``top_swap_early_commit``
      - Case 24. Best effort on ports 0 and 1 and 20 DetNet frames of 500
        bytes each for the swap cycle. Port 0 swaps from N = 4 to N = 3 at a
