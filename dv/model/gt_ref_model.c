@@ -1556,6 +1556,10 @@ static void log_best_effort(int port, int id, long long first_clock, long long s
 #define LATE_RELEASE_MAC 17
 #define STEP_NEAR 7
 
+/* Last clock after a step on which a last beat checked without the step
+   reaches the MAC: checked up to s+10, presented 3 clocks later */
+#define STEP_UNSEEN 13
+
 int gtm_depart(int id, int port, long long first_clock, long long start_ns, long long end_ns, int aborted) {
   if (id < 0 || id >= m.nframes) {
     fail("unknown frame %d left port %d", id, port);
@@ -1612,13 +1616,16 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
 
     /* Released ahead of its boundary: nothing else of the cycle reaches the
        MAC before the earliest late release. Such a frame leaves whole after a
-       step, and a forward step can make it end past its shortened cycle. */
+       step while it fits its cycle. A forward step reaches the limit of its
+       last beat only from s+11, so a last beat checked before that can end
+       past a cycle the step shortened. */
     int released = 0;
     int stepped = 0;
     if (start != NO_TIME) {
       long long u = pt->bclock[mod(b, BHIST)];
+      long long last_clock = first_clock + beats_of(f->length) - 1;
       released = first_clock >= u && first_clock < u + LATE_RELEASE_MAC;
-      stepped = released && pt->step_clock >= u - STEP_NEAR;
+      stepped = released && pt->step_clock >= u - STEP_NEAR && last_clock <= pt->step_clock + STEP_UNSEEN;
     }
     if (released && aborted && end_ns <= end - active(port)->guard) {
       fail("DetNet frame %d on port %d, released ahead of count b=%lld with its first beat at the MAC on u+%lld, was "

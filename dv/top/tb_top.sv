@@ -184,6 +184,7 @@ module tb_top;
   longint plan_step_ns;
   longint plan_u;
   longint plan_s;
+  longint plan_phase;          // node time on u past the boundary, in 2^-16 ns
 
   function automatic void plan_step();
     longint now;
@@ -191,9 +192,13 @@ module tb_top;
     if (ptp.step) plan_s = clock;
     if (plan_boundary_ns < 0) return;
     now = longint'(ptp.ns) * 65536 + longint'(ptp.frac);
-    if (plan_u < 0 && now >= plan_boundary_ns * 65536) plan_u = clock;
+    if (plan_u < 0 && now >= plan_boundary_ns * 65536) begin
+      plan_u = clock;
+      plan_phase = now - plan_boundary_ns * 65536;
+    end
     due = plan_u >= 0 ? plan_u : clock + (plan_boundary_ns * 65536 - now + 163839) / 163840;
     if (clock == due + plan_offset - 1) begin
+      if (plan_u < 0) plan_phase = now + (due - clock) * 163840 - plan_boundary_ns * 65536;
       plan_u = due;
       pending_step_ns = plan_step_ns;
       last_step_clock = clock;

@@ -1356,15 +1356,23 @@
   // whose first beat the MAC has taken leaves whole. The frames that reach
   // the MAC before the earliest late release (u+17) were released ahead, and
   // the model judges every departure, drop and counter.
+  //
+  // Steps of whole nanoseconds move the node time's phase against the
+  // 2.5 ns clock, so u-7 is stepped on twice: first with the node time on u
+  // exactly at the boundary, when the announcement comes on u-4 and the
+  // step suppresses it, and then a nanosecond and a half past it, when the
+  // first early frame is already released (cycle timer page, Boundary
+  // announcement).
   task automatic test_ptp_step_near(int direction);
-    int sizes[3] = '{40, 400, 4000};
+    int sizes[3] = '{41, 401, 4001};
     int cases = 0;
-    int started = 0;
+    int expected = 0;
+    int matched = 0;
     early_setup(4);
     feed_best_effort(4'b0001);
     wait_clocks(2 * 4000);
-    for (int i = 0; i < 15; i++) begin
-      int offset = i - 7;
+    for (int i = 0; i < 16; i++) begin
+      int offset = i == 0 ? -7 : i - 8;
       int beats = 2 + (i * 5) % 14;
       int length = 64 * beats - 8;
       int step_ns = direction * sizes[i % 3];
@@ -1376,10 +1384,15 @@
       int released = 0;
       int aborted = 0;
       int dropped = 0;
+      string starts = "";
 
-      // Early frames of the next cycle, then the step on u + offset
+      // Early frames of the next cycle, then the step on u + offset. The
+      // boundary comes from the grid, because the model records the node time
+      // of the clock a boundary fell due on, up to a clock past it.
       wait_phase(5);
-      boundary_ns = next_boundary_ns(0);
+      boundary_ns = (longint'(ptp.ns) - grid_phase[0]) / grid_tc[0] * grid_tc[0] + grid_tc[0] + grid_phase[0];
+      check(boundary_ns - next_boundary_ns(0) <= 0 && boundary_ns - next_boundary_ns(0) > -3,
+            $sformatf("grid boundary at %0d ns, the model's at %0d ns", boundary_ns, next_boundary_ns(0)));
       first_tag = next_tag;
       offer_next_cycle(0, count, length, 0, 4);
       plan_u = -1;
@@ -1396,6 +1409,7 @@
         if (id < 0) continue;
         offered++;
         if (depart_first_clock.exists(id)) begin
+          starts = {starts, $sformatf(" u%+0d%s", depart_first_clock[id] - plan_u, depart_abort[id] ? "a" : "")};
           on_wire++;
           if (depart_first_clock[id] < plan_u + 17) released++;
           if (depart_abort[id]) aborted++;
@@ -1403,18 +1417,28 @@
           dropped++;
         end
       end
-      $display("tb_top: step %0d ns on u%s%0d (u = clock %0d, step on clock %0d), %0d frames of %0d beats: %0d started, %0d of them released ahead, %0d aborted, %0d not sent",
-               step_ns, offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, plan_u, plan_s, offered, beats, on_wire,
-               released, aborted, dropped);
+      $display("tb_top: step %0d ns on u%s%0d (u = clock %0d, %0d/65536 ns past the boundary, step on clock %0d), %0d frames of %0d beats: %0d started, %0d of them released ahead, %0d aborted, %0d not sent",
+               step_ns, offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, plan_u, plan_phase, plan_s, offered,
+               beats, on_wire, released, aborted, dropped);
+      $display("tb_top: first beats at the MAC on%s", starts);
       check(plan_s - plan_u == offset, $sformatf("step on u%+0d, planned on u%+0d", plan_s - plan_u, offset));
       check(offered == count, $sformatf("%0d of %0d early frames admitted", offered, count));
       check(aborted == 0, $sformatf("%0d of %0d early frames on the wire aborted by a step on u%+0d", aborted, on_wire,
                                     offset));
-      cases++;
-      if (released > 0) started++;
+
+      // The announcement on u-4 comes when the node time on u is less than 10 a / 256 past the boundary
+      begin
+        bit suppressed = offset == -7 && plan_phase < 10 * 163840 / 256;
+        check((released > 0) != suppressed,
+              $sformatf("%0d frames released ahead on a step on u%+0d with the node time %0d/65536 ns past the boundary",
+                        released, offset, plan_phase));
+        cases++;
+        if (!suppressed) expected++;
+        if (released > 0) matched++;
+      end
     end
-    check(cases == 15 && started == 15, $sformatf("%0d of %0d cases had a released early frame on the wire", started,
-                                                  cases));
+    $display("tb_top: %0d cases, %0d with an early frame released ahead, %0d expected", cases, matched, expected);
+    check(cases == 16 && expected == 15, $sformatf("%0d cases, %0d with a release expected, 15 planned", cases, expected));
     finish_early_case();
   endtask
 
