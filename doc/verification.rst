@@ -381,16 +381,28 @@ egress page recommends (Guard), 47 ns.
      - All 20 frames of count ``b`` leave inside it, none is dropped, and no
        DetNet frame leaves outside its cycle. Counters against the model.
    * - ``top_ptp_step_near_fwd``, ``top_ptp_step_near_back``
-     - Design review row 40. Best effort on port 0 and, for each of 15
+     - Design review row 40. Best effort on port 0 and, for each of 16
        boundaries, enough DetNet frames of one length for the next cycle to
        fill the allowance, so the first ones are released ahead. A PTP step
        on one of the clocks from ``u-7`` to ``u+7``, a different one at each
-       boundary, forward or back by 40 ns, 400 ns or 4 µs in turn, with
-       frames of 2 to 15 beats.
-     - No frame of a case that started on the wire is aborted, and every
-       case has a frame released ahead (first beat at the MAC before
-       ``u+17``). The model fails an abort of a frame released ahead that
-       ends inside its cycle, and judges every departure, drop and counter.
+       boundary and ``u-7`` twice, forward or back by 41 ns, 401 ns or
+       4,001 ns in turn, with frames of 2 to 15 beats. The steps move the
+       node time on ``u`` from 0 to 2 ns past the boundary.
+     - No frame of a case that started on the wire is aborted. Every case
+       has a frame released ahead (first beat at the MAC before ``u+17``),
+       except a step on ``u-7`` with the node time on ``u`` less than
+       ``10 a / 256`` past the boundary, which suppresses the announcement.
+       The model fails an abort of a frame released ahead that ends inside
+       its cycle, and judges every departure, drop and counter.
+   * - ``top_ptp_step_near_long``
+     - As ``top_ptp_step_near_fwd`` with three 9,000-byte early frames a
+       boundary and five steps: +9.5 µs on ``u-3`` (the first frame no
+       longer fits its cycle), +3 µs on ``u-3`` (it fits), +9.9 µs on
+       ``u-3`` (a skipped boundary), -12 µs on ``u-3`` (a jump), and +9.5 µs
+       on ``u+2``.
+     - One frame released ahead in each case. The model fails a released
+       frame that is aborted while it ends inside its cycle, and one that
+       leaves whole past the end of its cycle.
    * - ``top_swap_early_commit``
      - Case 24. Best effort on ports 0 and 1 and 20 DetNet frames of 500
        bytes each for the swap cycle. Port 0 swaps from N = 4 to N = 3 at a

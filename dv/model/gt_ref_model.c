@@ -88,6 +88,7 @@ typedef struct {
   int swap_armed;
   long long swap_b;
   long long step_clock;       /* last PTP step */
+  long long step_ticks;       /* and its size */
   long long step_due;         /* clock on which the step's outcome takes effect, -1 with none */
   long long step_shift;       /* node time the old schedule is behind while the outcome is due, in 1/65536 ns */
   long long close_b;          /* next count whose cycle the model closes */
@@ -532,6 +533,7 @@ static void issue_boundary(int p) {
 static void step_start(int p, long long ticks) {
   port_t *pt = &m.port[p];
   pt->step_clock = m.clock;
+  pt->step_ticks = ticks;
   pt->step_shift += ticks;
 
   /* A cycle kept across a backward step is stretched, not repeated, so its
@@ -1621,17 +1623,32 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
        past a cycle the step shortened. */
     int released = 0;
     int stepped = 0;
+    long long end_stepped = end_ns;
+
+    /* The departure's times are in the node time of its first beat, so a
+       step while the frame is on the wire moves its end by the step */
+    {
+      long long wire_clocks = (end_ns - start_ns) * 2 / 5 + 1;
+      if (pt->step_clock > first_clock && pt->step_clock <= first_clock + wire_clocks)
+        end_stepped += pt->step_ticks >> 16;
+    }
     if (start != NO_TIME) {
       long long u = pt->bclock[mod(b, BHIST)];
       long long last_clock = first_clock + beats_of(f->length) - 1;
       released = first_clock >= u && first_clock < u + LATE_RELEASE_MAC;
       stepped = released && pt->step_clock >= u - STEP_NEAR && last_clock <= pt->step_clock + STEP_UNSEEN;
     }
-    if (released && aborted && end_ns <= end - active(port)->guard) {
+    if (released && aborted && end_stepped <= end - active(port)->guard) {
       fail("DetNet frame %d on port %d, released ahead of count b=%lld with its first beat at the MAC on u+%lld, was "
            "aborted although it ends at %lld ns, inside its cycle [%lld, %lld)",
-           id, port, b, first_clock - pt->bclock[mod(b, BHIST)], end_ns, start, end);
+           id, port, b, first_clock - pt->bclock[mod(b, BHIST)], end_stepped, start, end);
       result = 1;
+    }
+    if (released && !aborted && !stepped && end_stepped > end) {
+      fail("DetNet frame %d on port %d, released ahead of count b=%lld, left whole although it ends at %lld ns, past "
+           "its cycle [%lld, %lld)",
+           id, port, b, end_stepped, start, end);
+      return 1;
     }
     if (stepped && !aborted && end_ns > end) end = end_ns;
 

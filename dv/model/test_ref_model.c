@@ -576,6 +576,28 @@ static void case_step_released(void) {
         "the second released frame leaves: %s", gtm_error());
   CHECK(gtm_errors() == errors, "no other error: %s", gtm_error());
   CHECK(gtm_sent_frames(0, 0) == 4, "four DetNet frames sent, got %lld", gtm_sent_frames(0, 0));
+
+  /* Forward by 9,500 ns on u-3 of count 4: 9,000-byte frames released ahead
+     no longer fit the cycle, which ends 500 ns after u, so they are aborted */
+  run(200);
+  run_to_ns(1024000);
+  int g = send(0, 9000, 2, tuser(0, 0, 0, 8));
+  int h = send(0, 9000, 2, tuser(0, 0, 0, 8));
+  run(200);
+  CHECK(v(g, GTM_V_TARGET_B) == 4 && v(h, GTM_V_TARGET_B) == 4, "early frames for count 4");
+  while (time_ns + 8 < 1030000) run(1);
+  step(9500);
+  u = -1;
+  while (u < 0) {
+    run(1);
+    if (gtm_bcount(0) == 4) u = clock_now;
+  }
+  run(100);
+  long long begun = gtm_boundary_ns(0, 4);
+  CHECK(gtm_depart(g, 0, u, begun, begun + 722, 1) == 0, "an abort past the shortened cycle is accepted: %s",
+        gtm_error());
+  CHECK(gtm_depart(h, 0, u + 5, begun, begun + 722, 0) != 0 && strstr(gtm_error(), "left whole") != NULL,
+        "a released frame left whole past its shortened cycle is caught: %s", gtm_error());
   gtm_reset();
   printf("  done\n");
 }

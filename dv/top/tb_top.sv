@@ -2077,6 +2077,7 @@ module tb_top;
       "ptp_step_early_back": test_ptp_step_early(-1);
       "ptp_step_near_fwd": test_ptp_step_near(1);
       "ptp_step_near_back": test_ptp_step_near(-1);
+      "ptp_step_near_long": test_ptp_step_near_long();
       "swap_early_commit": test_swap_early_commit();
       "mac_stall_held": test_mac_stall_held();
       "round_robin_64": test_bank_pattern(60, 1, frames);

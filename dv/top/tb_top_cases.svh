@@ -1442,6 +1442,54 @@
     finish_early_case();
   endtask
 
+  // Design review row 40 with a long released frame: 9,000-byte early
+  // frames of port 0 (722 ns each) and a step on u-3 or u+2 that leaves the
+  // first one on the wire past the end of its shortened cycle, keeps it
+  // inside, skips a boundary or jumps back. The model fails a released frame
+  // that is aborted although it ends inside its cycle, and one that leaves
+  // whole past its cycle's end.
+  task automatic test_ptp_step_near_long();
+    int offsets[5] = '{-3, -3, -3, -3, 2};
+    int steps[5] = '{9500, 3000, 9900, -12000, 9500};
+    early_setup(4);
+    feed_best_effort(4'b0001);
+    wait_clocks(2 * 4000);
+    for (int i = 0; i < 5; i++) begin
+      int first_tag;
+      longint boundary_ns;
+      string starts = "";
+      int released = 0;
+      int whole = 0;
+
+      wait_phase(5);
+      boundary_ns = (longint'(ptp.ns) - grid_phase[0]) / grid_tc[0] * grid_tc[0] + grid_tc[0] + grid_phase[0];
+      first_tag = next_tag;
+      offer_next_cycle(0, 3, 9000, 0, 4);
+      plan_u = -1;
+      plan_s = -1;
+      plan_offset = offsets[i];
+      plan_step_ns = steps[i];
+      plan_boundary_ns = boundary_ns;
+      while (plan_boundary_ns >= 0 || plan_s < 0) @(posedge clk);
+      wait_clocks(4 * 4000);
+      for (int tag = first_tag; tag < first_tag + 3; tag++) begin
+        int id = sent[tag].model_id;
+        if (id < 0 || !depart_first_clock.exists(id)) continue;
+        starts = {starts, $sformatf(" u%+0d%s", depart_first_clock[id] - plan_u, depart_abort[id] ? "a" : "")};
+        if (depart_first_clock[id] < plan_u + 17) begin
+          released++;
+          if (!depart_abort[id]) whole++;
+        end
+      end
+      $display("tb_top: step %0d ns on u%+0d (u = clock %0d), 9,000-byte early frames at the MAC on%s, %0d released ahead, %0d left whole",
+               steps[i], offsets[i], plan_u, starts, released, whole);
+      check(plan_s - plan_u == offsets[i], $sformatf("step on u%+0d, planned on u%+0d", plan_s - plan_u, offsets[i]));
+      check(released == 1, $sformatf("%0d early frames released ahead of a step on u%+0d, 1 expected", released,
+                                     offsets[i]));
+    end
+    finish_early_case();
+  endtask
+
   // Design review case 24: swaps at a boundary with early frames held.
   // Port 0 goes from N = 4 to N = 3, whose ID does not follow, so its early
   // frames are dropped and counted. Port 1 goes to N = 5, whose ID follows,
