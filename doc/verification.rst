@@ -389,7 +389,7 @@ egress page recommends (Guard), 47 ns.
        4,001 ns in turn, with frames of 2 to 15 beats. The steps move the
        node time on ``u`` from 0 to 2 ns past the boundary.
      - No frame of a case that started on the wire is aborted. Every case
-       has a frame released ahead (first beat at the MAC before ``u+17``),
+       has a frame released ahead (first beat at the MAC before ``u+16``),
        except a step on ``u-7`` with the node time on ``u`` less than
        ``10 a / 256`` past the boundary, which suppresses the announcement.
        The model fails an abort of a frame released ahead that ends inside

@@ -1553,9 +1553,10 @@ static void log_best_effort(int port, int id, long long first_clock, long long s
 }
 
 /* Earliest clock after u on which a late-released frame reaches the MAC: the
-   take on u+4 and 13 clocks from the take (egress page, Early commit near a
-   boundary). A step from u-7 on finds the first early frame released. */
-#define LATE_RELEASE_MAC 17
+   take on u+4 and 12 clocks from the take (egress page, Early commit near a
+   boundary). A step from u-7 on (u-6 when the announcement comes on u-4)
+   finds the first early frame released. */
+#define LATE_RELEASE_MAC 16
 #define STEP_NEAR 7
 
 /* Last clock after a step on which a last beat checked without the step

@@ -1354,7 +1354,7 @@
   // released ahead and on the wire. One boundary a case, each case with its
   // own offset from u, frame length (2 to 15 beats) and step size. A frame
   // whose first beat the MAC has taken leaves whole. The frames that reach
-  // the MAC before the earliest late release (u+17) were released ahead, and
+  // the MAC before the earliest late release (u+16) were released ahead, and
   // the model judges every departure, drop and counter.
   //
   // Steps of whole nanoseconds move the node time's phase against the
@@ -1411,7 +1411,7 @@
         if (depart_first_clock.exists(id)) begin
           starts = {starts, $sformatf(" u%+0d%s", depart_first_clock[id] - plan_u, depart_abort[id] ? "a" : "")};
           on_wire++;
-          if (depart_first_clock[id] < plan_u + 17) released++;
+          if (depart_first_clock[id] < plan_u + 16) released++;
           if (depart_abort[id]) aborted++;
         end else if (gtm_verdict(id, V_FATE) == 2 || gtm_verdict(id, V_DROP) != 0) begin
           dropped++;
@@ -1476,7 +1476,7 @@
         int id = sent[tag].model_id;
         if (id < 0 || !depart_first_clock.exists(id)) continue;
         starts = {starts, $sformatf(" u%+0d%s", depart_first_clock[id] - plan_u, depart_abort[id] ? "a" : "")};
-        if (depart_first_clock[id] < plan_u + 17) begin
+        if (depart_first_clock[id] < plan_u + 16) begin
           released++;
           if (!depart_abort[id]) whole++;
         end
