@@ -360,7 +360,10 @@ egress page recommends (Guard), 47 ns.
        small sum: 64 (c + 1) bytes (shares of 1/36 to 8/36, sum 2,304), and
        48 (c + 3) bytes (every share at least 5.8 %, sum 2,496).
      - As ``top_dwrr_detnet``, except the DWRR replay, which needs quanta of
-       at least the largest frame. Saturation is still checked.
+       at least the largest frame. Saturation is still checked. Class 0's
+       share of 2.8 % in the first test is below the share floor of the
+       egress page (3.5 %), so its 2 % holds there by measurement only and
+       is not guaranteed by the bound.
    * - ``top_mac_stall_last_detnet``
      - Design review case 23. 78 DetNet frames of 1,518 bytes fill one
        cycle of port 0 back to back, Tc = 10 µs, N = 4, guard 47 ns and
