@@ -1237,8 +1237,8 @@ module tb_top;
     // The replay needs every turn to send, so quanta below the largest frame skip it
     if (replay) begin
       unexplained = gtm_dwrr_replay(port);
-      $display("tb_top: DWRR replay of port %0d: %0d passed-over classes checked, %0d departures the rules cannot explain",
-               port, gtm_dwrr_checks(), unexplained);
+      $display({"tb_top: DWRR replay of port %0d: %0d passed-over classes checked, ",
+                "%0d departures the rules cannot explain"}, port, gtm_dwrr_checks(), unexplained);
       check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
                                         gtm_error()));
       check(gtm_dwrr_checks() > 0, $sformatf("port %0d: the DWRR replay found no class it could judge", port));

@@ -1417,7 +1417,8 @@
           dropped++;
         end
       end
-      $display("tb_top: step %0d ns on u%s%0d (u = clock %0d, %0d/65536 ns past the boundary, step on clock %0d), %0d frames of %0d beats: %0d started, %0d of them released ahead, %0d aborted, %0d not sent",
+      $display({"tb_top: step %0d ns on u%s%0d (u = clock %0d, %0d/65536 ns past the boundary, step on clock %0d), ",
+                "%0d frames of %0d beats: %0d started, %0d of them released ahead, %0d aborted, %0d not sent"},
                step_ns, offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, plan_u, plan_phase, plan_s, offered,
                beats, on_wire, released, aborted, dropped);
       $display("tb_top: first beats at the MAC on%s", starts);
@@ -1430,7 +1431,7 @@
       begin
         bit suppressed = offset == -7 && plan_phase < 10 * 163840 / 256;
         check((released > 0) != suppressed,
-              $sformatf("%0d frames released ahead on a step on u%+0d with the node time %0d/65536 ns past the boundary",
+              $sformatf("%0d frames released ahead on a step on u%+0d, node time %0d/65536 ns past the boundary",
                         released, offset, plan_phase));
         cases++;
         if (!suppressed) expected++;
@@ -1438,7 +1439,8 @@
       end
     end
     $display("tb_top: %0d cases, %0d with an early frame released ahead, %0d expected", cases, matched, expected);
-    check(cases == 16 && expected == 15, $sformatf("%0d cases, %0d with a release expected, 15 planned", cases, expected));
+    check(cases == 16 && expected == 15,
+          $sformatf("%0d cases, %0d with a release expected, 15 planned", cases, expected));
     finish_early_case();
   endtask
 
@@ -1481,8 +1483,8 @@
           if (!depart_abort[id]) whole++;
         end
       end
-      $display("tb_top: step %0d ns on u%+0d (u = clock %0d), 9,000-byte early frames at the MAC on%s, %0d released ahead, %0d left whole",
-               steps[i], offsets[i], plan_u, starts, released, whole);
+      $display({"tb_top: step %0d ns on u%+0d (u = clock %0d), 9,000-byte early frames at the MAC on%s, ",
+                "%0d released ahead, %0d left whole"}, steps[i], offsets[i], plan_u, starts, released, whole);
       check(plan_s - plan_u == offsets[i], $sformatf("step on u%+0d, planned on u%+0d", plan_s - plan_u, offsets[i]));
       check(released == 1, $sformatf("%0d early frames released ahead of a step on u%+0d, 1 expected", released,
                                      offsets[i]));
