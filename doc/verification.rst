@@ -206,6 +206,11 @@ beat at the MAC, plus 16 for the queue manager) and would have ended at least
 500 ns before the cycle's end less the guard. From the same record the model
 finds every stretch in which a class queue was surely empty, which the DWRR
 tests use to check that every class stayed backlogged while they measured.
+The model also runs the DWRR rules on their own beside DetNet, decision by
+decision with the fit test at the cycle's end, over thousands of cycles, and
+measures each class's share error over every window of 50 cycles. Its own
+test uses this to check a choice of quanta against the share bound of the
+egress page.
 The model has no model of ECC
 errors, error injection, the reclaim engine's timing or interrupts.
 
@@ -350,6 +355,15 @@ egress page recommends (Guard), 47 ns.
        123 ns.
      - As ``top_dwrr_share``, and no DetNet frame lost. Best effort must fill
        95 % of the time that DetNet leaves free.
+   * - ``top_dwrr_detnet_quanta``, ``top_dwrr_detnet_floor``
+     - As ``top_dwrr_detnet``, with quanta in proportion to the shares and a
+       small sum: 64 (c + 1) bytes (shares of 1/36 to 8/36, sum 2,304), and
+       48 (c + 3) bytes (every share at least 5.8 %, sum 2,496).
+     - As ``top_dwrr_detnet``, except the DWRR replay, which needs quanta of
+       at least the largest frame. Saturation is still checked. Class 0's
+       share of 2.8 % in the first test is below the share floor of the
+       egress page (3.5 %), so its 2 % holds there by measurement only and
+       is not guaranteed by the bound.
    * - ``top_mac_stall_last_detnet``
      - Design review case 23. 78 DetNet frames of 1,518 bytes fill one
        cycle of port 0 back to back, Tc = 10 µs, N = 4, guard 47 ns and
@@ -369,6 +383,29 @@ egress page recommends (Guard), 47 ns.
        boundary into ``b``.
      - All 20 frames of count ``b`` leave inside it, none is dropped, and no
        DetNet frame leaves outside its cycle. Counters against the model.
+   * - ``top_ptp_step_near_fwd``, ``top_ptp_step_near_back``
+     - Design review row 40. Best effort on port 0 and, for each of 16
+       boundaries, enough DetNet frames of one length for the next cycle to
+       fill the allowance, so the first ones are released ahead. A PTP step
+       on one of the clocks from ``u-7`` to ``u+7``, a different one at each
+       boundary and ``u-7`` twice, forward or back by 41 ns, 401 ns or
+       4,001 ns in turn, with frames of 2 to 15 beats. The steps move the
+       node time on ``u`` from 0 to 2 ns past the boundary.
+     - No frame of a case that started on the wire is aborted. Every case
+       has a frame released ahead (first beat at the MAC before ``u+16``),
+       except a step on ``u-7`` with the node time on ``u`` less than
+       ``10 a / 256`` past the boundary, which suppresses the announcement.
+       The model fails an abort of a frame released ahead that ends inside
+       its cycle, and judges every departure, drop and counter.
+   * - ``top_ptp_step_near_long``
+     - As ``top_ptp_step_near_fwd`` with three 9,000-byte early frames a
+       boundary and five steps: +9.5 µs on ``u-3`` (the first frame no
+       longer fits its cycle), +3 µs on ``u-3`` (it fits), +9.9 µs on
+       ``u-3`` (a skipped boundary), -12 µs on ``u-3`` (a jump), and +9.5 µs
+       on ``u+2``.
+     - One frame released ahead in each case. The model fails a released
+       frame that is aborted while it ends inside its cycle, and one that
+       leaves whole past the end of its cycle.
    * - ``top_swap_early_commit``
      - Case 24. Best effort on ports 0 and 1 and 20 DetNet frames of 500
        bytes each for the swap cycle. Port 0 swaps from N = 4 to N = 3 at a
