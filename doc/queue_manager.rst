@@ -763,10 +763,84 @@ unit to a bounded depth and on one visible queue to a deeper bound
 Reset
 -----
 
-Reset empties every list and slot, clears every count and event, and returns
-block ownership to its reset state: list i owns block i as its tail block.
-RAM contents are never read before they are written. The queue manager
-accepts enqueues from the first clock after reset.
+The unit enters and leaves reset one clock after ``rst_n``. It takes
+``rst_n`` into registers at its boundary, and every block inside it, common
+blocks included, is reset and gated by one of these copies. No logic cone,
+RAM enable or output of the unit starts at the ``rst_n`` port. This is done
+because ``rst_n`` arrives 40 % of the period into the clock and would
+otherwise have to spread across the whole unit, through RAM enables and
+FIFO gates, within the rest of that clock. The copies below hold the same
+value, and each one keeps its fan-out within its own part.
+
+=====================  ==================================================
+Copy                   Parts it resets and gates
+=====================  ==================================================
+``queue_rst_n[p]``     The 16 visible queues, the drop list and the stale
+                       list of port p, and its ``stale_drop_valid``
+``head_rst_n[p]``      The head RAM of port p
+``store_rst_n``        The block store (block RAM, free FIFO, returns)
+``wb_rst_n``           The write-back RAM and its entries
+``detach_rst_n``       The detach slots, merges and account moves
+``unit_rst_n``         Enqueue registers, read arbiter and tracking,
+                       reclaim, error reporting
+=====================  ==================================================
+
+While the unit is in reset, it empties every list and slot, clears every
+count and event, and returns block ownership to its reset state: list i owns
+block i as its tail block. RAM contents are never read before they are
+written. ``rst_n`` must be held low for at least two clocks, so that the unit
+is in reset for at least one. The queue manager accepts enqueues from the
+second clock after ``rst_n`` rises.
+
+On the first clock on which ``rst_n`` is low, the unit still runs, and its
+registered outputs show that clock on the next one. On the first clock after
+``rst_n`` rises, the unit is still in reset and its outputs keep their reset
+values. The rest of the chip is not affected by this, for the reasons in the
+table below. Every unit that drives this one takes ``rst_n`` directly, except
+the buffer manager, which takes it one clock late as this unit does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Signal
+     - Other side and why the delay is harmless
+   * - ``enq``
+     - Admission is in reset from the first clock of ``rst_n``, so its lanes
+       are low on the unit's own reset clock and nothing is lost. After
+       reset no frame reaches admission until the ingress pipes open, more
+       than 30 clocks after the buffer manager leaves reset, so no enqueue
+       comes while the unit is still in reset.
+   * - ``deq_valid``, heads and ``nonempty``
+     - The egress schedulers are in reset on the first clock of ``rst_n`` and
+       ignore the heads shown then. They register their dequeues, so the
+       dequeue they present on the unit's reset clock comes from their own
+       reset state and is low. After reset the heads are not valid and every
+       queue reads as empty, so no scheduler dequeues before the unit runs.
+   * - ``flush_done``, ``peak_valid``, ``acct_move.req``
+     - A flush of clock t0 is answered on t0 + 3 at the earliest. An answer
+       that is due on the first clock of ``rst_n`` is shown to the
+       schedulers and admission while they are in reset, and a later one is
+       cleared by the unit's own reset. After reset no flush can come while
+       the unit is still in reset, because a port's start boundary comes at
+       least 72 clocks after ``port_enable`` is set.
+   * - ``reclaim``
+     - The buffer manager enters and leaves reset on the same clocks as this
+       unit, so both sides of the handshake are in reset together.
+   * - Drop, demote and reclaim events, ``ecc_single``, ``ecc_double``,
+       ``tail_overflow``, ``block_overrun``
+     - Events of the last running clock can appear on the first clock of
+       ``rst_n``, while the register block and the statistics are in reset.
+       After reset they are low.
+   * - ``fatal``, ``blocks_used``, ``queue_cells``, ``queue_frames``,
+       ``queue_bytes``
+     - They keep their values of the last running clock for one clock more,
+       while every receiver is in reset, and show their reset values from
+       then on, through the receivers' first clock after reset.
+   * - ``cfg.inject_valid``
+     - This input is a register of the register block, so the earliest
+       injection after reset comes on the second clock after ``rst_n``
+       rises, when the unit has left reset.
 
 Limits
 ------
