@@ -6,6 +6,7 @@ module gt_qm_block_store
 (
     input logic clk,
     input logic rst_n,
+    input logic wb_rst_n,
 
     // Filled blocks of this clock, one per append source, each linked to its source's fresh block
     input  logic   [NUM_SOURCES-1:0]                   push_valid,
@@ -292,7 +293,7 @@ module gt_qm_block_store
   // Keep each fill's code word until its entry is sent
   gt_qm_wb_ram u_wb_ram (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(wb_rst_n),
       .push_valid(push_valid),
       .push_entry(push_entry),
       .push_code(push_code),
@@ -351,7 +352,7 @@ module gt_qm_block_store
         (kill && (kill_entry == WB_INDEX_W'(e)));
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!wb_rst_n) begin
         live_q[e] <= 1'b0;
         sent_q[e] <= 1'b0;
       end else if (push_mark[e]) begin

@@ -52,6 +52,14 @@ module gt_queue_manager
   localparam int QUEUE_INDEX_W = $clog2(NUM_QUEUES);
   localparam int DETACH_TAKE = NUM_TAKES - 1;
 
+  // Unit reset
+  logic                                           unit_rst_n;
+  logic      [      NUM_PORTS-1:0]                queue_rst_n;
+  logic      [      NUM_PORTS-1:0]                head_rst_n;
+  logic                                           store_rst_n;
+  logic                                           wb_rst_n;
+  logic                                           detach_rst_n;
+
   // Lanes into the lists
   logic      [NUM_QUEUE_LISTS-1:0][NUM_LANES-1:0] lane_valid;
   desc_t     [NUM_QUEUE_LISTS-1:0][NUM_LANES-1:0] lane_desc;
@@ -218,9 +226,23 @@ module gt_queue_manager
   logic      [      NUM_PORTS-1:0][  INDEX_W-1:0] head_tag_index_q;
   logic      [      NUM_PORTS-1:0][    GEN_W-1:0] head_tag_gen_q;
 
+  // Register the reset at the unit boundary
+  // Every block of the unit is reset and gated by these copies, so no logic cone, RAM enable or
+  // output starts at the rst_n port. The unit enters and leaves reset one clock after rst_n. Each
+  // port's queues and head RAM, the block store, the write-back and the detach have their own
+  // copy to keep the fan-out of each one within its block.
+  always_ff @(posedge clk) begin
+    unit_rst_n   <= rst_n;
+    queue_rst_n  <= {NUM_PORTS{rst_n}};
+    head_rst_n   <= {NUM_PORTS{rst_n}};
+    store_rst_n  <= rst_n;
+    wb_rst_n     <= rst_n;
+    detach_rst_n <= rst_n;
+  end
+
   // Register enqueue requests
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       enq_valid_q <= '0;
     end else begin
       enq_valid_q <= enq.valid;
@@ -235,7 +257,7 @@ module gt_queue_manager
   // Decode each lane's queue before the register, so that placement starts from a flop
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_enq_hit
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         enq_hit_q[q] <= '0;
       end else begin
         for (int k = 0; k < NUM_PIPES; k++) begin
@@ -264,7 +286,7 @@ module gt_queue_manager
 
     // Report a dropped head a clock late, its queue select would otherwise reach the port
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!queue_rst_n[p]) begin
         stale_drop_valid[p] <= 1'b0;
       end else begin
         stale_drop_valid[p] <= deq_fire[p] && (deq_op_q[p] == DEQ_DROP);
@@ -363,7 +385,7 @@ module gt_queue_manager
 
       gt_qm_queue u_queue (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(queue_rst_n[p]),
           .reset_block(BLOCK_W'(L)),
           .lane_valid(lane_valid[L]),
           .lane_desc(lane_desc[L]),
@@ -437,7 +459,7 @@ module gt_queue_manager
 
       gt_qm_list u_list (
           .clk(clk),
-          .rst_n(rst_n),
+          .rst_n(queue_rst_n[p]),
           .reset_block(BLOCK_W'(L)),
           .lane_valid(lane_valid[L]),
           .lane_desc(lane_desc[L]),
@@ -519,7 +541,7 @@ module gt_queue_manager
 
     gt_qm_head_ram u_head_ram (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(head_rst_n[p]),
         .fill_valid(fill_valid[L0+:QUEUES_PER_PORT]),
         .fill_short(fill_short[L0+:QUEUES_PER_PORT]),
         .fill_source(fill_source[L0+:QUEUES_PER_PORT]),
@@ -558,7 +580,7 @@ module gt_queue_manager
 
   gt_qm_read_arbiter u_read_arbiter (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .want(rd_want),
       .promise(rd_promise),
       .reader_req(reader_req),
@@ -572,7 +594,7 @@ module gt_queue_manager
   // Issue the granted read and follow it to its landing
   gt_qm_read_track u_read_track (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .grant_valid(grant_valid),
       .grant_queue(grant_queue),
       .grant_index(grant_index),
@@ -592,7 +614,7 @@ module gt_queue_manager
   // Hand drop list heads to the buffer manager
   gt_qm_reclaim u_reclaim (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .tail_head(drop_head),
       .tail_valid(drop_head_valid),
       .chain_any(drop_chain),
@@ -624,7 +646,7 @@ module gt_queue_manager
 
   gt_qm_detach u_detach (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(detach_rst_n),
       .flush_valid(flush_valid),
       .flush_mask(flush_mask),
       .flush_demote(flush_demote),
@@ -689,7 +711,8 @@ module gt_queue_manager
 
   gt_qm_block_store u_store (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(store_rst_n),
+      .wb_rst_n(wb_rst_n),
       .push_valid(push_valid),
       .push_block(push_block),
       .push_data(push_data),
@@ -721,7 +744,7 @@ module gt_queue_manager
   // Report errors and inject them
   gt_qm_errors u_errors (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .inject_valid(cfg.inject_valid),
       .inject_mem(cfg.inject_mem),
       .inject_double(cfg.inject_double),
