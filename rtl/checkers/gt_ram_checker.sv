@@ -9,12 +9,23 @@ module gt_ram_checker #(
     input logic [ADDR_W-1:0] addr
 );
 
+  // Skip the first clock after power-up
+  // A unit that registers its reset gates its RAM enables with that register, which holds no
+  // known value until the first clock has passed, so the enable and address are not yet defined.
+  bit clocked;
+
+  initial clocked = 1'b0;
+
+  always @(posedge clk) begin
+    clocked <= 1'b1;
+  end
+
   a_addr_known :
-  assert property (@(posedge clk) en |-> !$isunknown(addr))
+  assert property (@(posedge clk) clocked && en |-> !$isunknown(addr))
   else $error("RAM address unknown while enabled");
 
   a_addr_range :
-  assert property (@(posedge clk) en && !$isunknown(addr) |-> (32'(addr) < DEPTH))
+  assert property (@(posedge clk) clocked && en && !$isunknown(addr) |-> (32'(addr) < DEPTH))
   else $error("RAM address %0d outside depth %0d", $sampled(addr), DEPTH);
 
 endmodule
