@@ -789,7 +789,10 @@ While the unit is in reset, it empties every list and slot, clears every
 count and event, and returns block ownership to its reset state: list i owns
 block i as its tail block. RAM contents are never read before they are
 written. ``rst_n`` must be held low for at least two clocks, so that the unit
-is in reset for at least one. The queue manager accepts enqueues from the
+is in reset for at least one. On the first clock after power-up the reset
+registers hold no known value, so a RAM of the unit can be read or written at
+any row, even one past its depth. This is harmless because no RAM content is
+assumed. The queue manager accepts enqueues from the
 second clock after ``rst_n`` rises.
 
 On the first clock on which ``rst_n`` is low, the unit still runs, and its
