@@ -1150,7 +1150,7 @@ module tb_queue_manager;
     drain();
   endtask
 
-  // Reset in mid-traffic, then an enqueue in the first clock after it
+  // Reset in mid-traffic, then an enqueue in the first clock the unit runs after it
   task automatic test_reset();
     grant_pct = 70;
     enq_pct = 70;
@@ -1173,6 +1173,10 @@ module tb_queue_manager;
       model_reset();
       run_clock();
       rst_n = 1'b1;
+      finish_clock();
+
+      // Enqueue on the first clock after the unit leaves reset, one clock after rst_n
+      run_clock();
       enqueue(0, round, 1'b0, round);
       enqueue(1, round, 1'b1, round);
       finish_clock();

@@ -9,7 +9,7 @@ module gt_queue_manager_checker
     parameter desc_t TRACK_MATCH = '0
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // Port interfaces, flattened
     input logic    [NUM_PORTS-1:0]             deq_valid,
@@ -63,6 +63,22 @@ module gt_queue_manager_checker
     input logic [      WB_DEPTH-1:0] wb_hit,
     input logic [RETURN_COUNT_W-1:0] return_count
 );
+
+  // Start checking once the unit has been in reset
+  // The unit's reset register holds no known value before the first clock of rst_n has passed,
+  // so every check waits for the unit's own reset to be seen once.
+  bit   reset_seen;
+  logic rst_n;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!unit_rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign rst_n = unit_rst_n && reset_seen;
 
   localparam int MAX_BLOCKS_USED = BUF_CELLS / BLOCK_DESCS + 2 * NUM_QUEUE_LISTS +
       3 * NUM_PORTS + RETURN_DEPTH;
@@ -547,7 +563,7 @@ endmodule
 
 bind gt_queue_manager gt_queue_manager_checker u_queue_manager_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .unit_rst_n(unit_rst_n),
     .deq_valid({
       port_if[3].deq_valid, port_if[2].deq_valid, port_if[1].deq_valid, port_if[0].deq_valid
     }),
