@@ -53,12 +53,13 @@ module gt_queue_manager
   localparam int DETACH_TAKE = NUM_TAKES - 1;
 
   // Unit reset
-  logic                                           unit_rst_n;
-  logic      [      NUM_PORTS-1:0]                queue_rst_n;
-  logic      [      NUM_PORTS-1:0]                head_rst_n;
-  logic                                           store_rst_n;
-  logic                                           wb_rst_n;
-  logic                                           detach_rst_n;
+  // Keep every copy, so that synthesis does not join the equal registers into one net again.
+  (* keep *) logic                                unit_rst_n;
+  (* keep *) logic [NUM_PORTS-1:0]                queue_rst_n;
+  (* keep *) logic [NUM_PORTS-1:0]                head_rst_n;
+  (* keep *) logic                                store_rst_n;
+  (* keep *) logic                                wb_rst_n;
+  (* keep *) logic                                detach_rst_n;
 
   // Lanes into the lists
   logic      [NUM_QUEUE_LISTS-1:0][NUM_LANES-1:0] lane_valid;
