@@ -131,9 +131,18 @@ module gt_queue_manager_formal
   assign cycle.n = '0;
   assign cycle.bank = in_bank;
 
-  // Answer each demotion on the next clock, as admission does
+  // Follow the unit into and out of reset one clock after rst_n
+  logic unit_rst_n;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    unit_rst_n <= rst_n;
+  end
+
+  // Answer each demotion on the next clock, as admission does
+  // Admission takes rst_n directly, so it is never asked while the unit is in reset. This model
+  // follows the unit's reset instead, so that the unit's unknown state before it asks nothing.
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
       ask_q <= 1'b0;
     end else begin
       ask_q <= acct_move.req && !acct_move.to_reclaim;
@@ -192,6 +201,11 @@ module gt_queue_manager_formal
     started <= 1'b1;
   end
 
+  // Check from the unit's first clock out of reset
+  logic unit_live;
+
+  assign unit_live = started && unit_rst_n;
+
   // Queues alone: no flush and no demotion, so no list is detached or merged
   localparam int SCOPE_QUEUES = 1;
 
@@ -211,7 +225,7 @@ module gt_queue_manager_formal
 
   // Follow each port's flush and dequeue rate, and the followed descriptor's one enqueue
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_live) begin
       deq_last_q <= '0;
       tag_seen_q <= 1'b0;
     end else begin
@@ -226,7 +240,7 @@ module gt_queue_manager_formal
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_flush
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!unit_live) begin
         flushing_q[p] <= 1'b0;
         masked_q[p]   <= '0;
       end else if (in_flush_valid[p]) begin
@@ -244,7 +258,7 @@ module gt_queue_manager_formal
   // flush at a time
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rules
     always_comb begin
-      if (rst_n) begin
+      if (unit_live) begin
         if (in_deq_valid[p]) begin
           assume (!deq_last_q[p]);
           assume (port_if[p].nonempty[port_if[p].deq_queue]);
@@ -262,7 +276,7 @@ module gt_queue_manager_formal
   // Enqueue fewer descriptors into one queue on a clock than a block holds, as the four lanes
   // into blocks of eight descriptors do at full size, so that a list fills one block a clock
   always_comb begin
-    if (rst_n) begin
+    if (unit_live) begin
       for (int k = 0; k < NUM_PIPES; k++) begin
         for (int m = 0; m < k; m++) begin
           if (in_enq_valid[k] && in_enq_valid[m]) assume (enq.qid[k] != enq.qid[m]);
@@ -291,7 +305,7 @@ module gt_queue_manager_formal
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_live) begin
       held_q <= '0;
     end else begin
       held_q <= held_next;
@@ -299,12 +313,12 @@ module gt_queue_manager_formal
   end
 
   always_comb begin
-    if (rst_n) assume (held_next <= (COUNT_W + 2)'(BUF_CELLS));
+    if (unit_live) assume (held_next <= (COUNT_W + 2)'(BUF_CELLS));
   end
 
   // Give the followed descriptor its own tag, on one enqueue of the whole trace
   always_comb begin
-    if (rst_n) begin
+    if (unit_live) begin
       for (int k = 0; k < NUM_PIPES; k++) begin
         if (in_enq_valid[k] && (in_enq_desc[k].head_cell == TRACK_TAG)) begin
           assume (!tag_seen_q);
@@ -332,7 +346,7 @@ module gt_queue_manager_formal
 
   if ((CHECK == 2) && (SCOPE == SCOPE_QUEUES)) begin : g_reach_queues
     always_comb begin
-      if (rst_n) begin
+      if (unit_live) begin
         cover (tracked_sent);
         cover (reclaim.valid && reclaim.ready && (reclaim.desc.head_cell == TRACK_TAG));
         cover (u_dut.push_valid != '0);
@@ -343,7 +357,7 @@ module gt_queue_manager_formal
 
   if ((CHECK == 2) && (SCOPE != SCOPE_QUEUES)) begin : g_reach_slots
     always_comb begin
-      if (rst_n) begin
+      if (unit_live) begin
         cover (u_dut.detach != '0);
         cover (u_dut.land_reader[NUM_READERS-1:NUM_PORTS] != '0);
         cover (u_dut.merge_valid != '0);
@@ -360,7 +374,7 @@ bind gt_queue_manager gt_queue_manager_checker #(
     .TRACK_MATCH('{head_cell: 2'd3, cells: 1'b0, length: 1'b0})
 ) u_queue_manager_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .unit_rst_n(unit_rst_n),
     .deq_valid({port_if[1].deq_valid, port_if[0].deq_valid}),
     .deq_queue({port_if[1].deq_queue, port_if[0].deq_queue}),
     .deq_op({port_if[1].deq_op, port_if[0].deq_op}),

@@ -15,13 +15,13 @@ k2_order: depth 13
 k2_reach: mode cover
 k2_reach: depth 24
 qm_queues: mode bmc
-qm_queues: depth 6
+qm_queues: depth 7
 qm_queues_reach: mode cover
-qm_queues_reach: depth 7
+qm_queues_reach: depth 8
 qm_flush: mode bmc
-qm_flush: depth 6
+qm_flush: depth 7
 qm_flush_reach: mode cover
-qm_flush_reach: depth 14
+qm_flush_reach: depth 15
 
 [engines]
 k2_heads: smtbmc yices
