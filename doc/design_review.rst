@@ -493,11 +493,21 @@ egress page before and while the RTL landed.
        at its last beat, although the egress page said it leaves as if the
        step came after the boundary.
      - Medium
-     - Open. The RTL still aborts them. The egress page (PTP steps) now
-       says which released frames leave whole and which are aborted and
-       counted with reason PTP step.
-     - ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back`` (steps away
-       from ``u``). No test steps within 8 clocks of ``u``.
+     - A step closes the release only for early frames not yet started. A
+       frame whose first beat passed its check released ahead keeps the
+       checks of its release up to its last beat: ``N`` in place of ``R``,
+       which goes on falling until the next announcement and takes in
+       forward steps from ``s+11``, and an abort only once a boundary past
+       its own is taken (rewriter and scheduler RTL, egress page, PTP steps
+       and Departure check). It leaves whole and is counted as sent while it
+       fits its cycle. A released frame whose last beat is checked from
+       ``s+5`` to ``s+10`` does not see the step yet.
+     - ``tb_egress_step_release`` (forward and backward steps on each clock
+       from ``u-7`` to ``u+7`` with released frames of 1 to 15 beats, in
+       both announcement phases, and steps that make a released long frame
+       overrun, skip or jump), ``top_ptp_step_near_fwd``,
+       ``top_ptp_step_near_back``, ``top_ptp_step_near_long``,
+       ``top_ptp_step_early_fwd``, ``top_ptp_step_early_back``.
    * - 41
      - The 1/256 part taken off the announcement moves it to ``u-4`` when
        the node time at ``u`` is less than 0.1 ns past the boundary, while
@@ -580,6 +590,13 @@ egress page before and while the RTL landed.
      - Low
      - Not fixed. The egress page states the error (up to 7.5 ns past
        ``R - G`` for a take 3 clocks late), which the guard does not cover.
+       It lies in the allowance term of the scheduler's transmit model for
+       frames still held at the take, which the fix of row 40 does not
+       touch. The page now gives the error as the drain of the clocks the
+       late release comes after ``u+21``, which a forward step after
+       ``u+7`` also causes, and says that the wait of a take is not bounded
+       there. The late release reaches the MAC 12 clocks after the take, not
+       13 as the page said, so the bound holds for a take by ``u+9``.
      - Not tested.
    * - 52
      - The even-advance rule exempted frequency corrections, so a servo

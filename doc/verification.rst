@@ -206,6 +206,11 @@ beat at the MAC, plus 16 for the queue manager) and would have ended at least
 500 ns before the cycle's end less the guard. From the same record the model
 finds every stretch in which a class queue was surely empty, which the DWRR
 tests use to check that every class stayed backlogged while they measured.
+The model also runs the DWRR rules on their own beside DetNet, decision by
+decision with the fit test at the cycle's end, over thousands of cycles, and
+measures each class's share error over every window of 50 cycles. Its own
+test uses this to check a choice of quanta against the share bound of the
+egress page.
 The model has no model of ECC
 errors, error injection, the reclaim engine's timing or interrupts.
 
@@ -350,6 +355,15 @@ egress page recommends (Guard), 47 ns.
        123 ns.
      - As ``top_dwrr_share``, and no DetNet frame lost. Best effort must fill
        95 % of the time that DetNet leaves free.
+   * - ``top_dwrr_detnet_quanta``, ``top_dwrr_detnet_floor``
+     - As ``top_dwrr_detnet``, with quanta in proportion to the shares and a
+       small sum: 64 (c + 1) bytes (shares of 1/36 to 8/36, sum 2,304), and
+       48 (c + 3) bytes (every share at least 5.8 %, sum 2,496).
+     - As ``top_dwrr_detnet``, except the DWRR replay, which needs quanta of
+       at least the largest frame. Saturation is still checked. Class 0's
+       share of 2.8 % in the first test is below the share floor of the
+       egress page (3.5 %), so its 2 % holds there by measurement only and
+       is not guaranteed by the bound.
    * - ``top_mac_stall_last_detnet``
      - Design review case 23. 78 DetNet frames of 1,518 bytes fill one
        cycle of port 0 back to back, Tc = 10 µs, N = 4, guard 47 ns and
@@ -369,6 +383,29 @@ egress page recommends (Guard), 47 ns.
        boundary into ``b``.
      - All 20 frames of count ``b`` leave inside it, none is dropped, and no
        DetNet frame leaves outside its cycle. Counters against the model.
+   * - ``top_ptp_step_near_fwd``, ``top_ptp_step_near_back``
+     - Design review row 40. Best effort on port 0 and, for each of 16
+       boundaries, enough DetNet frames of one length for the next cycle to
+       fill the allowance, so the first ones are released ahead. A PTP step
+       on one of the clocks from ``u-7`` to ``u+7``, a different one at each
+       boundary and ``u-7`` twice, forward or back by 41 ns, 401 ns or
+       4,001 ns in turn, with frames of 2 to 15 beats. The steps move the
+       node time on ``u`` from 0 to 2 ns past the boundary.
+     - No frame of a case that started on the wire is aborted. Every case
+       has a frame released ahead (first beat at the MAC before ``u+16``),
+       except a step on ``u-7`` with the node time on ``u`` less than
+       ``10 a / 256`` past the boundary, which suppresses the announcement.
+       The model fails an abort of a frame released ahead that ends inside
+       its cycle, and judges every departure, drop and counter.
+   * - ``top_ptp_step_near_long``
+     - As ``top_ptp_step_near_fwd`` with three 9,000-byte early frames a
+       boundary and five steps: +9.5 µs on ``u-3`` (the first frame no
+       longer fits its cycle), +3 µs on ``u-3`` (it fits), +9.9 µs on
+       ``u-3`` (a skipped boundary), -12 µs on ``u-3`` (a jump), and +9.5 µs
+       on ``u+2``.
+     - One frame released ahead in each case. The model fails a released
+       frame that is aborted while it ends inside its cycle, and one that
+       leaves whole past the end of its cycle.
    * - ``top_swap_early_commit``
      - Case 24. Best effort on ports 0 and 1 and 20 DetNet frames of 500
        bytes each for the swap cycle. Port 0 swaps from N = 4 to N = 3 at a
@@ -1181,6 +1218,30 @@ owner is never newer, so the two bound every order of owner choices.
      - Steps of half a cycle forward and back behind 40 DetNet frames, and
        40 steps of 10 to 40 ns while four-beat DetNet frames leave back to
        back, whose frames ending while the limits read 0 must be aborted.
+   * - ``tb_egress_step_release``
+     - Tests early frames under a PTP step near the boundary (egress page,
+       PTP steps). Before each of 60 boundaries an early frame of 1 to 15
+       beats (10 for the steps on ``u-3``) and one of 2 to 4 beats are
+       queued for the next cycle, and a step of 1 to 1,004 ns is made on
+       one clock from ``u-7`` to ``u+7``, forward and back on each, with
+       the node time 0.5 ns past the boundary on ``u`` (announcement on
+       ``u-5``) or exactly on it (announcement on ``u-4``). Six more
+       boundaries release a frame of 9,212 bytes and step it forward by
+       8,000 ns (fits) and 9,500 ns (overruns) on ``u-3`` and on ``u+30``
+       (back by 8,000 ns there), forward by 12,000 ns (skip) and back by
+       10,600 ns (jump). ``u`` and the announcement come from the bench's
+       node time before the step. An early frame must be checked into the
+       last stage three clocks after the announcement, or on the clock
+       after it reaches the third stage, when that is no later than
+       ``s+5`` and ``t0+7`` and the announcement came before ``s+3``, and
+       otherwise on ``t0+10``, or on ``s+12`` while a forward step holds
+       it, and never on the clock after another first beat. The first frame
+       must be taken two clocks after its check. It must be aborted, with
+       one abort of reason PTP step, when it ends 20 ns or more past its
+       cycle in the node time after the step or a later boundary is taken
+       before its last beat, and otherwise sent whole with no abort when it
+       ends 60 ns or more before. Every frame behind must be sent. Each
+       kind of outcome must occur.
    * - ``tb_egress_swap_lower_n``
      - A swap from N = 8 to N = 4, and a frame of the old N that arrives in
        a queue above the new N.

@@ -69,6 +69,55 @@ module tb_egress;
   // Largest shortfall of the departure room against the boundary: the
   // 13-clock margin, one clock of the rewriter's register and rounding
   localparam real DEPART_ROOM_SHORT_NS = 40.0;
+  // A step forward and one back on each clock from u-7 to u+7, in both
+  // announcement phases, with an early frame of 1 to 15 beats released on u
+  // and a shorter one behind it. The frame is of 10 beats for the steps on u-3.
+  localparam int RELEASE_SPAN = 7;
+  localparam int RELEASE_MIN_BEATS = 1;
+  localparam int RELEASE_MAX_BEATS = 15;
+  localparam int RELEASE_CASE_OFFSET = -3;
+  localparam int RELEASE_CASE_BEATS = 10;
+  localparam int BEHIND_MIN_BEATS = 2;
+  localparam int BEHIND_MAX_BEATS = 4;
+  localparam int RELEASE_STEP_MAX_NS = 1000;
+  localparam int RELEASE_AFTER_CLOCKS = 200;
+  localparam int RELEASE_FROM_NS = 2000;
+  localparam int RELEASE_UNTIL_NS = 8000;
+  // The rewriter sees a release closed by a step from s+6, so a first beat
+  // checked into the last stage on s+5 at the latest is released ahead
+  localparam int RELEASE_LAST_ENTRY = 5;
+  // A held early frame is checked once the limits follow its boundary, 9
+  // clocks after the take
+  localparam int LATE_ENTRY_CLOCKS = 9;
+  // A forward step holds DetNet first beats in front of the last stage from
+  // s+6 until the limits follow it, and they are checked from s+12
+  localparam int STEP_HOLD_FIRST = 6;
+  localparam int STEP_HOLD_END = 12;
+  // Without a step the release closes for the scheduler on the seventh clock
+  // after the take, so the rewriter checks a first beat released ahead on that
+  // clock at the latest
+  localparam int RELEASE_TAKE_ENTRY = 7;
+  // Announcement on u-4 below 10 a / 256 past the boundary, in 2^-16 ns;
+  // a step derivation starts 3 clocks after the step and ends at s+79; the
+  // rewriter sees a boundary count 3 clocks after its take
+  localparam longint ANNOUNCE_PHASE_FX = 6400;
+  localparam longint RELEASE_PHASE_FX = 32768;
+  localparam int STEP_DERIVE_CLOCKS = 3;
+  localparam int STEP_OUTCOME_CLOCKS = 79;
+  localparam int TAG_SEEN_CLOCKS = 3;
+  // A released frame of the largest size, stepped so that it still fits, so
+  // that it overruns its shortened cycle, late after u, across a skipped
+  // boundary and across a jump. The end is judged with 20 ns of rounding
+  // past the cycle, and 60 ns before it for the announcement's 5 clocks.
+  localparam int LONG_FIT_NS = 8000;
+  localparam int LONG_OVER_STEP_NS = 9500;
+  localparam int LONG_SKIP_NS = 12000;
+  localparam int LONG_JUMP_NS = 10600;
+  localparam int LONG_LATE_OFFSET = 30;
+  localparam int LONG_MIN_ABORTS = 4;
+  localparam real LONG_OVER_NS = 20.0;
+  localparam real LONG_UNDER_NS = 60.0;
+  localparam logic [TIME_W+FRAC_W-1:0] ADVANCE_FX = 80'h28000;
 
   // Clock, reset and node time
   logic clk;
@@ -538,6 +587,7 @@ module tb_egress;
 
   real boundary_at[longint];
   longint due_clock[longint];
+  longint take_clock[longint];
   logic bank_at[longint];
   longint timer_bcount;
   logic [TIME_W-1:0] node_ring[NODE_RING];
@@ -548,6 +598,7 @@ module tb_egress;
     if (rst_n && tmr.boundary && tmr.boundary_ready) begin
       longint boundary_ns;
       boundary_at[longint'(tmr.bcount)] = now_ns();
+      take_clock[longint'(tmr.bcount)] = clock_count;
       bank_at[longint'(tmr.bcount)] = tmr.bank;
       timer_bcount <= longint'(tmr.bcount);
       boundary_ns = longint'(ptp_ns) - (longint'(ptp_ns) % TC_NS);
@@ -725,6 +776,9 @@ module tb_egress;
   int mac_current_id;
   longint first_taken_at[int];
   longint last_entered_at[int];
+  longint first_entered_at[int];
+  longint third_stage_at[int];
+  logic started_ahead[int];
   rewrite_e read_rewrite[int];
   longint forward_steps[$];
   longint drain_units;
@@ -765,10 +819,12 @@ module tb_egress;
     return longint'(frames[id].length + WIRE_OVERHEAD_BYTES) * 16;
   endfunction
 
-  // Expect an abort when the last beat enters while the limits read 0 after a forward step
+  // Expect an abort when the last beat enters while the limits read 0 after a forward step. A
+  // frame released ahead keeps the next cycle's checks to its last beat and is never aborted so.
   function automatic logic window_abort_due(input int id);
     longint entered;
     longint held;
+    if (started_ahead.exists(id)) return 1'b0;
     entered = last_entered_at[id];
     held = first_taken_at.exists(id) ? entered - first_taken_at[id] : 0;
     foreach (forward_steps[i]) begin
@@ -945,9 +1001,14 @@ module tb_egress;
           if (last_valid && !dropped_at_departure.exists(last_id)) buffer_beats++;
           last_valid = 1'b0;
         end
+        if (front_valid[2] && front_first[2] && !third_stage_at.exists(front_id[2])) begin
+          third_stage_at[front_id[2]] = clock_count;
+        end
         if (move_fourth && front_valid[FRONT_STAGES-1]) begin
           if (front_first[FRONT_STAGES-1]) begin
             entered_now = front_id[FRONT_STAGES-1];
+            first_entered_at[entered_now] = clock_count;
+            if (released_ahead(FRONT_STAGES - 1)) started_ahead[entered_now] = 1'b1;
             if (read_rewrite[entered_now] == REWRITE_CYCLE) drop_due_prev = departure_due(entered_now);
           end
           if (front_last[FRONT_STAGES-1]) last_entered_at[front_id[FRONT_STAGES-1]] = clock_count;
@@ -1342,6 +1403,234 @@ module tb_egress;
     end
   endtask
 
+  // Step on a chosen clock around a boundary after its early commits, and
+  // judge each early frame by the egress page. The boundary falls due on u,
+  // the first clock whose node time is at or past it. It is announced on u-5,
+  // or on u-4 when the node time on u is less than 10 a / 256 past it, unless
+  // a step derivation starts by then (s+3). An early frame is released ahead
+  // when its first beat is checked into the last stage by s+5, three clocks
+  // after the announcement or the clock after it reaches the third stage,
+  // and otherwise waits until the limits follow its boundary. A released
+  // frame leaves whole unless it ends past its cycle in the node time after
+  // the step, or a later boundary is taken before its last beat.
+  int release_trials;
+  longint release_next_ns;
+  int release_whole;
+  int release_aborted;
+  int release_suppressed;
+  int behind_ahead;
+  int behind_held;
+  int stat_step_aborts;
+
+  always @(posedge clk) begin
+    if (rst_n && stat.abort_valid && (stat.abort_reason == DROP_PTP_STEP)) stat_step_aborts++;
+  end
+
+  // Check where an early frame was checked into the last stage. Released
+  // ahead, it moves on from the third stage. Held, it is checked on the
+  // clock after the limits follow the take, on s+12 instead while a forward
+  // step holds it, and never on the clock after another first beat.
+  task automatic judge_entry(input int id, input longint arrive, input longint announce,
+                             input logic suppressed, input longint step_at, input logic forward,
+                             input longint take, input longint entry_before, output logic ahead,
+                             output longint entry);
+    entry = ((arrive > announce + 2) ? arrive : announce + 2) + 1;
+    ahead = !suppressed && (entry <= step_at + RELEASE_LAST_ENTRY) &&
+        (entry <= take + RELEASE_TAKE_ENTRY);
+    if (!ahead) begin
+      entry = arrive + 1;
+      if (entry < take + LATE_ENTRY_CLOCKS + 1) entry = take + LATE_ENTRY_CLOCKS + 1;
+      if (entry < entry_before + 2) entry = entry_before + 2;
+      if (forward && (entry >= step_at + STEP_HOLD_FIRST) && (entry < step_at + STEP_HOLD_END)) begin
+        entry = step_at + STEP_HOLD_END;
+      end
+    end
+    checks++;
+    if (!first_entered_at.exists(id)) begin
+      fail($sformatf("early frame %0d never reached the last stage", id));
+    end else if (first_entered_at[id] != entry) begin
+      fail($sformatf("early frame %0d checked into the last stage on clock %0d, expected %0d %0s",
+                     id, first_entered_at[id], entry, ahead ? "released ahead" : "held"));
+    end
+  endtask
+
+  task automatic release_trial(input int offset, input logic forward, input int size_ns,
+                               input int released_length, input logic with_behind,
+                               input logic next_phase_zero);
+    longint target;
+    int queue;
+    int released;
+    int behind;
+    longint boundary_ns;
+    logic [TIME_W+FRAC_W-1:0] boundary_fx;
+    longint due;
+    longint phase_fx;
+    longint announce;
+    logic suppressed;
+    longint step_at;
+    longint delta;
+    logic ahead;
+    longint entry;
+    logic behind_released;
+    real cycle_end_ns;
+    logic kept;
+    logic passed;
+    logic must_abort;
+    logic must_leave;
+    int aborts_before;
+    int step_aborts_before;
+
+    // Start well inside a cycle. After a trial whose cycle was kept, the next
+    // boundary is one Tc after that trial's in the node time after its step.
+    // Otherwise it is the next one on the grid once the node time is inside a cycle.
+    if (release_next_ns == 0) begin
+      while (((longint'(ptp_ns) % TC_NS) < RELEASE_FROM_NS) ||
+             ((longint'(ptp_ns) % TC_NS) > RELEASE_UNTIL_NS)) begin
+        run_clocks(1);
+      end
+      boundary_ns = (longint'(ptp_ns) / TC_NS + 1) * TC_NS;
+    end else begin
+      boundary_ns = release_next_ns;
+      while (boundary_ns - longint'(ptp_ns) < longint'(TC_NS - RELEASE_UNTIL_NS)) begin
+        boundary_ns += TC_NS;
+      end
+      while (boundary_ns - longint'(ptp_ns) > longint'(TC_NS - RELEASE_FROM_NS)) run_clocks(1);
+    end
+
+    // Queue the frames for the next cycle while its queue is empty
+    last_progress = clock_count;
+    target = longint'(cycle.bcount[PORT]) + 1;
+    queue = (int'(cycle.cycle_id[PORT]) + 1) % int'(cycle.n[PORT]);
+    checks++;
+    if (queue_frames[queue].size() != 0) begin
+      fail($sformatf("cycle queue %0d holds %0d frames before the trial", queue,
+                     queue_frames[queue].size()));
+    end
+    released = make_frame(1'b1, released_length, queue, target, 0);
+    queue_frames[queue].push_back(released);
+    behind = -1;
+    if (with_behind) begin
+      behind = make_frame(1'b1, $urandom_range((BEHIND_MIN_BEATS - 1) * BEAT_BYTES + 1,
+                                               BEHIND_MAX_BEATS * BEAT_BYTES), queue, target, 0);
+      queue_frames[queue].push_back(behind);
+    end
+
+    // Find u and the announcement from the node time, which advances 2.5 ns a clock
+    boundary_fx = (TIME_W + FRAC_W)'(boundary_ns) << FRAC_W;
+    due = clock_count + longint'((boundary_fx - time_fx + ADVANCE_FX - 1) / ADVANCE_FX);
+    phase_fx = longint'(time_fx + (TIME_W + FRAC_W)'(due - clock_count) * ADVANCE_FX - boundary_fx);
+    announce = (phase_fx >= ANNOUNCE_PHASE_FX) ? due - 5 : due - 4;
+    step_at = due + offset;
+    suppressed = (step_at + STEP_DERIVE_CLOCKS <= announce);
+
+    // Size the step so that the node time of the next trial has the phase it needs
+    delta = 0;
+    for (int adjust = 0; adjust < 5; adjust++) begin
+      longint trial_delta;
+      longint phase_after;
+      trial_delta = forward ? longint'(size_ns + adjust) : -longint'(size_ns + adjust);
+      phase_after = (phase_fx + (trial_delta << FRAC_W)) % longint'(ADVANCE_FX);
+      if (phase_after < 0) phase_after += longint'(ADVANCE_FX);
+      if ((delta == 0) && (phase_after == (next_phase_zero ? 0 : RELEASE_PHASE_FX))) begin
+        delta = trial_delta;
+      end
+    end
+    aborts_before = stat_aborts;
+    step_aborts_before = stat_step_aborts;
+
+    // The step is seen on the clock after the one on which it is set up
+    while (clock_count < step_at - 1) run_clocks(1);
+    $display("trial %0d: step %0d ns on u%0s%0d, announcement on u-%0d%0s, boundary count %0d, frame %0d of %0d B%0s",
+             release_trials, delta, (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset,
+             due - announce, suppressed ? " (suppressed)" : "", target, released,
+             released_length, with_behind ? $sformatf(", frame %0d behind", behind) : "");
+    step_time(delta);
+    wait_boundary(target);
+    while (mac_in_frame || (frames[released].fate == FATE_QUEUED) ||
+           (with_behind && (frames[behind].fate == FATE_QUEUED))) begin
+      run_clocks(1);
+    end
+    run_clocks(EVENT_SETTLE_CLOCKS);
+    release_trials++;
+
+    // The boundary fell due on u of the schedule before the step
+    due_clock[target] = due;
+    checks++;
+    if (!take_clock.exists(target) || !third_stage_at.exists(released)) begin
+      fail($sformatf("boundary count %0d or frame %0d was not seen", target, released));
+      return;
+    end
+
+    // The first frame is released on the announcement unless the step came first
+    judge_entry(released, third_stage_at[released], announce, suppressed, step_at, forward,
+                take_clock[target], -1, ahead, entry);
+    if (suppressed) release_suppressed++;
+    checks++;
+    if (!first_taken_at.exists(released) || (first_taken_at[released] != entry + 2)) begin
+      fail($sformatf("early frame %0d taken on clock %0d, expected %0d", released,
+                     first_taken_at.exists(released) ? first_taken_at[released] : -1, entry + 2));
+    end
+
+    // Judge its end against its cycle in the node time after the step, or a later boundary
+    kept = forward ? (delta < TC_NS - (step_at + STEP_OUTCOME_CLOCKS - due) * 5 / 2) :
+        (-delta < TC_NS + (step_at + STEP_OUTCOME_CLOCKS - due) * 5 / 2);
+    release_next_ns = kept ? boundary_ns + TC_NS : 0;
+    cycle_end_ns = real'(due) * CLOCK_NS + real'(TC_NS) - real'(phase_fx) / 65536.0 - real'(delta);
+    passed = take_clock.exists(target + 1) && last_entered_at.exists(released) &&
+        (take_clock[target+1] + TAG_SEEN_CLOCKS <= last_entered_at[released]);
+    must_abort = ahead && (passed || (kept && (frames[released].wire_end > cycle_end_ns + LONG_OVER_NS)));
+    must_leave = kept && !passed &&
+        (frames[released].wire_end < cycle_end_ns - LONG_UNDER_NS);
+    $display("  taken on u%0s%0d, checked on u%0s%0d, ends %0.1f ns before its cycle ends%0s",
+             (first_taken_at[released] < due) ? "-" : "+",
+             (first_taken_at[released] < due) ? due - first_taken_at[released] : first_taken_at[released] - due,
+             (first_entered_at[released] < due) ? "-" : "+",
+             (first_entered_at[released] < due) ? due - first_entered_at[released] : first_entered_at[released] - due,
+             cycle_end_ns - frames[released].wire_end,
+             !kept ? " (cycle not kept)" : (passed ? " (a later boundary came first)" : ""));
+    checks++;
+    if (must_abort) begin
+      release_aborted++;
+      if (frames[released].fate != FATE_ABORTED) begin
+        fail($sformatf("released frame %0d not aborted (fate %0d)", released, frames[released].fate));
+      end else if (stat_step_aborts != step_aborts_before + 1) begin
+        fail($sformatf("released frame %0d aborted with %0d aborts of reason PTP step", released,
+                       stat_step_aborts - step_aborts_before));
+      end
+    end else if (must_leave) begin
+      if (frames[released].fate != FATE_SENT) begin
+        fail($sformatf("released frame %0d not sent whole after a step on u%0d (fate %0d)",
+                       released, offset, frames[released].fate));
+      end else begin
+        release_whole++;
+      end
+      checks++;
+      if (stat_aborts != aborts_before) begin
+        fail($sformatf("%0d time aborts reported in a trial whose frames fit", stat_aborts - aborts_before));
+      end
+    end else begin
+      fail($sformatf("trial of frame %0d too close to its cycle end to judge", released));
+    end
+
+    // The frame behind is released ahead or waits for the limits to follow the boundary
+    if (with_behind) begin
+      checks++;
+      if (!third_stage_at.exists(behind)) begin
+        fail($sformatf("frame %0d behind the released one never reached the third stage", behind));
+        return;
+      end
+      judge_entry(behind, third_stage_at[behind], announce, suppressed, step_at, forward,
+                  take_clock[target], first_entered_at[released], behind_released, entry);
+      if (behind_released) behind_ahead++;
+      else behind_held++;
+      checks++;
+      if (frames[behind].fate != FATE_SENT) begin
+        fail($sformatf("frame %0d behind the released one not sent (fate %0d)", behind,
+                       frames[behind].fate));
+      end
+    end
+  endtask
+
   // Settings of the port
   task automatic configure(input int bank, input int n);
     cfg.port_cfg[PORT][bank].n = N_W'(n);
@@ -1374,7 +1663,8 @@ module tb_egress;
     logic stepped;
     early_offset_min = 1 << 30;
     early_offset_max = -(1 << 30);
-    stepped = (scenario == 2) || (scenario == 5) || (scenario == 6) || (scenario == 8);
+    stepped = (scenario == 2) || (scenario == 5) || (scenario == 6) || (scenario == 8) ||
+        (scenario == 11);
     traffic_on = 1'b0;
     run_clocks(8000);
 
@@ -1522,6 +1812,14 @@ module tb_egress;
     early_commits = 0;
     boundary_drops = 0;
     discard_commits = 0;
+    release_trials = 0;
+    release_next_ns = 0;
+    release_whole = 0;
+    release_aborted = 0;
+    release_suppressed = 0;
+    stat_step_aborts = 0;
+    behind_ahead = 0;
+    behind_held = 0;
     // Drain per clock from the byte time, at least the wire time of a 2.5 ns clock rounded down
     if (!$value$plusargs("byte_time_fs=%d", byte_time_fs)) byte_time_fs = DEFAULT_BYTE_TIME_FS;
     byte_ns = real'(byte_time_fs) / 1.0e6;
@@ -1822,6 +2120,45 @@ module tb_egress;
         if (depart_due_by_ahead < AHEAD_MIN_DUE) begin
           fail($sformatf("only %0d departure drops were decided by the frames ahead",
                          depart_due_by_ahead));
+        end
+      end
+
+      // PTP steps near the boundary with a released early frame on the wire:
+      // a step forward and one back on each clock from u-7 to u+7, in both
+      // announcement phases, with a first frame of 1 to 15 beats, then long
+      // frames that a large step makes overrun, skip or jump
+      11: begin
+        int trial;
+        traffic_on = 1'b0;
+        wait_boundary(timer_bcount + 4);
+        trial = 0;
+        for (int offset = -RELEASE_SPAN; offset <= RELEASE_SPAN; offset++) begin
+          for (int pass = 0; pass < 4; pass++) begin
+            int beats;
+            int length;
+            beats = (offset == RELEASE_CASE_OFFSET) ? RELEASE_CASE_BEATS : RELEASE_MIN_BEATS +
+                (trial % (RELEASE_MAX_BEATS - RELEASE_MIN_BEATS + 1));
+            // The next trial's node time is 0.5 ns past its boundary, or exactly on it
+            length = (beats == 1) ? $urandom_range(MIN_FRAME_BYTES, BEAT_BYTES) :
+                $urandom_range((beats - 1) * BEAT_BYTES + 1, beats * BEAT_BYTES);
+            release_trial(offset, (pass % 2) == 0, $urandom_range(1, RELEASE_STEP_MAX_NS), length,
+                          1'b1, ((pass + 1) % 4) >= 2);
+            trial++;
+          end
+        end
+        release_trial(-3, 1'b1, LONG_FIT_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        release_trial(-3, 1'b1, LONG_OVER_STEP_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        release_trial(LONG_LATE_OFFSET, 1'b0, LONG_FIT_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        release_trial(LONG_LATE_OFFSET, 1'b1, LONG_OVER_STEP_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        release_trial(-3, 1'b1, LONG_SKIP_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        release_trial(-3, 1'b0, LONG_JUMP_NS, MAX_FRAME_BYTES, 1'b0, 1'b0);
+        $display("release: %0d trials, %0d released frames whole, %0d aborted, %0d announcements suppressed, frames behind %0d released ahead and %0d held",
+                 release_trials, release_whole, release_aborted, release_suppressed, behind_ahead,
+                 behind_held);
+        checks++;
+        if ((behind_ahead == 0) || (behind_held == 0) || (release_suppressed == 0) ||
+            (release_aborted < LONG_MIN_ABORTS)) begin
+          fail("the trials did not reach every case");
         end
       end
 

@@ -88,6 +88,7 @@ typedef struct {
   int swap_armed;
   long long swap_b;
   long long step_clock;       /* last PTP step */
+  long long step_ticks;       /* and its size */
   long long step_due;         /* clock on which the step's outcome takes effect, -1 with none */
   long long step_shift;       /* node time the old schedule is behind while the outcome is due, in 1/65536 ns */
   long long close_b;          /* next count whose cycle the model closes */
@@ -532,7 +533,16 @@ static void issue_boundary(int p) {
 static void step_start(int p, long long ticks) {
   port_t *pt = &m.port[p];
   pt->step_clock = m.clock;
+  pt->step_ticks = ticks;
   pt->step_shift += ticks;
+
+  /* A cycle kept across a backward step is stretched, not repeated, so its
+     frames may leave from the stepped node time on, before the boundary it
+     began at */
+  if (ticks < 0) {
+    int i = (int)mod(pt->b, BHIST);
+    if (m.now < pt->bstart[i]) pt->bstart[i] = m.now;
+  }
   pt->step_due = m.clock + STEP_OUTCOME;
   for (int i = pt->seq.head; i != -1; i = m.frames[i].next) {
     m.frames[i].step_hit = 1;
@@ -1542,6 +1552,17 @@ static void log_best_effort(int port, int id, long long first_clock, long long s
   f->dep_bank = pt->bank;
 }
 
+/* Earliest clock after u on which a late-released frame reaches the MAC: the
+   take on u+4 and 12 clocks from the take (egress page, Early commit near a
+   boundary). A step from u-7 on (u-6 when the announcement comes on u-4)
+   finds the first early frame released. */
+#define LATE_RELEASE_MAC 16
+#define STEP_NEAR 7
+
+/* Last clock after a step on which a last beat checked without the step
+   reaches the MAC: checked up to s+10, presented 3 clocks later */
+#define STEP_UNSEEN 13
+
 int gtm_depart(int id, int port, long long first_clock, long long start_ns, long long end_ns, int aborted) {
   if (id < 0 || id >= m.nframes) {
     fail("unknown frame %d left port %d", id, port);
@@ -1550,7 +1571,6 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
   frame_t *f = &m.frames[id];
   port_t *pt = &m.port[port];
   int result = 0;
-  (void)first_clock;
   if (f->depart_seen) {
     fail("frame %d left twice", id);
     return 1;
@@ -1596,6 +1616,42 @@ int gtm_depart(int id, int port, long long first_clock, long long start_ns, long
     long long start = gtm_boundary_ns(port, b);
     long long end = gtm_boundary_ns(port, b + 1);
     if (end == NO_TIME && b == pt->b) end = pt->next_ns;
+
+    /* Released ahead of its boundary: nothing else of the cycle reaches the
+       MAC before the earliest late release. Such a frame leaves whole after a
+       step while it fits its cycle. A forward step reaches the limit of its
+       last beat only from s+11, so a last beat checked before that can end
+       past a cycle the step shortened. */
+    int released = 0;
+    int stepped = 0;
+    long long end_stepped = end_ns;
+
+    /* The departure's times are in the node time of its first beat, so a
+       step while the frame is on the wire moves its end by the step */
+    {
+      long long wire_clocks = (end_ns - start_ns) * 2 / 5 + 1;
+      if (pt->step_clock > first_clock && pt->step_clock <= first_clock + wire_clocks)
+        end_stepped += pt->step_ticks >> 16;
+    }
+    if (start != NO_TIME) {
+      long long u = pt->bclock[mod(b, BHIST)];
+      long long last_clock = first_clock + beats_of(f->length) - 1;
+      released = first_clock >= u && first_clock < u + LATE_RELEASE_MAC;
+      stepped = released && pt->step_clock >= u - STEP_NEAR && last_clock <= pt->step_clock + STEP_UNSEEN;
+    }
+    if (released && aborted && end_stepped <= end - active(port)->guard) {
+      fail("DetNet frame %d on port %d, released ahead of count b=%lld with its first beat at the MAC on u+%lld, was "
+           "aborted although it ends at %lld ns, inside its cycle [%lld, %lld)",
+           id, port, b, first_clock - pt->bclock[mod(b, BHIST)], end_stepped, start, end);
+      result = 1;
+    }
+    if (released && !aborted && !stepped && end_stepped > end) {
+      fail("DetNet frame %d on port %d, released ahead of count b=%lld, left whole although it ends at %lld ns, past "
+           "its cycle [%lld, %lld)",
+           id, port, b, end_stepped, start, end);
+      return 1;
+    }
+    if (stepped && !aborted && end_ns > end) end = end_ns;
 
     /* The DSCP is written as the frame is released in its cycle, from the bank of that cycle */
     if (start != NO_TIME && f->tag_kind >= 2)
@@ -1892,6 +1948,190 @@ int gtm_dwrr_replay(int port) {
   free(list);
   free(next);
   return bad;
+}
+
+/* DWRR rules beside DetNet. The rules of the egress page run on their own,
+   decision by decision, over cycles of the port's active bank: DetNet first in
+   every cycle on detnet_ppm of it, then best effort of eight backlogged
+   classes with frames of 60 to max_length bytes, each committed only if it
+   ends by the boundary less the guard, starts no earlier than the allowance
+   and before the lead time. The best-effort bytes of each class are sampled
+   16 times a cycle, and every window of that many cycles is measured. */
+#define RULES_PHASES 16
+#define RULES_MIN_LENGTH 60
+
+static struct {
+  long long error_ppm[GTM_CLASSES];
+  long long credit[GTM_CLASSES];
+  long long fill_ppm;
+  long long over;
+  long long windows;
+  long long window_bytes;
+  unsigned long long state;
+} rules;
+
+static int rules_length(int max_length) {
+  rules.state ^= rules.state << 13;
+  rules.state ^= rules.state >> 7;
+  rules.state ^= rules.state << 17;
+  return RULES_MIN_LENGTH + (int)((rules.state >> 11) % (unsigned long long)(max_length - RULES_MIN_LENGTH + 1));
+}
+
+void gtm_dwrr_rules(int port, int cycles, int window, int detnet_ppm, int max_length, unsigned seed) {
+  bank_t *bk = active(port);
+  long long clock_fs = 2500000;
+  long long tc = (long long)bk->tc * 1000000;
+  long long allowance = (long long)bk->allowance * 1000000;
+  long long guard = (long long)bk->guard * 1000000;
+  long long lead = (long long)bk->lead * 1000000;
+  long long quantum_sum = 0;
+  long long deficit[GTM_CLASSES] = {0};
+  long long sent[GTM_CLASSES] = {0};
+  int head[GTM_CLASSES];
+  int pointer = 0;
+  int turn = 0;
+  long long wire_end = 0;
+  long long free_fs = 0;
+  long long busy_fs = 0;
+  long long samples = (long long)cycles * RULES_PHASES;
+  long long *bytes = (long long *)calloc((size_t)(samples + 1) * GTM_CLASSES, sizeof(long long));
+
+  memset(&rules, 0, sizeof(rules));
+  rules.state = 0x9E3779B97F4A7C15ULL ^ seed;
+  for (int c = 0; c < GTM_CLASSES; c++) {
+    quantum_sum += bk->quantum[c];
+    head[c] = rules_length(max_length);
+  }
+
+  for (int cycle = 0; cycle < cycles; cycle++) {
+    long long begin = (long long)cycle * tc;
+    long long end = begin + tc;
+    long long detnet = 0;
+    int phase = 0;
+
+    /* DetNet of the cycle leaves first, from the boundary on */
+    while (detnet * 1000000 < (long long)detnet_ppm * tc)
+      detnet += (long long)(rules_length(1514) + bk->overhead) * bk->byte_fs;
+    wire_end = begin + detnet;
+    free_fs += tc - detnet;
+
+    /* Best effort from the last DetNet commit, one decision every two clocks */
+    long long t = begin + detnet - lead;
+    t -= t % clock_fs;
+    if (t < begin + 13 * clock_fs) t = begin + 13 * clock_fs;
+    for (; t < end; t += 2 * clock_fs) {
+      while (phase < RULES_PHASES && t >= begin + tc * phase / RULES_PHASES) {
+        memcpy(&bytes[((long long)cycle * RULES_PHASES + phase) * GTM_CLASSES], sent, sizeof(sent));
+        phase++;
+      }
+      long long busy = wire_end > t ? wire_end - t : 0;
+      long long start = busy > allowance ? busy : allowance;
+      long long remain = end - (t + clock_fs);
+      int eligible[GTM_CLASSES];
+      int e = -1;
+
+      /* Early window and a full lead: no best effort */
+      if (remain <= allowance && busy <= remain) continue;
+      if (start >= lead) continue;
+      for (int c = 0; c < GTM_CLASSES; c++)
+        eligible[c] = start + (long long)(head[c] + bk->overhead) * bk->byte_fs <= remain - guard;
+
+      /* Step 1, else a search that credits the classes passed over */
+      if (turn && eligible[pointer] && head[pointer] <= deficit[pointer]) {
+        e = pointer;
+      } else {
+        int from = turn ? pointer + 1 : pointer;
+        for (int j = 0; j < GTM_CLASSES; j++) {
+          if (eligible[(from + j) % GTM_CLASSES]) {
+            e = (from + j) % GTM_CLASSES;
+            break;
+          }
+        }
+        if (e < 0) continue;
+        for (int j = from; j % GTM_CLASSES != e; j++) {
+          int c = j % GTM_CLASSES;
+          deficit[c] = deficit[c] + bk->quantum[c] < DEFICIT_MAX ? deficit[c] + bk->quantum[c] : DEFICIT_MAX;
+        }
+        deficit[e] = deficit[e] + bk->quantum[e] < DEFICIT_MAX ? deficit[e] + bk->quantum[e] : DEFICIT_MAX;
+        if (head[e] > deficit[e]) {
+          pointer = (e + 1) % GTM_CLASSES;
+          turn = 0;
+          continue;
+        }
+        pointer = e;
+        turn = 1;
+      }
+
+      /* Send the head of e */
+      deficit[e] -= head[e];
+      wire_end = t + start + (long long)(head[e] + bk->overhead) * bk->byte_fs;
+      busy_fs += (long long)(head[e] + bk->overhead) * bk->byte_fs;
+      sent[e] += head[e];
+      head[e] = rules_length(max_length);
+      for (int c = 0; c < GTM_CLASSES; c++)
+        if (deficit[c] > rules.credit[c]) rules.credit[c] = deficit[c];
+    }
+    while (phase < RULES_PHASES) {
+      memcpy(&bytes[((long long)cycle * RULES_PHASES + phase) * GTM_CLASSES], sent, sizeof(sent));
+      phase++;
+    }
+  }
+
+  /* Every window after the first cycles, against the shares of the quanta */
+  long long span = (long long)window * RULES_PHASES;
+  for (long long i = 2 * RULES_PHASES; i + span < samples; i++) {
+    long long total = 0;
+    long long got[GTM_CLASSES];
+    int over = 0;
+    for (int c = 0; c < GTM_CLASSES; c++) {
+      got[c] = bytes[(i + span) * GTM_CLASSES + c] - bytes[i * GTM_CLASSES + c];
+      total += got[c];
+    }
+    if (total == 0 || quantum_sum == 0) continue;
+    rules.windows++;
+    rules.window_bytes = total;
+    for (int c = 0; c < GTM_CLASSES; c++) {
+      if (bk->quantum[c] == 0) continue;
+      long long error = got[c] * quantum_sum - bk->quantum[c] * total;
+      long long ppm = (error < 0 ? -error : error) * 1000000 / (bk->quantum[c] * total);
+      if (ppm > rules.error_ppm[c]) rules.error_ppm[c] = ppm;
+      if (ppm > 20000) over = 1;
+    }
+    rules.over += over;
+  }
+  rules.fill_ppm = free_fs ? (long long)((double)busy_fs * 1e6 / (double)free_fs) : 0;
+  free(bytes);
+}
+
+long long gtm_dwrr_rules_result(int kind, int cls) {
+  switch (kind) {
+    case GTM_RULES_ERROR_PPM: return rules.error_ppm[cls];
+    case GTM_RULES_CREDIT: return rules.credit[cls];
+    case GTM_RULES_FILL_PPM: return rules.fill_ppm;
+    case GTM_RULES_OVER: return rules.over;
+    case GTM_RULES_WINDOWS: return rules.windows;
+    case GTM_RULES_WINDOW_BYTES: return rules.window_bytes;
+    default: return -1;
+  }
+}
+
+/* Bound on a class's error over a window of window_bytes best-effort bytes,
+   in ppm of its share: a round part done, its own credit held at either end,
+   and the others' held credit, each credit at most one largest frame plus a
+   quantum (egress page, Deficit weighted round robin) */
+long long gtm_dwrr_bound_ppm(int port, int cls, long long window_bytes, int max_length) {
+  bank_t *bk = active(port);
+  long long sum = 0;
+  for (int c = 0; c < GTM_CLASSES; c++) sum += bk->quantum[c];
+  if (sum == 0 || bk->quantum[cls] == 0 || window_bytes <= 0) return -1;
+  long long own = bk->quantum[cls];
+  long long others = 0;
+  for (int c = 0; c < GTM_CLASSES; c++)
+    if (c != cls && bk->quantum[c] > 0) others += max_length + bk->quantum[c];
+
+  /* Bytes scaled by the sum: q Q_k + (q - Q_k)(L + Q_k) + Q_k * others */
+  long long scaled = sum * own + (sum - own) * (max_length + own) + own * others;
+  return scaled * 1000000 / (own * window_bytes);
 }
 
 /* Occupancy */

@@ -511,6 +511,97 @@ static void case_step(void) {
   printf("  done\n");
 }
 
+/* Worked cases of the egress page, PTP steps: a step of 100 ns forward and
+   then back on u-3 with 600-byte early frames released ahead. The frame on
+   the wire leaves whole in the cycle it was released for. */
+static void case_step_released(void) {
+  printf("case: PTP steps on u-3 with early frames released ahead\n");
+  base_config(4, 10000);
+  gtm_set(GTM_IF_OFFSET, 0, 0, 1);
+  enable(0);
+
+  /* Count 1 is k = 100, ID 0. TC 0 maps to ID 1, count 2 from 1,010,000 */
+  run_to_ns(1005000);
+  int a = send(0, 600, 0, tuser(0, 0, 0, 8));
+  int b = send(0, 600, 0, tuser(0, 0, 0, 8));
+  int c = send(0, 600, 0, tuser(0, 0, 0, 8));
+  run(20);
+  CHECK(v(a, GTM_V_TARGET_B) == 2 && v(c, GTM_V_TARGET_B) == 2, "early frames for count 2");
+  while (time_ns + 8 < 1010000) run(1);
+  step(100);
+  long long u = -1;
+  while (u < 0) {
+    run(1);
+    if (gtm_bcount(0) == 2) u = clock_now;
+  }
+  CHECK(gtm_boundary_ns(0, 2) >= 1010090 && gtm_boundary_ns(0, 2) <= 1010110,
+        "count 2 raised on the old schedule, 100 ns past the boundary, at %lld", gtm_boundary_ns(0, 2));
+  run(30);
+
+  /* The first frame's first beat went to the MAC on u, the second right behind it */
+  CHECK(gtm_depart(a, 0, u, gtm_boundary_ns(0, 2), gtm_boundary_ns(0, 2) + 50, 1) != 0,
+        "an abort of a frame released ahead and inside its cycle is caught");
+  CHECK(strstr(gtm_error(), "released ahead") != NULL, "caught as released ahead: %s", gtm_error());
+  CHECK(gtm_depart(b, 0, u + 10, gtm_boundary_ns(0, 2) + 50, gtm_boundary_ns(0, 2) + 100, 0) == 0,
+        "the second released frame leaves whole: %s", gtm_error());
+  int errors = gtm_errors();
+
+  /* The third took the late release and leaves as a frame of count 2 */
+  run(40);
+  CHECK(gtm_depart(c, 0, u + 40, gtm_boundary_ns(0, 2) + 150, gtm_boundary_ns(0, 2) + 200, 0) == 0,
+        "the late-released frame leaves: %s", gtm_error());
+  CHECK(gtm_sent_frames(0, 0) == 2, "two DetNet frames sent, got %lld", gtm_sent_frames(0, 0));
+
+  /* Back by 100 ns on u-3 of count 3: the released frames start before the
+     boundary of the new time base and belong to count 3 */
+  run(100);
+  run_to_ns(1014000);
+  int d = send(0, 600, 1, tuser(0, 0, 0, 8));
+  int e = send(0, 600, 1, tuser(0, 0, 0, 8));
+  run(20);
+  CHECK(v(d, GTM_V_TARGET_B) == 3 && v(e, GTM_V_TARGET_B) == 3, "early frames for count 3");
+  while (time_ns + 8 < 1020000) run(1);
+  step(-100);
+  u = -1;
+  while (u < 0) {
+    run(1);
+    if (gtm_bcount(0) == 3) u = clock_now;
+  }
+  CHECK(gtm_boundary_ns(0, 3) < 1020000, "count 3 raised on the old schedule before 1,020,000 of the new time, at %lld",
+        gtm_boundary_ns(0, 3));
+  run(30);
+  CHECK(gtm_depart(d, 0, u, gtm_boundary_ns(0, 3), gtm_boundary_ns(0, 3) + 50, 0) == 0,
+        "the released frame leaves before the boundary of the new time base: %s", gtm_error());
+  CHECK(gtm_depart(e, 0, u + 10, gtm_boundary_ns(0, 3) + 50, gtm_boundary_ns(0, 3) + 100, 0) == 0,
+        "the second released frame leaves: %s", gtm_error());
+  CHECK(gtm_errors() == errors, "no other error: %s", gtm_error());
+  CHECK(gtm_sent_frames(0, 0) == 4, "four DetNet frames sent, got %lld", gtm_sent_frames(0, 0));
+
+  /* Forward by 9,500 ns on u-3 of count 4: 9,000-byte frames released ahead
+     no longer fit the cycle, which ends 500 ns after u, so they are aborted */
+  run(200);
+  run_to_ns(1024000);
+  int g = send(0, 9000, 2, tuser(0, 0, 0, 8));
+  int h = send(0, 9000, 2, tuser(0, 0, 0, 8));
+  run(200);
+  CHECK(v(g, GTM_V_TARGET_B) == 4 && v(h, GTM_V_TARGET_B) == 4, "early frames for count 4");
+  while (time_ns + 8 < 1030000) run(1);
+  step(9500);
+  u = -1;
+  while (u < 0) {
+    run(1);
+    if (gtm_bcount(0) == 4) u = clock_now;
+  }
+  run(100);
+  long long begun = gtm_boundary_ns(0, 4);
+  CHECK(gtm_depart(g, 0, u, begun, begun + 722, 1) == 0, "an abort past the shortened cycle is accepted: %s",
+        gtm_error());
+  CHECK(gtm_depart(h, 0, u + 5, begun, begun + 722, 0) != 0 && strstr(gtm_error(), "left whole") != NULL,
+        "a released frame left whole past its shortened cycle is caught: %s", gtm_error());
+  gtm_reset();
+  printf("  done\n");
+}
+
 /* N changed from 4 to 5 at a swap where both sequences restart at 0 */
 static void case_swap(void) {
   printf("case: N from 4 to 5 at a swap\n");
@@ -937,6 +1028,74 @@ static void case_dwrr_credit(void) {
   printf("  done\n");
 }
 
+/* DWRR shares over 50 cycles beside DetNet at half of port 0, by the rules of
+   the egress page alone, at the top-level tests' timing */
+static void rules_quanta(int unit, int weight_from) {
+  gtm_reset();
+  gtm_set(GTM_PORT_N, 0, 0, 4);
+  gtm_set(GTM_PORT_TC_NS, 0, 0, 10000);
+  gtm_set(GTM_PORT_GUARD_NS, 0, 0, 47);
+  gtm_set(GTM_PORT_ALLOWANCE_NS, 0, 0, 123);
+  gtm_set(GTM_PORT_LEAD_NS, 0, 0, 400);
+  gtm_set(GTM_PORT_OVERHEAD, 0, 0, 24);
+  gtm_set(GTM_PORT_BYTE_TIME_FS, 0, 0, 80000);
+  for (int c = 0; c < 8; c++) gtm_set(GTM_PORT_QUANTUM, 0, c, (long long)unit * (c + weight_from));
+  gtm_dwrr_rules(0, 4000, 50, 500000, 1518, 11);
+}
+
+static long long rules_worst(void) {
+  long long worst = 0;
+  for (int c = 0; c < 8; c++)
+    if (gtm_dwrr_rules_result(GTM_RULES_ERROR_PPM, c) > worst) worst = gtm_dwrr_rules_result(GTM_RULES_ERROR_PPM, c);
+  return worst;
+}
+
+static void case_dwrr_quanta(void) {
+  printf("case: DWRR shares over 50 cycles beside DetNet, quanta against the share bound\n");
+
+  /* Quanta of 1,536 (c + 1): one quantum plus one frame is past 2 % of class 0's share */
+  rules_quanta(1536, 1);
+  long long window = gtm_dwrr_rules_result(GTM_RULES_WINDOW_BYTES, 0);
+  long long windows = gtm_dwrr_rules_result(GTM_RULES_WINDOWS, 0);
+  long long over_wide = gtm_dwrr_rules_result(GTM_RULES_OVER, 0);
+  printf("  quanta 1,536 (c + 1): %lld windows of about %lld bytes, %lld over 2 %%, worst %lld ppm, fill %lld ppm\n",
+         windows, window, over_wide, rules_worst(), gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0));
+  CHECK(windows > 3000 && window > 2800000 && window < 3100000, "%lld windows of %lld bytes", windows, window);
+  CHECK(gtm_dwrr_bound_ppm(0, 0, window, 1518) > 20000, "class 0 bound %lld ppm", gtm_dwrr_bound_ppm(0, 0, window, 1518));
+  CHECK(over_wide > 0 && rules_worst() > 20000, "the rules alone miss 2 %% in %lld windows, worst %lld ppm", over_wide,
+        rules_worst());
+
+  /* Quanta of 64 (c + 1), the same shares: class 0 is below the share floor */
+  rules_quanta(64, 1);
+  window = gtm_dwrr_rules_result(GTM_RULES_WINDOW_BYTES, 0);
+  windows = gtm_dwrr_rules_result(GTM_RULES_WINDOWS, 0);
+  printf("  quanta 64 (c + 1): %lld over 2 %%, worst %lld ppm, class 0 bound %lld ppm, fill %lld ppm\n",
+         gtm_dwrr_rules_result(GTM_RULES_OVER, 0), rules_worst(), gtm_dwrr_bound_ppm(0, 0, window, 1518),
+         gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0));
+  CHECK(gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0) >= 950000, "fill %lld ppm",
+        gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0));
+  CHECK(gtm_dwrr_bound_ppm(0, 0, window, 1518) > 20000, "a share of 1/36 is below the floor, bound %lld ppm",
+        gtm_dwrr_bound_ppm(0, 0, window, 1518));
+  CHECK(gtm_dwrr_rules_result(GTM_RULES_OVER, 0) * 10 < over_wide, "%lld windows over 2 %% against %lld",
+        gtm_dwrr_rules_result(GTM_RULES_OVER, 0), over_wide);
+
+  /* Quanta of 48 (c + 3): every share above the floor, every class within its bound and 2 % */
+  rules_quanta(48, 3);
+  window = gtm_dwrr_rules_result(GTM_RULES_WINDOW_BYTES, 0);
+  printf("  quanta 48 (c + 3): %lld over 2 %%, worst %lld ppm, fill %lld ppm\n", gtm_dwrr_rules_result(GTM_RULES_OVER, 0),
+         rules_worst(), gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0));
+  CHECK(gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0) >= 950000, "fill %lld ppm",
+        gtm_dwrr_rules_result(GTM_RULES_FILL_PPM, 0));
+  CHECK(gtm_dwrr_rules_result(GTM_RULES_OVER, 0) == 0, "%lld windows over 2 %%", gtm_dwrr_rules_result(GTM_RULES_OVER, 0));
+  for (int c = 0; c < 8; c++) {
+    long long bound = gtm_dwrr_bound_ppm(0, c, window, 1518);
+    long long worst = gtm_dwrr_rules_result(GTM_RULES_ERROR_PPM, c);
+    CHECK(bound <= 20000 && worst <= bound, "class %d: worst %lld ppm, bound %lld ppm", c, worst, bound);
+  }
+  gtm_reset();
+  printf("  done\n");
+}
+
 /* Sizes of the layout build, and a reset back to the default build */
 static void case_build_sizes(void) {
   printf("case: buffer and flow table sizes of the layout build\n");
@@ -971,6 +1130,7 @@ int main(void) {
   case_parse();
   case_threshold();
   case_step();
+  case_step_released();
   case_swap();
   case_length_charge();
   case_contract_phase();
@@ -980,6 +1140,7 @@ int main(void) {
   case_dwrr();
   case_open_ranges();
   case_dwrr_credit();
+  case_dwrr_quanta();
   case_build_sizes();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;

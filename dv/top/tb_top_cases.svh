@@ -1349,6 +1349,149 @@
     finish_early_case();
   endtask
 
+  // Design review row 40: a PTP step on one of the clocks from u-7 to u+7
+  // around a boundary of port 0, with early frames of the next cycle queue
+  // released ahead and on the wire. One boundary a case, each case with its
+  // own offset from u, frame length (2 to 15 beats) and step size. A frame
+  // whose first beat the MAC has taken leaves whole. The frames that reach
+  // the MAC before the earliest late release (u+16) were released ahead, and
+  // the model judges every departure, drop and counter.
+  //
+  // Steps of whole nanoseconds move the node time's phase against the
+  // 2.5 ns clock, so u-7 is stepped on twice: first with the node time on u
+  // exactly at the boundary, when the announcement comes on u-4 and the
+  // step suppresses it, and then a nanosecond and a half past it, when the
+  // first early frame is already released (cycle timer page, Boundary
+  // announcement).
+  task automatic test_ptp_step_near(int direction);
+    int sizes[3] = '{41, 401, 4001};
+    int cases = 0;
+    int expected = 0;
+    int matched = 0;
+    early_setup(4);
+    feed_best_effort(4'b0001);
+    wait_clocks(2 * 4000);
+    for (int i = 0; i < 16; i++) begin
+      int offset = i == 0 ? -7 : i - 8;
+      int beats = 2 + (i * 5) % 14;
+      int length = 64 * beats - 8;
+      int step_ns = direction * sizes[i % 3];
+      int count = (SPEC_ALLOWANCE_NS * 125 / 10 + length - 1) / length + 2;
+      int first_tag;
+      longint boundary_ns;
+      int offered = 0;
+      int on_wire = 0;
+      int released = 0;
+      int aborted = 0;
+      int dropped = 0;
+      string starts = "";
+
+      // Early frames of the next cycle, then the step on u + offset. The
+      // boundary comes from the grid, because the model records the node time
+      // of the clock a boundary fell due on, up to a clock past it.
+      wait_phase(5);
+      boundary_ns = (longint'(ptp.ns) - grid_phase[0]) / grid_tc[0] * grid_tc[0] + grid_tc[0] + grid_phase[0];
+      check(boundary_ns - next_boundary_ns(0) <= 0 && boundary_ns - next_boundary_ns(0) > -3,
+            $sformatf("grid boundary at %0d ns, the model's at %0d ns", boundary_ns, next_boundary_ns(0)));
+      first_tag = next_tag;
+      offer_next_cycle(0, count, length, 0, 4);
+      plan_u = -1;
+      plan_s = -1;
+      plan_offset = offset;
+      plan_step_ns = step_ns;
+      plan_boundary_ns = boundary_ns;
+      while (plan_boundary_ns >= 0 || plan_s < 0) @(posedge clk);
+      wait_clocks(3 * 4000);
+
+      // Every frame of the case that started on the wire left whole
+      for (int tag = first_tag; tag < first_tag + count; tag++) begin
+        int id = sent[tag].model_id;
+        if (id < 0) continue;
+        offered++;
+        if (depart_first_clock.exists(id)) begin
+          starts = {starts, $sformatf(" u%+0d%s", depart_first_clock[id] - plan_u, depart_abort[id] ? "a" : "")};
+          on_wire++;
+          if (depart_first_clock[id] < plan_u + 16) released++;
+          if (depart_abort[id]) aborted++;
+        end else if (gtm_verdict(id, V_FATE) == 2 || gtm_verdict(id, V_DROP) != 0) begin
+          dropped++;
+        end
+      end
+      $display({"tb_top: step %0d ns on u%s%0d (u = clock %0d, %0d/65536 ns past the boundary, step on clock %0d), ",
+                "%0d frames of %0d beats: %0d started, %0d of them released ahead, %0d aborted, %0d not sent"},
+               step_ns, offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, plan_u, plan_phase, plan_s, offered,
+               beats, on_wire, released, aborted, dropped);
+      $display("tb_top: first beats at the MAC on%s", starts);
+      check(plan_s - plan_u == offset, $sformatf("step on u%+0d, planned on u%+0d", plan_s - plan_u, offset));
+      check(offered == count, $sformatf("%0d of %0d early frames admitted", offered, count));
+      check(aborted == 0, $sformatf("%0d of %0d early frames on the wire aborted by a step on u%+0d", aborted, on_wire,
+                                    offset));
+
+      // The announcement on u-4 comes when the node time on u is less than 10 a / 256 past the boundary
+      begin
+        bit suppressed = offset == -7 && plan_phase < 10 * 163840 / 256;
+        check((released > 0) != suppressed,
+              $sformatf("%0d frames released ahead on a step on u%+0d, node time %0d/65536 ns past the boundary",
+                        released, offset, plan_phase));
+        cases++;
+        if (!suppressed) expected++;
+        if (released > 0) matched++;
+      end
+    end
+    $display("tb_top: %0d cases, %0d with an early frame released ahead, %0d expected", cases, matched, expected);
+    check(cases == 16 && expected == 15,
+          $sformatf("%0d cases, %0d with a release expected, 15 planned", cases, expected));
+    finish_early_case();
+  endtask
+
+  // Design review row 40 with a long released frame: 9,000-byte early
+  // frames of port 0 (722 ns each) and a step on u-3 or u+2 that leaves the
+  // first one on the wire past the end of its shortened cycle, keeps it
+  // inside, skips a boundary or jumps back. The model fails a released frame
+  // that is aborted although it ends inside its cycle, and one that leaves
+  // whole past its cycle's end.
+  task automatic test_ptp_step_near_long();
+    int offsets[5] = '{-3, -3, -3, -3, 2};
+    int steps[5] = '{9500, 3000, 9900, -12000, 9500};
+    early_setup(4);
+    feed_best_effort(4'b0001);
+    wait_clocks(2 * 4000);
+    for (int i = 0; i < 5; i++) begin
+      int first_tag;
+      longint boundary_ns;
+      string starts = "";
+      int released = 0;
+      int whole = 0;
+
+      wait_phase(5);
+      boundary_ns = (longint'(ptp.ns) - grid_phase[0]) / grid_tc[0] * grid_tc[0] + grid_tc[0] + grid_phase[0];
+      first_tag = next_tag;
+      offer_next_cycle(0, 3, 9000, 0, 4);
+      plan_u = -1;
+      plan_s = -1;
+      plan_offset = offsets[i];
+      plan_step_ns = steps[i];
+      plan_boundary_ns = boundary_ns;
+      while (plan_boundary_ns >= 0 || plan_s < 0) @(posedge clk);
+      wait_clocks(4 * 4000);
+      for (int tag = first_tag; tag < first_tag + 3; tag++) begin
+        int id = sent[tag].model_id;
+        if (id < 0 || !depart_first_clock.exists(id)) continue;
+        starts = {starts, $sformatf(" u%+0d%s", depart_first_clock[id] - plan_u, depart_abort[id] ? "a" : "")};
+        if (depart_first_clock[id] < plan_u + 16) begin
+          released++;
+          if (!depart_abort[id]) whole++;
+        end
+      end
+      $display({"tb_top: step %0d ns on u%+0d (u = clock %0d), 9,000-byte early frames at the MAC on%s, ",
+                "%0d released ahead, %0d left whole"}, steps[i], offsets[i], plan_u, starts, released, whole);
+      check(plan_s - plan_u == offsets[i], $sformatf("step on u%+0d, planned on u%+0d", plan_s - plan_u, offsets[i]));
+      check(released == 1, $sformatf("%0d early frames released ahead of a step on u%+0d, 1 expected", released,
+                                     offsets[i]));
+    end
+    finish_early_case();
+  endtask
+
   // Design review case 24: swaps at a boundary with early frames held.
   // Port 0 goes from N = 4 to N = 3, whose ID does not follow, so its early
   // frames are dropped and counted. Port 1 goes to N = 5, whose ID follows,
