@@ -248,16 +248,15 @@ module gt_egress_tx_model
   end
 
   // Multiply 16 bits by 6, as six shifted partial products
+  // Add them as a tree of three levels, not a chain of six, to keep the
+  // multiply within the clock.
   function automatic logic [PART_W-1:0] slice_product(input logic [15:0] value,
                                                       input logic [SLICE_W-1:0] slice);
-    logic [PART_W-1:0] sum;
-    sum = '0;
+    logic [SLICE_W-1:0][PART_W-1:0] part;
     for (int k = 0; k < SLICE_W; k++) begin
-      if (slice[k]) begin
-        sum = sum + (PART_W'(value) << k);
-      end
+      part[k] = slice[k] ? (PART_W'(value) << k) : '0;
     end
-    return sum;
+    return ((part[0] + part[1]) + (part[2] + part[3])) + (part[4] + part[5]);
   endfunction
 
   // Convert times in ns into model units
