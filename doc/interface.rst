@@ -257,25 +257,28 @@ and data is transferred.
 
    * - Access
      - ``bvalid`` or ``rvalid`` after
-   * - Register read
+   * - Register read, read of an address not listed below ``0x80000``
      - 2 clocks
    * - Register write, staging write of a table entry, write to an address
-       not listed
+       not listed below ``0x80000``
      - 3 clocks
    * - Interface table read
      - 3 clocks
    * - Interface table write (word 1)
-     - 4 clocks, counted from the end of initialization if later
+     - 4 clocks. A write that waits for initialization answers 3 clocks
+       after the clock on which ``INIT_STATUS`` bit 0 is first set.
    * - Flow table read, contract write (word 1) or binding write
      - 5 or 6 clocks while the pipe carries no DetNet-PE frame, and at most
        2,053 clocks with one on every clock. Counted from the end of
        initialization if later.
-   * - Counter read, per port and global
+   * - Counter read or write, per port and global
      - 5 clocks
-   * - Counter read, per interface
+   * - Counter read or write, per interface
      - 7 clocks
-   * - Counter read, per flow
+   * - Counter read or write, per flow
      - 6 clocks
+   * - Read or write of an address not listed, from ``0x80000`` up
+     - 5 clocks
 
 ``s_axil_wstrb`` applies to every plain register. Table entries and swap
 targets are written whole, and a write to them with any strobe clear is
@@ -349,7 +352,8 @@ Global registers
      - RO
      - build
      - [0] PE regulator built. [1] IP (DSCP) built. [2] layout sizes.
-       [31:16] flows per pipe.
+       [31:16] flows per pipe, meaningful only with bit 0 set. The
+       MPLS-only build has no flow tables and reads 1,024 here.
    * - ``0x00008``
      - ``INIT_STATUS``
      - RO
@@ -379,12 +383,14 @@ Global registers
      - ``SHARED_CELLS``
      - RW
      - 0
-     - [14:0] cells of the shared best-effort pool.
+     - [14:0] cells of the shared best-effort pool ([10:0] in the layout
+       build).
    * - ``0x00020 + 4p``
      - ``RESERVE_CELLS``
      - RW
      - 0
-     - [14:0] DetNet reserve of port ``p`` in cells.
+     - [14:0] DetNet reserve of port ``p`` in cells ([10:0] in the layout
+       build).
    * - ``0x00030``
      - ``ALPHA``
      - RW
