@@ -708,10 +708,10 @@ the bit set.
        unreliable from then on, and ``HEALTH`` bit 2 is set until reset.
 
 An uncorrectable error in a cell link or a buffer free-list entry sets
-``IRQ_STATUS`` bit 10 and also ``HEALTH`` bit 1, because the
-cells behind the pointer are lost until reset. An uncorrectable error in a
-descriptor block or a block free-list entry sets ``IRQ_STATUS`` bit 10 and
-``ERROR_STATUS`` bit 2 and counts once in the pointer error counter.
+``IRQ_STATUS`` bit 10 and ``HEALTH`` bit 1, because the cells behind the
+pointer are lost until reset. An uncorrectable error in a descriptor block
+or a block free-list entry sets ``IRQ_STATUS`` bit 10 and ``ERROR_STATUS``
+bit 2. Every such error counts once in the pointer error counter.
 
 Descriptor blocks carry SECDED in all three queue manager memories: the
 block RAM, the head RAMs that cache the first blocks of each queue, and the
@@ -966,7 +966,8 @@ never wrap in practice.
      - Counter
    * - ``0x80000 + 0x100p + 8r``
      - Frames dropped with egress port ``p`` and drop reason ``r`` (table
-       below)
+       below). r = 0 is not a reason, and its address reads 0 and answers
+       OKAY. r = 22 to 31 answer SLVERR as addresses not listed.
    * - ``0x80400 + 0x40p + 0x10k``
      - Frames sent on port ``p`` of kind ``k`` (0 DetNet, 1 demoted, 2 best
        effort)
@@ -975,7 +976,9 @@ never wrap in practice.
    * - ``0x80500 + 8p``
      - Resynchronizations of port ``p``
    * - ``0x80520 + 8p``
-     - Frames demoted at a boundary on port ``p``
+     - Frames demoted on port ``p``. Every demoted list counts, whether it
+       is a list of a boundary or of an orphaned queue, or the stale heads
+       removed by demotion.
    * - ``0x80540``
      - Corrected single-bit memory errors
    * - ``0x80548``
@@ -1083,8 +1086,10 @@ the regulator used, so in the layout build a frame is counted under the low 7
 bits of its ``flow`` field. Flow port drops (reason 9) are not counted per
 flow, and a binding write does not clear the flow's counter. Drops
 per port and reason count admission's final verdicts, the frames of lists
-dropped at a boundary, and the scheduler's and rewriter's drops and aborts.
-Sent frames and bytes are counted when the last beat of a frame that is not
+dropped at a boundary, and the scheduler's and rewriter's drops and time
+aborts. A frame aborted for an uncorrectable data error is counted neither
+as sent nor as dropped, only by the double-bit data error counter. Sent
+frames and bytes are counted when the last beat of a frame that is not
 aborted is taken by the MAC. A counter includes an event at most four clocks
 after it. A flow counter read includes a drop when its address is transferred
 11 or more clocks after the clock on which the frame's last beat was
