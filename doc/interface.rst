@@ -228,8 +228,11 @@ On an egress port, a frame's beats are presented on consecutive clocks once
 its first beat is presented, as long as ``m<p>_tready`` is high. The MAC must
 keep ``m<p>_tready`` high while a frame is in progress. The MAC's fixed
 latency from its input to the medium, plus the time during which it holds a
-presented beat while its wire is idle, added up over any cycle of the port,
-must stay within 16 clocks (40 ns). The fixed latency counts once, because
+presented beat while no frame that it has taken is still being sent, added
+up over any cycle of the port, must stay within 16 clocks (40 ns). This idle
+time is counted at the MAC's input, because the transmit model counts a
+frame from the take of its first beat or from the end of the frame ahead.
+The fixed latency counts once, because
 it moves every frame alike. The recommended guard rests on this bound (egress page,
 Guard). ``m<p>_tuser`` high on the last beat asks
 the MAC to abort the frame.
@@ -733,7 +736,10 @@ To reach bit 2 and the pointer error counter through the descriptor-block
 memory, the flipped bits must land in a block that the queue reads back from
 the RAM. A cycle queue keeps its first four filled blocks in its head RAM and
 reads a later block from the RAM only when a cached block has emptied, so
-those four blocks must be written before the injection is armed:
+those four blocks must be written before the injection is armed. The frame
+counts below hold only for a cycle queue that has taken no frame since
+reset, because after other traffic its tail block is part-filled and the
+block boundaries move. You therefore start from reset:
 
 #. Enable port ``p`` with N of at least 4, a window with dmax of at least 2,
    a reserve of at least 40 cells, and an interface entry of the transit pipe
@@ -1100,7 +1106,11 @@ Reset and initialization
 
 Reset clears every register and counter to its reset value, clears the
 interface enable bits and tag modes of both banks, and abandons frames and
-accesses in flight. RAM contents are not cleared. Budget counter words and
+accesses in flight. It drops ``m<p>_tvalid`` within a frame without a last
+beat, and a beat that a pipe still holds is taken as the first beat of a
+frame once the pipes open. AXI4-Stream gives an interface one reset for
+both ends, so you must reset the MACs' stream inputs and the sources of the
+ingress pipes with ``rst_n``. RAM contents are not cleared. Budget counter words and
 interface counter words read as zero until written after reset, so no sweep
 is needed. After reset the buffer fills its free lists, and in the default
 build every PE regulator writes the reset value of each flow and the

@@ -112,7 +112,7 @@ Each line names a failing test, a missed target, a limit or a part not built, wi
 - A released early frame whose last beat is checked from 5 to 10 clocks after a PTP step does not yet see that step. A forward step that leaves the frame's cycle shorter than its remaining wire time then lets it end in the next cycle, counted as sent (egress page, PTP steps). Every other released frame already on the wire when a step comes within 7 clocks of a boundary leaves whole, or is aborted with reason PTP step if it no longer fits its cycle (design review row 40, `tb_egress_step_release`, `top_ptp_step_near_fwd`, `_back` and `_long`).
 - When the scheduler takes a boundary more than 8 clocks after it falls due, a best-effort frame committed behind the held early frames can end up to 7.5 ns past the guard's limit, which no departure check sees (design review row 51).
 - The margin of one clock, the time left at the commit clock and the boundary announcement rest on the node time advancing evenly, within one part in 256 over 13 clocks, frequency corrections included (interface page). Any other change of the node time must come as a PTP step.
-- The guard of 47 ns rests on the MAC contract of the interface page: while its wire is idle the MAC takes a presented beat within 16 clocks (40 ns) in all per cycle, its fixed latency counted once. A MAC that holds beats longer needs a larger guard by the egress page's formula.
+- The guard of 47 ns rests on the MAC contract of the interface page: while no frame that it has taken is still being sent, the MAC takes a presented beat within 16 clocks (40 ns) in all per cycle, its fixed latency counted once. A MAC that holds beats longer needs a larger guard by the egress page's formula.
 - The queue manager misses 400 MHz in its own synthesis by 15 ps, after six attempts over three rounds of work (-586, -277, -174, -118, -52 and -35 ps). The latest path runs from the detach's merge lanes into a queue's lane descriptor. Inside the full and MPLS-only builds its paths meet the clock, and its layout build meets the synthesis gate by 16 ps.
 - The queue manager holds about 65,900 flops against the plan's budget of about 50,000. The budget was accepted as missed, and the registered count steps, block return and lane flags of the timing work added about 6,000.
 - `.ci/run` held to two cores passed in 45 min 22 s, 22 s over the 45-minute limit, with 90 CPU-minutes of work. Every stream may use every core, so the run is bounded by its processor time. The simulator compiles the top-level testbench anew for each top-level test (about 60, of 20 to 125 s of processor time each); building it once per file list, as the Verilator path of `tools/sim.sh` does, would save that compile time, which was not measured apart.
