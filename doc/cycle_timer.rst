@@ -209,12 +209,15 @@ Starting a port
 ---------------
 
 A port starts when ``port_enable`` is set and its active bank holds N from 3
-to 8 and Tc from 2,000 to 20,000 ns. The timer then runs one derivation on
-the current time and raises a start boundary 72 clocks after the first clock
-on which ``port_enable`` is seen high (later only in the first 3 clocks after
-reset, while the time pipeline fills). With that boundary ``b`` advances by
-one, the ID is the grid's ``k mod N``, every cycle queue is flushed and
-``running`` rises.
+to 8 and Tc from 2,000 to 20,000 ns. With ``t`` the first clock on which
+``port_enable`` is seen high, the timer runs one derivation on the node time
+``T(t-3)`` and raises a start boundary at ``t+72`` (later only in the first
+3 clocks after reset, while the time pipeline fills). With that boundary
+``b`` advances by one, the ID is ``k' mod N`` for the grid position ``k'``
+of ``T(t-3)``, every cycle queue is flushed and ``running`` rises. When
+grid boundary ``k'+1`` falls due before the start boundary is taken, the
+start boundary is followed at once by a normal boundary into
+``(k'+1) mod N``.
 Settings out of range keep the port stopped. Clearing ``port_enable`` stops
 the timer at once, and queued frames stay where they are. ``b`` keeps its
 value across a stop and is cleared only by reset. The start boundary is never
@@ -299,10 +302,15 @@ The divider prepares a normal swap in advance. Once ``b + 1`` equals the
 target, the divider is free and no skipped or jump boundary is pending, it
 derives the new grid for the time of the next boundary. A swap boundary that
 falls due before its derivation has ended is held until it ends. A swap to a
-bank whose N or Tc is out of range is not made, and the bank does not flip.
+bank whose N or Tc is out of range is not made. Its boundary is a normal
+boundary, announced like any other, and the bank does not flip.
 The inactive bank must not change once the swap is armed, because the
-derivation may already have read it. Clearing ``swap_arm`` before the
-boundary cancels the swap and discards any prepared result.
+derivation may already have read it. The swap is decided as the boundary is
+raised. Clearing ``swap_arm`` cancels the swap and discards any prepared
+result when the write's ``s_axil_bvalid`` rises before the clock on which
+the boundary is raised, that is no later than 3 clocks after the boundary
+falls due, or later while the boundary is held for its derivation. A later
+write finds the swap made.
 
 To change N without loss, you pick a target where both the old and the new ID
 sequences restart at 0. Frames queued for IDs at or above a smaller new N are
