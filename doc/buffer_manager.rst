@@ -226,7 +226,7 @@ headroom of the buffer accounts (cells in neither a reserve nor the shared
 pool) to at least 4 x ``FREE_FLOOR`` cells plus the cells of the frames in
 flight, or the lanes stop taking beats while the accounts show room.
 
-The lane writes one beat a clock for back-to-back frames of one to three
+The lane writes one beat a clock for back-to-back frames of one or two
 beats of any one length, for long frames, and for mixes in which a slot
 never idles, one 64-byte frame a clock included (``bm_line_rate``). A slot
 idles when the oldest waiting short frame is refused there and nothing

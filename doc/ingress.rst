@@ -311,5 +311,6 @@ Counters
 
 Late, early and over-budget decisions are counted per (interface, port) in
 the statistics unit, in one counter word per (interface, port) and pipe,
-which a read sums over the four pipes. All other drops are counted per port
-and reason from admission's final verdicts.
+which a read sums over the four pipes. Every drop of the ingress pipes,
+these three included, is counted per port and reason from admission's
+final verdicts.

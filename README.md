@@ -31,7 +31,7 @@ TC or the DSCP. Everything runs on one 400 MHz clock.
 
 These work in the default build and are exercised by `make test`:
 
-- Four ingress pipes, each taking one beat a clock for back-to-back frames of every size from 64 to 9,216 bytes, one 64-byte frame a clock included. Three mixes stay below one beat a clock, as the buffer manager specification states: three-beat frames back to back (0.75), three- and two-beat frames alternating (5/6), and a short frame with a long one filling exactly 16 clocks (16/17).
+- Four ingress pipes, each taking one beat a clock for back-to-back frames of any one size from 64 to 9,216 bytes other than three beats, one 64-byte frame a clock included. Three mixes stay below one beat a clock, as the buffer manager specification states: three-beat frames back to back (0.75), three- and two-beat frames alternating (5/6), and a short frame with a long one filling exactly 16 clocks (16/17).
 - Parser for up to two VLAN tags, up to four MPLS labels with the cycle in the TC at the interface's label depth, and IPv4 or IPv6 DSCP through each port's DSCP-to-cycle table, with runt, giant, bad `tkeep`, bad class and missing-tag drops.
 - Mapper with the cycle offset per (interface, port), the [dmin, dmax] window with late and early drops, interface-to-pipe binding, and per-(interface, port, cycle) byte and cell budgets charged with the length-only cell count.
 - PE regulator with 1,024 flows a pipe, per-cycle byte and cell contracts in both banks, placement in the earliest cycle with room within the look-ahead, and epoch tags with a scrubber.
