@@ -228,8 +228,11 @@ On an egress port, a frame's beats are presented on consecutive clocks once
 its first beat is presented, as long as ``m<p>_tready`` is high. The MAC must
 keep ``m<p>_tready`` high while a frame is in progress. The MAC's fixed
 latency from its input to the medium, plus the time during which it holds a
-presented beat while its wire is idle, added up over any cycle of the port,
-must stay within 16 clocks (40 ns). The fixed latency counts once, because
+presented beat while no frame that it has taken is still being sent, added
+up over any cycle of the port, must stay within 16 clocks (40 ns). This idle
+time is counted at the MAC's input, because the transmit model counts a
+frame from the take of its first beat or from the end of the frame ahead.
+The fixed latency counts once, because
 it moves every frame alike. The recommended guard rests on this bound (egress page,
 Guard). ``m<p>_tuser`` high on the last beat asks
 the MAC to abort the frame.
@@ -257,25 +260,28 @@ and data is transferred.
 
    * - Access
      - ``bvalid`` or ``rvalid`` after
-   * - Register read
+   * - Register read, read of an address not listed below ``0x80000``
      - 2 clocks
    * - Register write, staging write of a table entry, write to an address
-       not listed
+       not listed below ``0x80000``
      - 3 clocks
    * - Interface table read
      - 3 clocks
    * - Interface table write (word 1)
-     - 4 clocks, counted from the end of initialization if later
+     - 4 clocks. A write that waits for initialization answers 3 clocks
+       after the clock on which ``INIT_STATUS`` bit 0 is first set.
    * - Flow table read, contract write (word 1) or binding write
      - 5 or 6 clocks while the pipe carries no DetNet-PE frame, and at most
        2,053 clocks with one on every clock. Counted from the end of
        initialization if later.
-   * - Counter read, per port and global
+   * - Counter read or write, per port and global
      - 5 clocks
-   * - Counter read, per interface
+   * - Counter read or write, per interface
      - 7 clocks
-   * - Counter read, per flow
+   * - Counter read or write, per flow
      - 6 clocks
+   * - Read or write of an address not listed, from ``0x80000`` up
+     - 5 clocks
 
 ``s_axil_wstrb`` applies to every plain register. Table entries and swap
 targets are written whole, and a write to them with any strobe clear is
@@ -349,7 +355,8 @@ Global registers
      - RO
      - build
      - [0] PE regulator built. [1] IP (DSCP) built. [2] layout sizes.
-       [31:16] flows per pipe.
+       [31:16] flows per pipe, meaningful only with bit 0 set. The
+       MPLS-only build has no flow tables and reads 1,024 here.
    * - ``0x00008``
      - ``INIT_STATUS``
      - RO
@@ -379,12 +386,14 @@ Global registers
      - ``SHARED_CELLS``
      - RW
      - 0
-     - [14:0] cells of the shared best-effort pool.
+     - [14:0] cells of the shared best-effort pool ([10:0] in the layout
+       build).
    * - ``0x00020 + 4p``
      - ``RESERVE_CELLS``
      - RW
      - 0
-     - [14:0] DetNet reserve of port ``p`` in cells.
+     - [14:0] DetNet reserve of port ``p`` in cells ([10:0] in the layout
+       build).
    * - ``0x00030``
      - ``ALPHA``
      - RW
@@ -702,10 +711,10 @@ the bit set.
        unreliable from then on, and ``HEALTH`` bit 2 is set until reset.
 
 An uncorrectable error in a cell link or a buffer free-list entry sets
-``IRQ_STATUS`` bit 10 and also ``HEALTH`` bit 1, because the
-cells behind the pointer are lost until reset. An uncorrectable error in a
-descriptor block or a block free-list entry sets ``IRQ_STATUS`` bit 10 and
-``ERROR_STATUS`` bit 2 and counts once in the pointer error counter.
+``IRQ_STATUS`` bit 10 and ``HEALTH`` bit 1, because the cells behind the
+pointer are lost until reset. An uncorrectable error in a descriptor block
+or a block free-list entry sets ``IRQ_STATUS`` bit 10 and ``ERROR_STATUS``
+bit 2. Every such error counts once in the pointer error counter.
 
 Descriptor blocks carry SECDED in all three queue manager memories: the
 block RAM, the head RAMs that cache the first blocks of each queue, and the
@@ -727,7 +736,10 @@ To reach bit 2 and the pointer error counter through the descriptor-block
 memory, the flipped bits must land in a block that the queue reads back from
 the RAM. A cycle queue keeps its first four filled blocks in its head RAM and
 reads a later block from the RAM only when a cached block has emptied, so
-those four blocks must be written before the injection is armed:
+those four blocks must be written before the injection is armed. The frame
+counts below hold only for a cycle queue that has taken no frame since
+reset, because after other traffic its tail block is part-filled and the
+block boundaries move. You therefore start from reset:
 
 #. Enable port ``p`` with N of at least 4, a window with dmax of at least 2,
    a reserve of at least 40 cells, and an interface entry of the transit pipe
@@ -960,7 +972,8 @@ never wrap in practice.
      - Counter
    * - ``0x80000 + 0x100p + 8r``
      - Frames dropped with egress port ``p`` and drop reason ``r`` (table
-       below)
+       below). r = 0 is not a reason, and its address reads 0 and answers
+       OKAY. r = 22 to 31 answer SLVERR as addresses not listed.
    * - ``0x80400 + 0x40p + 0x10k``
      - Frames sent on port ``p`` of kind ``k`` (0 DetNet, 1 demoted, 2 best
        effort)
@@ -969,7 +982,9 @@ never wrap in practice.
    * - ``0x80500 + 8p``
      - Resynchronizations of port ``p``
    * - ``0x80520 + 8p``
-     - Frames demoted at a boundary on port ``p``
+     - Frames demoted on port ``p``. Every demoted list counts, whether it
+       is a list of a boundary or of an orphaned queue, or the stale heads
+       removed by demotion.
    * - ``0x80540``
      - Corrected single-bit memory errors
    * - ``0x80548``
@@ -1077,8 +1092,10 @@ the regulator used, so in the layout build a frame is counted under the low 7
 bits of its ``flow`` field. Flow port drops (reason 9) are not counted per
 flow, and a binding write does not clear the flow's counter. Drops
 per port and reason count admission's final verdicts, the frames of lists
-dropped at a boundary, and the scheduler's and rewriter's drops and aborts.
-Sent frames and bytes are counted when the last beat of a frame that is not
+dropped at a boundary, and the scheduler's and rewriter's drops and time
+aborts. A frame aborted for an uncorrectable data error is counted neither
+as sent nor as dropped, only by the double-bit data error counter. Sent
+frames and bytes are counted when the last beat of a frame that is not
 aborted is taken by the MAC. A counter includes an event at most four clocks
 after it. A flow counter read includes a drop when its address is transferred
 11 or more clocks after the clock on which the frame's last beat was
@@ -1089,7 +1106,11 @@ Reset and initialization
 
 Reset clears every register and counter to its reset value, clears the
 interface enable bits and tag modes of both banks, and abandons frames and
-accesses in flight. RAM contents are not cleared. Budget counter words and
+accesses in flight. It drops ``m<p>_tvalid`` within a frame without a last
+beat, and a beat that a pipe still holds is taken as the first beat of a
+frame once the pipes open. AXI4-Stream gives an interface one reset for
+both ends, so you must reset the MACs' stream inputs and the sources of the
+ingress pipes with ``rst_n``. RAM contents are not cleared. Budget counter words and
 interface counter words read as zero until written after reset, so no sweep
 is needed. After reset the buffer fills its free lists, and in the default
 build every PE regulator writes the reset value of each flow and the
