@@ -73,90 +73,92 @@ module gt_mapper
     logic [BCOUNT_W-1:0] bcount;
   } cycle_t;
 
-  // Transmit cycle of every port, one clock late to line up with the parser
-  logic          [     NUM_PORTS-1:0]                     seen_running;
-  logic          [     NUM_PORTS-1:0][       CYCLE_W-1:0] seen_cycle;
-  logic          [     NUM_PORTS-1:0][      BCOUNT_W-1:0] seen_bcount;
-  logic          [     NUM_PORTS-1:0][           N_W-1:0] seen_n;
-  logic          [     NUM_PORTS-1:0]                     seen_bank;
+  // Transmit cycle and window of every port, one clock late to line up with the parser
+  logic          [     NUM_PORTS-1:0]                                  seen_running;
+  logic          [     NUM_PORTS-1:0][       CYCLE_W-1:0]              seen_cycle;
+  logic          [     NUM_PORTS-1:0][      BCOUNT_W-1:0]              seen_bcount;
+  logic          [     NUM_PORTS-1:0][           N_W-1:0]              seen_n;
+  logic          [     NUM_PORTS-1:0]                                  seen_bank;
+  logic          [     NUM_PORTS-1:0][               1:0][CYCLE_W-1:0] seen_dmin;
+  logic          [     NUM_PORTS-1:0][               1:0][CYCLE_W-1:0] seen_dmax;
 
   // Stage 0
-  frame_t                                                 m0;
-  cycle_t                                                 m0_cycle;
-  logic          [  ENTRY_ADDR_W-1:0]                     m0_entry;
-  logic          [       BEATS_W-1:0]                     m0_beats;
+  frame_t                                                              m0;
+  cycle_t                                                              m0_cycle;
+  logic          [  ENTRY_ADDR_W-1:0]                                  m0_entry;
+  logic          [       BEATS_W-1:0]                                  m0_beats;
 
   // Stage 1
-  logic                                                   m1_valid;
-  frame_t                                                 m1;
-  cycle_t                                                 m1_cycle;
-  logic          [               1:0][BUDGET_ENTRY_W-1:0] entry_data;
-  budget_entry_t                                          m1_entry;
-  logic          [       CYCLE_W-1:0]                     m1_out_cycle;
+  logic                                                                m1_valid;
+  frame_t                                                              m1;
+  cycle_t                                                              m1_cycle;
+  logic          [               1:0][BUDGET_ENTRY_W-1:0]              entry_data;
+  budget_entry_t                                                       m1_entry;
+  logic          [       CYCLE_W-1:0]                                  m1_out_cycle;
 
   // Stage 2
-  logic                                                   m2_valid;
-  frame_t                                                 m2;
-  logic          [       CYCLE_W-1:0]                     m2_current;
-  logic          [           N_W-1:0]                     m2_n;
-  logic          [       CYCLE_W-1:0]                     m2_dmin;
-  logic          [       CYCLE_W-1:0]                     m2_dmax;
-  logic          [      BCOUNT_W-1:0]                     m2_bcount;
-  logic          [BUDGET_BYTES_W-1:0]                     m2_budget_bytes;
-  logic          [BUDGET_CELLS_W-1:0]                     m2_budget_cells;
-  logic          [       CYCLE_W-1:0]                     m2_out_cycle;
-  logic          [       CYCLE_W-1:0]                     m2_distance;
-  logic                                                   m2_late;
-  logic                                                   m2_early;
+  logic                                                                m2_valid;
+  frame_t                                                              m2;
+  logic          [       CYCLE_W-1:0]                                  m2_current;
+  logic          [           N_W-1:0]                                  m2_n;
+  logic          [       CYCLE_W-1:0]                                  m2_dmin;
+  logic          [       CYCLE_W-1:0]                                  m2_dmax;
+  logic          [      BCOUNT_W-1:0]                                  m2_bcount;
+  logic          [BUDGET_BYTES_W-1:0]                                  m2_budget_bytes;
+  logic          [BUDGET_CELLS_W-1:0]                                  m2_budget_cells;
+  logic          [       CYCLE_W-1:0]                                  m2_out_cycle;
+  logic          [       CYCLE_W-1:0]                                  m2_distance;
+  logic                                                                m2_late;
+  logic                                                                m2_early;
 
   // Stage 3
-  logic                                                   m3_valid;
-  frame_t                                                 m3;
-  logic                                                   m3_granted;
-  logic          [       CYCLE_W-1:0]                     m3_out_cycle;
-  logic                                                   m3_late;
-  logic                                                   m3_early;
-  logic          [      BCOUNT_W-1:0]                     m3_target;
-  logic          [REMAIN_BYTES_W-1:0]                     m3_remain_bytes;
-  logic          [REMAIN_CELLS_W-1:0]                     m3_remain_cells;
+  logic                                                                m3_valid;
+  frame_t                                                              m3;
+  logic                                                                m3_granted;
+  logic          [       CYCLE_W-1:0]                                  m3_out_cycle;
+  logic                                                                m3_late;
+  logic                                                                m3_early;
+  logic          [      BCOUNT_W-1:0]                                  m3_target;
+  logic          [REMAIN_BYTES_W-1:0]                                  m3_remain_bytes;
+  logic          [REMAIN_CELLS_W-1:0]                                  m3_remain_cells;
 
   // Stage 4
-  logic                                                   m4_valid;
-  frame_t                                                 m4;
-  logic                                                   m4_granted;
-  logic          [       CYCLE_W-1:0]                     m4_out_cycle;
-  logic                                                   m4_late;
-  logic                                                   m4_early;
-  logic          [      BCOUNT_W-1:0]                     m4_target;
-  logic          [REMAIN_BYTES_W-1:0]                     m4_remain_bytes;
-  logic          [REMAIN_CELLS_W-1:0]                     m4_remain_cells;
-  logic                                                   m4_chargeable;
+  logic                                                                m4_valid;
+  frame_t                                                              m4;
+  logic                                                                m4_granted;
+  logic          [       CYCLE_W-1:0]                                  m4_out_cycle;
+  logic                                                                m4_late;
+  logic                                                                m4_early;
+  logic          [      BCOUNT_W-1:0]                                  m4_target;
+  logic          [REMAIN_BYTES_W-1:0]                                  m4_remain_bytes;
+  logic          [REMAIN_CELLS_W-1:0]                                  m4_remain_cells;
+  logic                                                                m4_chargeable;
 
   // Counter access
-  logic                                                   counter_req_ready;
-  logic                                                   counter_rsp_valid;
-  logic          [  ENTRY_ADDR_W-1:0]                     counter_rsp_addr;
-  counter_word_t                                          counter_rsp_data;
-  logic                                                   counter_wr_valid;
-  counter_word_t                                          counter_wr_data;
-  logic          [   NUM_ENTRIES-1:0]                     word_written;
-  logic                                                   word_live;
-  slot_t                                                  slot_read;
-  logic                                                   slot_live;
-  logic          [BUDGET_BYTES_W-1:0]                     used_bytes;
-  logic          [BUDGET_CELLS_W-1:0]                     used_cells;
-  logic                                                   fits;
-  logic                                                   live_fits;
-  logic          [BUDGET_BYTES_W-1:0]                     live_bytes;
-  logic          [BUDGET_CELLS_W-1:0]                     live_cells;
-  logic          [         SLOTS-1:0]                     m4_slot_select;
-  slot_t                                                  slot_next;
-  drop_reason_e                                           m4_drop;
+  logic                                                                counter_req_ready;
+  logic                                                                counter_rsp_valid;
+  logic          [  ENTRY_ADDR_W-1:0]                                  counter_rsp_addr;
+  counter_word_t                                                       counter_rsp_data;
+  logic                                                                counter_wr_valid;
+  counter_word_t                                                       counter_wr_data;
+  logic          [   NUM_ENTRIES-1:0]                                  word_written;
+  logic                                                                word_live;
+  slot_t                                                               slot_read;
+  logic                                                                slot_live;
+  logic          [BUDGET_BYTES_W-1:0]                                  used_bytes;
+  logic          [BUDGET_CELLS_W-1:0]                                  used_cells;
+  logic                                                                fits;
+  logic                                                                live_fits;
+  logic          [BUDGET_BYTES_W-1:0]                                  live_bytes;
+  logic          [BUDGET_CELLS_W-1:0]                                  live_cells;
+  logic          [         SLOTS-1:0]                                  m4_slot_select;
+  slot_t                                                               slot_next;
+  drop_reason_e                                                        m4_drop;
 
   // Table writes
-  logic                                                   table_write;
-  budget_entry_t                                          table_entry;
-  logic          [               1:0]                     entry_write;
+  logic                                                                table_write;
+  budget_entry_t                                                       table_entry;
+  logic          [               1:0]                                  entry_write;
 
   // Return x mod n for x below 8n, by subtracting 4n, 2n and n
   function automatic logic [CYCLE_W-1:0] mod_n(input logic [CYCLE_W:0] x, input logic [N_W-1:0] n);
@@ -170,7 +172,7 @@ module gt_mapper
     return value[CYCLE_W-1:0];
   endfunction
 
-  // Sample every port's transmit cycle
+  // Sample every port's transmit cycle and window
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_running <= '0;
@@ -184,6 +186,12 @@ module gt_mapper
     seen_bcount <= cycle.bcount;
     seen_n      <= cycle.n;
     seen_bank   <= cycle.bank;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        seen_dmin[port][bank] <= cfg.port_cfg[port][bank].dmin;
+        seen_dmax[port][bank] <= cfg.port_cfg[port][bank].dmax;
+      end
+    end
   end
 
   // Stage 0: pick the port's cycle and the entry's enable and binding
@@ -196,8 +204,8 @@ module gt_mapper
     m0_cycle.current = seen_cycle[parse.result.port];
     m0_cycle.n = seen_n[parse.result.port];
     m0_cycle.bcount = seen_bcount[parse.result.port];
-    m0_cycle.dmin = cfg.port_cfg[parse.result.port][m0_cycle.bank].dmin;
-    m0_cycle.dmax = cfg.port_cfg[parse.result.port][m0_cycle.bank].dmax;
+    m0_cycle.dmin = seen_dmin[parse.result.port][m0_cycle.bank];
+    m0_cycle.dmax = seen_dmax[parse.result.port][m0_cycle.bank];
 
     m0.port = parse.result.port;
     m0.iface = parse.result.iface;
