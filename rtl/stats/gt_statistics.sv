@@ -403,6 +403,7 @@ module gt_statistics
     logic [IFACE_WORD_W-1:0]             rsp_data;
     logic [IFACE_WORD_W-1:0]             update;
     logic [IFACE_WORD_W-1:0]             mirror_raw;
+    logic                                mirror_live;
     /* verilator lint_off UNUSEDSIGNAL */
     logic                                req_ready;
     logic                                cfg_ack;
@@ -474,7 +475,13 @@ module gt_statistics
         .rd_data(mirror_raw)
     );
 
-    assign mirror_data[pipe] = word_written[pipe][iface_addr] ? mirror_raw : '0;
+    // Take the written flag on the read clock. The RAM gives the old word when the first count
+    // is written on that clock, and the flag of the next clock would pass it on.
+    always_ff @(posedge clk) begin
+      mirror_live <= word_written[pipe][iface_addr];
+    end
+
+    assign mirror_data[pipe] = mirror_live ? mirror_raw : '0;
   end
 
   // Count over-contract drops per PE flow in the default build
@@ -602,9 +609,11 @@ module gt_statistics
     end
   end
 
-  // Keep the largest report; a read of the low word clears it, and a report on the same clock stays
+  // Keep the largest report. A read of the low word clears it on the clock that picks the value,
+  // so a report of that clock starts the new peak.
   assign peak_read = counters.addr[19:8] == ADDR_PEAK[19:8];
-  assign peak_clear = (read_state == READ_FLOP) && peak_read && !counters.write && !counters.addr[2];
+  assign peak_clear = (read_state == READ_IDLE) && counters.req && !counters.ack && peak_read
+                    && !counters.write && !counters.addr[2];
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_peak
     for (genvar queue = 0; queue < MAX_N; queue++) begin : g_queue
