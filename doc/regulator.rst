@@ -472,3 +472,7 @@ flows (``TB_PE_SMALL``), and the others the default size.
    * - ``pe_reset``
      - Reset in mid-traffic, and a table access on the first clock after
        reset.
+   * - ``pe_window_write``
+     - PE dmin and look-ahead of the active bank changed every one to five
+       clocks while four flows send on every clock, so that frames meet a
+       change on every clock around their decision point.

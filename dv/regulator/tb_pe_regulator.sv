@@ -161,6 +161,8 @@ module tb_pe_regulator;
   int          table_writes;
   int          hold_count;
   int          other_percent;
+  int          edge_frames;
+  int          edge_placed;
 
   function automatic int beats_of(input int length);
     return (length + BEAT_BYTES - 1) / BEAT_BYTES;
@@ -289,9 +291,20 @@ module tb_pe_regulator;
     int           tag;
     int           offset;
     port_state_t  state;
+    port_state_t  next_state;
     model_decide(frame, drop, index, tag, offset);
     state = state_history[(frame.last_clock+2)%HIST][frame.port];
     checks++;
+
+    // Count frames whose PE window changes on the clock after their decision point
+    next_state = state_history[(frame.last_clock+3)%HIST][frame.port];
+    if ((next_state.bank == state.bank)
+        && ((next_state.dmin != state.dmin) || (next_state.lookahead != state.lookahead))) begin
+      edge_frames++;
+      if (drop == DROP_NONE) begin
+        edge_placed++;
+      end
+    end
     if ((got.drop != drop) || (got.port != PORT_W'(frame.port)) || (got.flow != FLOW_W'(frame.flow))
         || (got.iface != IF_W'(frame.iface)) || (got.length != LEN_W'(frame.length))
         || (got.tag_loc != frame.tag_loc) || !got.detnet
@@ -952,6 +965,36 @@ module tb_pe_regulator;
     expect_seen(flow_placed[2] > 200, "frames placed after reset");
   endtask
 
+  // Writes of the active bank's PE window at every distance from the frames' decision points
+  task automatic test_window_write();
+    int sender;
+    set_port(0, 8, 160, 1, 5);
+    for (int flow = 0; flow < 4; flow ++) begin
+      program_flow(flow, 0, 1500, 40);
+    end
+    wait_tables();
+    for (int flow = 0; flow < 4; flow ++) begin
+      sender = add_sender(flow, 0, 60, 180, 1);
+    end
+    start_senders();
+    for (int step = 0; step < 1200; step++) begin
+      int dmin;
+      dmin = $urandom_range(3, 0);
+      // Change the active bank, as a WINDOW write does on the clock its response rises
+      cfg_dmin[0][port_bank[0]] = dmin;
+      cfg_lookahead[0][port_bank[0]] = $urandom_range(7, dmin);
+      wait_clocks($urandom_range(5, 1));
+      if ((step % 200) == 199) begin
+        $display("step %0d: %0d frames with a window change after their decision point, %0d placed",
+                 step + 1, edge_frames, edge_placed);
+      end
+    end
+    stop_senders();
+    expect_seen(edge_frames > 300, "frames with a window change after their decision point");
+    expect_seen(edge_placed > 100, "placed frames with a window change after their decision point");
+    expect_seen(drop_count[DROP_OVER_CONTRACT] > 100, "over-contract drops");
+  endtask
+
   // Fail a test whose stimulus did not reach its case
   function automatic void expect_seen(input bit seen, input string what);
     checks++;
@@ -975,6 +1018,8 @@ module tb_pe_regulator;
     table_writes = 0;
     hold_count = 0;
     other_percent = 0;
+    edge_frames = 0;
+    edge_placed = 0;
     for (int flow = 0; flow < FLOWS; flow ++) begin
       model_generation[flow] = 0;
       flow_placed[flow] = 0;
@@ -1036,6 +1081,7 @@ module tb_pe_regulator;
       "pe_wrong_port": test_wrong_port();
       "pe_random": test_random();
       "pe_reset": test_reset();
+      "pe_window_write": test_window_write();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test");
