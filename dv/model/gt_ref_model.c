@@ -87,6 +87,8 @@ typedef struct {
   int bbank[BHIST];           /* bank active in count b */
   int swap_armed;
   long long swap_b;
+  int stopped;                /* stopped after running, so the next start keeps the count */
+  long long kept_b;           /* count the stop left, as the block shows it */
   long long step_clock;       /* last PTP step */
   long long step_ticks;       /* and its size */
   long long step_due;         /* clock on which the step's outcome takes effect, -1 with none */
@@ -372,6 +374,8 @@ void gtm_reset(void) {
   m.flows = GTM_FLOWS;
 }
 
+static void stop_port(int p);
+
 void gtm_set(int field, int a, int b, long long value) {
   int bank = (b >> 8) & 1;
   int index = b & 0xff;
@@ -404,14 +408,21 @@ void gtm_set(int field, int a, int b, long long value) {
     case GTM_FLOW_BYTES: m.flow_bytes[a][b & 0xffff][(b >> 16) & 1] = value; break;
     case GTM_FLOW_CELLS: m.flow_cells[a][b & 0xffff][(b >> 16) & 1] = value; break;
     case GTM_FLOW_PORT: m.flow_port[a][b] = (int)value; break;
-    case GTM_PORT_ENABLE: m.port_enable[a] = (int)value; break;
+    case GTM_PORT_ENABLE:
+      m.port_enable[a] = (int)value;
+      if (!value && m.port[a].running) stop_port(a);
+      break;
     case GTM_RESERVE_CELLS: m.reserve_cells[a] = value; break;
     case GTM_SHARED_CELLS: m.shared_cells = value; break;
     case GTM_ALPHA_LOG2: m.alpha_log2[a] = (int)value; break;
     case GTM_IF_PIPE: m.if_pipe[a] = (int)value; break;
     case GTM_SWAP_ARM:
-      m.port[a].swap_armed = 1;
-      m.port[a].swap_b = value;
+      m.port[a].swap_armed = value >= 0;
+      if (value >= 0) m.port[a].swap_b = value;
+      break;
+    case GTM_PORT_BCOUNT:
+      if (!m.port[a].stopped) fail("port %d is not stopped, so its count cannot be set", a);
+      else m.port[a].kept_b = value;
       break;
     case GTM_BUILD_PE: m.build_pe = (int)value; break;
     case GTM_BUILD_IP: m.build_ip = (int)value; break;
@@ -477,14 +488,39 @@ static void leave_list(int p, int *ids, int count, int reason);
 
 static void flush_detnet(int p, int reason);
 
+static void close_cycle(int p, long long b);
+
+/* Clearing the enable stops the timer at once: queued frames stay where they
+   are and the count is kept. A boundary that fell due in the last clocks may
+   or may not have been taken, so the caller sets the count the block shows. */
+static void stop_port(int p) {
+  port_t *pt = &m.port[p];
+  pt->running = 0;
+  pt->stopped = 1;
+  pt->kept_b = pt->b;
+  pt->step_due = -1;
+  pt->step_shift = 0;
+}
+
 static void enable_port(int p) {
   port_t *pt = &m.port[p];
   bank_t *bk = active(p);
   long long ns = m.now >> 16;
+
+  /* A restart is a start boundary: every cycle queue is flushed, and the
+     count advances by one from the one the stop left */
+  if (pt->stopped) {
+    while (pt->close_b <= pt->b) {
+      close_cycle(p, pt->close_b);
+      pt->close_b++;
+    }
+    flush_detnet(p, GTM_DROP_BOUNDARY);
+  }
   pt->running = 1;
   pt->k = floordiv(ns - bk->phase, bk->tc);
   pt->id = (int)mod(pt->k, bk->n);
-  pt->b = m.bcount_start;
+  pt->b = pt->stopped ? pt->kept_b + 1 : m.bcount_start;
+  pt->stopped = 0;
   pt->next_ns = bk->phase + (pt->k + 1) * bk->tc;
   pt->close_b = pt->b;
   record_boundary(p, m.clock);

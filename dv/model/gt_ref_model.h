@@ -87,12 +87,12 @@ enum gtm_field {
   /* Flow binding: a = pipe, b = flow */
   GTM_FLOW_PORT,
   /* Plain settings */
-  GTM_PORT_ENABLE,      /* a = port, written when the port is enabled */
+  GTM_PORT_ENABLE,      /* a = port, written when the port is enabled or stopped */
   GTM_RESERVE_CELLS,    /* a = port */
   GTM_SHARED_CELLS,
   GTM_ALPHA_LOG2,       /* a = class */
   GTM_IF_PIPE,          /* a = interface */
-  GTM_SWAP_ARM,         /* a = port, value = target boundary count */
+  GTM_SWAP_ARM,         /* a = port, value = target boundary count, or -1 to disarm */
   /* Build and timing assumptions */
   GTM_BUILD_PE,
   GTM_BUILD_IP,
@@ -117,6 +117,7 @@ enum gtm_field {
   GTM_DWRR_QUEUE_LAG,   /* DWRR replay: most clocks from an enqueue until the scheduler sees the frame */
   GTM_BUILD_CELLS,      /* cells of the buffer, GTM_BUF_CELLS after a reset */
   GTM_BUILD_FLOWS,      /* flows of a pipe, a power of two up to GTM_FLOWS, which a reset restores */
+  GTM_PORT_BCOUNT,      /* a = port: boundary count a stopped port keeps, as the block shows it */
   GTM_NUM_FIELDS
 };
 

@@ -101,7 +101,8 @@ package gt_tb_pkg;
   localparam int F_DWRR_QUEUE_LAG = 53;
   localparam int F_BUILD_CELLS = 54;
   localparam int F_BUILD_FLOWS = 55;
-  localparam int F_NUM = 56;
+  localparam int F_PORT_BCOUNT = 56;
+  localparam int F_NUM = 57;
 
   localparam int V_STATE = 0;
   localparam int V_DROP = 1;
