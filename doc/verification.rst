@@ -420,6 +420,41 @@ egress page recommends (Guard), 47 ns.
        boundary into ``b`` to 300 ns after it.
      - All 20 frames leave inside count ``b``, and the stall held at least
        one first beat back with the wire idle. Counters against the model.
+   * - ``top_stop_boundary``
+     - Port 0 (N = 4, Tc = 2 µs) stopped by a ``PORT_ENABLE`` write whose
+       ``s_axil_bvalid`` rises on each clock from ``u-1`` to ``u+8`` of a
+       boundary that ends a cycle overfilled with DetNet, and on each clock
+       from ``e+70`` to ``e+74``, ``e`` being the clock of the enable's
+       ``bvalid``, with frames queued for a later count. Each stop is
+       followed by a restart and two DetNet frames.
+     - While stopped, ``BCOUNT`` is one up exactly when the boundary was
+       taken (never before ``u+4`` or ``e+72``, always after), the cycle ID
+       of ``PORT_STATUS`` moved with it, and the frames of the ending queue
+       (or every queued frame, for a start) were left at the boundary
+       exactly when it was taken. After the restart ``BCOUNT`` is one up
+       again, the ID is the grid's, and the frames leave whole in the count
+       the model predicts from the one the stop left.
+   * - ``top_ahead_late``
+     - Port 0 (N = 5, Tc = 2 µs) with three early DetNet frames of 500
+       bytes for each boundary. A swap armed for the next boundary and
+       disarmed with ``bvalid`` on each clock from ``u-7`` to ``u+6``, then
+       forward PTP steps of 9, 185 and 195 ns on each clock from ``u-80``
+       to ``u-76``.
+     - A boundary that is held or already due when it could first be
+       announced is not announced: from a disarm on ``u+3`` the early frames
+       reach the MAC on ``u+16`` or later, and after a step no sooner than
+       ``s+92``, 12 clocks after a take on ``s+80``. A disarm by ``u-6``
+       leaves the normal release. Every early frame leaves whole, and the
+       model judges each departure.
+   * - ``top_stop_commit``
+     - Port 0 (N = 4, Tc = 2 µs, dmin 0) with one 4,000-byte DetNet frame
+       for the running cycle, sent just after a boundary, and a stop whose
+       ``bvalid`` comes from 30 clocks before the clock ``F`` on which the
+       MAC takes its first beat to its last beat on ``F+62``, then a
+       restart.
+     - Every frame committed before the stop leaves whole (no ``tuser[0]``)
+       and is counted as sent, with no drop counted. A frame not committed
+       stays queued and is flushed by the restart.
 
 The requirement cases below each take one corner of the requirements through
 the top-level ports, on a fixed seed, against the model and the checkers.

@@ -2092,6 +2092,9 @@ module tb_top;
       "pool_exhaust": test_pool_exhaust(frames);
       "long_random": test_long_random(frames);
       "flow_counters": test_flow_counters(frames);
+      "stop_boundary": test_stop_boundary();
+      "ahead_late": test_ahead_late();
+      "stop_commit": test_stop_commit();
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);

@@ -1571,3 +1571,539 @@
     check(mac[0].waits > 0, "the MAC stall held no frame back");
     finish_early_case();
   endtask
+
+  // Control writes on a chosen clock, port stops and the boundary announcement
+  localparam bit [19:0] REG_SWAP_CTRL = 20'h00100;
+  localparam bit [19:0] REG_SWAP_TARGET = 20'h00104;
+  localparam bit [19:0] REG_PORT_STATUS = 20'h00108;
+  localparam bit [19:0] REG_BCOUNT = 20'h0010C;
+  localparam longint CLOCK_TICKS = 163840;
+
+  // Clock on which s_axil_bvalid last rose, noted on the falling edge
+  longint bvalid_rise = -1;
+  bit bvalid_before;
+
+  always @(negedge clk) begin
+    if (axil_bus.bvalid && !bvalid_before) bvalid_rise = clock + 1;
+    bvalid_before = axil_bus.bvalid;
+  end
+
+  // First clock whose node time is at or past a time, from the falling edge
+  // of the clock before it, with the node time advancing 2.5 ns a clock
+  function automatic longint clock_reaching(longint at_ns);
+    longint now = longint'(ptp.ns) * 65536 + longint'(ptp.frac);
+    return clock + (at_ns * 65536 - now + CLOCK_TICKS - 1) / CLOCK_TICKS;
+  endfunction
+
+  // Node time of port 0's next grid boundary, with phase 0
+  function automatic longint next_grid_ns(int port);
+    return (longint'(ptp.ns) - grid_phase[port]) / grid_tc[port] * grid_tc[port] + grid_tc[port] + grid_phase[port];
+  endfunction
+
+  // Write a register so that s_axil_bvalid rises on a given clock. Address
+  // and data go out together on the falling edge four clocks ahead and are
+  // taken on the next rising edge, 3 clocks before bvalid.
+  task automatic write_at(bit [19:0] address, bit [31:0] data, longint bvalid_clock);
+    bit aw_done = 0;
+    bit w_done = 0;
+    int waited = 0;
+    @(negedge clk);
+    while (clock < bvalid_clock - 4) @(negedge clk);
+    check(clock == bvalid_clock - 4, $sformatf("write of 0x%05h for bvalid on clock %0d started at clock %0d",
+                                               address, bvalid_clock, clock));
+    axil_bus.awaddr = address;
+    axil_bus.awvalid = 1;
+    axil_bus.wdata = data;
+    axil_bus.wstrb = 4'hF;
+    axil_bus.wvalid = 1;
+    axil_bus.bready = 1;
+    while (!(aw_done && w_done) && waited < 100) begin
+      @(posedge clk);
+      if (axil_bus.awvalid && axil_bus.awready) aw_done = 1;
+      if (axil_bus.wvalid && axil_bus.wready) w_done = 1;
+      @(negedge clk);
+      if (aw_done) axil_bus.awvalid = 0;
+      if (w_done) axil_bus.wvalid = 0;
+      waited++;
+    end
+    while (waited < 100) begin
+      @(posedge clk);
+      if (axil_bus.bvalid) break;
+      waited++;
+    end
+    check(waited < 100 && axil_bus.bresp == 2'b00, $sformatf("write of 0x%05h not answered OKAY", address));
+    @(negedge clk);
+    axil_bus.bready = 0;
+    axil_bus.awvalid = 0;
+    axil_bus.wvalid = 0;
+    check(bvalid_rise == bvalid_clock, $sformatf("write of 0x%05h answered on clock %0d, planned on %0d", address,
+                                                 bvalid_rise, bvalid_clock));
+  endtask
+
+  // PORT_STATUS and BCOUNT of a port
+  task automatic read_port(int port, output bit running_bit, output int id, output longint bcount);
+    bit [31:0] status;
+    bit [31:0] count;
+    axil.read_ok(REG_PORT_STATUS + 20'(32 * port), status);
+    axil.read_ok(REG_BCOUNT + 20'(32 * port), count);
+    running_bit = status[0];
+    id = int'(status[6:4]);
+    bcount = longint'(count);
+  endtask
+
+  // Wait until the node time is a share of the way into a grid cycle of a port
+  task automatic wait_grid_phase(int port, int percent);
+    longint start = clock;
+    forever begin
+      longint into = (longint'(ptp.ns) - grid_phase[port]) % grid_tc[port];
+      if (into * 100 >= longint'(grid_tc[port]) * percent && into * 100 < longint'(grid_tc[port]) * (percent + 5))
+        break;
+      if (clock - start > 100000) begin
+        fail_check($sformatf("port %0d never reached %0d %% of a grid cycle", port, percent));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Enable mask of the ports, written to the block and the model
+  task automatic set_enable(bit [3:0] mask);
+    cfg.enabled = mask;
+    axil.write_ok(REG_PORT_ENABLE, 32'(mask));
+    for (int p = 0; p < 4; p++) gtm_set(F_PORT_ENABLE, p, 0, mask[p]);
+  endtask
+
+  // Tags of DetNet frames offered after a restart, with the count each must leave in
+  int restart_tags[$];
+  longint restart_counts[$];
+
+  // Restart port 0 at a fifth of a grid cycle once the model keeps the count
+  // the block shows, and check the start boundary: the timer runs, BCOUNT is
+  // one up and the cycle ID is the grid's. Two DetNet frames with d = 1 follow.
+  task automatic restart_port0(longint kept, output longint bcount, output longint drops);
+    bit running_bit;
+    int id;
+    gtm_set(F_PORT_BCOUNT, 0, 0, kept);
+    wait_grid_phase(0, 10);
+    set_enable(4'hF);
+    wait_clocks(200);
+    read_port(0, running_bit, id, bcount);
+    read_drops(0, R_BOUNDARY, drops);
+    check(running_bit, "port 0 not running after its restart");
+    check(bcount == kept + 1, $sformatf("BCOUNT %0d after the restart, %0d before it", bcount, kept));
+    check(id == gtm_cycle_id(0), $sformatf("cycle ID %0d after the restart, the grid gives %0d", id,
+                                           gtm_cycle_id(0)));
+    check(gtm_bcount(0) == kept + 1, "model out of step with the restart");
+    for (int k = 0; k < 2; k++) begin
+      restart_tags.push_back(next_tag);
+      restart_counts.push_back(bcount + 1);
+      offer(transit(k, 0, k, 300, 1, grid_n[0]));
+    end
+  endtask
+
+  // The frames offered after each restart left whole in the count after it
+  function automatic void check_restart_frames();
+    int left = 0;
+    foreach (restart_tags[i]) begin
+      int id = sent[restart_tags[i]].model_id;
+      bit whole = id >= 0 && depart_first_clock.exists(id) && !depart_abort[id];
+      if (whole) left++;
+      check(whole && gtm_verdict(id, V_TARGET_B) == restart_counts[i],
+            $sformatf("frame %0d offered after a restart: %s, count %0d, count %0d expected", id,
+                      whole ? "left whole" : "did not leave whole", id >= 0 ? gtm_verdict(id, V_TARGET_B) : -1,
+                      restart_counts[i]));
+    end
+    $display("tb_top: %0d of %0d frames offered after the restarts left whole in their counts", left,
+             restart_tags.size());
+  endfunction
+
+  // Port 0 stopped with bvalid on u + offset of the boundary that ends an
+  // overfilled cycle, then restarted. On u+4 the boundary is raised and
+  // taken; before it the stop drops it, after it the stop comes too late.
+  // BCOUNT, the cycle ID and the flush of the ending queue, which leaves
+  // frames at the boundary, must all show one outcome.
+  task automatic stop_near_boundary(int offset, int overfill);
+    int n = grid_n[0];
+    longint b;
+    longint b0;
+    longint bcount_s;
+    longint bcount_r;
+    longint drops0;
+    longint drops_s;
+    longint drops_r;
+    longint boundary_ns;
+    longint u;
+    longint taken;
+    int id0;
+    int id_s;
+    bit running_bit;
+
+    // Overfill the next cycle with frames of d = 1
+    b = gtm_bcount(0);
+    while (gtm_bcount(0) == b) @(posedge clk);
+    wait_phase(5);
+    b = gtm_bcount(0);
+    for (int k = 0; k < overfill; k++) offer(transit(k % 4, 0, k % 4, 1514, 1, n));
+    while (gtm_bcount(0) < b + 1) @(posedge clk);
+    wait_phase(40);
+    read_port(0, running_bit, id0, b0);
+    read_drops(0, R_BOUNDARY, drops0);
+    check(b0 == b + 1 && id0 == gtm_cycle_id(0), $sformatf("BCOUNT %0d and ID %0d, model %0d and %0d", b0, id0,
+                                                           gtm_bcount(0), gtm_cycle_id(0)));
+
+    // Stop with bvalid on u + offset
+    boundary_ns = next_grid_ns(0);
+    @(negedge clk);
+    u = clock_reaching(boundary_ns);
+    write_at(REG_PORT_ENABLE, 32'hE, u + offset);
+    cfg.enabled = 4'hE;
+    gtm_set(F_PORT_ENABLE, 0, 0, 0);
+    wait_clocks(100);
+    read_port(0, running_bit, id_s, bcount_s);
+    read_drops(0, R_BOUNDARY, drops_s);
+    taken = bcount_s - b0;
+    $display("tb_top: stop on u%+0d of count %0d (u = clock %0d): BCOUNT %0d, ID %0d, %0d frames left at a boundary",
+             offset, b0 + 1, u, bcount_s, id_s, drops_s - drops0);
+    check(!running_bit, $sformatf("stop on u%+0d: timer still running", offset));
+    check(taken == 0 || taken == 1, $sformatf("stop on u%+0d: BCOUNT went from %0d to %0d", offset, b0, bcount_s));
+    if (offset < 4)
+      check(taken == 0, $sformatf("stop on u%+0d: boundary taken although it is raised on u+4", offset));
+    if (offset > 4)
+      check(taken == 1, $sformatf("stop on u%+0d: boundary raised and taken on u+4 but BCOUNT did not advance", offset));
+    check(id_s == (id0 + taken) % n, $sformatf("stop on u%+0d: cycle ID %0d with BCOUNT %0d, from ID %0d at count %0d",
+                                               offset, id_s, bcount_s, id0, b0));
+    if (taken == 1)
+      check(drops_s > drops0, $sformatf("stop on u%+0d: BCOUNT shows count %0d taken, but its ending queue kept its frames",
+                                        offset, bcount_s));
+    else
+      check(drops_s == drops0, $sformatf({"stop on u%+0d: BCOUNT shows the boundary untaken, but %0d frames of its ",
+                                          "ending queue were left at it"}, offset, drops_s - drops0));
+
+    // Restart: the start boundary flushes what the stop left queued
+    restart_port0(bcount_s, bcount_r, drops_r);
+    check(drops_r > drops0, $sformatf("stop on u%+0d: the overfilled count left no frame at its boundary", offset));
+    if (taken == 1)
+      check(drops_r == drops_s, $sformatf("stop on u%+0d: %0d more frames left at the start after the boundary took them",
+                                          offset, drops_r - drops_s));
+  endtask
+
+  // Frames queued for a later count, a stop, a restart and a second stop
+  // with bvalid on e + offset, e the clock of the restart's bvalid. The start
+  // boundary is raised on e + 72 and flushes every cycle queue.
+  task automatic stop_near_start(int offset);
+    int n = grid_n[0];
+    int queued = 4;
+    longint b;
+    longint bcount_1;
+    longint bcount_2;
+    longint bcount_r;
+    longint drops_1;
+    longint drops_2;
+    longint drops_r;
+    longint e;
+    longint taken;
+    int id_1;
+    int id_start;
+    int id_2;
+    bit running_bit;
+
+    // Frames for two counts ahead, then a stop in mid-cycle
+    b = gtm_bcount(0);
+    while (gtm_bcount(0) == b) @(posedge clk);
+    wait_phase(5);
+    b = gtm_bcount(0);
+    for (int k = 0; k < queued; k++) offer(transit(k % 2, 0, k % 2, 500, 2, n));
+    wait_idle(4000);
+    wait_clocks(150);
+    wait_phase(40);
+    set_enable(4'hE);
+    wait_clocks(20);
+    read_port(0, running_bit, id_1, bcount_1);
+    read_drops(0, R_BOUNDARY, drops_1);
+    check(!running_bit && bcount_1 == b, $sformatf("stop in mid-cycle: running %0d, BCOUNT %0d, count %0d", running_bit,
+                                                   bcount_1, b));
+    gtm_set(F_PORT_BCOUNT, 0, 0, bcount_1);
+
+    // Restart, and stop again around its start boundary
+    wait_grid_phase(0, 10);
+    set_enable(4'hF);
+    e = bvalid_rise;
+    write_at(REG_PORT_ENABLE, 32'hE, e + offset);
+    id_start = gtm_cycle_id(0);
+    cfg.enabled = 4'hE;
+    gtm_set(F_PORT_ENABLE, 0, 0, 0);
+    wait_clocks(100);
+    read_port(0, running_bit, id_2, bcount_2);
+    read_drops(0, R_BOUNDARY, drops_2);
+    taken = bcount_2 - bcount_1;
+    $display("tb_top: stop on e%+0d after a restart (e = clock %0d): BCOUNT %0d, ID %0d, %0d frames left at a boundary",
+             offset, e, bcount_2, id_2, drops_2 - drops_1);
+    check(!running_bit, $sformatf("stop on e%+0d: timer still running", offset));
+    check(taken == 0 || taken == 1, $sformatf("stop on e%+0d: BCOUNT went from %0d to %0d", offset, bcount_1, bcount_2));
+    if (offset < 72)
+      check(taken == 0, $sformatf("stop on e%+0d: start boundary taken although it is raised on e+72", offset));
+    if (offset > 72)
+      check(taken == 1, $sformatf("stop on e%+0d: start boundary raised on e+72 but BCOUNT did not advance", offset));
+    check(id_2 == (taken == 1 ? id_start : id_1), $sformatf("stop on e%+0d: cycle ID %0d with BCOUNT %0d, %0d expected",
+                                                           offset, id_2, bcount_2, taken == 1 ? id_start : id_1));
+    if (taken == 1)
+      check(drops_2 - drops_1 == queued, $sformatf({"stop on e%+0d: BCOUNT shows the start taken, but %0d of %0d ",
+                                                    "queued frames were flushed"}, offset, drops_2 - drops_1, queued));
+    else
+      check(drops_2 == drops_1, $sformatf("stop on e%+0d: BCOUNT shows the start untaken, but %0d frames were flushed",
+                                          offset, drops_2 - drops_1));
+
+    // Start again: every queued frame flushed once
+    restart_port0(bcount_2, bcount_r, drops_r);
+    check(drops_r - drops_1 == queued, $sformatf("stop on e%+0d: %0d of %0d queued frames flushed by the starts", offset,
+                                                 drops_r - drops_1, queued));
+  endtask
+
+  // Stops of port 0 on every clock from u-1 to u+8 of a boundary and around
+  // a start boundary (N 4, Tc 2 us)
+  task automatic test_stop_boundary();
+    base_setup(4, 2000, 1, 2, 4);
+    for (int i = 0; i < 4; i++) begin
+      npu[i].avoid_boundaries = 1;
+      npu[i].avoid_crossing = 1;
+    end
+    for (int offset = -1; offset <= 8; offset++) stop_near_boundary(offset, 20);
+    for (int offset = 70; offset <= 74; offset++) stop_near_start(offset);
+    wait_idle(100000);
+    wait_clocks(4 * 800);
+    check_restart_frames();
+    finish_test(100);
+  endtask
+
+  // Early frames of port 0's next cycle and where their first beats reached
+  // the MAC, counted from a clock
+  task automatic early_departures(int first_tag, int count, longint from, output longint first, output int left,
+                                  output int aborted, output string starts);
+    first = -1;
+    left = 0;
+    aborted = 0;
+    starts = "";
+    for (int tag = first_tag; tag < first_tag + count; tag++) begin
+      int id = sent[tag].model_id;
+      if (id < 0 || !depart_first_clock.exists(id)) continue;
+      starts = {starts, $sformatf(" %+0d%s", depart_first_clock[id] - from, depart_abort[id] ? "a" : "")};
+      if (first < 0 || depart_first_clock[id] - from < first) first = depart_first_clock[id] - from;
+      if (depart_abort[id]) aborted++;
+      else left++;
+    end
+  endtask
+
+  // A swap armed for port 0's next boundary and disarmed with bvalid on
+  // u + offset. A swap point is never announced, and a held boundary can no
+  // longer be, so from a disarm on u+3 on the early frames take the late
+  // release and reach the MAC on u+16, 12 clocks after the take on u+4.
+  // A disarm from u-5 to u+2 may let the boundary be announced late.
+  task automatic ahead_swap_case(int offset);
+    int count = 3;
+    int first_tag;
+    int left;
+    int aborted;
+    longint b;
+    longint boundary_ns;
+    longint u;
+    longint first;
+    string starts;
+    bit running_bit;
+    int id;
+    longint bcount;
+    bit [31:0] status;
+    b = gtm_bcount(0);
+    while (gtm_bcount(0) == b) @(posedge clk);
+    wait_phase(5);
+    b = gtm_bcount(0);
+    boundary_ns = next_grid_ns(0);
+    @(negedge clk);
+    u = clock_reaching(boundary_ns);
+    check(u - clock >= 300, $sformatf("swap armed %0d clocks before its boundary", u - clock));
+    axil.write_ok(REG_SWAP_TARGET, 32'(b + 1));
+    axil.write_ok(REG_SWAP_CTRL, 1);
+    gtm_set(F_SWAP_ARM, 0, 0, b + 1);
+    first_tag = next_tag;
+    offer_next_cycle(0, count, 500, 0, grid_n[0]);
+    write_at(REG_SWAP_CTRL, 0, u + offset);
+    gtm_set(F_SWAP_ARM, 0, 0, -1);
+    wait_clocks(2 * 800);
+    axil.read_ok(REG_PORT_STATUS, status);
+    early_departures(first_tag, count, u, first, left, aborted, starts);
+    $display("tb_top: swap disarmed on u%+0d (u = clock %0d), bank %0d after the boundary, early frames at the MAC on u%s",
+             offset, u, status[1], starts);
+    check(left == count && aborted == 0, $sformatf("swap disarmed on u%+0d: %0d of %0d early frames left whole, %0d aborted",
+                                                   offset, left, count, aborted));
+    if (first >= 0 && first < 16)
+      check(first <= 8, $sformatf({"swap disarmed on u%+0d: early frames released ahead to reach the MAC on u%+0d, ",
+                                   "announced while the boundary was held"}, offset, first));
+    if (offset >= 3)
+      check(first >= 16, $sformatf({"swap disarmed on u%+0d, after the boundary fell due: early frames at the MAC on ",
+                                    "u%+0d, before the late release on u+16"}, offset, first));
+    if (offset <= -6)
+      check(first >= 0 && first <= 1, $sformatf("swap disarmed on u%+0d: early frames at the MAC on u%+0d, not released ahead",
+                                                offset, first));
+  endtask
+
+  // A forward step of port 0's node time 76 to 80 clocks before its next
+  // boundary, with early frames of the next cycle queued. No boundary is
+  // announced while the step's derivation runs, and the boundary of the old
+  // schedule falls due before it ends, so the frames take the late release:
+  // the take comes no sooner than s+80, after the outcome, and the frames
+  // reach the MAC 12 clocks after it.
+  task automatic ahead_step_case(longint step_ns, int offset);
+    int count = 3;
+    int first_tag;
+    int left;
+    int aborted;
+    longint b;
+    longint first;
+    string starts;
+    b = gtm_bcount(0);
+    while (gtm_bcount(0) == b) @(posedge clk);
+    wait_phase(5);
+    first_tag = next_tag;
+    offer_next_cycle(0, count, 500, 0, grid_n[0]);
+    plan_u = -1;
+    plan_s = -1;
+    plan_offset = offset;
+    plan_step_ns = step_ns;
+    plan_boundary_ns = next_grid_ns(0);
+    while (plan_boundary_ns >= 0 || plan_s < 0) @(posedge clk);
+    wait_clocks(2 * 800);
+    early_departures(first_tag, count, plan_s, first, left, aborted, starts);
+    $display("tb_top: step %0d ns on u%+0d (u = clock %0d), early frames at the MAC on s%s", step_ns, plan_s - plan_u,
+             plan_u, starts);
+    check(plan_s - plan_u == offset, $sformatf("step on u%+0d, planned on u%+0d", plan_s - plan_u, offset));
+    check(left == count && aborted == 0, $sformatf("step %0d ns on u%+0d: %0d of %0d early frames left whole, %0d aborted",
+                                                   step_ns, offset, left, count, aborted));
+    check(first >= 92, $sformatf({"step %0d ns on u%+0d: early frames at the MAC on s%+0d, before the late release ",
+                                  "after a take on s+80"}, step_ns, offset, first));
+  endtask
+
+  // Boundary announcement: swaps disarmed around u+3, then forward steps
+  // (N 5, Tc 2 us)
+  task automatic test_ahead_late();
+    int steps[3] = '{9, 185, 195};
+    base_setup(5, 2000, 1, 2, 4);
+    for (int i = 0; i < 4; i++) begin
+      npu[i].avoid_boundaries = 1;
+      npu[i].avoid_crossing = 1;
+    end
+    track_margin = 1;
+    for (int offset = -7; offset <= 6; offset++) ahead_swap_case(offset);
+    margins_only = 1;
+    foreach (steps[i])
+      for (int offset = -80; offset <= -76; offset++) ahead_step_case(steps[i], offset);
+    wait_idle(100000);
+    wait_clocks(4 * 800);
+    report_margins();
+    track_margin = 0;
+    finish_test(100);
+  endtask
+
+  // One 4,000-byte DetNet frame for the running cycle of port 0, right after
+  // a boundary, and a stop whose bvalid comes offset clocks after the clock
+  // the MAC takes its first beat, planned from the delay of the frame before.
+  // A committed frame must leave whole and be counted as sent.
+  task automatic stop_commit_case(bit stop, int offset, inout longint delay, inout int committed);
+    int tag;
+    int id;
+    longint b;
+    longint last_clock;
+    longint first_clock = -1;
+    longint sent_before;
+    longint sent_after;
+    longint dropped_before = 0;
+    longint dropped_after = 0;
+    longint value;
+    longint bcount_s;
+    longint bcount_r;
+    longint drops_r;
+    longint bvalid_clock = -1;
+    int reasons[3] = '{R_BOUNDARY, 20, 21};
+    int id_s;
+    bit running_bit;
+    bit whole;
+    // Skip a cycle, so the frames of the last restart are gone
+    b = gtm_bcount(0);
+    while (gtm_bcount(0) < b + 2) @(posedge clk);
+    wait_phase(1);
+    axil.read64(REG_SENT, sent_before);
+    foreach (reasons[r]) begin
+      read_drops(0, reasons[r], value);
+      dropped_before += value;
+    end
+    tag = next_tag;
+    offer(transit(0, 0, 0, 4000, 0, grid_n[0]));
+    while (sent[tag].model_id < 0) @(posedge clk);
+    id = sent[tag].model_id;
+    last_clock = sent[tag].last_clock;
+
+    // Stop once the frame is committed
+    if (stop) begin
+      write_at(REG_PORT_ENABLE, 32'hE, last_clock + delay + offset);
+      bvalid_clock = bvalid_rise;
+      cfg.enabled = 4'hE;
+      gtm_set(F_PORT_ENABLE, 0, 0, 0);
+    end
+    wait_clocks(400);
+    if (depart_first_clock.exists(id)) first_clock = depart_first_clock[id];
+    whole = first_clock >= 0 && !depart_abort[id];
+    axil.read64(REG_SENT, sent_after);
+    foreach (reasons[r]) begin
+      read_drops(0, reasons[r], value);
+      dropped_after += value;
+    end
+    if (first_clock >= 0) delay = first_clock - last_clock;
+    if (!stop) begin
+      $display("tb_top: 4,000-byte frame %0d at the MAC %0d clocks after its last beat went in", id, delay);
+      check(whole && sent_after == sent_before + 1, $sformatf("frame %0d without a stop did not leave whole", id));
+      return;
+    end
+
+    // A frame neither sent nor dropped was still queued when the scheduler stopped
+    if (first_clock < 0 && dropped_after == dropped_before) begin
+      $display("tb_top: stop with bvalid on F%+0d came before frame %0d was committed", bvalid_clock - last_clock - delay,
+               id);
+      check(offset < -8, $sformatf("stop planned on F%+0d: frame %0d not committed", offset, id));
+    end else begin
+      committed++;
+      $display("tb_top: stop with bvalid on F%+0d (planned F%+0d): frame %0d %s, %0d sent and %0d dropped meanwhile",
+               bvalid_clock - last_clock - delay, offset, id,
+               first_clock < 0 ? "never reached the MAC" : depart_abort[id] ? "aborted" : "left whole",
+               sent_after - sent_before, dropped_after - dropped_before);
+      check(whole, $sformatf("stop planned on F%+0d: committed frame %0d %s", offset, id,
+                             first_clock < 0 ? "never reached the MAC" : "was aborted (tuser[0] on its last beat)"));
+      check(sent_after == sent_before + 1 && dropped_after == dropped_before,
+            $sformatf("stop planned on F%+0d: committed frame %0d counted %0d sent and %0d dropped", offset, id,
+                      sent_after - sent_before, dropped_after - dropped_before));
+    end
+    read_port(0, running_bit, id_s, bcount_s);
+    check(!running_bit && bcount_s == gtm_bcount(0), $sformatf("stop in mid-cycle: running %0d, BCOUNT %0d, model %0d",
+                                                              running_bit, bcount_s, gtm_bcount(0)));
+    restart_port0(bcount_s, bcount_r, drops_r);
+  endtask
+
+  // Stops of port 0 from before the commit of a 4,000-byte DetNet frame to
+  // its last beat (N 4, Tc 2 us, dmin 0)
+  task automatic test_stop_commit();
+    int offsets[18] = '{-30, -28, -26, -24, -16, -8, -4, -2, -1, 0, 1, 2, 4, 8, 16, 32, 48, 62};
+    longint delay = -1;
+    int committed = 0;
+    base_setup(4, 2000, 0, 2, 4);
+    for (int i = 0; i < 4; i++) begin
+      npu[i].avoid_boundaries = 1;
+      npu[i].avoid_crossing = 1;
+    end
+    track_margin = 1;
+    stop_commit_case(0, 0, delay, committed);
+    foreach (offsets[i]) stop_commit_case(1, offsets[i], delay, committed);
+    $display("tb_top: %0d of %0d stops came after the frame's commit", committed, $size(offsets));
+    wait_idle(100000);
+    wait_clocks(4 * 800);
+    check_restart_frames();
+    report_margins();
+    track_margin = 0;
+    finish_test(100);
+  endtask
