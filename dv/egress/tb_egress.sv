@@ -1631,6 +1631,422 @@ module tb_egress;
     end
   endtask
 
+  // DWRR order and room of the transmit model. Every best-effort class is
+  // backlogged with frames of one length while the port is stopped, so the
+  // rules of the egress page give the order of service from the heads that
+  // fit. Each decision is replayed from the room shown for its heads, and that
+  // room is held to the commits this bench sees: between clocks it falls by
+  // the frame of a commit seen on the clock before and otherwise only with the
+  // time to the boundary.
+  localparam int ROOM_TC_NS = 2000;
+  localparam int ROOM_GUARD_NS = 47;
+  localparam int ROOM_BACKLOG = 1400;
+  localparam int ROOM_CYCLES = 16;
+  localparam int ROOM_MIN_DECISIONS = 1000;
+  localparam int DEFICIT_MAX = 262143;
+  localparam int ROOM_SET_LENGTH[2] = '{109, 77};
+  localparam int ROOM_SET_QUANTUM[2][NUM_BE_CLASSES] = '{
+      '{54, 80, 232, 145, 125, 234, 46, 157},
+      '{144, 97, 32, 34, 155, 180, 65, 54}
+  };
+
+  logic room_check = 1'b0;
+  logic dwrr_check = 1'b0;
+  int room_set;
+  int room_length;
+  int room_quantum[NUM_BE_CLASSES];
+  int room_prev;
+  logic room_prev_valid;
+  int room_commit_prev;
+  int room_fall_bytes;
+  int room_checks;
+  int room_dips;
+  int room_dip_max;
+  int ahead_prev;
+  logic decided_prev;
+  logic decided_prev2;
+  int decided_class_prev;
+  int decided_class_prev2;
+  int replay_pointer;
+  logic replay_turn;
+  int replay_deficit[NUM_BE_CLASSES];
+  logic replay_send_due;
+  int replay_send_class;
+  int replay_decisions;
+  int replay_sends;
+  int replay_empty_turns;
+  int replay_passed;
+  int replay_errors_left;
+
+  // Settings of the port for the room and edge scenarios
+  task automatic room_configure(input int bank);
+    cfg.port_cfg[PORT][bank].tc_ns = TC_W'(ROOM_TC_NS);
+    cfg.port_cfg[PORT][bank].guard_ns = 16'(ROOM_GUARD_NS);
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      cfg.port_cfg[PORT][bank].quantum[c] = QUANTUM_W'(room_quantum[c]);
+    end
+  endtask
+
+  // Stop the port, apply the settings and start it again
+  task automatic room_restart(input int backlog);
+    cfg.global_cfg.port_enable[PORT] = 1'b0;
+    while (cycle.running[PORT]) run_clocks(1);
+    run_clocks(100);
+    room_configure(0);
+    room_configure(1);
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      for (int i = 0; i < backlog; i++) begin
+        int id;
+        id = make_frame(1'b0, room_length, NUM_BE_CLASSES + c, 0, c);
+        frames[id].error = 1'b0;
+        queue_frames[NUM_BE_CLASSES+c].push_back(id);
+      end
+    end
+    run_clocks(4);
+    cfg.global_cfg.port_enable[PORT] = 1'b1;
+    while (!cycle.running[PORT]) run_clocks(1);
+    last_progress = clock_count;
+  endtask
+
+  // Room check
+  always @(posedge clk) begin
+    if (!rst_n || !room_check) begin
+      room_prev_valid = 1'b0;
+      room_commit_prev = 0;
+    end else begin
+      int room;
+      int commit_bytes;
+      room = int'(u_scheduler.avail_len);
+      commit_bytes = 0;
+      if (queues.deq_valid && (queues.deq_op == DEQ_SEND)) begin
+        commit_bytes = int'(queues.head[queues.deq_queue].length) + WIRE_OVERHEAD_BYTES;
+      end
+      // A room below 0 is clamped, and a boundary takes it there
+      if (room_prev_valid && (room >= 0) && (room_prev >= 0)) begin
+        room_checks++;
+        if (room_prev - room > room_commit_prev + room_fall_bytes) begin
+          room_dips++;
+          if (room_prev - room > room_dip_max) room_dip_max = room_prev - room;
+          fail($sformatf("room fell from %0d to %0d bytes with %0d bytes committed the clock before",
+                         room_prev, room, room_commit_prev));
+        end
+      end
+      room_prev = room;
+      room_prev_valid = 1'b1;
+      room_commit_prev = commit_bytes;
+    end
+  end
+
+  // Replay of the DWRR rules
+  task automatic replay_error(input string text);
+    if (replay_errors_left > 0) begin
+      replay_errors_left--;
+      fail(text);
+    end else begin
+      errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || !dwrr_check) begin
+      decided_prev = 1'b0;
+      decided_prev2 = 1'b0;
+      replay_send_due = 1'b0;
+    end else begin
+      logic decided;
+      int decided_class;
+
+      // Check the dequeue of the decision a clock ago
+      if (replay_send_due) begin
+        checks++;
+        if (!queues.deq_valid || (queues.deq_op != DEQ_SEND) ||
+            (int'(queues.deq_queue) != NUM_BE_CLASSES + replay_send_class)) begin
+          replay_error($sformatf("decision %0d: class %0d due to send, dequeue valid %0d queue %0d",
+                                 replay_decisions, replay_send_class, queues.deq_valid,
+                                 queues.deq_queue));
+        end
+      end else if (decided_prev) begin
+        checks++;
+        if (queues.deq_valid) begin
+          replay_error($sformatf("decision %0d: nothing due to send, queue %0d dequeued",
+                                 replay_decisions, queues.deq_queue));
+        end
+      end
+      replay_send_due = 1'b0;
+
+      decided = u_scheduler.decide_normal;
+      decided_class = int'(u_scheduler.be_class);
+      if (decided) begin
+        logic [NUM_BE_CLASSES-1:0] eligible;
+        int pending;
+        int order_start;
+        int found;
+        gt_egress_pkg::be_action_e want_action;
+        int want_class;
+        replay_decisions++;
+
+        // Eligible classes: the pending head against this clock's room, the
+        // others against the room of the clock before
+        pending = decided_prev2 ? decided_class_prev2 : -1;
+        for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+          if (queue_frames[NUM_BE_CLASSES+c].size() < 2) begin
+            replay_error($sformatf("backlog of class %0d ran out", c));
+          end
+          eligible[c] = (c == pending) ? (room_length <= int'(u_scheduler.avail_len)) :
+              (room_length <= ahead_prev);
+        end
+
+        // Apply the rules
+        want_class = -1;
+        if (replay_turn && eligible[replay_pointer] &&
+            (room_length <= replay_deficit[replay_pointer])) begin
+          want_action = gt_egress_pkg::BE_SEND_TURN;
+          want_class = replay_pointer;
+          replay_deficit[replay_pointer] -= room_length;
+        end else begin
+          order_start = replay_turn ? (replay_pointer + 1) % NUM_BE_CLASSES : replay_pointer;
+          found = -1;
+          for (int i = 0; (i < NUM_BE_CLASSES) && (found < 0); i++) begin
+            if (eligible[(order_start+i)%NUM_BE_CLASSES]) found = (order_start + i) % NUM_BE_CLASSES;
+          end
+          if (found < 0) begin
+            want_action = gt_egress_pkg::BE_NONE;
+          end else begin
+            // Credit the classes passed over, all of them backlogged
+            for (int i = 0; (order_start + i) % NUM_BE_CLASSES != found; i++) begin
+              int c;
+              c = (order_start + i) % NUM_BE_CLASSES;
+              replay_deficit[c] += room_quantum[c];
+              if (replay_deficit[c] > DEFICIT_MAX) replay_deficit[c] = DEFICIT_MAX;
+              replay_passed++;
+            end
+            replay_deficit[found] += room_quantum[found];
+            if (replay_deficit[found] > DEFICIT_MAX) replay_deficit[found] = DEFICIT_MAX;
+            want_class = found;
+            if (room_length <= replay_deficit[found]) begin
+              want_action = gt_egress_pkg::BE_SEND_NEW;
+              replay_deficit[found] -= room_length;
+              replay_pointer = found;
+              replay_turn = 1'b1;
+            end else begin
+              want_action = gt_egress_pkg::BE_NEW_EMPTY;
+              replay_pointer = (found + 1) % NUM_BE_CLASSES;
+              replay_turn = 1'b0;
+            end
+          end
+        end
+
+        // Compare with the decision
+        checks++;
+        if ((u_scheduler.be_action != want_action) ||
+            ((want_class >= 0) && (decided_class != want_class))) begin
+          replay_error($sformatf("decision %0d: %s of class %0d, the rules give %s of class %0d",
+                                 replay_decisions, u_scheduler.be_action.name(), decided_class,
+                                 want_action.name(), want_class));
+        end
+        if ((want_action == gt_egress_pkg::BE_SEND_TURN) || (want_action == gt_egress_pkg::BE_SEND_NEW)) begin
+          replay_send_due = 1'b1;
+          replay_send_class = want_class;
+          replay_sends++;
+        end else if (want_action == gt_egress_pkg::BE_NEW_EMPTY) begin
+          replay_empty_turns++;
+        end
+      end
+      decided_prev2 = decided_prev;
+      decided_class_prev2 = decided_class_prev;
+      decided_prev = decided;
+      decided_class_prev = decided_class;
+      ahead_prev = int'(u_scheduler.avail_len_ahead);
+    end
+  end
+
+  // Scenario: backlog built while stopped, then the port runs for a number of cycles
+  task automatic dwrr_room_run();
+    longint until_count;
+    string quanta;
+    if (!$value$plusargs("room_set=%d", room_set)) room_set = 0;
+    room_length = ROOM_SET_LENGTH[room_set];
+    for (int c = 0; c < NUM_BE_CLASSES; c++) room_quantum[c] = ROOM_SET_QUANTUM[room_set][c];
+    room_fall_bytes = int'($ceil(3.0 / byte_ns)) + 2;
+    replay_pointer = 0;
+    replay_turn = 1'b0;
+    for (int c = 0; c < NUM_BE_CLASSES; c++) replay_deficit[c] = 0;
+    replay_errors_left = 10;
+    quanta = "";
+    for (int c = 0; c < NUM_BE_CLASSES; c++) quanta = {quanta, $sformatf(" %0d", room_quantum[c])};
+    $display("room: frames of %0d bytes, quanta%0s, Tc %0d ns, guard %0d ns, room falls %0d bytes a clock at most",
+             room_length, quanta, ROOM_TC_NS, ROOM_GUARD_NS, room_fall_bytes);
+    room_restart(ROOM_BACKLOG);
+    dwrr_check = 1'b1;
+    room_check = 1'b1;
+    until_count = timer_bcount + ROOM_CYCLES;
+    while (timer_bcount < until_count) begin
+      run_clocks(1);
+    end
+    room_check = 1'b0;
+    dwrr_check = 1'b0;
+    $display("room: %0d clocks checked, %0d dips, largest fall %0d bytes", room_checks, room_dips,
+             room_dip_max);
+    $display("replay: %0d decisions, %0d sends, %0d turns without a send, %0d classes passed over",
+             replay_decisions, replay_sends, replay_empty_turns, replay_passed);
+    checks++;
+    if (replay_decisions < ROOM_MIN_DECISIONS) begin
+      fail($sformatf("only %0d decisions replayed", replay_decisions));
+    end
+  endtask
+
+  // Fit at the edge. One DetNet frame for the running cycle of an idle port,
+  // enqueued so that its decision falls a few clocks either side of the last
+  // one at which it fits. The egress page gives the decision as the second
+  // clock after the enqueue, R from remain_commit_ns of the clock 8 before it,
+  // which shows the time left at the node time of the clock after it, and the
+  // commit when A + W <= R - G and A < P.
+  localparam int EDGE_TRIALS = 40;
+  localparam int EDGE_MIN_ALLOW_NS = 123;
+  localparam int EDGE_MAX_ALLOW_NS = 183;
+  localparam int EDGE_MIN_LEN = 60;
+  localparam int EDGE_MAX_LEN = 1460;
+  localparam int EDGE_SETTLE_CLOCKS = 60;
+  localparam int EDGE_FIRST_OFFSET = -2;
+  localparam int EDGE_LAST_OFFSET = 2;
+  localparam int EDGE_DECIDE_CLOCKS = 2;
+  localparam int EDGE_REMAIN_AGE = 8;
+  localparam int EDGE_RING = 16;
+  localparam longint EDGE_RATE_DIVIDEND = 64'd4096000000;
+  localparam longint EDGE_DRAIN_DIVIDEND = 64'd40000000;
+
+  logic [REMAIN_W-1:0] remain_ring[EDGE_RING];
+  int edge_watch_id = -1;
+  longint edge_sent_clock;
+
+  always @(posedge clk) begin
+    remain_ring[clock_count%EDGE_RING] = tmr.remain_commit_ns;
+    if (rst_n && (edge_watch_id >= 0) && queues.deq_valid && (queues.deq_op == DEQ_SEND) &&
+        !queues.deq_queue[QIDX_W-1] &&
+        (int'(queues.head[queues.deq_queue].head_cell) == edge_watch_id)) begin
+      edge_sent_clock = clock_count;
+    end
+  end
+
+  // Time left in whole ns that remain_commit_ns shows on the clock a given
+  // number of clocks from now, from the node time of the clock 9 after it
+  function automatic longint edge_remain(input longint boundary_ns, input int clocks);
+    logic [TIME_W+FRAC_W-1:0] node_fx;
+    logic [TIME_W+FRAC_W-1:0] boundary_fx;
+    longint left;
+    node_fx = time_fx + ADVANCE_FX * (clocks + EDGE_DECIDE_CLOCKS + 1);
+    boundary_fx = (TIME_W + FRAC_W)'(boundary_ns) << FRAC_W;
+    if (boundary_fx <= node_fx) return 0;
+    left = longint'((boundary_fx - node_fx) >> FRAC_W);
+    return (left > 65535) ? 65535 : left;
+  endfunction
+
+  // Slack of the rule in model units for a frame enqueued a number of clocks from now
+  function automatic longint edge_slack(input longint boundary_ns, input int clocks,
+                                        input int length, input int allow);
+    longint rate;
+    longint rate_up;
+    longint drain_max;
+    longint bound;
+    longint allow_u;
+    longint guard_u;
+    longint lead_u;
+    rate = EDGE_RATE_DIVIDEND / byte_time_fs;
+    rate_up = rate + ((EDGE_RATE_DIVIDEND % byte_time_fs) != 0);
+    drain_max = (EDGE_DRAIN_DIVIDEND + byte_time_fs - 1) / byte_time_fs;
+    bound = (edge_remain(boundary_ns, clocks) * rate) / 256 - drain_max;
+    if (bound < 0) bound = 0;
+    allow_u = (longint'(allow) * rate_up + 255) / 256;
+    guard_u = (longint'(ROOM_GUARD_NS) * rate_up + 255) / 256;
+    lead_u = (longint'(lead_ns) * rate) / 256;
+    if (allow_u >= lead_u) return -1;
+    return bound - guard_u - allow_u - longint'(length + WIRE_OVERHEAD_BYTES) * 16;
+  endfunction
+
+  task automatic edge_run();
+    int fitted;
+    int refused;
+    int at_edge;
+    longint slack_min;
+    fitted = 0;
+    refused = 0;
+    at_edge = 0;
+    slack_min = 1 << 30;
+    edge_watch_id = -1;
+    room_quantum = '{default: 1600};
+    room_restart(0);
+    wait_boundary(timer_bcount + 2);
+    for (int k = 0; k < EDGE_TRIALS; k++) begin
+      int length;
+      int allow;
+      int offset;
+      int last_fit;
+      longint boundary_ns;
+      longint slack;
+      longint push_clock;
+      longint want_remain;
+      logic fits;
+      int queue;
+      wait_boundary(timer_bcount + 1);
+      length = $urandom_range(EDGE_MIN_LEN, EDGE_MAX_LEN);
+      allow = $urandom_range(EDGE_MIN_ALLOW_NS, EDGE_MAX_ALLOW_NS);
+      offset = EDGE_FIRST_OFFSET + k % (EDGE_LAST_OFFSET - EDGE_FIRST_OFFSET + 1);
+      cfg.port_cfg[PORT][0].allowance_ns = 16'(allow);
+      cfg.port_cfg[PORT][1].allowance_ns = 16'(allow);
+      run_clocks(EDGE_SETTLE_CLOCKS);
+
+      // Find the last clock from now on which an enqueue still fits
+      boundary_ns = ((longint'(time_fx >> FRAC_W) / ROOM_TC_NS) + 1) * ROOM_TC_NS;
+      last_fit = -1;
+      for (int j = 0; j < ROOM_TC_NS; j++) begin
+        if (edge_slack(boundary_ns, j, length, allow) >= 0) last_fit = j;
+      end
+      if (last_fit + offset < 0) begin
+        fail($sformatf("trial %0d: no clock left to enqueue", k));
+        continue;
+      end
+      run_clocks(last_fit + offset);
+
+      // Enqueue now and judge by the rule
+      slack = edge_slack(boundary_ns, 0, length, allow);
+      fits = (slack >= 0);
+      push_clock = clock_count;
+      want_remain = edge_remain(boundary_ns, 0);
+      edge_sent_clock = -1;
+      queue = int'(cycle.cycle_id[PORT]);
+      edge_watch_id = make_frame(1'b1, length, queue, longint'(cycle.bcount[PORT]), 0);
+      queue_frames[queue].push_back(edge_watch_id);
+      checks++;
+      if (longint'(remain_ring[(push_clock+EDGE_DECIDE_CLOCKS-EDGE_REMAIN_AGE)%EDGE_RING]) !=
+          want_remain) begin
+        fail($sformatf("trial %0d: remain_commit_ns %0d on clock D-8, %0d ns by the node time", k,
+                       remain_ring[(push_clock+EDGE_DECIDE_CLOCKS-EDGE_REMAIN_AGE)%EDGE_RING],
+                       want_remain));
+      end
+      wait_boundary(timer_bcount + 1);
+      $display("trial %0d: %0d bytes, allowance %0d ns, enqueued %0d clocks from the last fit, slack %0d, sent %0s",
+               k, length, allow, offset, slack, (edge_sent_clock >= 0) ? "yes" : "no");
+      checks++;
+      if (fits && (edge_sent_clock != push_clock + EDGE_DECIDE_CLOCKS + 1)) begin
+        fail($sformatf("trial %0d: frame %0d fits by %0d units, dequeued on clock %0d, due on %0d", k,
+                       edge_watch_id, slack, edge_sent_clock,
+                       push_clock + EDGE_DECIDE_CLOCKS + 1));
+      end else if (!fits && (edge_sent_clock >= 0)) begin
+        fail($sformatf("trial %0d: frame %0d short by %0d units, dequeued on clock %0d", k,
+                       edge_watch_id, -slack, edge_sent_clock));
+      end
+      if (fits) fitted++;
+      else refused++;
+      if (fits && (slack < (EDGE_DRAIN_DIVIDEND + byte_time_fs - 1) / byte_time_fs)) at_edge++;
+      if (fits && (slack < slack_min)) slack_min = slack;
+      edge_watch_id = -1;
+    end
+    $display("edge: %0d frames fitted, %0d within a clock of drain of the edge, %0d refused, least slack %0d units",
+             fitted, at_edge, refused, slack_min);
+    checks++;
+    if ((at_edge == 0) || (refused == 0)) fail("the trials did not reach both sides of the edge");
+  endtask
+
   // Settings of the port
   task automatic configure(input int bank, input int n);
     cfg.port_cfg[PORT][bank].n = N_W'(n);
@@ -1749,7 +2165,9 @@ module tb_egress;
     $display("DetNet commits for the next cycle before its boundary: %0d", early_commits);
     $display("departure checks judged %0d, drops due %0d, of which %0d by the frames ahead",
              depart_judged, depart_due, depart_due_by_ahead);
-    if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7) && (scenario != 9)) fail("no DetNet frame was sent");
+    if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7) && (scenario != 9) &&
+        (scenario != 12))
+      fail("no DetNet frame was sent");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d", errors);
     $finish;
@@ -2160,6 +2578,18 @@ module tb_egress;
             (release_aborted < LONG_MIN_ABORTS)) begin
           fail("the trials did not reach every case");
         end
+      end
+
+      // DWRR order with the room of every head checked, one frame length
+      12: begin
+        traffic_on = 1'b0;
+        dwrr_room_run();
+      end
+
+      // A DetNet frame decided at the edge of its fit
+      13: begin
+        traffic_on = 1'b0;
+        edge_run();
       end
 
       default: begin
