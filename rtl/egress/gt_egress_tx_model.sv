@@ -125,7 +125,6 @@ module gt_egress_tx_model
   logic        [        LEN_W:0]                          wire_hist_2;
   logic        [        LEN_W:0]                          wire_hist_3;
   logic        [        LEN_W:0]                          wire_hist_4;
-  logic        [        LEN_W:0]                          wire_hist_5;
   logic        [      LEN_W+2:0]                          wire_recent;
   logic        [        LEN_W:0]                          wire_last;
   logic signed [   MARGIN_W-1:0]                          lead_margin;
@@ -362,7 +361,7 @@ module gt_egress_tx_model
       queued <= queue_next(queued, commit_wire, taken_q);
       backlog_q <= mac_backlog;
       backlog_q2 <= backlog_q;
-      held_back <= backlog_q2 + queued;
+      held_back <= backlog_q2 + queued + commit_wire;
       busy_eff <= (busy > held_back) ? busy : held_back;
       start_u <= (busy_eff > allow_u) ? busy_eff : allow_u;
       limit_s <= $signed({2'b00, bound_u}) - $signed({2'b00, guard_u});
@@ -379,7 +378,9 @@ module gt_egress_tx_model
   assign allow_out = allow_u;
 
   // Take a frame out of the queue total a clock after the MAC backlog gains it, and add the backlog
-  // two clocks late, so that the two never count the frame together
+  // two clocks late, so that the two never count the frame together. The held-back total takes a
+  // commit from commit_wire, a clock ahead of the queue total, so that it reaches the busy time on
+  // the same clock through both B and Q.
   assign taken_now = taken_valid ? taken_wire : '0;
 
   // Queue total after commits, frames taken by the MAC and discards
@@ -424,13 +425,11 @@ module gt_egress_tx_model
     return AVAIL_W'(value);
   endfunction
 
-  // Count the commits of the last six clocks. A commit reaches the room through the queue total
-  // six clocks after sent_q, one clock later than through the allowance term, which a frame
-  // committed behind a busy wire does not touch.
+  // Count the commits of the last five clocks. A commit reaches the room five clocks after sent_q,
+  // through the allowance term and the held-back total alike, and leaves this sum on that clock.
   assign wire_last = sent_q ? (LEN_W + 1)'(sent_len_q) + (LEN_W + 1)'(overhead) : '0;
   assign wire_recent = (LEN_W + 3)'(wire_last) + (LEN_W + 3)'(wire_hist_1) +
-      (LEN_W + 3)'(wire_hist_2) + (LEN_W + 3)'(wire_hist_3) + (LEN_W + 3)'(wire_hist_4) +
-      (LEN_W + 3)'(wire_hist_5);
+      (LEN_W + 3)'(wire_hist_2) + (LEN_W + 3)'(wire_hist_3) + (LEN_W + 3)'(wire_hist_4);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -438,7 +437,6 @@ module gt_egress_tx_model
       wire_hist_2     <= '0;
       wire_hist_3     <= '0;
       wire_hist_4     <= '0;
-      wire_hist_5     <= '0;
       avail_len       <= '0;
       avail_less_over <= '0;
       lead_margin     <= '0;
@@ -447,7 +445,6 @@ module gt_egress_tx_model
       wire_hist_2 <= wire_hist_1;
       wire_hist_3 <= wire_hist_2;
       wire_hist_4 <= wire_hist_3;
-      wire_hist_5 <= wire_hist_4;
       avail_len <= avail_clamp(avail_full);
       avail_less_over <= avail_clamp(avail_full_over);
       lead_margin <= lead_room_s - $signed(MARGIN_W'({wire_recent, 4'b0000}));
