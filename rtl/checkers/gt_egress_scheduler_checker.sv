@@ -42,7 +42,8 @@ module gt_egress_scheduler_checker
 
   localparam logic [2:0] ST_STOP = 3'd0;
   localparam logic [2:0] ST_RUN = 3'd1;
-  localparam int SLACK_CLOCKS = 4;
+  localparam int FIT_W = MODEL_W + 2;
+  localparam int FIT_AGE = 7;
   localparam int COMMIT_SLOTS = 4;
   localparam int REACH_CLOCKS = 2;
   localparam int AGE_W = 16;
@@ -87,12 +88,38 @@ module gt_egress_scheduler_checker
       flush_valid |-> !deq_valid ##1 (!deq_valid throughout (flush_done [->1])))
   else $error("dequeue between flush and flush done");
 
-  // A DetNet commit ends by its boundary less the guard
+  // A DetNet commit ends by its boundary less the guard. The allowance term two clocks after
+  // sent_q, with the drain of those two clocks added back, is the commit's end counted from
+  // sent_q (S + W), and bound_u five clocks before sent_q is the decision's R.
+  logic [FIT_AGE-1:0][MODEL_W-1:0] bound_hist;
+  logic [FIT_AGE-1:0][MODEL_W-1:0] guard_hist;
+  logic [        1:0][MODEL_W-1:0] drain_hist;
+  logic [  FIT_W-1:0]              fit_end;
+  logic [  FIT_W-1:0]              fit_bound;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bound_hist <= '0;
+      guard_hist <= '0;
+      drain_hist <= '0;
+    end else begin
+      bound_hist <= {bound_hist[FIT_AGE-2:0], bound_u};
+      guard_hist <= {guard_hist[FIT_AGE-2:0], guard_u};
+      drain_hist <= {drain_hist[0], drain};
+    end
+  end
+
+  assign fit_end = FIT_W'(busy) + FIT_W'(drain_hist[0]) + FIT_W'(drain_hist[1]) +
+      FIT_W'(guard_hist[FIT_AGE-1]);
+  assign fit_bound = FIT_W'(bound_hist[FIT_AGE-1]);
+
   a_detnet_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sent_q && !sent_queue_q[QIDX_W-1] && !sent_early_q |-> ##2
-      (33'(busy) <= 33'(bound_u) - 33'(guard_u) + 33'(drain) * SLACK_CLOCKS))
-  else $error("DetNet commit ends %0d past boundary less guard", busy - (bound_u - guard_u));
+      sent_q && !sent_queue_q[QIDX_W-1] && !sent_early_q |-> ##2 (fit_end <= fit_bound))
+  else
+    $error(
+        "DetNet commit ends %0d past boundary less guard", $sampled(fit_end) - $sampled(fit_bound)
+    );
 
   // A forward PTP step pauses decisions and closes the departure limits at once
   a_step_pause :
@@ -257,7 +284,7 @@ bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_check
     .busy             (u_model.busy),
     .bound_u          (bound_u),
     .guard_u          (u_model.guard_u),
-    .drain            (u_model.drain_ceil),
+    .drain            (drain),
     .commit_valid     (commit_lane.valid[PORT]),
     .commit_ready     (commit_lane.ready[PORT]),
     .commit_data      (commit_lane.commit[PORT]),
