@@ -222,10 +222,12 @@ the drop has reached the MAC.
 
 The model's amounts are up to eight clocks old when a decision reads them,
 and the decision adds the ``W`` of every frame committed since, so it never
-sees less busy time than there is. ``K`` and ``B`` are seen up to eight
-clocks of drain high, so a busy port commits a frame up to nine clocks
-(22.5 ns) plus rounding later than the lead time alone would allow, and
-never earlier. ``K`` follows the MAC contract: a frame is on the wire from
+sees less busy time than there is. A commit reaches ``B`` and ``Q`` on the
+same clock, and the decision stops adding its ``W`` on that clock, so the
+room counts each committed frame once on every clock. ``K`` and ``B`` are
+seen up to eight clocks of drain high, so a busy port commits a frame up to
+nine clocks (22.5 ns) plus rounding later than the lead time alone would
+allow, and never earlier. ``K`` follows the MAC contract: a frame is on the wire from
 the clock the MAC takes its first beat, or from the end of the frame ahead
 if that is later. Because the model is relative to now, a
 PTP step changes ``R`` and leaves ``B``, ``K`` and ``Q``, which is the same
