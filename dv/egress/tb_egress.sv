@@ -1661,7 +1661,7 @@ module tb_egress;
   int room_fall_bytes;
   int room_checks;
   int room_dips;
-  int room_dip_max;
+  int room_fall_max = 0;
   int ahead_prev;
   logic decided_prev;
   logic decided_prev2;
@@ -1724,9 +1724,11 @@ module tb_egress;
       // A room below 0 is clamped, and a boundary takes it there
       if (room_prev_valid && (room >= 0) && (room_prev >= 0)) begin
         room_checks++;
+        if (room_prev - room - room_commit_prev > room_fall_max) begin
+          room_fall_max = room_prev - room - room_commit_prev;
+        end
         if (room_prev - room > room_commit_prev + room_fall_bytes) begin
           room_dips++;
-          if (room_prev - room > room_dip_max) room_dip_max = room_prev - room;
           fail($sformatf("room fell from %0d to %0d bytes with %0d bytes committed the clock before",
                          room_prev, room, room_commit_prev));
         end
@@ -1885,8 +1887,8 @@ module tb_egress;
     end
     room_check = 1'b0;
     dwrr_check = 1'b0;
-    $display("room: %0d clocks checked, %0d dips, largest fall %0d bytes", room_checks, room_dips,
-             room_dip_max);
+    $display("room: %0d clocks checked, %0d dips, largest fall less the commit before %0d bytes",
+             room_checks, room_dips, room_fall_max);
     $display("replay: %0d decisions, %0d sends, %0d turns without a send, %0d classes passed over",
              replay_decisions, replay_sends, replay_empty_turns, replay_passed);
     checks++;
