@@ -37,6 +37,7 @@ module tb_cycle_timer;
     bit          resync;
     int          n;
     bit          bank;
+    longint      at;
   } expect_t;
 
   typedef struct {
@@ -159,6 +160,22 @@ module tb_cycle_timer;
   int          unannounced;
   int          announce_required;
   int          announce_late;
+  bit          due_seen;
+  int unsigned sched_b;
+  int          sched_id;
+  int          dropped;
+  int          swap_change_clock;
+  int          disarm_at;
+
+  // Action placed a given number of clocks from the next boundary to fall due
+  bit          place_armed;
+  string       place_action;
+  int          place_offset;
+  longint      place_step;
+  int          place_at;
+  int          place_u;
+  longint      place_target;
+  int unsigned place_b;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -218,7 +235,27 @@ module tb_cycle_timer;
     entry.resync = resync;
     entry.n = m_n;
     entry.bank = m_bank;
+    entry.at = 0;
     expected.push_back(entry);
+  endfunction
+
+  // Clock on which a boundary at time at_u rises when it is found due on the clock an outcome
+  // takes effect. The time left then follows the new time base, so the boundary rises 4 clocks
+  // after the first clock at or past it in that base, and no earlier than the clock after.
+  function automatic int rise_after_outcome(longint at_u);
+    int first;
+    first = clock;
+    for (int at = clock - 1; at >= clock - BOUNDARY_LATENCY + 1; at--) begin
+      if (time_history[at%HISTORY] >= at_u) first = at;
+    end
+    return (first + BOUNDARY_LATENCY > clock + 1) ? first + BOUNDARY_LATENCY : clock + 1;
+  endfunction
+
+  // The swap is decided on the clock before the boundary rises, from swap_arm as the timer
+  // sees it then
+  function automatic bit swap_armed_at_rise();
+    if (disarm_at >= 0 && disarm_at <= clock + BOUNDARY_LATENCY - 1) return 1'b0;
+    return cfg.swap_arm[0];
   endfunction
 
   // Issue the boundaries of the running schedule that are due
@@ -231,11 +268,14 @@ module tb_cycle_timer;
     int new_n;
     bit continuous;
     bit quiet;
+    int rise;
+    longint at_u;
     while (m_running && time_u - m_offset >= m_next) begin
       quiet = !m_deriving && !m_starting && (expected.size() == 0) &&
-          (clock - m_last_change > ANNOUNCE_QUIET) && (clock - last_step_clock > ANNOUNCE_QUIET);
+          (clock - m_last_change > ANNOUNCE_QUIET) && (clock - last_step_clock > ANNOUNCE_QUIET) &&
+          (clock - swap_change_clock > ANNOUNCE_LEAD);
       mask = 8'(1) << m_id;
-      if (cfg.swap_arm[0] && cfg.swap_bcount[0] == m_b + 1 && bank_valid(!m_bank)) begin
+      if (swap_armed_at_rise() && cfg.swap_bcount[0] == m_b + 1 && bank_valid(!m_bank)) begin
         // Swap at this boundary into the other bank's grid
         new_tc = bank_tc(!m_bank);
         new_phase = bank_phase(!m_bank);
@@ -257,10 +297,13 @@ module tb_cycle_timer;
              continuous ? mask : 8'hff, !continuous);
         check_announce(continuous ? "swap" : "broken swap", quiet);
       end else begin
+        at_u = m_next;
+        rise = (clock == m_outcome_clock) ? rise_after_outcome(at_u) : clock + BOUNDARY_LATENCY;
         m_k++;
         m_id = (m_id + 1) % m_n;
         m_next += m_tc;
-        push("normal", clock + BOUNDARY_LATENCY, clock + BOUNDARY_LATENCY, 1'b0, m_id, mask, 1'b0);
+        push("normal", rise, rise, 1'b0, m_id, mask, 1'b0);
+        expected[expected.size()-1].at = at_u;
         check_announce("normal", quiet);
       end
     end
@@ -284,6 +327,15 @@ module tb_cycle_timer;
     pending = expected.size() - (held ? 1 : 0);
     if (k_new == m_k || k_new == m_k - 1) begin
       m_next = m_phase + (m_k + 1) * m_tc;
+
+      // A boundary found due before the outcome and not yet raised follows the new time base
+      foreach (expected[i]) begin
+        if (expected[i].kind == "normal" && !expected[i].chain && expected[i].low > clock &&
+            now_u >= expected[i].at) begin
+          expected[i].low  = rise_after_outcome(expected[i].at);
+          expected[i].high = expected[i].low;
+        end
+      end
     end else if (k_new > m_k && k_new <= m_k + m_n - 1) begin
       for (longint skip = m_k; skip < k_new; skip++) begin
         mask = 8'(1) << m_id;
@@ -319,6 +371,11 @@ module tb_cycle_timer;
       return 1'b0;
     end
     return clock + STEP_START > m_start_clock && clock + STEP_START < m_start_clock + START_CLOCKS;
+  endfunction
+
+  // The start boundary is expected but has not risen yet
+  function automatic bit start_ahead();
+    return expected.size() > 0 && expected[0].kind == "start" && expected[0].low > clock;
   endfunction
 
   function automatic void restart_start();
@@ -650,7 +707,24 @@ module tb_cycle_timer;
       clear_history();
       ahead_clock = -1;
       ahead_prev = 1'b0;
+      sched_b = 0;
+      sched_id = 0;
     end else begin
+      // Note a boundary that has fallen due and is not yet taken, for the announcement
+      due_seen = expected.size() > 0;
+
+      // No boundary is issued while port_enable is low
+      if (!cfg.global_cfg.port_enable[0]) begin
+        check(!tmr.boundary, $sformatf("boundary b=%0d issued with port_enable low", tmr.bcount));
+      end
+
+      // Away from a boundary the count and ID are those the scheduler took last
+      if (!tmr.boundary) begin
+        check(tmr.bcount == sched_b && int'(tmr.cycle_id) == sched_id, $sformatf(
+              "bcount %0d and cycle_id %0d, the scheduler took b=%0d and ID %0d", tmr.bcount,
+              tmr.cycle_id, sched_b, sched_id));
+      end
+
       // Boundaries
       rise = tmr.boundary && (!seen_high || seen_take);
       take = tmr.boundary && tmr.boundary_ready;
@@ -658,6 +732,8 @@ module tb_cycle_timer;
       if (take) begin
         check_take(first_high);
         last_take = clock;
+        sched_b   = tmr.bcount;
+        sched_id  = int'(tmr.cycle_id);
       end
       seen_high <= tmr.boundary;
       seen_take <= take;
@@ -725,6 +801,7 @@ module tb_cycle_timer;
       if (m_starting && clock == m_start_clock + 1) model_start();
       if (m_deriving && clock == m_derive_end) model_classify(tmr.boundary && !take);
       model_due(now_u);
+      due_seen = due_seen || (expected.size() > 0);
 
       // Time left, against the model of this clock and the clocks before
       record_history();
@@ -732,8 +809,14 @@ module tb_cycle_timer;
       check_remain_commit();
 
       // Boundary announcements. One that no boundary follows is an error,
-      // unless a step came in the clocks around it.
-      if (tmr.ahead) note_ahead();
+      // unless a step came in the clocks around it. A boundary that has
+      // fallen due is never announced, so it takes the late release.
+      if (tmr.ahead) begin
+        check(cfg.global_cfg.port_enable[0], "ahead with port_enable low");
+        check(!due_seen, $sformatf("ahead for boundary b=%0d, which fell due at or before this clock",
+                                   expected.size() > 0 ? expected[0].bcount : sched_b));
+        note_ahead();
+      end
       ahead_prev = tmr.ahead;
       if (ahead_clock >= 0 && clock > ahead_clock + ANNOUNCE_LEAD) begin
         if (last_step_clock < ahead_clock - 2 * ANNOUNCE_LEAD)
@@ -742,9 +825,17 @@ module tb_cycle_timer;
       end
 
       // Stop the model when port_enable falls, abandoning any derivation
+      // and dropping every boundary not yet taken
       if (!cfg.global_cfg.port_enable[0] && (m_running || m_starting)) begin
-        check(tmr.running == m_running, $sformatf(
+        check(tmr.running == (m_running && !start_ahead()), $sformatf(
               "running %0b on the clock port_enable is first seen low", tmr.running));
+        if (expected.size() > 0) begin
+          $display("progress: port_enable low at clock %0d drops %s boundary b=%0d untaken", clock,
+                   expected[0].kind, expected[0].bcount);
+          m_b -= expected.size();
+          dropped += expected.size();
+          expected.delete();
+        end
         enable_fall = clock;
         m_running = 1'b0;
         m_starting = 1'b0;
@@ -772,7 +863,48 @@ module tb_cycle_timer;
     ptp_ns <= TIME_W'(now_u >>> 16);
     ptp_frac <= FRAC_W'(now_u);
     tmr.boundary_ready <= ($urandom_range(99) >= ready_stall_pct);
+    place_next();
   end
+
+  // Find the clock of the placed action from the next boundary, exactly once the boundary
+  // falls due and predicted from the time left before. The time of this negedge is that of
+  // the next posedge, whose number is clock, so an input set here is seen on that clock. The
+  // boundary is followed in the time base before a placed step, which is applied on the
+  // negedge after the action.
+  function automatic void place_next();
+    longint left;
+    if (!place_armed) return;
+    if (place_at < 0) begin
+      if (!m_running || m_starting || m_deriving || expected.size() > 0) return;
+      place_target = m_next + m_offset;
+      place_b = m_b + 1;
+    end
+    left = place_target - now_u;
+    if (place_action == "step" && place_at >= 0 && clock > place_at) left += place_step;
+    if (left <= 0 && place_u < 0) place_u = clock;
+    if (place_at < 0) begin
+      if (left <= 0 && place_offset >= 0) begin
+        place_at = clock + place_offset;
+      end else if (left > 0 && place_offset < 0 && (left + ADVANCE - 1) / ADVANCE <= -place_offset) begin
+        place_at = clock;
+      end
+      if (place_at >= 0 && place_action == "disarm") disarm_at = place_at;
+    end
+
+    // Take the action, and stop watching once the boundary has fallen due
+    if (clock == place_at) begin
+      case (place_action)
+        "stop": cfg.global_cfg.port_enable[0] = 1'b0;
+        "disarm": begin
+          cfg.swap_arm[0] = 1'b0;
+          swap_change_clock = clock;
+        end
+        "step": pending_step_u = place_step;
+        default: fail($sformatf("unknown placed action %s", place_action));
+      endcase
+    end
+    if (place_at >= 0 && clock >= place_at && place_u >= 0) place_armed = 1'b0;
+  endfunction
 
   // Stop a run that hangs or runs away
   always @(posedge clk) begin
@@ -814,7 +946,7 @@ module tb_cycle_timer;
   endtask
 
   // Enable the port at a time well away from any grid boundary
-  task automatic enable_port();
+  task automatic enable_port_only();
     longint tc_u;
     longint offset;
     tc_u = bank_tc(m_bank);
@@ -828,6 +960,11 @@ module tb_cycle_timer;
     m_starting = 1'b1;
     m_start_clock = clock;
     m_start_time = now_u;
+  endtask
+
+  // Enable the port and wait for the start boundary
+  task automatic enable_port();
+    enable_port_only();
     wait_quiet();
     check(tmr.running, "running low after the start boundary");
   endtask
@@ -1105,6 +1242,102 @@ module tb_cycle_timer;
     end
   endtask
 
+  // Place an action some clocks from the next boundary to fall due, and wait until it is taken
+  task automatic place(string action, int offset, longint step_u);
+    place_action = action;
+    place_offset = offset;
+    place_step = step_u;
+    place_at = -1;
+    place_u = -1;
+    disarm_at = -1;
+    place_armed = 1'b1;
+    while (place_armed) @(negedge clk);
+  endtask
+
+  // Clear port_enable on each clock around the take of a normal boundary, which the bench
+  // takes on the clock it rises, and around the start boundary
+  task automatic test_stop_boundary();
+    int start_rise;
+    set_bank(m_bank, 3 + $urandom_range(5), 2000, longint'($urandom_range(1_000_000)));
+    ready_stall_pct = 0;
+    for (int offset = 0; offset <= 8; offset++) begin
+      enable_port();
+      wait_boundaries(1 + $urandom_range(1));
+      wait_in_cycle(10);
+      place("stop", offset, 0);
+      $display("progress: port_enable low on u+%0d of boundary b=%0d (u = clock %0d)",
+               place_at - place_u, place_b, place_u);
+      repeat (20) @(negedge clk);
+      check(!tmr.running && !tmr.boundary, "timer active after port_enable fell");
+    end
+    for (int offset = -2; offset <= 8; offset++) begin
+      enable_port_only();
+      start_rise = m_start_clock + START_CLOCKS;
+      while (clock < start_rise + offset) @(negedge clk);
+      cfg.global_cfg.port_enable[0] = 1'b0;
+      $display("progress: port_enable low on s%0s%0d of the start boundary (s = clock %0d)",
+               offset < 0 ? "" : "+", offset, start_rise);
+      repeat (20) @(negedge clk);
+      check(!tmr.running && !tmr.boundary, "timer active after port_enable fell");
+    end
+    ready_stall_pct = 20;
+    enable_port();
+    wait_boundaries(3);
+
+    // A boundary rises on u+4, or s for the start, and is taken on that clock. A stop seen on
+    // that clock or before drops it, which makes five normal boundaries and three starts.
+    check(dropped == 8, $sformatf("%0d boundaries dropped untaken by a stop, expected 8", dropped));
+    $display("progress: %0d boundaries dropped untaken by a stop", dropped);
+  endtask
+
+  // Disarm a swap on each clock around its boundary, both banks alike
+  task automatic test_ahead_swap();
+    int unsigned target;
+    set_bank(m_bank, 3 + $urandom_range(5), 2000, longint'($urandom_range(1_000_000)));
+    enable_port();
+    wait_boundaries(2);
+    for (int offset = -6; offset <= 5; offset++) begin
+      set_bank(!m_bank, m_n, int'(m_tc / UNIT), m_phase / UNIT);
+      wait_in_cycle(5);
+      target = m_b + 1;
+      cfg.swap_bcount[0] = target;
+      cfg.swap_arm[0] = 1'b1;
+      swap_change_clock = clock;
+      place("disarm", offset, 0);
+      check(place_b == target, $sformatf("swap target %0d placed at boundary b=%0d", target, place_b));
+      $display("progress: swap to b=%0d disarmed on u%0s%0d (u = clock %0d)", target,
+               place_at < place_u ? "" : "+", place_at - place_u, place_u);
+      wait_quiet();
+      wait_boundaries(2);
+    end
+    check(swap_pulses == m_swaps && m_swaps > 0, $sformatf(
+          "%0d swap events, model swaps %0d", swap_pulses, m_swaps));
+  endtask
+
+  // Step forward 76 to 80 clocks before a boundary, so that the boundary falls due in the
+  // last clocks of the step derivation
+  task automatic test_ahead_step();
+    longint sizes[3] = '{9, 185, 195};
+    int step_clock;
+    set_bank(m_bank, 5, 2000, longint'($urandom_range(1_000_000)));
+    jitter = 1'b0;
+    enable_port();
+    wait_boundaries(2);
+    foreach (sizes[i]) begin
+      for (int lead = 76; lead <= 80; lead++) begin
+        wait_in_cycle(10);
+        place("step", -(lead + 1), sizes[i] * UNIT);
+        step_clock = last_step_clock;
+        $display("progress: step of %0d ns %0d clocks before boundary b=%0d", sizes[i],
+                 place_u - step_clock, place_b);
+        check(place_u - step_clock == lead, $sformatf("step placed %0d clocks before the boundary",
+                                                     place_u - step_clock));
+        wait_quiet();
+        wait_boundaries(2);
+      end
+    end
+  endtask
+
   task automatic test_reset();
     set_bank(m_bank, 6, 3000 + $urandom_range(3000), longint'($urandom_range(1_000_000)));
     for (int round = 0; round < 3; round++) begin
@@ -1163,6 +1396,14 @@ module tb_cycle_timer;
     unannounced = 0;
     announce_required = 0;
     announce_late = 0;
+    sched_b = 0;
+    sched_id = 0;
+    dropped = 0;
+    swap_change_clock = -1000;
+    disarm_at = -1;
+    place_armed = 1'b0;
+    place_at = -1;
+    place_u = -1;
     reset_clock = 0;
     m_outcome_clock = 0;
     outcome_forward = 0;
@@ -1225,6 +1466,9 @@ module tb_cycle_timer;
       "disable_step": test_disable_step();
       "step_skips": test_step_skips();
       "step_start": test_step_start();
+      "stop_boundary": test_stop_boundary();
+      "ahead_swap": test_ahead_swap();
+      "ahead_step": test_ahead_step();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_quiet();
