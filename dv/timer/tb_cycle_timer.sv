@@ -258,6 +258,12 @@ module tb_cycle_timer;
     return cfg.swap_arm[0];
   endfunction
 
+  // The next boundary was a swap point on one of the clocks its announcement is formed on
+  function automatic bit swap_point_near();
+    if (cfg.swap_bcount[0] != m_b + 1 || !bank_valid(!m_bank)) return 1'b0;
+    return cfg.swap_arm[0] || (clock - swap_change_clock <= ANNOUNCE_LEAD);
+  endfunction
+
   // Issue the boundaries of the running schedule that are due
   function automatic void model_due(longint time_u);
     bit [7:0] mask;
@@ -273,7 +279,7 @@ module tb_cycle_timer;
     while (m_running && time_u - m_offset >= m_next) begin
       quiet = !m_deriving && !m_starting && (expected.size() == 0) &&
           (clock - m_last_change > ANNOUNCE_QUIET) && (clock - last_step_clock > ANNOUNCE_QUIET) &&
-          (clock - swap_change_clock > ANNOUNCE_LEAD);
+          !swap_point_near();
       mask = 8'(1) << m_id;
       if (swap_armed_at_rise() && cfg.swap_bcount[0] == m_b + 1 && bank_valid(!m_bank)) begin
         // Swap at this boundary into the other bank's grid
@@ -813,8 +819,9 @@ module tb_cycle_timer;
       // fallen due is never announced, so it takes the late release.
       if (tmr.ahead) begin
         check(cfg.global_cfg.port_enable[0], "ahead with port_enable low");
-        check(!due_seen, $sformatf("ahead for boundary b=%0d, which fell due at or before this clock",
-                                   expected.size() > 0 ? expected[0].bcount : sched_b));
+        check(!due_seen, $sformatf(
+              "ahead for boundary b=%0d, which fell due at or before this clock",
+              expected.size() > 0 ? expected[0].bcount : sched_b));
         note_ahead();
       end
       ahead_prev = tmr.ahead;
@@ -885,7 +892,8 @@ module tb_cycle_timer;
     if (place_at < 0) begin
       if (left <= 0 && place_offset >= 0) begin
         place_at = clock + place_offset;
-      end else if (left > 0 && place_offset < 0 && (left + ADVANCE - 1) / ADVANCE <= -place_offset) begin
+      end else if (left > 0 && place_offset < 0 &&
+                   (left + ADVANCE - 1) / ADVANCE <= -place_offset) begin
         place_at = clock;
       end
       if (place_at >= 0 && place_action == "disarm") disarm_at = place_at;
@@ -1304,7 +1312,8 @@ module tb_cycle_timer;
       cfg.swap_arm[0] = 1'b1;
       swap_change_clock = clock;
       place("disarm", offset, 0);
-      check(place_b == target, $sformatf("swap target %0d placed at boundary b=%0d", target, place_b));
+      check(place_b == target, $sformatf(
+            "swap target %0d placed at boundary b=%0d", target, place_b));
       $display("progress: swap to b=%0d disarmed on u%0s%0d (u = clock %0d)", target,
                place_at < place_u ? "" : "+", place_at - place_u, place_u);
       wait_quiet();
@@ -1330,8 +1339,8 @@ module tb_cycle_timer;
         step_clock = last_step_clock;
         $display("progress: step of %0d ns %0d clocks before boundary b=%0d", sizes[i],
                  place_u - step_clock, place_b);
-        check(place_u - step_clock == lead, $sformatf("step placed %0d clocks before the boundary",
-                                                     place_u - step_clock));
+        check(place_u - step_clock == lead, $sformatf(
+              "step placed %0d clocks before the boundary", place_u - step_clock));
         wait_quiet();
         wait_boundaries(2);
       end
