@@ -168,17 +168,20 @@ the first clock on which the node time is at or past it. The release path
 takes 5 clocks (two registers and three pipeline stages, see the egress
 page, Early commit near a boundary), so the timer raises ``ahead`` on the
 clock ``u-5``. It predicts ``u`` from the last advance: ``ahead`` is high on
-the first clock ``x`` since the previous boundary was taken on which the
-boundary can be announced (see below) and
+the first clock ``x`` since the previous boundary was taken on which
 
 ``L(x-5) <= 10 * a(x-5) - floor(10 * a(x-5) / 256)``
 
 where ``L(t)`` is the exact time left to the boundary at the node time
-``T(t)``. That is, the node time of clock ``x+5`` is predicted to be at or
-past the boundary. When the node time advances
+``T(t)``, provided the boundary can be announced on that clock (see below).
+That is, the node time of clock ``x+5`` is predicted to be at or past the
+boundary. When the node time advances
 evenly, ``x = u-5``, or ``u-4`` when the node time at ``u`` is less than
-``10 a / 256`` past the boundary (the part taken off, below), or later when
-the boundary could not be announced on that clock. The prediction takes 10 advances less one part in 256,
+``10 a / 256`` past the boundary (the part taken off, below). A boundary
+that cannot be announced on that clock is not announced on a later one,
+because its cycle would then be counted from after its start. After a take
+or a step outcome, which load the time left anew, the time left must first be
+seen above the announcement point. The prediction takes 10 advances less one part in 256,
 so a node time that slows down by less than that over the 10 clocks moves
 the announcement one clock late, never early. The release is then one
 clock late, and no frame is presented before its boundary.
@@ -187,7 +190,8 @@ clock late, and no frame is presented before its boundary.
 normal boundary into the next ID modulo N, on the clock it falls due. It is
 not raised while the port starts, from the clock on which a step
 derivation starts until its outcome has been applied or classified, while
-skipped boundaries or a jump are pending, and never for a swap point. A step
+skipped boundaries or a jump are pending, once the boundary has fallen due,
+while ``port_enable`` is low, and never for a swap point. A step
 after the announcement of a swap point would discard the prepared swap and
 hold that boundary for up to two derivations, so the early frames of a swap
 point wait for its take. ``ahead_bank`` is the bank in
@@ -265,6 +269,8 @@ timer compares the new grid position ``k'`` with the cycle ``k`` it is in
    * - ``k`` or ``k - 1``
      - The cycle is kept and ends at grid boundary ``k + 1`` in the new time,
        so it is stretched, never repeated. ``b`` and the ID do not change.
+       That boundary rises 4 clocks after it falls due in the new time, but
+       not before ``t+80``.
    * - ``k + 1`` to ``k + N - 1``
      - The ``k' - k`` skipped boundaries are issued one after another, each
        on the clock after the scheduler took the previous one (7 clocks
@@ -301,8 +307,10 @@ derives the new grid for the time of the next boundary. A swap boundary that
 falls due before its derivation has ended is held until it ends. A swap to a
 bank whose N or Tc is out of range is not made, and the bank does not flip.
 The inactive bank must not change once the swap is armed, because the
-derivation may already have read it. Clearing ``swap_arm`` before the
-boundary cancels the swap and discards any prepared result.
+derivation may already have read it. The timer decides whether a boundary
+is the swap point on the clock before the boundary rises (``u+3``), so
+clearing ``swap_arm`` by that clock cancels the swap and discards any
+prepared result.
 
 To change N without loss, you pick a target where both the old and the new ID
 sequences restart at 0. Frames queued for IDs at or above a smaller new N are
@@ -480,7 +488,8 @@ Where requests meet
    * - ``port_enable`` cleared during a derivation
      - The derivation is abandoned and ``running`` falls.
    * - ``port_enable`` cleared while a boundary is held
-     - ``boundary`` falls without being taken. This is the only case where
-       it does.
+     - ``boundary`` falls on the first clock on which ``port_enable`` is seen
+       low, without being taken, and ``b`` keeps its value. This is the only
+       case where it does.
    * - Swap target at or below the current ``b``
      - No swap happens until ``b`` wraps (2^32 boundaries).

@@ -70,6 +70,11 @@ module gt_timer_schedule_checker
   ))
   else $error("boundary changed or fell before it was taken");
 
+  // A held boundary implies running, so port_enable alone decides whether it is shown
+  a_boundary_running :
+  assert property (@(posedge clk) disable iff (!rst_n) bnd_valid |-> running)
+  else $error("boundary held while the timer is not running");
+
   // IDs stay below N
   a_id_range :
   assert property (@(posedge clk) disable iff (!rst_n) running && !bnd_valid |-> (32'(cur_id) < 32'(act_n)))
@@ -218,6 +223,11 @@ module gt_timer_schedule_checker
   a_ahead_normal :
   assert property (@(posedge clk) disable iff (!rst_n) ahead |-> running && !bnd_valid && (skips == '0))
   else $error("boundary announced while a boundary is held or skips are pending");
+
+  // A boundary already due is never announced
+  a_ahead_not_due :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead |-> !$past(due))
+  else $error("boundary announced after it fell due");
 
   c_ahead :
   cover property (@(posedge clk) disable iff (!rst_n) ahead);

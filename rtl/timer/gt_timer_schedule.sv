@@ -67,6 +67,7 @@ module gt_timer_schedule
   logic   [ CYCLE_W-1:0] pending_id;
   logic                  due;
   logic                  swap_hit_after;
+  logic                  issue;
 
   // Held boundary
   bkind_e                bnd_kind;
@@ -122,7 +123,11 @@ module gt_timer_schedule
 
   assign due = at_or_below_zero(remain);
 
-  assign accept = bnd_valid && tmr.boundary_ready;
+  // Show a held boundary only while port_enable is high, so that the scheduler and the timer
+  // drop it on the same clock. A held boundary implies running, where enabled equals
+  // port_enable, so the register alone gates the handshake and the bank range checks stay off it.
+  assign issue = bnd_valid && port_enable;
+  assign accept = issue && tmr.boundary_ready;
 
   // Add new skips behind the pending ones, which already count in the distance
   assign skip_total = {1'b0, skips} + (SKIP_W + 1)'(class_hit_q);
@@ -454,13 +459,13 @@ module gt_timer_schedule
 
   // Drive the timer interface
   assign tmr.running = running;
-  assign tmr.boundary = bnd_valid;
-  assign tmr.cycle_id = bnd_valid ? bnd_id : cur_id;
-  assign tmr.bcount = bnd_valid ? bcount_next : bcount;
-  assign tmr.n = (bnd_valid && bnd_swap) ? oth_n : act_n;
-  assign tmr.bank = (bnd_valid && bnd_swap) ? ~bank : bank;
-  assign tmr.resync = bnd_valid && bnd_resync;
-  assign tmr.flush_mask = bnd_valid ? bnd_mask : '0;
+  assign tmr.boundary = issue;
+  assign tmr.cycle_id = issue ? bnd_id : cur_id;
+  assign tmr.bcount = issue ? bcount_next : bcount;
+  assign tmr.n = (issue && bnd_swap) ? oth_n : act_n;
+  assign tmr.bank = (issue && bnd_swap) ? ~bank : bank;
+  assign tmr.resync = issue && bnd_resync;
+  assign tmr.flush_mask = issue ? bnd_mask : '0;
 
   // Time left, registered
   logic signed [   ACC_W-1:0] remain_view;
@@ -481,6 +486,7 @@ module gt_timer_schedule
   split_t                     ahead_diff;
   logic                       ahead_near;
   logic                       ahead_armed;
+  logic                       ahead_reload;
   logic                       ahead_ok;
   logic                       step_busy;
   logic                       ahead_q;
@@ -560,12 +566,14 @@ module gt_timer_schedule
   end
 
   // Announce a boundary that will be issued as a normal one, on the first clock the node time
-  // AHEAD_CLOCKS after the time left was taken is predicted at or past it
+  // AHEAD_CLOCKS after the time left was taken is predicted at or past it. A boundary that cannot
+  // be announced on that clock is not announced later, because its cycle would then be counted
+  // from after its start.
   // A swap boundary is never announced, because a step after the announcement discards the
   // prepared swap and holds its boundary for up to two derivations
   assign step_busy = step_start || ((div_state != DS_IDLE) && (div_kind != DIV_SWAP)) ||
       in_classify || (step_ahead != '0);
-  assign ahead_ok = enabled && running && !start_pending && !bnd_valid && (skips == '0) &&
+  assign ahead_ok = enabled && running && !start_pending && !bnd_valid && !due && (skips == '0) &&
       !jump_pending && !step_busy && !swap_hit;
   assign ahead_near = at_or_below_zero(ahead_diff);
   assign adv_ahead_split = whole_to_split(REM_W'(adv_ahead));
@@ -574,6 +582,7 @@ module gt_timer_schedule
     if (!rst_n) begin
       ahead_diff   <= '0;
       ahead_armed  <= 1'b0;
+      ahead_reload <= 1'b0;
       ahead_q      <= 1'b0;
       ahead_bank_q <= 1'b0;
       ahead_len_q  <= '0;
@@ -585,11 +594,14 @@ module gt_timer_schedule
                     carries(remain.carry, 1'b0, adv_ahead_split.carry, 1'b1), 2'b01)
       );
       ahead_q <= ahead_armed && ahead_near && ahead_ok;
-      // Arm again once the time left is above the announcement point, which after a take
-      // needs the clock on which Tc reaches the difference
-      if (!running || accept || (ahead_armed && ahead_near && ahead_ok)) begin
+
+      // Arm again once the time left is above the announcement point. The difference follows
+      // the time left a clock later, so it is not trusted on the clock after a take or an
+      // outcome, which load the time left anew.
+      ahead_reload <= accept || in_classify;
+      if (!running || accept || in_classify || (ahead_armed && ahead_near)) begin
         ahead_armed <= 1'b0;
-      end else if (!ahead_near) begin
+      end else if (!ahead_near && !ahead_reload) begin
         ahead_armed <= 1'b1;
       end
       ahead_bank_q <= swap_hit ? ~bank : bank;
@@ -597,7 +609,8 @@ module gt_timer_schedule
     end
   end
 
-  assign tmr.ahead = ahead_q;
+  // Drop the announcement on the clock port_enable falls, as the boundary it names is not issued
+  assign tmr.ahead = ahead_q && port_enable;
   assign tmr.ahead_bank = ahead_bank_q;
   assign tmr.ahead_len_ns = ahead_len_q;
 
