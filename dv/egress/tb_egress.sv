@@ -1631,6 +1631,283 @@ module tb_egress;
     end
   endtask
 
+  // Port stopped with a committed DetNet frame. One frame of the running
+  // cycle is queued right after a boundary, and the port is stopped on a
+  // chosen clock from its dequeue to past its last beat, or on the clock the
+  // MAC takes its first beat. By the egress page a committed frame still
+  // leaves, and only a boundary past its own, K > R in its cycle or a data
+  // error may drop or abort it. The start boundary of a restart is a
+  // boundary past its own, so a frame still in the rewriter when it is taken
+  // must be dropped or aborted, and so must a frame whose commit the read
+  // lane holds until its cycle has ended while the port is stopped.
+  localparam int STOP_TC_NS = 2000;
+  localparam int STOP_LENGTHS = 4;
+  localparam int STOP_SWEEP_BYTES[STOP_LENGTHS] = '{4000, 60, 100, 1500};
+  localparam int STOP_ISSUE_BYTES = 4000;
+  localparam int STOP_LONG_BYTES = 9000;
+  localparam int STOP_SHORT_BYTES = 1500;
+  localparam int STOP_MAX_OFFSET = 200;
+  localparam int STOP_WAIT_CLOCKS = 2000;
+  // Stops up to this many clocks after the read lane's last beat reach past
+  // the MAC's take of it
+  localparam int STOP_PAST_CLOCKS = 8;
+  // The rewriter sees a new boundary count two clocks after its take, and
+  // checks a last beat as it moves from the fourth stage into the last one
+  localparam int STOP_TAG_SEEN_CLOCKS = 2;
+  localparam int STOP_CLEAR_CLOCKS = 12;
+  // Latest first take of a frame after its dequeue when nothing is ahead:
+  // commit, read latency and the rewriter, with room for the lane's ready
+  localparam int STOP_REACH_CLOCKS = READ_LATENCY + 24;
+  localparam real STOP_FIT_NS = 100.0;
+  localparam real STOP_LATE_NS = 50.0;
+
+  // How long the read lane holds the commit
+  localparam int HOLD_NONE = 0;
+  localparam int HOLD_TO_START = 1;
+  localparam int HOLD_PAST_END = 2;
+
+  // Where the stop fell on the frame's way
+  localparam int STOP_ON_COMMIT = 0;
+  localparam int STOP_BEFORE_CHECK = 1;
+  localparam int STOP_BEFORE_TAKE = 2;
+  localparam int STOP_ON_WIRE = 3;
+  localparam int STOP_ON_LAST = 4;
+  localparam int STOP_AFTER = 5;
+  localparam int STOP_PLACES = 6;
+
+  string stop_place_name[STOP_PLACES] = '{
+      "on the commit clock",
+      "before the departure check",
+      "before the MAC took the first beat",
+      "while the MAC took the beats",
+      "on the last beat",
+      "after the last beat"
+  };
+
+  int stop_id = -1;
+  int stop_sent;
+  int stop_sent_kind;
+  int stop_sent_bytes;
+  int stop_aborts;
+  int stop_depart_drops;
+  int stop_discards;
+  drop_reason_e stop_reason;
+  longint stop_read_last;
+  longint stop_last_at;
+  logic stop_last_flag;
+  longint stop_node_at[longint];
+  int stop_places_seen[STOP_PLACES];
+  int stop_trials;
+  int stop_whole;
+  int stop_tag_aborts;
+  int stop_tag_drops;
+  int stop_late_drops;
+
+  // Wait for the port as the scheduler publishes it
+  task automatic stop_wait_running(input logic running);
+    int waited;
+    waited = 0;
+    while ((cycle.running[PORT] != running) && (waited < STOP_WAIT_CLOCKS)) begin
+      run_clocks(1);
+      waited++;
+    end
+    checks++;
+    if (cycle.running[PORT] != running) begin
+      fail($sformatf("port not %0s after %0d clocks", running ? "running" : "stopped", waited));
+    end
+  endtask
+
+  // Queue one DetNet frame for the running cycle once the next boundary is
+  // published, and wait for its dequeue
+  task automatic stop_send(input int length, output int id, output longint target,
+                           output longint dequeued);
+    int queue;
+    int waited;
+    wait_boundary(timer_bcount + 1);
+    waited = 0;
+    while ((longint'(cycle.bcount[PORT]) != timer_bcount) && (waited < STOP_WAIT_CLOCKS)) begin
+      run_clocks(1);
+      waited++;
+    end
+    last_progress = clock_count;
+    target = timer_bcount;
+    queue = int'(cycle.cycle_id[PORT]);
+    id = make_frame(1'b1, length, queue, target, 0);
+    queue_frames[queue].push_back(id);
+    stop_id = id;
+    stop_sent = 0;
+    stop_sent_kind = -1;
+    stop_sent_bytes = -1;
+    stop_aborts = 0;
+    stop_depart_drops = 0;
+    stop_discards = 0;
+    stop_reason = DROP_NONE;
+    stop_read_last = -1;
+    stop_last_at = -1;
+    stop_last_flag = 1'b0;
+
+    // Catch the dequeue on its own clock, which is the clock the commit takes effect
+    dequeued = -1;
+    waited = 0;
+    while ((dequeued < 0) && (waited < STOP_WAIT_CLOCKS)) begin
+      run_clocks(1);
+      waited++;
+      if (queues.deq_valid && (int'(queues.deq_queue) == queue)) dequeued = clock_count;
+    end
+  endtask
+
+  // Stop the port offset clocks after the dequeue, or on the clock the MAC
+  // takes the first beat, start it again on the next clock or once the frame
+  // is out, and judge the frame by the egress page
+  task automatic stop_trial(input int length, input int offset, input logic on_take,
+                            input logic restart_now, input int hold,
+                            output longint stop_at, output longint read_last);
+    int id;
+    longint target;
+    longint dequeued;
+    longint take;
+    int waited;
+    int place;
+    int beats;
+    real cycle_end_ns;
+    real latest_end_ns;
+    logic fits;
+    logic expect_drop;
+    logic expect_whole;
+    string rule;
+    string outcome;
+
+    stop_at = -1;
+    read_last = -1;
+    stop_send(length, id, target, dequeued);
+    checks++;
+    if (dequeued < 0) begin
+      fail($sformatf("DetNet frame %0d of %0d bytes not dequeued", id, length));
+      return;
+    end
+    cycle_end_ns = boundary_at[target] +
+        real'(STOP_TC_NS - (stop_node_at[target] % longint'(STOP_TC_NS)));
+    if (hold != HOLD_NONE) commit_hold = 1'b1;
+
+    // Stop the port
+    if (on_take) begin
+      waited = 0;
+      while (!(mac.tvalid && mac.tready) && (waited < STOP_WAIT_CLOCKS)) begin
+        run_clocks(1);
+        waited++;
+      end
+    end else begin
+      run_clocks(offset);
+    end
+    stop_at = clock_count;
+    cfg.global_cfg.port_enable[PORT] = 1'b0;
+    if (restart_now) begin
+      run_clocks(1);
+      cfg.global_cfg.port_enable[PORT] = 1'b1;
+    end
+
+    // Keep the commit waiting for the read lane until the start boundary is
+    // taken, or until its cycle has ended
+    if (hold == HOLD_TO_START) begin
+      wait_boundary(target + 1);
+      run_clocks(EVENT_SETTLE_CLOCKS);
+    end else if (hold == HOLD_PAST_END) begin
+      while (now_ns() < cycle_end_ns + STOP_LATE_NS) run_clocks(1);
+    end
+    commit_hold = 1'b0;
+
+    // Wait until the frame is sent, aborted or dropped, then start the port
+    waited = 0;
+    while ((stop_sent + stop_aborts + stop_depart_drops + stop_discards == 0) &&
+           (waited < STOP_WAIT_CLOCKS)) begin
+      run_clocks(1);
+      waited++;
+    end
+    run_clocks(EVENT_SETTLE_CLOCKS);
+    cfg.global_cfg.port_enable[PORT] = 1'b1;
+    stop_wait_running(1'b1);
+    stop_id = -1;
+    stop_trials++;
+    read_last = stop_read_last;
+
+    // Place the stop on the frame's way
+    if (stop_at == dequeued) place = STOP_ON_COMMIT;
+    else if (!first_entered_at.exists(id) || (stop_at < first_entered_at[id])) place = STOP_BEFORE_CHECK;
+    else if (!first_taken_at.exists(id) || (stop_at < first_taken_at[id])) place = STOP_BEFORE_TAKE;
+    else if (stop_at < stop_last_at) place = STOP_ON_WIRE;
+    else if (stop_at == stop_last_at) place = STOP_ON_LAST;
+    else place = STOP_AFTER;
+    stop_places_seen[place]++;
+
+    // The rules: its cycle ends on the grid after the boundary it was sent
+    // for, and the start boundary of the restart is the next one taken
+    beats = (length + BEAT_BYTES - 1) / BEAT_BYTES;
+    latest_end_ns = real'(dequeued + STOP_REACH_CLOCKS + beats) * CLOCK_NS +
+        real'(length + WIRE_OVERHEAD_BYTES) * byte_ns;
+    fits = (latest_end_ns + STOP_FIT_NS <= cycle_end_ns);
+    take = take_clock.exists(target + 1) ? take_clock[target+1] : -1;
+    expect_drop = 1'b0;
+    rule = "";
+    if ((hold == HOLD_TO_START) || ((take >= 0) && ((read_last < 0) ||
+        (take + STOP_TAG_SEEN_CLOCKS <= read_last + FRONT_STAGES)))) begin
+      expect_drop = 1'b1;
+      rule = "tag past its boundary";
+    end else if (hold == HOLD_PAST_END) begin
+      expect_drop = 1'b1;
+      rule = "K > R in its cycle";
+    end
+    expect_whole = !expect_drop && fits && ((take < 0) ||
+        (take >= read_last + FRONT_STAGES + STOP_CLEAR_CLOCKS));
+    if (stop_sent > 0) outcome = "sent";
+    else if (stop_aborts > 0) outcome = "aborted";
+    else if (stop_depart_drops > 0) outcome = "dropped at departure";
+    else if (stop_discards > 0) outcome = "discarded";
+    else outcome = "lost";
+    $display("trial %0d: %0d B, stopped %0d clocks after the dequeue, %0s%0s%0s, start boundary %0d clocks after the stop: %0s",
+             stop_trials, length, stop_at - dequeued, stop_place_name[place],
+             restart_now ? ", restarted at once" : "",
+             (hold == HOLD_PAST_END) ? ", commit held past its cycle" : "", take - stop_at, outcome);
+
+    checks++;
+    if (expect_drop) begin
+      // Dropped or aborted once with reason boundary, and never sent
+      if ((stop_sent != 0) || (frames[id].fate == FATE_SENT)) begin
+        fail($sformatf("DetNet frame %0d of boundary count %0d sent, against the rule %0s",
+                       id, target, rule));
+      end else if (stop_aborts + stop_depart_drops + stop_discards != 1) begin
+        fail($sformatf("DetNet frame %0d: %0d aborts, %0d departure drops, %0d discards",
+                       id, stop_aborts, stop_depart_drops, stop_discards));
+      end else if ((stop_last_at >= 0) && !stop_last_flag) begin
+        fail($sformatf("DetNet frame %0d reached the MAC without tuser[0]", id));
+      end else if (stop_reason != DROP_BOUNDARY) begin
+        fail($sformatf("DetNet frame %0d counted as a drop of reason %0d", id, stop_reason));
+      end else if (hold == HOLD_PAST_END) begin
+        stop_late_drops++;
+      end else if (stop_aborts > 0) begin
+        stop_tag_aborts++;
+      end else begin
+        stop_tag_drops++;
+      end
+    end else if (expect_whole) begin
+      // Whole on the MAC and counted as sent, with no drop or abort
+      if ((frames[id].fate != FATE_SENT) || (stop_last_at < 0) || stop_last_flag) begin
+        fail($sformatf("DetNet frame %0d of %0d B stopped %0s not sent whole: %0s",
+                       id, length, stop_place_name[place], outcome));
+      end else if ((stop_sent != 1) || (stop_sent_kind != 0) || (stop_sent_bytes != length)) begin
+        fail($sformatf("DetNet frame %0d counted %0d times as sent, kind %0d, %0d bytes",
+                       id, stop_sent, stop_sent_kind, stop_sent_bytes));
+      end else if (stop_aborts + stop_depart_drops + stop_discards != 0) begin
+        fail($sformatf("DetNet frame %0d sent with %0d aborts and drops counted", id,
+                       stop_aborts + stop_depart_drops + stop_discards));
+      end else begin
+        stop_whole++;
+      end
+    end else begin
+      fail($sformatf("trial of frame %0d not decided by the rules (cycle ends %0.1f ns after its latest end, start boundary %0d clocks after its last beat was read)",
+                     id, cycle_end_ns - latest_end_ns, take - read_last));
+    end
+  endtask
+
   // Settings of the port
   task automatic configure(input int bank, input int n);
     cfg.port_cfg[PORT][bank].n = N_W'(n);
@@ -2162,11 +2439,98 @@ module tb_egress;
         end
       end
 
+      // Port stopped on each clock from the commit of a DetNet frame to its
+      // last beat, then started again at once with frames still on their way
+      14: begin
+        traffic_on = 1'b0;
+        cfg.global_cfg.port_enable[PORT] = 1'b0;
+        stop_wait_running(1'b0);
+        for (int bank = 0; bank < 2; bank++) cfg.port_cfg[PORT][bank].tc_ns = TC_W'(STOP_TC_NS);
+        cfg.global_cfg.port_enable[PORT] = 1'b1;
+        stop_wait_running(1'b1);
+        $display("port restarted with Tc %0d ns", STOP_TC_NS);
+
+        // Sweep the stop over the frame's way, for each length
+        for (int i = 0; i < STOP_LENGTHS; i++) begin
+          for (int offset = 0; offset <= STOP_MAX_OFFSET; offset++) begin
+            longint stop_at;
+            longint read_last;
+            stop_trial(STOP_SWEEP_BYTES[i], offset, 1'b0, 1'b0, HOLD_NONE, stop_at, read_last);
+            if ((stop_at < 0) || (read_last < 0) || (stop_at > read_last + STOP_PAST_CLOCKS)) break;
+          end
+        end
+
+        // Stop on the MAC's take of the first beat, and start again at once
+        // with a frame that is still in the rewriter when the start boundary
+        // is taken, one that is out by then, and one whose commit waits
+        begin
+          longint stop_at;
+          longint read_last;
+          stop_trial(STOP_ISSUE_BYTES, 0, 1'b1, 1'b0, HOLD_NONE, stop_at, read_last);
+          stop_trial(STOP_LONG_BYTES, 0, 1'b1, 1'b1, HOLD_NONE, stop_at, read_last);
+          stop_trial(STOP_SHORT_BYTES, 0, 1'b1, 1'b1, HOLD_NONE, stop_at, read_last);
+          stop_trial(STOP_SHORT_BYTES, 0, 1'b0, 1'b1, HOLD_TO_START, stop_at, read_last);
+        end
+
+        // Stopped on the commit clock, with the commit held by the read lane
+        // until its cycle has ended, so that it must be dropped at departure
+        begin
+          longint stop_at;
+          longint read_last;
+          stop_trial(STOP_SHORT_BYTES, 0, 1'b0, 1'b0, HOLD_PAST_END, stop_at, read_last);
+        end
+        $display("port stops: %0d trials, %0d sent whole, %0d aborted and %0d dropped after a restart, %0d dropped past the cycle end",
+                 stop_trials, stop_whole, stop_tag_aborts, stop_tag_drops, stop_late_drops);
+        for (int place = 0; place < STOP_PLACES; place++) begin
+          $display("  stopped %0s: %0d trials", stop_place_name[place], stop_places_seen[place]);
+        end
+        checks++;
+        if ((stop_places_seen[STOP_ON_COMMIT] == 0) || (stop_places_seen[STOP_BEFORE_CHECK] == 0) ||
+            (stop_places_seen[STOP_BEFORE_TAKE] == 0) || (stop_places_seen[STOP_ON_WIRE] == 0) ||
+            (stop_places_seen[STOP_ON_LAST] == 0) || (stop_tag_aborts == 0) ||
+            (stop_tag_drops == 0) || (stop_late_drops == 0)) begin
+          fail("the trials did not reach every case");
+        end
+      end
+
       default: begin
         fail($sformatf("unknown scenario %0d", scenario));
       end
     endcase
     finish_test();
+  end
+
+  // Note the node time of every take, and the events of the frame on trial of
+  // a port stop. This process comes last, so that the random streams of the
+  // processes above are those they had without it.
+  always @(posedge clk) begin
+    if (rst_n && tmr.boundary && tmr.boundary_ready) begin
+      stop_node_at[longint'(tmr.bcount)] = longint'(ptp_ns);
+    end
+    if (rst_n && (stop_id >= 0)) begin
+      if (stat.sent_valid) begin
+        stop_sent++;
+        stop_sent_kind  = int'(stat.sent_kind);
+        stop_sent_bytes = int'(stat.sent_bytes);
+      end
+      if (stat.abort_valid) begin
+        stop_aborts++;
+        stop_reason = stat.abort_reason;
+      end
+      if (stat.depart_drop_valid) begin
+        stop_depart_drops++;
+        stop_reason = stat.depart_drop_reason;
+      end
+      if (stat.drop_valid) begin
+        stop_discards++;
+        stop_reason = stat.drop_reason;
+      end
+      if (rd.valid && rd.ready && rd.last && (read_job.id == stop_id)) stop_read_last = clock_count;
+      if (mac.tvalid && mac.tready && mac.tlast) begin
+        stop_last_at   = clock_count;
+        stop_last_flag = mac.tuser[0];
+      end
+    end
   end
 
 endmodule
