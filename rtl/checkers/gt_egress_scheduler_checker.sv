@@ -37,7 +37,11 @@ module gt_egress_scheduler_checker
     input logic                  sent_early_q,
     input logic                  commit_early,
     input logic    [MODEL_W-1:0] held_wire,
-    input logic    [MODEL_W-1:0] allow_u
+    input logic    [MODEL_W-1:0] allow_u,
+    input logic                  stop_keep,
+    input logic                  limits_closed,
+    input logic    [MODEL_W-1:0] depart_bound,
+    input logic    [MODEL_W-1:0] step_u
 );
 
   localparam logic [2:0] ST_STOP = 3'd0;
@@ -238,6 +242,41 @@ module gt_egress_scheduler_checker
   c_stop :
   cover property (@(posedge clk) disable iff (!rst_n) stopped_after_run && (state == ST_RUN));
 
+  // A stopped port keeps its departure limits, lowered by the drain and by forward steps only
+  logic               kept_now;
+  logic               kept_before;
+  logic [MODEL_W-1:0] bound_before;
+  logic [  MODEL_W:0] decay_now;
+  logic [  MODEL_W:0] decay_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_now     <= 1'b0;
+      kept_before  <= 1'b0;
+      bound_before <= '0;
+      decay_now    <= '0;
+      decay_before <= '0;
+    end else begin
+      kept_now     <= stop_keep && !limits_closed;
+      kept_before  <= kept_now;
+      bound_before <= depart_bound;
+      decay_now    <= {1'b0, drain} + {1'b0, step_u};
+      decay_before <= decay_now;
+    end
+  end
+
+  a_stop_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kept_now && kept_before |-> (depart_bound <= bound_before) &&
+      ((MODEL_W + 1)'(depart_bound) + decay_before >= (MODEL_W + 1)'(bound_before)))
+  else
+    $error(
+        "departure limit fell from %0d to %0d while the port is stopped", bound_before, depart_bound
+    );
+  c_stop_limits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stop_keep && (state == ST_STOP) && (depart_bound != '0));
+
 endmodule
 
 bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_checker (
@@ -275,5 +314,9 @@ bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_check
     .sent_early_q     (sent_early_q),
     .commit_early     (u_commit.pop_entry.early),
     .held_wire        (held_wire),
-    .allow_u          (allow_u)
+    .allow_u          (allow_u),
+    .stop_keep        (u_boundary.keep_limits),
+    .limits_closed    (u_boundary.step_forward || (u_boundary.step_block != '0)),
+    .depart_bound     (depart.bound),
+    .step_u           (step_u)
 );

@@ -38,6 +38,7 @@ module gt_egress_boundary
   localparam int STEP_BLOCK_W = $clog2(STEP_BLOCK_CLOCKS + 1);
   localparam int BOUNDARY_BLOCK_CLOCKS = 6;
   localparam int BOUNDARY_BLOCK_W = $clog2(BOUNDARY_BLOCK_CLOCKS + 1);
+  localparam int CONVERT_CLOCKS = 4;
 
   // Sequence and cycle state
   logic [        BCOUNT_W-1:0] cur_bcount;
@@ -61,6 +62,16 @@ module gt_egress_boundary
   logic [         MODEL_W-1:0] release_bound;
   logic [         MODEL_W-1:0] release_limit;
   logic                        announce;
+  logic                        halt;
+  logic [    CONVERT_CLOCKS:0] halt_q;
+  logic                        keep_limits;
+  logic [           MODEL_W:0] stop_decay;
+  logic [           MODEL_W:0] kept_bound_less;
+  logic [           MODEL_W:0] kept_limit_less;
+  logic [         MODEL_W-1:0] kept_bound;
+  logic [         MODEL_W-1:0] kept_limit;
+  logic [         MODEL_W-1:0] bound_now;
+  logic [         MODEL_W-1:0] limit_now;
 
   // Published cycle
   logic                        cycle_running;
@@ -289,6 +300,48 @@ module gt_egress_boundary
     end
   end
 
+  // Keep the limits of a stopped port. The timer shows no time left while the port is stopped,
+  // which would drop or abort the committed frames, so the limits go on from their last value
+  // and fall by the drain and by every forward step, as the cycle runs on in node time. The stop
+  // is delayed by the model's conversion to meet the time left it zeroed, and taken a clock
+  // early and left a clock late, so that no zero of the stop reaches the limits.
+  assign halt = !cfg.global_cfg.port_enable[PORT] || !tmr.running;
+  assign keep_limits = |halt_q[CONVERT_CLOCKS:CONVERT_CLOCKS-2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      halt_q     <= '1;
+      stop_decay <= '0;
+    end else begin
+      halt_q     <= {halt_q[CONVERT_CLOCKS-1:0], halt};
+      stop_decay <= {1'b0, drain} + {1'b0, step_u};
+    end
+  end
+
+  assign kept_bound_less = {1'b0, kept_bound} - stop_decay;
+  assign kept_limit_less = {1'b0, kept_limit} - stop_decay;
+
+  // Pick the limits of this clock
+  always_comb begin
+    if (keep_limits) begin
+      bound_now = kept_bound_less[MODEL_W] ? '0 : kept_bound_less[MODEL_W-1:0];
+      limit_now = kept_limit_less[MODEL_W] ? '0 : kept_limit_less[MODEL_W-1:0];
+    end else begin
+      bound_now = bound_u;
+      limit_now = (bound_u > guard_wide) ? bound_u - guard_wide : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_bound <= '0;
+      kept_limit <= '0;
+    end else begin
+      kept_bound <= bound_now;
+      kept_limit <= limit_now;
+    end
+  end
+
   // Limits for the departure check
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -311,8 +364,8 @@ module gt_egress_boundary
         depart.bound <= '0;
         depart.limit <= '0;
       end else begin
-        depart.bound <= bound_u;
-        depart.limit <= (bound_u > guard_wide) ? bound_u - guard_wide : '0;
+        depart.bound <= bound_now;
+        depart.limit <= limit_now;
       end
     end
   end
