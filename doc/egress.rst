@@ -705,6 +705,17 @@ that queue is next current.
 When ``running`` falls the scheduler stops deciding at once and clears
 ``cycle.running[PORT]``. Committed frames still leave.
 
+The timer shows no time left while ``port_enable`` or ``running`` is low, so
+the scheduler then keeps the departure limits it had before the stop and
+lowers them by ``r(i)`` every clock and by every forward PTP step, as if the
+cycle ran on in node time. A committed DetNet frame is therefore checked
+against the end of its own cycle, and it leaves whole and is counted as sent
+unless it can no longer end before that. The limits follow the timer again
+from the sixth clock after ``running`` rises with the start boundary, which
+moves ``b`` on, so a frame of an earlier cycle is discarded, dropped at
+departure or aborted by the tag rules if it has not passed the check of its
+last beat by then.
+
 Commits
 -------
 
@@ -1107,6 +1118,11 @@ Where requests meet
      - Not allowed (cycle timer page, Boundary announcement). A swap
        boundary is never announced, so its early frames take the late
        release.
+   * - Port disabled with committed DetNet frames
+     - The departure limits go on falling from their value before the stop
+       (see Boundary latency). The frames leave whole in their cycle, or are
+       dropped or aborted once it has ended or the start boundary of a
+       restart has been taken.
    * - Port disabled after a boundary is announced
      - ``running`` falls and closes the release. Early frames whose first
        beat has moved into the last stage leave whole, and the others wait in the
