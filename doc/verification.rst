@@ -997,6 +997,22 @@ classified, and ``b + 1`` and ``b + 2`` must follow ``b``.
        start derivation restarts and the start boundary rises 72 clocks
        after the restart, on the grid of the new time. Later steps are
        ordinary steps.
+   * - ``timer_stop_boundary``
+     - ``port_enable`` cleared on every clock from ``u`` to ``u+8`` of a
+       normal boundary and around the start boundary, then set again. A
+       boundary is either taken, with ``b`` one up and the ID moved on both
+       sides of ``gt_timer_if``, or dropped untaken by both, and exactly 8
+       boundaries are dropped by the stops. No boundary or ``ahead`` is shown
+       while ``port_enable`` is low.
+   * - ``timer_ahead_swap``
+     - A swap armed and disarmed on each clock around ``u+3`` of its boundary.
+       ``ahead`` never rises once the boundary has fallen due, and a disarm
+       by ``u+3`` cancels the swap.
+   * - ``timer_ahead_step``
+     - Forward steps of 9, 185 and 195 ns on each clock 76 to 80 clocks before
+       the next boundary, with even node time. ``ahead`` is raised only on
+       the first clock its prediction holds, and never for a boundary that
+       has fallen due or is still held by the step.
 
 When a derivation holds forward and backward steps, the specification reads
 either as each forward step ("drops by every forward step") or as their sum
@@ -1331,6 +1347,30 @@ owner is never newer, so the two bound every order of owner choices.
      - Stale heads of the old cycle and DetNet commits held by the read lane
        across a boundary, on seeds 11 and 13. Seed 13 ends with a frame whose
        last beat the MAC takes on the last clock of the traffic.
+   * - ``tb_egress_dwrr_room_109``, ``tb_egress_dwrr_room_77``
+     - All eight best-effort classes backlogged with 109-byte frames (quanta
+       54 80 232 145 125 234 46 157) and with 77-byte frames (quanta 144 97
+       32 34 155 180 65 54) while the port is stopped, then started with
+       Tc = 2 µs. Every decision is replayed against the DWRR rules from the
+       room shown for its heads, and the room may fall between two clocks
+       only by the frame committed on the clock before plus 40 bytes of
+       rounding, so that no commit is counted twice (egress page, Transmit
+       model).
+   * - ``tb_egress_detnet_edge``
+     - One DetNet frame of 60 to 1,460 bytes for the current cycle on an idle
+       port, Tc = 2 µs, guard 47 ns and allowance 123 to 183 ns, enqueued on
+       each clock around the last clock at which it fits. It must be
+       committed exactly when ``S + W <= R - G`` allows, and
+       ``a_detnet_fits`` must stay silent on every commit that meets the
+       rule. Both sides of the edge must be reached.
+   * - ``tb_egress_port_stop``
+     - One DetNet frame of 60, 100, 1,500 or 4,000 bytes sent right after a
+       boundary, with ``port_enable`` cleared on every clock from its dequeue
+       to past its last beat. A committed frame must leave whole and be
+       counted once as sent. A restart at once must abort or discard a frame
+       still in the rewriter when the start boundary is taken, and a commit
+       held by the read lane past the end of its cycle while the port is
+       stopped must be dropped at departure (egress page, Boundary latency).
 
 Registers and interrupts
 ------------------------
