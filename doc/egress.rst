@@ -278,8 +278,9 @@ the timer, the decision and the read path. Three things are left:
    * - ``t_mac``
      - 40 ns
      - The MAC's fixed latency from its input to the medium plus the total
-       time in one cycle during which it holds a presented beat while its
-       wire is idle (16 clocks, the MAC contract of the interface page). The
+       time in one cycle during which it holds a presented beat while no
+       frame that it has taken is still being sent (16 clocks, the MAC
+       contract of the interface page). The
        model counts each frame from its take, so every such hold moves the
        frames behind it back, and the holds of one cycle add up.
    * - ``e_cycle``
