@@ -1337,8 +1337,8 @@ owner is never newer, so the two bound every order of owner choices.
        judged frame must be dropped as described above, and at least 3 drops
        must be decided by the frames ahead. The stall is longer than the 16
        clocks for which the interface page lets a MAC hold a presented beat
-       while no frame that it has taken is still being sent, so that the frames ahead decide. The test
-       judges the departure rule, which holds for any MAC, and not the
+       while no frame that it has taken is still being sent, so that the
+       frames ahead decide. The test judges the departure rule, which holds for any MAC, and not the
        boundary, which the guard keeps only for a MAC within that bound.
    * - ``tb_egress_depart_race``
      - One-beat frames after forward steps that land 400 ns before a
