@@ -1769,13 +1769,16 @@ long long gtm_shared_used(void) { return m.shared_used; }
 long long gtm_class_used(int port, int cls) { return m.class_used[port][cls]; }
 
 /* DWRR replay of a port's best-effort departures by the scheduler's rules.
-   With quanta of at least the largest frame every decision that reaches best
-   effort and finds an eligible class sends, so the departures are the sends
-   in order, and the pointer and turn follow from them. Deficits are kept as
-   ranges because a class may or may not have been empty after a send. A
-   class counts as eligible at a decision only when its next frame to leave
-   was enqueued before the earliest clock the decision can have had and would
-   have ended well before the cycle's end less the guard. */
+   Between two sends the search walks on from the pointer, and every class it
+   meets with frames queued is credited its quantum, whether passed over
+   because its head does not fit or given a turn whose deficit stays short of
+   its head. A walk can go round more than once while quanta are below the
+   frame lengths. The pointer and turn follow from the sends. Deficits are
+   kept as ranges because a class may or may not have been empty after a
+   send. A class counts as eligible at a decision only when its next frame to
+   leave was enqueued before the earliest clock the decision can have had,
+   and either would have ended well before the cycle's end less the guard or
+   is no longer than the frame sent. */
 long long gtm_dwrr_checks(void) { return m.dwrr_checks; }
 
 /* Stretches of a window in which a class queue was surely empty: no frame of
@@ -1852,6 +1855,7 @@ int gtm_dwrr_replay(int port) {
     next_class[m.frames[list[k]].v[GTM_V_QUEUE]] = k;
   }
 
+  int prev_class = -1;
   for (int k = 0; k < count; k++) {
     frame_t *f = &m.frames[list[k]];
     bank_t *bk = &m.bank[port][f->dep_bank];
@@ -1875,14 +1879,24 @@ int gtm_dwrr_replay(int port) {
       head[c] = hf->length;
       sure[c] = hf->ready_clock + m.dwrr_queue_lag <= oldest &&
                 f->dep_start_ns + wire_ns + m.dwrr_margin_ns <= f->dep_limit_ns;
+
+      /* A head no longer than the frame sent fits the same room. The queue
+         of the last send may be the pending one, compared with a room one
+         clock newer. The others' room may then be short by the rounding of
+         one clock's time left, which falls by 2 or 3 whole ns while the busy
+         time drains 2.5 ns, so 0.5 ns of wire (7 bytes at 100 Gb/s). */
+      if (backlogged[c] && c != prev_class) {
+        long long slack = e == prev_class ? 500000 / bk->byte_fs + 1 : 0;
+        if (hf->length + slack <= length) sure[c] = 1;
+      }
     }
 
     /* A class with the turn, eligible and within its deficit, sends */
     if (turn && e != pointer && sure[pointer]) m.dwrr_checks++;
     if (turn && e != pointer && sure[pointer] && head[pointer] <= lo[pointer]) {
-      fail("DWRR on port %d: frame %d of class %d left while class %d had the turn and a %lld-byte head within "
-           "its deficit of at least %lld bytes",
-           port, list[k], e, pointer, head[pointer], lo[pointer]);
+      fail("DWRR on port %d: frame %d of class %d (first beat at clock %lld) left while class %d had the turn and a "
+           "%lld-byte head within its deficit of at least %lld bytes",
+           port, list[k], e, f->dep_first_clock, pointer, head[pointer], lo[pointer]);
       bad++;
     }
     if (turn && e == pointer && length <= lo[e]) {
@@ -1897,33 +1911,38 @@ int gtm_dwrr_replay(int port) {
         if (c != e && !empty[c])
           hi[c] = hi[c] + bk->quantum[c] < DEFICIT_MAX ? hi[c] + bk->quantum[c] : DEFICIT_MAX;
     } else {
-      /* A new turn: every class searched ahead of e was not eligible, and one
-         passed over with frames queued, because its head did not fit, is
-         credited its quantum */
+      /* A new turn: walk from the pointer to e. An eligible class met on the
+         way took a turn without a send, so its head exceeded its deficit
+         plus its quantum, and every class met with frames queued is credited
+         its quantum. The walk goes round again while e's deficit stays short
+         of its frame. */
       int reported = 0;
-      for (int j = turn ? pointer + 1 : pointer; j % GTM_CLASSES != e; j++) {
+      int j = turn ? pointer + 1 : pointer;
+      for (int steps = 0; steps < 64 * GTM_CLASSES; steps++, j++) {
         int c = j % GTM_CLASSES;
         long long credit = bk->quantum[c];
+        if (c == e) {
+          lo[e] = lo[e] + quantum < DEFICIT_MAX ? lo[e] + quantum : DEFICIT_MAX;
+          hi[e] = hi[e] + quantum < DEFICIT_MAX ? hi[e] + quantum : DEFICIT_MAX;
+          if (hi[e] >= length || quantum == 0) break;
+          continue;
+        }
         m.dwrr_checks++;
-        if (sure[c] && !reported) {
-          fail("DWRR on port %d: frame %d of class %d got a new turn although class %d, searched first from "
-               "pointer %d, was eligible with a %lld-byte head",
-               port, list[k], e, c, pointer, head[c]);
+        if (sure[c] && lo[c] + credit >= head[c] && !reported) {
+          fail("DWRR on port %d: frame %d of class %d (first beat at clock %lld) got a new turn although class %d, "
+               "searched first from pointer %d, was eligible with a %lld-byte head within its deficit of at least "
+               "%lld bytes",
+               port, list[k], e, f->dep_first_clock, c, pointer, head[c], lo[c] + credit);
           bad++;
           reported = 1;
         }
         if (backlogged[c]) {
           lo[c] = lo[c] + credit < DEFICIT_MAX ? lo[c] + credit : DEFICIT_MAX;
           hi[c] = hi[c] + credit < DEFICIT_MAX ? hi[c] + credit : DEFICIT_MAX;
+          if (sure[c] && hi[c] >= head[c]) hi[c] = head[c] - 1 > lo[c] ? head[c] - 1 : lo[c];
         } else if (!empty[c]) {
           hi[c] = hi[c] + credit < DEFICIT_MAX ? hi[c] + credit : DEFICIT_MAX;
         }
-      }
-      lo[e] = lo[e] + quantum < DEFICIT_MAX ? lo[e] + quantum : DEFICIT_MAX;
-      hi[e] = hi[e] + quantum < DEFICIT_MAX ? hi[e] + quantum : DEFICIT_MAX;
-      while (hi[e] < length && quantum > 0) {
-        lo[e] += quantum;
-        hi[e] += quantum;
       }
       lo[e] -= length;
       hi[e] -= length;
@@ -1944,6 +1963,7 @@ int gtm_dwrr_replay(int port) {
         lo[e] = 0;
       }
     }
+    prev_class = e;
   }
   free(list);
   free(next);

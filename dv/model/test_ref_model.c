@@ -950,6 +950,44 @@ static void case_dwrr(void) {
   printf("  done\n");
 }
 
+/* DWRR replay with a quantum below the frame: class 0 (quantum 300) takes
+   turns without a send between the sends of class 1 (quantum 1,000), with
+   500-byte frames */
+static int dwrr_short_run(const int *order, int count) {
+  int id[2][12];
+  int used[2] = {0, 0};
+  base_config(4, 10000);
+  gtm_set(GTM_PORT_QUANTUM, 0, 0, 300);
+  for (int c = 1; c < 8; c++) gtm_set(GTM_PORT_QUANTUM, 0, c, 1000);
+  enable(0);
+  run_to_ns(1001000);
+  for (int i = 0; i < 12; i++) {
+    id[0][i] = send(0, 500, 0, tuser(0, 0, 0, 0));
+    id[1][i] = send(1, 500, 0, tuser(0, 1, 0, 1));
+    run(1);
+  }
+  run(1000);
+  for (int k = 0; k < count; k++) {
+    int c = order[k];
+    CHECK(gtm_depart(id[c][used[c]++], 0, clock_now, time_ns, time_ns + 50, 0) == 0, "departure: %s", gtm_error());
+    run(20);
+  }
+  return gtm_dwrr_replay(0);
+}
+
+static void case_dwrr_short(void) {
+  printf("case: DWRR replay with a quantum below the frame length\n");
+  static const int good[11] = {1, 1, 0, 1, 1, 1, 1, 0, 1, 1, 0};
+  static const int twice[4] = {1, 1, 0, 0};
+  static const int early[2] = {0, 1};
+  CHECK(dwrr_short_run(good, 11) == 0, "turns of class 0 without a send: %s", gtm_error());
+  CHECK(gtm_dwrr_checks() > 0, "the replay checked the classes walked past");
+  CHECK(dwrr_short_run(twice, 4) > 0, "class 0 sending past its deficit is caught");
+  CHECK(dwrr_short_run(early, 2) > 0, "class 0 sending on its first turn is caught");
+  gtm_reset();
+  printf("  done\n");
+}
+
 /* Open admissions kept as ranges: a refused frame the block may have taken
    counts against later checks, and an admitted one that a later frame of its
    queue overtook was refused */
@@ -1138,6 +1176,7 @@ int main(void) {
   case_enqueue_lag();
   case_occupancy();
   case_dwrr();
+  case_dwrr_short();
   case_open_ranges();
   case_dwrr_credit();
   case_dwrr_quanta();
