@@ -546,6 +546,47 @@ transit mix over every pipe and port. The testbench scales the reserves and
 the shared pool of its common setup with the buffer, to 125 cells a port and
 375 shared, and gives the model the build's buffer and flow table sizes.
 
+The cases below take rules that meet on one clock through the top-level
+ports. Their tasks are in ``dv/top/tb_top_edges.svh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_dwrr_order_109``, ``top_dwrr_order_77``
+     - Port 0 alone, Tc 2 us, eight best-effort classes backlogged with
+       frames of 109 (77) bytes while its timer is stopped by an N out of
+       range, quanta 54 80 232 145 125 234 46 157 (144 97 32 34 155 180 65
+       54). The port is started 40 times, so that the first cycle is cut to
+       180 ns and more in steps of 5 ns, and runs one more cycle each time.
+       Every departure is replayed against the DWRR rules, and every class
+       must stay backlogged.
+   * - ``top_dwrr_order_109_spread``, ``top_dwrr_order_77_spread``,
+       ``top_layout_dwrr_order_77_spread``
+     - As above with class c sending frames 8c bytes longer, so that a class
+       passed over beside a longer pending head can be judged. The last runs
+       on the layout build.
+   * - ``top_peak_read``
+     - N = 4, dmin 1, 1 to 12 DetNet frames of 1, 2, 3, 5 or 9 beats for the
+       next cycle. The low word of ``CNT_PEAK`` of that queue is read with
+       its address on each clock 0 to 15 after the boundary that detaches
+       the queue falls due, twice over, and again 40 clocks later. The cells
+       of the model must show in one of the two reads, and neither read may
+       show another value than those cells or 0.
+   * - ``top_window_decision``, ``top_dscp_decision``,
+       ``top_pe_window_decision``, ``top_pe_lookahead_decision``
+     - N = 8, one DetNet frame of 60 bytes (64 in DSCP mode) on an interface
+       with offset 0 and d = 2, last beat on L. A write of the active bank
+       has ``s_axil_bvalid`` on each clock from L - 2 to L + 6, in both
+       directions: dmin between 3 and 0, the valid bit of the frame's
+       ``DSCP_TO_CYCLE`` entry, PE dmin between 3 and 0 under a PE frame, or
+       the PE look-ahead between 7 and 2 with PE dmin 3. The frame must
+       follow the old value when bvalid comes after L + 2 and the new one
+       otherwise, by its drop counter or, for PE dmin, by the cycle it
+       leaves in, and the model is given the value the rule picks.
+
 You run one test with ``make test TESTS=top_transit``. The plusargs of its
 line in ``dv/tests.list`` choose the test (``+TEST``), its size
 (``+FRAMES``) and its output folder (``+OUT``). The testbench also builds

@@ -1237,8 +1237,8 @@ module tb_top;
     // The replay needs every turn to send, so quanta below the largest frame skip it
     if (replay) begin
       unexplained = gtm_dwrr_replay(port);
-      $display({"tb_top: DWRR replay of port %0d: %0d passed-over classes checked, ",
-                "%0d departures the rules cannot explain"}, port, gtm_dwrr_checks(), unexplained);
+      $display("tb_top: DWRR replay of port %0d: %0d passed-over classes checked, %0d departures the rules cannot explain",
+               port, gtm_dwrr_checks(), unexplained);
       check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
                                         gtm_error()));
       check(gtm_dwrr_checks() > 0, $sformatf("port %0d: the DWRR replay found no class it could judge", port));
@@ -2000,6 +2000,9 @@ module tb_top;
   // Further top-level cases
 `include "tb_top_cases.svh"
 
+  // Cases at clock edges
+`include "tb_top_edges.svh"
+
   // Test selection
   initial begin
     int frames;
@@ -2092,6 +2095,17 @@ module tb_top;
       "pool_exhaust": test_pool_exhaust(frames);
       "long_random": test_long_random(frames);
       "flow_counters": test_flow_counters(frames);
+      "dwrr_order_109": test_dwrr_order(109, 0, '{54, 80, 232, 145, 125, 234, 46, 157}, frames);
+      "dwrr_order_77": test_dwrr_order(77, 0, '{144, 97, 32, 34, 155, 180, 65, 54}, frames);
+      "dwrr_order_109_spread": test_dwrr_order(109, 8, '{54, 80, 232, 145, 125, 234, 46, 157}, frames);
+      "dwrr_order_77_spread": test_dwrr_order(77, 8, '{144, 97, 32, 34, 155, 180, 65, 54}, frames);
+      "peak_read": test_peak_read(frames);
+      "window_decision": test_decision_edge(0, frames);
+      "dscp_decision": test_decision_edge(1, frames);
+`ifndef GT_MPLS_ONLY
+      "pe_window_decision": test_decision_edge(2, frames);
+      "pe_lookahead_decision": test_decision_edge(3, frames);
+`endif
       default: begin
         $display("TEST FAILED unknown test %s", test_name);
         $fatal(1, "unknown test %s", test_name);
