@@ -606,3 +606,87 @@ egress page before and while the RTL landed.
      - A correction too must change the advance by less than one part in
        256 over 13 clocks (interface page).
      - Input rule only.
+
+Review of the design against the pages at clock edges
+-----------------------------------------------------
+
+The RTL was later read against the cycle timer, egress, ingress and
+interface pages, with cases placed on every clock near a boundary, a register
+write or a counter read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 53
+     - ``PORT_ENABLE`` cleared with ``bvalid`` on ``u+4`` of a boundary, or
+       on the clock of the start boundary: the scheduler takes the boundary
+       while the timer drops it without advancing ``b``, so one count is
+       used for two cycles after a restart.
+     - High
+     - The timer shows a held boundary and its fields only while
+       ``port_enable`` is high, so both sides drop it on the same clock
+       (timer RTL, cycle timer page).
+     - ``timer_stop_boundary``, ``top_stop_boundary``
+   * - 54
+     - A swap disarmed on ``u+3``, or a forward step of 9 to 195 ns 76 to 80
+       clocks before the boundary, lets ``ahead`` rise on or after the
+       clock the boundary falls due, and the next cycle is counted from the
+       late announcement.
+     - Medium
+     - A boundary is announced only on the first clock its prediction
+       holds, never once it has fallen due, and is otherwise left to the
+       late release (timer RTL, cycle timer page).
+     - ``timer_ahead_swap``, ``timer_ahead_step``, ``top_ahead_late``
+   * - 55
+     - ``PORT_ENABLE`` cleared under a committed 4,000-byte DetNet frame: the
+       zero time left of a stopped timer reaches the departure limits, and
+       the frame is aborted at its last beat or dropped at its check.
+     - High
+     - While the port is stopped the scheduler keeps the limits it had and
+       lowers them by the drain and by forward steps, so a committed frame
+       is judged against the end of its own cycle (scheduler RTL, egress
+       page, Boundary latency).
+     - ``tb_egress_port_stop``, ``top_stop_commit``
+   * - 56
+     - Eight classes backlogged with 109-byte frames: the room falls by a
+       whole frame for one clock after a commit, seven classes are credited
+       at once as passed over, and a class sends more than its deficit
+       allows.
+     - Medium
+     - The held-back total of the transmit model takes a commit on the
+       clock it reaches the allowance term, and the recent commits are
+       counted over five clocks, so every commit counts once (scheduler
+       RTL).
+     - ``tb_egress_dwrr_room_109``, ``tb_egress_dwrr_room_77``,
+       ``top_dwrr_order_109``, ``top_dwrr_order_77`` and their ``_spread``
+       forms, ``top_layout_dwrr_order_77_spread``
+   * - 57
+     - A DetNet frame committed at the edge of its fit fires
+       ``a_detnet_fits``, which was one clock of drain stricter than the
+       fit rule.
+     - Low
+     - The assertion checks the rule of the egress page exactly.
+     - ``tb_egress_detnet_edge``
+   * - 58
+     - A peak report on the clock a clearing read picks the value is in
+       neither the value read nor the new peak. An interface counter read on
+       the clock its word is first written returns the RAM's old content.
+     - Medium
+     - The peak is cleared on the pick clock and a report of that clock
+       starts the new peak. The written flag of an interface counter word is
+       taken on the read clock (statistics RTL).
+     - ``top_peak_read``
+   * - 59
+     - A ``WINDOW`` write with ``bvalid`` on ``L+3`` reaches a frame whose
+       decision point is ``L+2``.
+     - Medium
+     - The mapper registers the window of both banks of every port with the
+       cycle state on ``L+2`` (mapper RTL). The PE regulator already did.
+     - ``top_window_decision``, ``top_pe_window_decision``,
+       ``pe_window_write``
