@@ -14,6 +14,7 @@
 #define NO_TIME (-1LL)
 #define RECENT 256
 #define DEFICIT_MAX 262143
+#define WALK_STEPS (64 * GTM_CLASSES)
 
 /* Fates of an admitted frame */
 enum { FATE_QUEUED = 0, FATE_DEPARTED, FATE_LEFT, FATE_DEMOTED, FATE_DROPPED };
@@ -1811,10 +1812,18 @@ long long gtm_class_used(int port, int cls) { return m.class_used[port][cls]; }
    its head. A walk can go round more than once while quanta are below the
    frame lengths. The pointer and turn follow from the sends. Deficits are
    kept as ranges because a class may or may not have been empty after a
-   send. A class counts as eligible at a decision only when its next frame to
-   leave was enqueued before the earliest clock the decision can have had,
-   and either would have ended well before the cycle's end less the guard or
-   is no longer than the frame sent. */
+   send. While the range of the class sent leaves open how many rounds the
+   walk took, the rounds that may not have happened only widen the ranges of
+   the classes they meet and judge none of them.
+   Each turn without a send ends a decision, so a walk can span several
+   decisions, and a boundary can fall between them. A class counts as
+   eligible when its next frame to leave was enqueued before the earliest
+   clock the decision can have had, and either would have ended well before
+   the cycle's end less the guard or is no longer than the frame sent. The
+   second holds only in the decision that sent the frame, so it is used only
+   for classes met after the last point at which the walk may have ended an
+   earlier decision. The first is used for every class met, as long as the
+   previous send and this one are in the same cycle. */
 long long gtm_dwrr_checks(void) { return m.dwrr_checks; }
 
 /* Stretches of a window in which a class queue was surely empty: no frame of
@@ -1892,6 +1901,8 @@ int gtm_dwrr_replay(int port) {
   }
 
   int prev_class = -1;
+  long long prev_first = -1;
+  long long prev_limit = -1;
   for (int k = 0; k < count; k++) {
     frame_t *f = &m.frames[list[k]];
     bank_t *bk = &m.bank[port][f->dep_bank];
@@ -1900,44 +1911,60 @@ int gtm_dwrr_replay(int port) {
     long long quantum = bk->quantum[e];
     long long oldest = f->dep_first_clock - m.dwrr_lead;
     long long newest = f->dep_first_clock - m.dwrr_min;
+    long long walk_oldest = prev_first >= 0 ? prev_first - m.dwrr_lead : oldest;
+    int same_cycle = prev_limit == f->dep_limit_ns;
     int sure[GTM_CLASSES];
+    int sure_late[GTM_CLASSES];
+    int sure_early[GTM_CLASSES];
     int backlogged[GTM_CLASSES];
+    int backlogged_early[GTM_CLASSES];
     int empty[GTM_CLASSES];
     long long head[GTM_CLASSES];
     for (int c = 0; c < GTM_CLASSES; c++) {
       frame_t *hf = queued_head(port, c, list, next[k * GTM_CLASSES + c]);
       sure[c] = 0;
+      sure_late[c] = 0;
+      sure_early[c] = 0;
       head[c] = 0;
       backlogged[c] = hf != NULL && hf->ready_clock + m.dwrr_queue_lag <= oldest;
+      backlogged_early[c] = hf != NULL && hf->ready_clock + m.dwrr_queue_lag <= walk_oldest;
       empty[c] = hf == NULL ? m.port[port].be[c].count == 0 : hf->ready_clock > newest;
       if (c == e || hf == NULL) continue;
       long long wire_ns = ((long long)(hf->length + bk->overhead) * bk->byte_fs + 999999) / 1000000;
       head[c] = hf->length;
       sure[c] = hf->ready_clock + m.dwrr_queue_lag <= oldest &&
                 f->dep_start_ns + wire_ns + m.dwrr_margin_ns <= f->dep_limit_ns;
+      sure_early[c] = same_cycle && backlogged_early[c] && sure[c];
+      sure_late[c] = sure[c];
 
       /* A head no longer than the frame sent fits the same room. The queue
          of the last send may be the pending one, compared with a room one
          clock newer. The others' room may then be short by the rounding of
          one clock's time left, which falls by 2 or 3 whole ns while the busy
-         time drains 2.5 ns, so 0.5 ns of wire (7 bytes at 100 Gb/s). */
+         time drains 2.5 ns, so 0.5 ns of wire (7 bytes at 100 Gb/s). After a
+         turn without a send the pending queue is that turn's, so a walk of
+         several decisions always allows for it. */
       if (backlogged[c] && c != prev_class) {
-        long long slack = e == prev_class ? 500000 / bk->byte_fs + 1 : 0;
-        if (hf->length + slack <= length) sure[c] = 1;
+        long long slack = 500000 / bk->byte_fs + 1;
+        if (hf->length + (e == prev_class ? slack : 0) <= length) sure[c] = 1;
+        if (hf->length + slack <= length) sure_late[c] = 1;
       }
     }
 
-    /* A class with the turn, eligible and within its deficit, sends */
-    if (turn && e != pointer && sure[pointer]) m.dwrr_checks++;
-    if (turn && e != pointer && sure[pointer] && head[pointer] <= lo[pointer]) {
-      fail("DWRR on port %d: frame %d of class %d (first beat at clock %lld) left while class %d had the turn and a "
-           "%lld-byte head within its deficit of at least %lld bytes",
-           port, list[k], e, f->dep_first_clock, pointer, head[pointer], lo[pointer]);
-      bad++;
-    }
     if (turn && e == pointer && length <= lo[e]) {
+      /* The turn went on, unless the head of e did not fit the decision
+         after the last send and a new turn came round to e */
+      int round = 0;
+      for (int c = 0; c < GTM_CLASSES; c++)
+        if (c != e && !empty[c] && (head[c] == 0 || lo[c] + bk->quantum[c] < head[c])) round = 1;
       lo[e] -= length;
       hi[e] -= length;
+      if (round) {
+        hi[e] = hi[e] + quantum < DEFICIT_MAX ? hi[e] + quantum : DEFICIT_MAX;
+        for (int c = 0; c < GTM_CLASSES; c++)
+          if (c != e && !empty[c])
+            hi[c] = hi[c] + bk->quantum[c] < DEFICIT_MAX ? hi[c] + bk->quantum[c] : DEFICIT_MAX;
+      }
     } else if (turn && e == pointer && length <= hi[e]) {
       /* Either the turn went on or a new one came round to the same class,
          past every other class, which may then have been credited */
@@ -1948,23 +1975,80 @@ int gtm_dwrr_replay(int port) {
           hi[c] = hi[c] + bk->quantum[c] < DEFICIT_MAX ? hi[c] + bk->quantum[c] : DEFICIT_MAX;
     } else {
       /* A new turn: walk from the pointer to e. An eligible class met on the
-         way took a turn without a send, so its head exceeded its deficit
-         plus its quantum, and every class met with frames queued is credited
-         its quantum. The walk goes round again while e's deficit stays short
-         of its frame. */
+         way took a turn without a send, which ended a decision, so its head
+         exceeded its deficit plus its quantum, and every class met with
+         frames queued is credited its quantum. The walk goes round again
+         while e's deficit stays short of its frame: surely up to the round
+         in which its largest deficit reaches the frame, and perhaps up to
+         the round in which its smallest does. */
+      int step_class[WALK_STEPS];
+      int step_split[WALK_STEPS];
+      int steps = 0;
+      int certain_steps = 0;
+      int last_split = -1;
       int reported = 0;
-      int j = turn ? pointer + 1 : pointer;
-      for (int steps = 0; steps < 64 * GTM_CLASSES; steps++, j++) {
-        int c = j % GTM_CLASSES;
+      {
+        long long low[GTM_CLASSES];
+        long long e_low = lo[e];
+        long long e_high = hi[e];
+        for (int c = 0; c < GTM_CLASSES; c++) low[c] = lo[c];
+        for (int j = turn ? pointer + 1 : pointer; steps < WALK_STEPS; j++) {
+          int c = j % GTM_CLASSES;
+          step_class[steps] = c;
+          if (c == e) {
+            e_low += quantum;
+            e_high += quantum;
+            if (e_high >= length && certain_steps == 0) certain_steps = steps + 1;
+            step_split[steps] = e_low < length;
+            steps++;
+            if (e_low >= length || quantum == 0) break;
+            continue;
+          }
+
+          /* A class met that may have taken a turn without a send */
+          step_split[steps] = !empty[c] && (head[c] == 0 || low[c] + bk->quantum[c] < head[c]);
+          if (backlogged_early[c]) low[c] += bk->quantum[c];
+          steps++;
+        }
+        if (certain_steps == 0) certain_steps = steps;
+        for (int i = 0; i < steps - 1; i++)
+          if (step_split[i]) last_split = i;
+      }
+
+      /* A class with the turn, eligible and within its deficit, sends. It
+         was judged in the first decision after the last send. */
+      if (turn && e != pointer) {
+        int eligible = last_split < 0 ? sure[pointer] : sure_early[pointer];
+        if (eligible) m.dwrr_checks++;
+        if (eligible && head[pointer] <= lo[pointer]) {
+          fail("DWRR on port %d: frame %d of class %d (first beat at clock %lld) left while class %d had the turn "
+               "and a %lld-byte head within its deficit of at least %lld bytes",
+               port, list[k], e, f->dep_first_clock, pointer, head[pointer], lo[pointer]);
+          bad++;
+        }
+      }
+
+      for (int i = 0; i < steps; i++) {
+        int c = step_class[i];
         long long credit = bk->quantum[c];
+        int certain = i < certain_steps;
         if (c == e) {
           lo[e] = lo[e] + quantum < DEFICIT_MAX ? lo[e] + quantum : DEFICIT_MAX;
           hi[e] = hi[e] + quantum < DEFICIT_MAX ? hi[e] + quantum : DEFICIT_MAX;
-          if (hi[e] >= length || quantum == 0) break;
           continue;
         }
+        if (!certain) {
+          if (!empty[c]) hi[c] = hi[c] + credit < DEFICIT_MAX ? hi[c] + credit : DEFICIT_MAX;
+          continue;
+        }
+
+        /* The decision that met c: the one that sent the frame, or an
+           earlier one since the previous send */
+        int late = i > last_split;
+        int eligible = late ? (last_split < 0 ? sure[c] : sure_late[c]) : sure_early[c];
+        int queued = late ? backlogged[c] : backlogged_early[c];
         m.dwrr_checks++;
-        if (sure[c] && lo[c] + credit >= head[c] && !reported) {
+        if (eligible && lo[c] + credit >= head[c] && !reported) {
           fail("DWRR on port %d: frame %d of class %d (first beat at clock %lld) got a new turn although class %d, "
                "searched first from pointer %d, was eligible with a %lld-byte head within its deficit of at least "
                "%lld bytes",
@@ -1972,16 +2056,23 @@ int gtm_dwrr_replay(int port) {
           bad++;
           reported = 1;
         }
-        if (backlogged[c]) {
+        if (queued) {
           lo[c] = lo[c] + credit < DEFICIT_MAX ? lo[c] + credit : DEFICIT_MAX;
           hi[c] = hi[c] + credit < DEFICIT_MAX ? hi[c] + credit : DEFICIT_MAX;
-          if (sure[c] && hi[c] >= head[c]) hi[c] = head[c] - 1 > lo[c] ? head[c] - 1 : lo[c];
+          if (eligible && hi[c] >= head[c]) hi[c] = head[c] - 1 > lo[c] ? head[c] - 1 : lo[c];
         } else if (!empty[c]) {
           hi[c] = hi[c] + credit < DEFICIT_MAX ? hi[c] + credit : DEFICIT_MAX;
         }
       }
+
+      /* The rounds that may not have happened leave e anywhere below its
+         quantum after the send */
       lo[e] -= length;
       hi[e] -= length;
+      if (certain_steps < steps) {
+        lo[e] = 0;
+        if (hi[e] < quantum - 1) hi[e] = quantum - 1;
+      }
       pointer = e;
       turn = 1;
     }
@@ -2000,6 +2091,8 @@ int gtm_dwrr_replay(int port) {
       }
     }
     prev_class = e;
+    prev_first = f->dep_first_clock;
+    prev_limit = f->dep_limit_ns;
   }
   free(list);
   free(next);
