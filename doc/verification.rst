@@ -1598,6 +1598,19 @@ in the queue manager, write lane and scheduler tasks.
      - 17 s (lemmas), 8 s (in flight), 17 s (reserve), 8 s (shared),
        25 s (class), 6 s (reclaim), 8 s (answers), 9 s (reach), 38 s
        (frames), 38 s (moves)
+   * - ``gt_mapper``
+     - Full size. The boundary count of each port starts at any of its
+       2\ :sup:`32` values and advances by at most one a clock, with N from 3
+       to 8.
+     - Bounded to the first 11 clocks (reset on clocks 0 and 1, frames parsed
+       on clocks 3 to 5 decided on clocks 8 to 10): for one (interface, port)
+       and one target count chosen at start, a frame is forwarded only if it
+       fits the budget of its bank beside the bytes and cells already
+       forwarded to that target, and refused as over budget only if it does
+       not (``budget``). The target comes from the cycle mapping rules. The
+       cover task reaches a second charge of a target on each side of
+       2\ :sup:`31` and a refusal above it (``budget_cover``).
+     - 20 to 25 s, 4 s (cover)
 
 A RAM-backed FIFO needs more than 4,096 bits, so its tasks use words of 820
 to 2,049 bits and drive only the low two. The unused bits carry no state
@@ -1616,7 +1629,10 @@ words taken (``a_count_model``, ``a_pop_order``) and checks
 table and checks slot timing, addresses, the latest value, lost request
 slots and the wait of a table access (``a_rsp_slot``, ``a_rsp_addr``,
 ``a_rsp_latest``, ``a_cfg_slot``, ``a_cfg_latest``,
-``a_slot_lost_to_access``, ``a_access_served``). ``gt_queue_manager_checker`` holds the
+``a_slot_lost_to_access``, ``a_access_served``). ``gt_mapper_checker`` keeps
+the bytes and cells charged to every (interface, port, target count) since
+reset and checks each charge and each over-budget refusal against them
+(``a_budget_held``, ``a_budget_refused``). ``gt_queue_manager_checker`` holds the
 queue properties for every list of the unit: no lost block
 (``a_no_tail_overflow``), frame counts against its own count
 (``a_frames_match``, ``a_frames_conserved``), a head on every clock a
