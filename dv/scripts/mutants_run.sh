@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Mutant runner
 #   SIM=... SIM_HOOK=... mutants_run.sh TABLE [ID ...]
+# A row's test is a test of dv/tests.list, or proof:FOLDER/TASK for a task of formal/
 set -u
 table=$1
 shift
@@ -35,15 +36,29 @@ run_row() {
     MUTANT_NEW=$new awk -v n="$line" 'NR == n { match($0, /^[[:space:]]*/);
       $0 = substr($0, 1, RLENGTH) ENVIRON["MUTANT_NEW"] } { print }' \
       "$root/$file" > "$copy/$file"
-    (cd "$copy" && python3 dv/scripts/run_tests.py --hook "$SIM_HOOK" --sim "$SIM" \
-      --out build/test --jobs 1 --timeout "$timeout" "$test" > mutant.log 2>&1)
-    case $(cut -f 2 "$copy/build/test/results.tsv" 2>/dev/null) in
-      FAIL) result="KILLED" ;;
-      PASS) result="SURVIVED" ;;
-      NOBUILD) result="NO-BUILD" ;;
-      TIMEOUT) result="TIMEOUT" ;;
-      *) result="NOT-RUN" ;;
-    esac
+    if [[ $test == proof:* ]]; then
+      # Only a counterexample catches the mutant; an error or a time-out leaves it not run
+      local proof=${test#proof:}
+      (cd "$copy" && FORMAL_OUT="$copy/build/formal" FORMAL_JOBS=1 FORMAL_TIMEOUT="$timeout" \
+        FORMAL_PROOFS="${proof%/*} ${proof#*/}" bash formal/run_proofs.sh > mutant.log 2>&1)
+      if grep -q '^PASS' "$copy/build/formal/summary.txt" 2>/dev/null; then
+        result="SURVIVED"
+      elif grep -q 'DONE (FAIL, rc=2)' "$copy/build/formal/${proof%/*}_${proof#*/}.log" 2>/dev/null; then
+        result="KILLED"
+      else
+        result="NOT-RUN"
+      fi
+    else
+      (cd "$copy" && python3 dv/scripts/run_tests.py --hook "$SIM_HOOK" --sim "$SIM" \
+        --out build/test --jobs 1 --timeout "$timeout" "$test" > mutant.log 2>&1)
+      case $(cut -f 2 "$copy/build/test/results.tsv" 2>/dev/null) in
+        FAIL) result="KILLED" ;;
+        PASS) result="SURVIVED" ;;
+        NOBUILD) result="NO-BUILD" ;;
+        TIMEOUT) result="TIMEOUT" ;;
+        *) result="NOT-RUN" ;;
+      esac
+    fi
   fi
   printf '%s\t%s\t%s\n' "$id" "$result" "$((SECONDS - start))" > "$copy.result"
   printf '%-4s %-9s %4d s  %s:%s %s\n' "$id" "$result" "$((SECONDS - start))" "$file" "$line" "$test"
