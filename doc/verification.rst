@@ -1639,9 +1639,9 @@ for every clock after reset. Their harnesses start in reset and then let
 reset, every input and the RAM contents take any value, within the interface
 rules of the unit's specification. The SECDED proofs are combinational and
 run on ``smtbmc bitwuzla``, which proves them for every data word and every
-pair of bit positions. The 47 tasks together take about 15 minutes of
-processor time (1,039 seconds on two jobs on a loaded machine), most of it
-in the queue manager, write lane and scheduler tasks.
+pair of bit positions. The 49 tasks together take about 15 minutes of
+processor time, most of it in the queue manager, write lane and scheduler
+tasks. The two mapper tasks add about 25 seconds.
 
 .. list-table:: Proofs
    :header-rows: 1
