@@ -663,9 +663,10 @@ write or a counter read.
        clock it reaches the allowance term, and the recent commits are
        counted over five clocks, so every commit counts once (scheduler
        RTL).
-     - ``tb_egress_dwrr_room_109``, ``tb_egress_dwrr_room_77``,
-       ``top_dwrr_order_109``, ``top_dwrr_order_77`` and their ``_spread``
-       forms, ``top_layout_dwrr_order_77_spread``
+     - ``tb_egress_dwrr_room_109``, ``tb_egress_dwrr_room_77``. The
+       top-level tests ``top_dwrr_order_109``, ``top_dwrr_order_77``, their
+       ``_spread`` forms and ``top_layout_dwrr_order_77_spread`` replay the
+       order after cut cycles, but they pass on the unmended transmit model.
    * - 57
      - A DetNet frame committed at the edge of its fit fires
        ``a_detnet_fits``, which was one clock of drain stricter than the

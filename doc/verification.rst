@@ -195,12 +195,14 @@ and enqueues a frame ``LAT_DECISION`` clocks after its last beat.
 The model does not predict the time at which a frame leaves, only the cycle
 it must leave in and its order. It predicts the DWRR shares over a long run
 from the quanta, and replays the best-effort departures of a port against
-the DWRR rules of the egress page. Quanta of at least the largest frame make
-every departure one send, so the pointer and turn follow from the departures,
-and each deficit is kept as a range because a class may or may not have been
-empty after a send, or passed over with a head that did not fit and so
-credited its quantum. A departure fails the replay when a class that was surely
-eligible should have been served instead: its next frame was enqueued before
+the DWRR rules of the egress page. Between two sends it walks the search
+from the pointer, with turns that send nothing where a quantum is below a
+frame, until the sent class's least possible deficit covers its frame. Each
+deficit is kept as a range, because a class may or may not have been empty
+after a send, or passed over with a head that did not fit and so credited
+its quantum. A class met before a possible turn without a send is judged
+only against the room of its own decision. A departure fails the replay when
+a class that was surely eligible should have been served instead: its next frame was enqueued before
 the earliest clock the decision can have had (400 clocks before the first
 beat at the MAC, plus 16 for the queue manager) and would have ended at least
 500 ns before the cycle's end less the guard. From the same record the model
@@ -359,11 +361,9 @@ egress page recommends (Guard), 47 ns.
      - As ``top_dwrr_detnet``, with quanta in proportion to the shares and a
        small sum: 64 (c + 1) bytes (shares of 1/36 to 8/36, sum 2,304), and
        48 (c + 3) bytes (every share at least 5.8 %, sum 2,496).
-     - As ``top_dwrr_detnet``, except the DWRR replay, which needs quanta of
-       at least the largest frame. Saturation is still checked. Class 0's
-       share of 2.8 % in the first test is below the share floor of the
-       egress page (3.5 %), so its 2 % holds there by measurement only and
-       is not guaranteed by the bound.
+     - As ``top_dwrr_detnet``. Class 0's share of 2.8 % in the first test is
+       below the share floor of the egress page (3.5 %), so its 2 % holds
+       there by measurement only and is not guaranteed by the bound.
    * - ``top_mac_stall_last_detnet``
      - Design review case 23. 78 DetNet frames of 1,518 bytes fill one
        cycle of port 0 back to back, Tc = 10 µs, N = 4, guard 47 ns and

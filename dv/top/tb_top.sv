@@ -1227,25 +1227,20 @@ module tb_top;
   // Best-effort departures of a port against the DWRR rules, replayed by the
   // model once the port's best effort has drained, and the saturation that
   // the share target assumes: no class queue empty between from and to
-  task automatic dwrr_order(int port, longint from_clock, longint to_clock, bit replay = 1);
+  task automatic dwrr_order(int port, longint from_clock, longint to_clock);
     int unexplained;
     longint start;
     wait_idle(2000000);
     start = clock;
     while (clock - last_progress < 2000 && clock - start < 2000000) @(posedge clk);
 
-    // The replay needs every turn to send, so quanta below the largest frame skip it
-    if (replay) begin
-      unexplained = gtm_dwrr_replay(port);
-      $display("tb_top: DWRR replay of port %0d: %0d passed-over classes checked, %0d departures the rules cannot explain",
-               port, gtm_dwrr_checks(), unexplained);
-      check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
-                                        gtm_error()));
-      check(gtm_dwrr_checks() > 0, $sformatf("port %0d: the DWRR replay found no class it could judge", port));
-    end else begin
-      $display("tb_top: DWRR replay of port %0d skipped: quanta below the largest frame give turns without a send",
-               port);
-    end
+    // Replay the departures against the rules
+    unexplained = gtm_dwrr_replay(port);
+    $display("tb_top: DWRR replay of port %0d: %0d passed-over classes checked, %0d departures the rules cannot explain",
+             port, gtm_dwrr_checks(), unexplained);
+    check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
+                                      gtm_error()));
+    check(gtm_dwrr_checks() > 0, $sformatf("port %0d: the DWRR replay found no class it could judge", port));
     for (int c = 0; c < 8; c++) begin
       longint gaps = gtm_be_empty(port, c, from_clock, to_clock, 0);
       longint clocks = gtm_be_empty(port, c, from_clock, to_clock, 1);
@@ -1436,7 +1431,7 @@ module tb_top;
     check(lost == 0, $sformatf("%0d admitted DetNet frames lost", lost));
     check(margin_count > 0 && worst_margin_ns >= 0, $sformatf("worst margin %0d ns", worst_margin_ns));
     track_margin = 0;
-    dwrr_order(0, clock_start, clock_end, quantum_unit == 0 || quantum_unit * weight_from >= 1518);
+    dwrr_order(0, clock_start, clock_end);
     finish_test(100);
   endtask
 
