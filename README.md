@@ -38,8 +38,8 @@ These work in the default build and are exercised by `make test`:
 - Admission with per-port DetNet reserves, the shared best-effort pool with per-class dynamic thresholds, the charge-then-refund rule for same-clock requests, a per-group floor, and an enqueue at a fixed 96 clocks after the last beat with the descriptor completed from the write lane's placement record.
 - Buffer manager with 16 banks on the four-clock window rotation, four write lanes and four read lanes, free lists, reclaim, SECDED on data, links and free-list entries, and error injection. Short frames (one to three beats) are staged until their verdict and spread over the banks by a per-(lane, queue) history, so every queue is read at line rate whatever bank its frames arrive for. The unit registers its reset at its boundary, with a copy for each lane and free list, so no logic cone or output starts at the reset port, and it enters and leaves reset one clock after `rst_n`.
 - Queue manager with 64 queues kept as chains of 8-descriptor blocks in the block RAM, with only pointers, counts, the tail block being filled and two head descriptors per visible queue in flops. Head blocks are cached in per-port head RAMs, and the write-back buffer keeps its block data in RAM. Every descriptor block is SECDED-coded once when it fills, and the code word is kept and decoded on every read in the write-back, head and block RAMs alike, with error injection into each. Four enqueues a clock go into any mix of queues, four into one queue included. A detach hands over pointers only, a merge re-appends through the target's tail block, and block reads are granted by urgency, so a queue that holds frames never reads as empty under four ports dequeuing every two clocks. Like the buffer manager, it registers its reset at its boundary, in twelve copies kept apart in synthesis.
-- Cycle timer per port with phase, Tc from 2 to 20 us and N from 3 to 8, PTP step handling (stretch, skipped boundaries, resynchronization) and the shadow swap. Its running times are kept in halves with a registered carry, so no clock holds more than one carry chain of about 32 bits in front of a compare. It publishes the time left as it will stand on the clock a commit takes effect, and announces each normal boundary 5 clocks ahead. It is built from three parts: node time and step measurement, the derivation with its divider, and the time left with the boundaries.
-- Egress scheduler per port with boundary ordering, a transmit time model that drains exactly at every accepted byte time and holds the egress latency allowance for a frame only until its first beat reaches the MAC, a margin of one clock on the timer's time left at the commit clock, early commits of the next cycle queue held in the rewriter and released so that their first beat reaches the MAC on the boundary clock (a released frame already on the wire when a PTP step comes near the boundary leaves whole, unless the step makes it overrun its cycle or a later boundary is taken first), the guard (47 ns recommended, derived in the egress page) and lead time, stale-head removal, and DWRR over eight best-effort classes in which a class passed over for time keeps its deficit and is credited its quantum, with a bound on each class's share error over a window and a rule for choosing the quanta in the egress page. The read lanes serve committed frames in commit order ahead of reclaim, within a bound of 49 clocks that the allowance register's minimum (123 ns) covers. It is built from the DWRR search, the boundary ordering and the commit path as parts of their own.
+- Cycle timer per port with phase, Tc from 2 to 20 us and N from 3 to 8, PTP step handling (stretch, skipped boundaries, resynchronization) and the shadow swap. Its running times are kept in halves with a registered carry, so no clock holds more than one carry chain of about 32 bits in front of a compare. It publishes the time left as it will stand on the clock a commit takes effect, and announces each normal boundary 5 clocks ahead, only on the first clock its prediction holds and never once the boundary has fallen due. A boundary held on the clock `port_enable` falls is dropped by the timer and the scheduler alike. It is built from three parts: node time and step measurement, the derivation with its divider, and the time left with the boundaries.
+- Egress scheduler per port with boundary ordering, a transmit time model that drains exactly at every accepted byte time and holds the egress latency allowance for a frame only until its first beat reaches the MAC, a margin of one clock on the timer's time left at the commit clock, early commits of the next cycle queue held in the rewriter and released so that their first beat reaches the MAC on the boundary clock (a released frame already on the wire when a PTP step comes near the boundary leaves whole, unless the step makes it overrun its cycle or a later boundary is taken first), the guard (47 ns recommended, derived in the egress page) and lead time, stale-head removal, and DWRR over eight best-effort classes in which a class passed over for time keeps its deficit and is credited its quantum, with a bound on each class's share error over a window and a rule for choosing the quanta in the egress page. While a port is stopped the departure limits are kept and lowered by the drain, so committed frames leave whole unless their own cycle has ended. The read lanes serve committed frames in commit order ahead of reclaim, within a bound of 49 clocks that the allowance register's minimum (123 ns) covers. It is built from the DWRR search, the boundary ordering and the commit path as parts of their own.
 - Header rewriter per port with MPLS TC and DSCP marking from the bank active at release, demotion marking, the incremental IPv4 checksum, a departure check of every DetNet frame with the frames ahead that the MAC has not started, aborts, and MAC outputs driven from flops.
 - AXI4-Lite register block with both table banks, swap control, interrupts, error injection, 64-bit counters, buffer occupancy registers (free cells per group, reserve, shared, per-class and reclaim cells, cells in flight, descriptor blocks) and error causes with their counters and a health register, and a 64-bit over-contract counter for each of the 1,024 PE flows of every pipe, held in RAM behind an increment pipeline that takes one drop a clock per pipe. The register map is in [doc/interface.rst](doc/interface.rst) and the C header in [sw/gt_tcqf_regs.h](sw/gt_tcqf_regs.h).
 - The MPLS-only transit build (`rtl/gt_tcqf_mpls.f`) leaves out the PE regulator and IP support, and passes lint, elab and its tests.
@@ -54,44 +54,44 @@ Each figure below names the make target that measured it. All simulation figures
 | --- | --- | --- | --- |
 | DetNet at 50 %, best effort at 200 %, frames 64 to 9,216 bytes on four pipes | no admitted DetNet frame lost, last byte before its boundary | 2,782 admitted DetNet frames, none lost, worst margin 4,200 ns before the boundary | `make test`, `top_target_load` |
 | Three chained instances, Tc = 4 us, N = 4, link variation 0.45 Tc, 0 % best effort | latency spread at most 2 Tc plus one 9,216-byte serialization (8,739 ns) | 4,901 ns | `make test`, `top_chain_be0` |
-| The same at 200 % best effort | 8,739 ns | 4,917 ns | `make test`, `top_chain_be200` |
+| The same at 200 % best effort | 8,739 ns | 4,763 ns | `make test`, `top_chain_be200` |
 | Link variation 0.45 Tc, N = 4 | zero late frames | 0 late | `make test`, `top_variation_045` |
 | Link variation 0.6 Tc | late count equal to the model's | 14 and 14 | `make test`, `top_variation_060` |
 | One interface at twice its budget, one flow at three times its contract | others see zero loss and unchanged cycles | zero loss, every other frame in its chosen cycle | `make test`, `top_isolation_iface`, `top_isolation_flow` |
-| DWRR under saturation, frames up to 1,518 bytes | each class within 2 % of its share over 50 cycles | every class within 1.1 % of its share, the wire 98.1 % busy | `make test`, `top_dwrr_share` |
-| The same with DetNet at 50 % on the port | each class within 2 % of its share | every class within 1.3 % with the test's quanta of 1,536 (c + 1) bytes, which do not guarantee it (see Known issues); within 0.3 % with quanta of 64 (c + 1) and of 48 (c + 3) bytes chosen by the egress page's rule, best effort on 98.3 % of the free time. Under that rule every share of at least 3.5 % is held within 2 % over 50 cycles of 10 us; class 0 of the usual weights (2.8 %) is below it and met by measurement only | `make test`, `top_dwrr_detnet`, `top_dwrr_detnet_quanta`, `top_dwrr_detnet_floor` |
-| Best effort fills the time DetNet leaves free | at least 95 % at every frame size up to 1,518 bytes | 96.9 % with 1,518-byte frames, 98.0 % with 64, 98.4 % with 128, 98.3 % with 133 and 98.0 % with random sizes from 64 to 1,518 bytes in the one-bank patterns, 98.2 % beside DetNet at 50 % in `top_dwrr_detnet` | `make test`, `top_bank_pattern_1518`, `_64`, `_128`, `_133`, `_mix`, `top_dwrr_detnet` |
+| DWRR under saturation, frames up to 1,518 bytes | each class within 2 % of its share over 50 cycles | every class within 0.9 % of its share, the wire 98.1 % busy | `make test`, `top_dwrr_share` |
+| The same with DetNet at 50 % on the port | each class within 2 % of its share | every class within 1.3 % with the test's quanta of 1,536 (c + 1) bytes, which do not guarantee it (see Known issues); within 0.3 % with quanta of 64 (c + 1) and of 48 (c + 3) bytes chosen by the egress page's rule, best effort on 98.3 % of the free time. Every departure of these tests is replayed against the DWRR rules. Under that rule every share of at least 3.5 % is held within 2 % over 50 cycles of 10 us; class 0 of the usual weights (2.8 %) is below it and met by measurement only | `make test`, `top_dwrr_detnet`, `top_dwrr_detnet_quanta`, `top_dwrr_detnet_floor` |
+| Best effort fills the time DetNet leaves free | at least 95 % at every frame size up to 1,518 bytes | 96.9 % with 1,518-byte frames, 98.2 % with 64, 98.4 % with 128, 98.3 % with 133 and 98.0 % with random sizes from 64 to 1,518 bytes in the one-bank patterns, 98.1 % beside DetNet at 50 % in `top_dwrr_detnet` | `make test`, `top_bank_pattern_1518`, `_64`, `_128`, `_133`, `_mix`, `top_dwrr_detnet` |
 | Short frames of one queue for one bank (design review cases 10 to 13) | each queue read at line rate | 600 64-byte frames of one queue read in 613 clocks against 1,612 of wire time; no admitted DetNet frame lost at the top level | `make test`, `bm_adversarial`, `bm_same_slot`, `top_round_robin_64`, `top_bank_pattern_64` |
 | Over-contract drops counted per PE flow | each flow's counter equals the model's, every other flow reads 0 | the offending flow counts 118 of 118 in `top_isolation_flow`; counters on every pipe and in the layout build equal the model, and the register test carries a count past 32 bits | `make test`, `top_isolation_flow`, `top_flow_counters`, `top_layout_flow_counters`, `regs_flow_counters` |
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 98.3 % of lines (5,116 of 5,202) and 97.0 % of branches (1,507 of 1,554) over 34 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 97.8 % and 98.0 %, egress 99.5 % and 96.2 %, timer 97.2 % and 98.1 %, register block 99.8 % and 100 %, with no exclusion but ten constant functions; all 67 cover points hit | `make coverage` (in `make ci`) |
-| Mutants | every one caught, at most two waived | 54 rows across every unit, 29 in control logic: 52 caught by their tests, 2 waived (one equivalent, one unreachable), which are checked for their line but not run. Rows m60 to m62 were drawn on the release of early frames after a PTP step | `make mutants` (in `make ci`) |
-| Formal proofs | proofs pass, bounded ones with their depth | 47 of 47 proofs pass, in 2,567 s on two cores in the two-core CI run below. Unbounded: FIFO, RMW pipeline, buffer free lists, read position of every read lane, write lane quiet in reset, no bank accessed twice in a clock across the whole buffer manager (lanes as stand-ins), cell ownership of the read lane and of the reclaim walker, every admission account (in flight, reserve, shared, per class, reclaim) and the answers for several events a clock, by k-induction with 17 lemmas. SECDED complete. Bounded: the whole queue manager at two ports at 7 clocks (6 after its registered reset) (order, no descriptor lost or duplicated, counts, never hidden; a descriptor sent and reclaimed, a block written back and freed, a detach), one queue's order at 13 clocks and heads and counts at 16 (reach a block read back from the block RAM), write-lane cell ownership at 20 clocks (reaches the first release), admission account moves at 12, scheduler at 24 | `make formal` (in `make ci`) |
-| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | met with 37 ps to spare in the layout estimate, latest path from the queue manager's detach into a head RAM's write data: 1,640,150 cells, 242,458 registers, 2,451,013 um2, 3,183 macros, ideal-clock worst slack -9.3 ns and total -44,077 ns before buffering, 6 min 54 s on 2 threads beside other work, 5.3 GB | `make synth` |
-| The same, MPLS-only build | no negative slack | met with 74 ps to spare in the layout estimate, latest path from the queue manager's enqueue register into a head RAM's write data: 1,530,638 cells, 226,922 registers, 2,289,349 um2, 2,543 macros, ideal-clock worst slack -9.2 ns and total -40,999 ns before buffering, 6 min 48 s on 2 threads, 4.7 GB. The first run of this tree missed by 37 ps in the egress transmit model's ns conversion, whose six partial products were added as a chain; added as a tree, they meet the clock | `make synth BUILD=gt_tcqf_mpls` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 98.4 % of lines (5,141 of 5,227) and 97.0 % of branches (1,517 of 1,564) over 34 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 97.8 % and 98.0 %, egress 99.5 % and 96.3 %, timer 97.3 % and 98.1 %, register block 99.8 % and 100 %, with no exclusion but ten constant functions; all 68 cover points hit | `make coverage` (in `make ci`) |
+| Mutants | every one caught, at most two waived | 56 rows across every unit, 30 in control logic: 55 caught by their tests or proofs, 1 waived as equivalent (m04), which is checked for its line but not run. Rows m60 to m62 were drawn on the release of early frames after a PTP step, and m63 and m64 were chosen by hand on the departure limits kept across a port stop. m32, the budget slot epoch, is caught by the mapper budget proof with the boundary count left free | `make mutants` (in `make ci`) |
+| Formal proofs | proofs pass, bounded ones with their depth | 49 of 49 proofs pass, in 1,545 s on two cores in the two-core CI run below. Unbounded: FIFO, RMW pipeline, buffer free lists, read position of every read lane, write lane quiet in reset, no bank accessed twice in a clock across the whole buffer manager (lanes as stand-ins), cell ownership of the read lane and of the reclaim walker, every admission account (in flight, reserve, shared, per class, reclaim) and the answers for several events a clock, by k-induction with 17 lemmas. SECDED complete. Bounded: the whole queue manager at two ports at 7 clocks (6 after its registered reset) (order, no descriptor lost or duplicated, counts, never hidden; a descriptor sent and reclaimed, a block written back and freed, a detach), one queue's order at 13 clocks and heads and counts at 16 (reach a block read back from the block RAM), write-lane cell ownership at 20 clocks (reaches the first release), admission account moves at 12, scheduler at 24, mapper budgets with a free boundary count at 11 (frames 0 to 2 clocks apart) | `make formal` (in `make ci`) |
+| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | met with 38 ps to spare in the layout estimate, latest path from the queue manager's detach into a head RAM's write data: 1,651,685 cells, 242,786 registers, 2,451,778 um2, 3,183 macros, ideal-clock worst slack -9.2 ns and total -45,033 ns before buffering, 4 min 26 s on 2 threads beside other work | `make synth` |
+| The same, MPLS-only build | no negative slack | met with 21 ps to spare in the layout estimate, latest path from admission's refund register into a class account: 1,535,442 cells, 227,254 registers, 2,289,672 um2, 2,543 macros, ideal-clock worst slack -9.1 ns and total -43,697 ns before buffering, 4 min 3 s on 2 threads beside other work | `make synth BUILD=gt_tcqf_mpls` |
 | The queue manager alone, full size | at most about 50,000 flops, synthesis within 20 minutes, no negative slack | 65,913 flops (missed, accepted), synthesis in 106 s on 2 threads (met), missed 400 MHz by 15 ps in the layout estimate, after six attempts over three rounds of work (-586, -277, -174, -118, -52 and -35 ps before the registered reset). 680,765 cells, 239,380 um2, 637 macros. Inside both full builds its paths meet the clock, and its layout build meets it by 16 ps | `make synth TOP=gt_queue_manager`, `make synth TOP=gt_queue_manager EXTRA_DEFINES=-DGT_LAYOUT_BUILD` |
-| CI on two cores | within 45 minutes | missed by 22 s: 45 min 22 s. `.ci/run` from a clean clone with an empty HOME, held to two cores with taskset while synthesis, a netlist simulation and layouts ran on the other four, passed in 45 min 22 s using 90 CPU-minutes (user 5,162 s, system 265 s): 128 passed in the simulator, 325 model cases, 34 tests under coverage, 47 proofs, 52 mutants caught and 2 waived. Its streams used 2,864 s (simulation), 1,129 s (coverage), 1,260 s (proofs and mutants) and 170 s (checks) of processor time. It ran on the tree before the transmit model's partial products were added as a tree (the same function, checked by the egress benches and three top-level tests), the layouts' macro packing and this README | `.ci/run` |
+| CI on two cores | within 45 minutes | met: 26 min 40 s. `.ci/run` from a clean clone with an empty HOME, held to two cores with taskset while the other cores were nearly idle, passed in 1,600 s using 53 CPU-minutes: 149 passed in the simulator, 346 model cases, 34 tests under coverage, 49 proofs, 55 mutants caught and 1 waived. Its streams used 1,826 s (simulation), 629 s (coverage), 642 s (proofs and mutants) and 91 s (checks) of processor time. It ran on the tree before this README's figures | `.ci/run` |
 
 The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 1.6 million cells (1,591,270 in the `make gatesim` run), far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. Every port but the clock has its own minimum and maximum delay, 5 % and 40 % of the period, against a virtual clock whose source latency (200 ps) stands for the clock tree insertion delay at the registers that drive and capture these ports in the chip. The figure lies between the insertion delays measured at the fast and the slow corner of the unit layouts, and the layout report lists each unit's own. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Nine of the eleven units pass every check. Each run used one to four cores.
 
 | Unit | Cells | Macros | Routed, DRC | Setup slack, slow corner | Hold slack, fast corner | Routed netlist against RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `gt_cycle_timer` | 11,346 | 0 | yes, 0 | +216.5 ps | +14.5 ps | equivalent | passed |
+| `gt_cycle_timer` | 11,400 | 0 | yes, 0 | +119.4 ps | +17.4 ps | equivalent | passed |
 | `gt_parser` | 9,277 | 0 | yes, 0 | +192.3 ps | +16.3 ps | equivalent | passed |
 | `gt_pe_regulator` | 13,889 | 16 | yes, 0 | +282.7 ps | +11.6 ps | equivalent | passed |
-| `gt_mapper` | 16,916 | 44 | yes, 0 | +234.0 ps | +16.9 ps | equivalent | passed |
+| `gt_mapper` | 17,002 | 44 | yes, 0 | +269.7 ps | +15.8 ps | equivalent | passed |
 | `gt_header_rewriter` | 34,194 | 0 | yes, 0 | +201.7 ps | +16.9 ps | equivalent | passed |
-| `gt_egress_scheduler` | 38,603 | 0 | yes, 0 | +156.4 ps | +13.2 ps | equivalent | passed |
+| `gt_egress_scheduler` | 38,570 | 0 | yes, 0 | +190.4 ps | +15.5 ps | equivalent | passed |
 | `gt_register_block` | 76,688 | 8 | yes, 0 | +110.3 ps | +1.3 ps | equivalent | passed |
-| `gt_statistics` | 108,671 | 112 | yes, 0 | +291.9 ps | +3.4 ps | equivalent | passed |
+| `gt_statistics` | 109,163 | 112 | yes, 0 | +268.4 ps | +3.7 ps | equivalent | passed |
 | `gt_admission` | 92,409 | 6 | yes, 0 | +117.8 ps | +10.1 ps | equivalent | passed |
 | `gt_queue_manager` | 580,785 | 328 | | | | | not finished: placed and its clock tree built (458 to 830 ps), then stopped with setup at -1,179 ps over 23,866 ends after five repair rounds, mostly at the write-back RAMs' write data pins |
 | `gt_buffer_manager` | 888,801 | 916 | yes, 0 | -153.6 ps | -15.4 ps | equivalent (run apart, since the flow stops at the failed check) | failed |
 
-Every row ran on RTL, file lists, constraints and layout settings equal to this tree's. The buffer manager's die is now set by packed macros (a halo of 6 um beside the pin edge and 2 um above and below, a 1.04 mm2 core), and its clock tree reaches the registers at 669 to 847 ps at the slow corner and 411 to 527 ps at the fast one, far past the 200 ps that the ports are timed against. Its worst setup path runs from the input `store.verdict_queue` into a write lane's slot history, and the `cells.group_free` outputs, summed without a register from flops across the die, miss by 40.6 ps; the worst path between registers misses by 35.4 ps. About 260,000 hold buffers were inserted at its inputs, and hold still misses by 15.4 ps at a reorder RAM pin. The run took 58 minutes on 3 cores and 11.1 GB. Its reset, which came in as a port and gated logic cones and outputs across the die, is now registered at the unit's boundary, which removed the reset paths that had missed by about 1 ns. Timing the two large units' ports against a virtual clock that follows their own tree was decided but not run. The queue manager's layout (0.45 mm2 core, 6.9 GB) was stopped after its clock tree for lack of time.
+Every row ran on RTL, file lists, constraints and layout settings equal to this tree's. The cycle timer, mapper, egress scheduler and statistics, whose RTL changed, were laid out again on this tree, in 1, 2, 2 and 11 minutes on 2 threads, and the other rows come from earlier runs on RTL equal to this tree's. The buffer manager's die is now set by packed macros (a halo of 6 um beside the pin edge and 2 um above and below, a 1.04 mm2 core), and its clock tree reaches the registers at 669 to 847 ps at the slow corner and 411 to 527 ps at the fast one, far past the 200 ps that the ports are timed against. Its worst setup path runs from the input `store.verdict_queue` into a write lane's slot history, and the `cells.group_free` outputs, summed without a register from flops across the die, miss by 40.6 ps; the worst path between registers misses by 35.4 ps. About 260,000 hold buffers were inserted at its inputs, and hold still misses by 15.4 ps at a reorder RAM pin. The run took 58 minutes on 3 cores and 11.1 GB. Its reset, which came in as a port and gated logic cones and outputs across the die, is now registered at the unit's boundary, which removed the reset paths that had missed by about 1 ns. Timing the two large units' ports against a virtual clock that follows their own tree was decided but not run. The queue manager's layout (0.45 mm2 core, 6.9 GB) was stopped after its clock tree for lack of time.
 
-`make gatesim` passes on this tree. The layout build's RTL runs the top-level transit test from unknown state (291 checks, 38 frames checked, no unknown output over 16,223 clocks, 26 s). Synthesis of the layout build took 7 min 44 s on 3 threads (1,591,270 cells, 251,471 registers, 1,610 macros, layout estimate met by 29 ps). Its netlist, run from unknown state with the kit's cell models, leaves reset with every control output known (1,801 checks) and passes the same transit test against the model (291 checks, 38 of 40 frames sent and checked, 2 dropped as the model predicts, 294 s). A watch bound into the top fails either run on an unknown control output from the second clock of reset. The earlier failure came from the scheduler reading an empty best-effort queue's unreset head slot, which is now taken as zero while the queue is empty.
+`make gatesim` passes on this tree. The layout build's RTL runs the top-level transit test from unknown state (291 checks, 38 frames checked, no unknown output over 16,223 clocks, 6 s). Synthesis of the layout build took 250 s on 2 threads (1,586,118 cells, 251,383 registers, 1,610 macros, layout estimate met by 7 ps). Its netlist, run from unknown state with the kit's cell models, leaves reset with every control output known (1,801 checks) and passes the same transit test against the model (291 checks, 38 of 40 frames sent and checked, 2 dropped as the model predicts, 139 s). A watch bound into the top fails either run on an unknown control output from the second clock of reset.
 
 ## Verification
 
@@ -101,21 +101,19 @@ This is not release 1.0. Both builds meet 400 MHz in the synthesis estimate, but
 
 - The buffer manager's layout misses setup by 154 ps and hold by 15 ps, and the queue manager's layout did not finish. The queue manager alone misses the clock by 15 ps.
 - The DWRR share target beside DetNet holds by the egress page's bound only for shares of at least 3.5 %.
-- `.ci/run` on two cores took 22 s longer than 45 minutes.
 - Several proofs hold only at small sizes or to a bounded depth.
 
 ## Known issues
 
 Each line names a failing test, a missed target, a limit or a part not built, with its reason.
 
-- The share target of DWRR beside DetNet is met by `top_dwrr_detnet` on this tree (every class within 1.3 %), but the quanta of that test do not guarantee it. With quanta of 1,536 bytes times the class number plus one, one quantum plus one 1,518-byte frame, the rules' own bound on the credit a class holds, is 3.7 % of class 0's share over 50 cycles, so the result depends on where the window ends. The tree before this round's egress change missed with the same test (classes 0, 6 and 7 off by 3.7, 2.5 and 3.4 %). The egress page (DWRR) now bounds each class's error over a window and gives a rule for choosing the quanta, under which every share of at least 3.5 % stays within 2 % over 50 cycles of 10 us beside DetNet at 50 %. No quanta guarantee 2 % to a smaller share with frames up to 1,518 bytes: class 0 of the usual weights (2.8 %) is below that floor, and in `top_dwrr_detnet_quanta` its 2 % holds by measurement only. `top_dwrr_detnet_quanta` and `top_dwrr_detnet_floor` skip the replay of departures against the DWRR rules, because quanta below the largest frame give turns that send nothing.
+- The share target of DWRR beside DetNet is met by `top_dwrr_detnet` on this tree (every class within 1.3 %), but the quanta of that test do not guarantee it. With quanta of 1,536 bytes times the class number plus one, one quantum plus one 1,518-byte frame, the rules' own bound on the credit a class holds, is 3.7 % of class 0's share over 50 cycles, so the result depends on where the window ends. The tree before this round's egress change missed with the same test (classes 0, 6 and 7 off by 3.7, 2.5 and 3.4 %). The egress page (DWRR) now bounds each class's error over a window and gives a rule for choosing the quanta, under which every share of at least 3.5 % stays within 2 % over 50 cycles of 10 us beside DetNet at 50 %. No quanta guarantee 2 % to a smaller share with frames up to 1,518 bytes: class 0 of the usual weights (2.8 %) is below that floor, and in `top_dwrr_detnet_quanta` its 2 % holds by measurement only.
 - A released early frame whose last beat is checked from 5 to 10 clocks after a PTP step does not yet see that step. A forward step that leaves the frame's cycle shorter than its remaining wire time then lets it end in the next cycle, counted as sent (egress page, PTP steps). Every other released frame already on the wire when a step comes within 7 clocks of a boundary leaves whole, or is aborted with reason PTP step if it no longer fits its cycle (design review row 40, `tb_egress_step_release`, `top_ptp_step_near_fwd`, `_back` and `_long`).
 - When the scheduler takes a boundary more than 8 clocks after it falls due, a best-effort frame committed behind the held early frames can end up to 7.5 ns past the guard's limit, which no departure check sees (design review row 51).
 - The margin of one clock, the time left at the commit clock and the boundary announcement rest on the node time advancing evenly, within one part in 256 over 13 clocks, frequency corrections included (interface page). Any other change of the node time must come as a PTP step.
 - The guard of 47 ns rests on the MAC contract of the interface page: while no frame that it has taken is still being sent, the MAC takes a presented beat within 16 clocks (40 ns) in all per cycle, its fixed latency counted once. A MAC that holds beats longer needs a larger guard by the egress page's formula.
 - The queue manager misses 400 MHz in its own synthesis by 15 ps, after six attempts over three rounds of work (-586, -277, -174, -118, -52 and -35 ps). The latest path runs from the detach's merge lanes into a queue's lane descriptor. Inside the full and MPLS-only builds its paths meet the clock, and its layout build meets the synthesis gate by 16 ps.
 - The queue manager holds about 65,900 flops against the plan's budget of about 50,000. The budget was accepted as missed, and the registered count steps, block return and lane flags of the timing work added about 6,000.
-- `.ci/run` held to two cores passed in 45 min 22 s, 22 s over the 45-minute limit, with 90 CPU-minutes of work. Every stream may use every core, so the run is bounded by its processor time. The simulator compiles the top-level testbench anew for each top-level test (about 60, of 20 to 125 s of processor time each); building it once per file list, as the Verilator path of `tools/sim.sh` does, would save that compile time, which was not measured apart.
 - Of the eleven units of the layout build, nine pass `make pnr-units`. The buffer manager routes with no DRC fault and its routed netlist is equivalent, but misses setup by 153.6 ps (an input into a write lane's slot history, and the `cells.group_free` outputs summed from flops across the die) and hold by 15.4 ps, after three attempts. Its ports are timed against the 200 ps virtual clock of every unit, while its own tree reaches its registers at 0.4 to 0.85 ns, so its inputs took about 260,000 hold buffers and its outputs lose the difference. Timing the ports of the buffer and queue managers, which hold most of the chip's registers, against a virtual clock that follows their own tree was decided, because the chip's balanced tree reaches every register at about their insertion delay, but it was not run. Registering `group_free` would also help, at one clock more of latency in the admission's per-group floor. The queue manager's layout was stopped after its clock tree with setup at -1,179 ps, mostly at the write-back RAMs' write data pins, which needs a look at the placement of those macros.
 - The 1R1W RAM wrapper leaves out `fakeregfile_128x64`, whose pins routed with spacing faults under the earlier wide halos, so such arrays take twice as many 64x64 macros (the mapper 22 to 44, the buffer manager 288 to 576). With the packed halos a small design of eight of them routed clean, but the wrapper was not switched back, because that would change the macros of units that pass.
 - The equivalence proof of a routed unit takes x and undriven bits of the RTL reference as don't care, such as the slices of a shared interface that another unit drives. The splits of the egress scheduler and of admission into parts were checked by their tests, proofs and mutants, and not proved equal to the unsplit units (the cycle timer's split was).
@@ -132,6 +130,13 @@ Each line names a failing test, a missed target, a limit or a part not built, wi
 - The idle monitor of `dv/top/tb_top_idle.f`, which splits a cycle's idle time into its causes, is not in the test list and still names the old 13-clock margin.
 - `rst_n` must be held low for at least two clocks, because the buffer and queue managers register it and follow one clock later (interface page). On the first clock of simulation their registered reset copies are unknown, so the RAM checker leaves that clock out.
 - Synthesis warns of nine reads in the queue manager whose index could pass the end of an array of a size other than a power of two (the write-back ring, the free block buffer, the return registers, a queue's view, the head RAM banks and the fill code). These were not examined this round; the netlist and RTL tests from unknown state pass.
+- The top-level DWRR order tests (`top_dwrr_order_109`, `top_dwrr_order_77`, their `_spread` forms and `top_layout_dwrr_order_77_spread`) replay every departure after cut cycles, but they also pass with the transmit model from before the mend of design review row 56, which counted a commit twice for one clock. That fault is caught by the egress bench (`tb_egress_dwrr_room_109` and `_77`), which checks the room on every clock. The bench's own DWRR replay judges each head's fit from the room that the design shows.
+- `a_detnet_fits` checks the end-time part of the fit rule, S + W <= R - G, with the allowance term as S. It does not check S < P.
+- While a port is stopped, the kept departure limits are lowered by core clocks, not by node time. A frame whose last beat passes its check before a start boundary can still be on the wire after that boundary, within its own cycle. A stop on the decision clock itself is not aimed at by a test.
+- The cycle timer bench does not model a backward step that keeps the cycle while that cycle's boundary falls due during the classification, and no test reaches it. A stop while a raised boundary waits for `boundary_ready` is not aimed at by a test either.
+- The mapper budget proof (`mapper budget`, free boundary count) is bounded at 11 clocks: at most three frames of the watched entry, 0 to 2 clocks apart, so a counter read back from the RAM and a slot reused by a later target are not reached. Those rest on the read-modify-write pipeline's proof and on the top-level budget tests.
+- The mapper takes `IFACE_PIPE`, the interface enable, offsets and budgets one clock after the decision point. The interface page lets a frame decided within an interface table write's four clocks see the old or the new entry, but states no rule for a write of `IFACE_PIPE` while traffic flows.
+- The start of a port whose grid boundary falls due before its start boundary is taken (cycle timer page, Starting a port) is stated from the RTL, and no test enables a port that close to a grid boundary.
 
 ## Running
 
@@ -161,4 +166,4 @@ A line of `dv/tests.list` reads `<name> <file list> <top module> <unit under tes
 
 A failing test that is known is listed in `dv/known_failures.list` with a reason. It still runs and is reported on its own line, but it does not fail `make test`. Once it passes, `make test` fails until you remove its line.
 
-Mutants are drawn with `dv/scripts/mutants_draw.py --seed S --count N --test TEST [--kind control|data] FILE...`, which picks lines with `shuf` from a seeded source and appends rows to the table. A mutant counts as caught when its test fails. A build error, a line that no longer matches and a wall-clock timeout are not catches. `make mutants` fails on any survivor without a waiver, and at most two rows may carry one.
+Mutants are drawn with `dv/scripts/mutants_draw.py --seed S --count N --test TEST [--kind control|data] FILE...`, which picks lines with `shuf` from a seeded source and appends rows to the table. A mutant counts as caught when its test fails, or, for a row whose test is `proof:FOLDER/TASK`, when that proof of `formal/` fails. A build error, a line that no longer matches and a wall-clock timeout are not catches. `make mutants` fails on any survivor without a waiver, and at most two rows may carry one.
