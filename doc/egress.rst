@@ -255,8 +255,8 @@ so a node time that advances faster on the next clocks than on the last one
 leaves less time than shown. One clock covers a rise of the advance of up to
 one thirteenth (8 %) over the prediction, far more than a frequency
 correction of the PTP unit makes. The head of the queue dequeued by the
-previous decision is compared on ``D`` itself, with a room one clock newer,
-which errs on the safe side and needs no margin. The rounding of
+previous decision is compared on ``D`` itself, but with the same room as the
+other heads, so the margin covers it in the same way. The rounding of
 ``remain_commit_ns`` to whole nanoseconds and of the rate both understate
 ``R``.
 
@@ -479,7 +479,11 @@ new head shows only on the clock of the next decision. For it the look-ahead
 keeps a choice for each value of its three flags (not empty and fits, within
 the deficit, within the deficit plus quantum, or for a cycle queue not
 empty, stale and fits), and the flags compared on the decision clock pick
-one. The pending queue's head length and tag are taken as zero while it is
+one. The pending head is compared with the room that the look-ahead used,
+which is the transmit model's room on the look-ahead clock less the frame of
+the previous decision if it sent one. Every head of one decision, the
+current cycle queue's included, is thus judged against one room, and two
+heads of one length always get the same verdict. The pending queue's head length and tag are taken as zero while it is
 empty, and every flag compared ahead is 0 for an empty queue, so no value of
 an empty queue's head slot reaches a flag or a decision. The order of
 service is exactly that of the rules above. The classes
@@ -489,9 +493,9 @@ register of the scheduler.
 
 Two effects follow, and both are covered by the model's margins. A queue
 that becomes not empty is seen by decisions from the clock after it shows
-``nonempty``. The room that a head other than the pending one is compared
-with is one clock older, and the margin (see Margin above) counts from that
-older room.
+``nonempty``. The room that the heads are compared with is one clock older
+than the decision, and the margin (see Margin above) counts from that older
+room.
 
 Stale heads
 ~~~~~~~~~~~
