@@ -85,7 +85,6 @@ module gt_egress_scheduler
   logic        [       MODEL_W-1:0]                limit_next;
   logic        [              15:0]                step_ns;
   logic        [       MODEL_W-1:0]                step_u;
-  logic signed [       AVAIL_W-1:0]                avail_len;
   logic                                            lead_ok;
   logic signed [       AVAIL_W-1:0]                avail_len_ahead;
 
@@ -109,6 +108,7 @@ module gt_egress_scheduler
   logic                                            la_cycle_nonempty;
   logic                                            la_cycle_stale;
   logic                                            la_cycle_fits;
+  logic signed [       AVAIL_W-1:0]                la_avail;
 
   // Decision
   logic                                            can_decide;
@@ -208,7 +208,6 @@ module gt_egress_scheduler
       .bound_next     (bound_next),
       .limit_next     (limit_next),
       .step_u         (step_u),
-      .avail_len      (avail_len),
       .lead_ok        (lead_ok),
       .avail_len_ahead(avail_len_ahead)
   );
@@ -264,6 +263,7 @@ module gt_egress_scheduler
       la_cycle_nonempty <= 1'b0;
       la_cycle_stale    <= 1'b0;
       la_cycle_fits     <= 1'b0;
+      la_avail          <= '0;
       la_next_ok        <= 1'b0;
       la_window         <= 1'b0;
     end else begin
@@ -274,6 +274,7 @@ module gt_egress_scheduler
           (queues.head[{1'b0, cur_id}].tag != cur_tag);
       la_cycle_fits <= queues.nonempty[{1'b0, cur_id}] &&
           ($signed(AVAIL_W'(queues.head[{1'b0, cur_id}].length)) <= avail_len_ahead);
+      la_avail <= avail_len_ahead;
       la_next_ok        <= !(pend_valid && (pend_queue == {1'b0, next_id})) && (early_gap == '0) &&
           queues.nonempty[{1'b0, next_id}] &&
           (queues.head[{1'b0, next_id}].tag == (cur_tag + 1'b1)) &&
@@ -330,8 +331,10 @@ module gt_egress_scheduler
   assign pend_len = pend_nonempty ? queues.head[la_pend_queue].length : '0;
   assign pend_tag = pend_nonempty ? queues.head[la_pend_queue].tag : '0;
   assign pend_nonempty = queues.nonempty[la_pend_queue];
-  assign pend_fits = !avail_len[AVAIL_W-1] &&
-      ((|avail_len[AVAIL_W-2:LEN_W]) || (pend_len <= avail_len[LEN_W-1:0]));
+  // Compare the pending head with the room of the look-ahead, so that every head of the decision
+  // meets one room
+  assign pend_fits = !la_avail[AVAIL_W-1] &&
+      ((|la_avail[AVAIL_W-2:LEN_W]) || (pend_len <= la_avail[LEN_W-1:0]));
 
   assign pend_flags = la_pend_cycle ?
       {pend_fits, pend_tag != cur_tag, pend_nonempty} :

@@ -34,7 +34,6 @@ module gt_egress_tx_model
     output logic        [    MODEL_W-1:0] bound_next,
     output logic        [    MODEL_W-1:0] limit_next,
     output logic        [    MODEL_W-1:0] step_u,
-    output logic signed [      LEN_W+2:0] avail_len,
     output logic                          lead_ok,
     output logic signed [      LEN_W+2:0] avail_len_ahead
 );
@@ -130,6 +129,7 @@ module gt_egress_tx_model
   logic signed [   MARGIN_W-1:0]                          lead_margin;
   logic signed [    LEN_S_W-1:0]                          avail_full;
   logic signed [    LEN_S_W-1:0]                          avail_full_over;
+  logic signed [    AVAIL_W-1:0]                          avail_len;
   logic signed [    AVAIL_W-1:0]                          avail_less_over;
 
   // Divide once after reset and whenever the byte time changes
