@@ -1716,7 +1716,7 @@ module tb_egress;
     end else begin
       int room;
       int commit_bytes;
-      room = int'(u_scheduler.avail_len);
+      room = int'(u_scheduler.u_model.avail_len);
       commit_bytes = 0;
       if (queues.deq_valid && (queues.deq_op == DEQ_SEND)) begin
         commit_bytes = int'(queues.head[queues.deq_queue].length) + WIRE_OVERHEAD_BYTES;
@@ -1794,7 +1794,7 @@ module tb_egress;
           if (queue_frames[NUM_BE_CLASSES+c].size() < 2) begin
             replay_error($sformatf("backlog of class %0d ran out", c));
           end
-          eligible[c] = (c == pending) ? (room_length <= int'(u_scheduler.avail_len)) :
+          eligible[c] = (c == pending) ? (room_length <= int'(u_scheduler.u_model.avail_len)) :
               (room_length <= ahead_prev);
         end
 

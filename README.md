@@ -82,14 +82,14 @@ The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes
 | `gt_pe_regulator` | 13,889 | 16 | yes, 0 | +282.7 ps | +11.6 ps | equivalent | passed |
 | `gt_mapper` | 17,002 | 44 | yes, 0 | +269.7 ps | +15.8 ps | equivalent | passed |
 | `gt_header_rewriter` | 34,194 | 0 | yes, 0 | +201.7 ps | +16.9 ps | equivalent | passed |
-| `gt_egress_scheduler` | 38,570 | 0 | yes, 0 | +190.4 ps | +15.5 ps | equivalent | passed |
+| `gt_egress_scheduler` | 39,660 | 0 | yes, 0 | +122.8 ps | +14.3 ps | equivalent | passed |
 | `gt_register_block` | 76,688 | 8 | yes, 0 | +110.3 ps | +1.3 ps | equivalent | passed |
 | `gt_statistics` | 109,163 | 112 | yes, 0 | +268.4 ps | +3.7 ps | equivalent | passed |
 | `gt_admission` | 92,409 | 6 | yes, 0 | +117.8 ps | +10.1 ps | equivalent | passed |
 | `gt_queue_manager` | 580,785 | 328 | | | | | not finished: placed and its clock tree built (458 to 830 ps), then stopped with setup at -1,179 ps over 23,866 ends after five repair rounds, mostly at the write-back RAMs' write data pins |
 | `gt_buffer_manager` | 888,801 | 916 | yes, 0 | -153.6 ps | -15.4 ps | equivalent (run apart, since the flow stops at the failed check) | failed |
 
-Every row ran on RTL, file lists, constraints and layout settings equal to this tree's. The cycle timer, mapper, egress scheduler and statistics, whose RTL changed, were laid out again on this tree, in 1, 2, 2 and 11 minutes on 2 threads, and the other rows come from earlier runs on RTL equal to this tree's. The buffer manager's die is now set by packed macros (a halo of 6 um beside the pin edge and 2 um above and below, a 1.04 mm2 core), and its clock tree reaches the registers at 669 to 847 ps at the slow corner and 411 to 527 ps at the fast one, far past the 200 ps that the ports are timed against. Its worst setup path runs from the input `store.verdict_queue` into a write lane's slot history, and the `cells.group_free` outputs, summed without a register from flops across the die, miss by 40.6 ps; the worst path between registers misses by 35.4 ps. About 260,000 hold buffers were inserted at its inputs, and hold still misses by 15.4 ps at a reorder RAM pin. The run took 58 minutes on 3 cores and 11.1 GB. Its reset, which came in as a port and gated logic cones and outputs across the die, is now registered at the unit's boundary, which removed the reset paths that had missed by about 1 ns. Timing the two large units' ports against a virtual clock that follows their own tree was decided but not run. The queue manager's layout (0.45 mm2 core, 6.9 GB) was stopped after its clock tree for lack of time.
+Every row ran on RTL, file lists, constraints and layout settings equal to this tree's. The egress scheduler, whose RTL changed, was laid out again on this tree in 2 minutes on 2 threads (hold +87.7 ps at the slow corner, setup +323.3 ps at the fast one), as a new run of the unit with no ECO, and the other rows come from earlier runs on RTL equal to this tree's. The buffer manager's die is now set by packed macros (a halo of 6 um beside the pin edge and 2 um above and below, a 1.04 mm2 core), and its clock tree reaches the registers at 669 to 847 ps at the slow corner and 411 to 527 ps at the fast one, far past the 200 ps that the ports are timed against. Its worst setup path runs from the input `store.verdict_queue` into a write lane's slot history, and the `cells.group_free` outputs, summed without a register from flops across the die, miss by 40.6 ps; the worst path between registers misses by 35.4 ps. About 260,000 hold buffers were inserted at its inputs, and hold still misses by 15.4 ps at a reorder RAM pin. The run took 58 minutes on 3 cores and 11.1 GB. Its reset, which came in as a port and gated logic cones and outputs across the die, is now registered at the unit's boundary, which removed the reset paths that had missed by about 1 ns. Timing the two large units' ports against a virtual clock that follows their own tree was decided but not run. The queue manager's layout (0.45 mm2 core, 6.9 GB) was stopped after its clock tree for lack of time.
 
 `make gatesim` passes on this tree. The layout build's RTL runs the top-level transit test from unknown state (291 checks, 38 frames checked, no unknown output over 16,223 clocks, 6 s). Synthesis of the layout build took 250 s on 2 threads (1,586,118 cells, 251,383 registers, 1,610 macros, layout estimate met by 7 ps). Its netlist, run from unknown state with the kit's cell models, leaves reset with every control output known (1,801 checks) and passes the same transit test against the model (291 checks, 38 of 40 frames sent and checked, 2 dropped as the model predicts, 139 s). A watch bound into the top fails either run on an unknown control output from the second clock of reset.
 
@@ -107,6 +107,7 @@ This is not release 1.0. Both builds meet 400 MHz in the synthesis estimate, but
 
 Each line names a failing test, a missed target, a limit or a part not built, with its reason.
 
+- The egress scheduler now judges the pending head of a DWRR decision against the look-ahead's room, like every other head (egress page, Decision pipeline), but no test yet holds heads of one length in one decision to one verdict. The egress bench still judges the pending class against the decision clock's room, the model's replay still allows it a newer room, and the full suite was not run on this change. `make gatesim` and `make pnr-units PNR_UNITS=gt_egress_scheduler` passed on it, and `make synth` meets 400 MHz by 41 ps (default) and 90 ps (MPLS-only).
 - The share target of DWRR beside DetNet is met by `top_dwrr_detnet` on this tree (every class within 1.3 %), but the quanta of that test do not guarantee it. With quanta of 1,536 bytes times the class number plus one, one quantum plus one 1,518-byte frame, the rules' own bound on the credit a class holds, is 3.7 % of class 0's share over 50 cycles, so the result depends on where the window ends. The tree before this round's egress change missed with the same test (classes 0, 6 and 7 off by 3.7, 2.5 and 3.4 %). The egress page (DWRR) now bounds each class's error over a window and gives a rule for choosing the quanta, under which every share of at least 3.5 % stays within 2 % over 50 cycles of 10 us beside DetNet at 50 %. No quanta guarantee 2 % to a smaller share with frames up to 1,518 bytes: class 0 of the usual weights (2.8 %) is below that floor, and in `top_dwrr_detnet_quanta` its 2 % holds by measurement only.
 - A released early frame whose last beat is checked from 5 to 10 clocks after a PTP step does not yet see that step. A forward step that leaves the frame's cycle shorter than its remaining wire time then lets it end in the next cycle, counted as sent (egress page, PTP steps). Every other released frame already on the wire when a step comes within 7 clocks of a boundary leaves whole, or is aborted with reason PTP step if it no longer fits its cycle (design review row 40, `tb_egress_step_release`, `top_ptp_step_near_fwd`, `_back` and `_long`).
 - When the scheduler takes a boundary more than 8 clocks after it falls due, a best-effort frame committed behind the held early frames can end up to 7.5 ns past the guard's limit, which no departure check sees (design review row 51).
