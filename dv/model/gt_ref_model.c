@@ -1820,10 +1820,14 @@ long long gtm_class_used(int port, int cls) { return m.class_used[port][cls]; }
    eligible when its next frame to leave was enqueued before the earliest
    clock the decision can have had, and either would have ended well before
    the cycle's end less the guard or is no longer than the frame sent. The
-   second holds only in the decision that sent the frame, so it is used only
-   for classes met after the last point at which the walk may have ended an
-   earlier decision. The first is used for every class met, as long as the
-   previous send and this one are in the same cycle. */
+   second holds only in the decision that sent the frame, where every head
+   meets one room, so it is used only for classes met after the last point
+   at which the walk may have ended an earlier decision. The first is used
+   for every class met, as long as the previous send and this one are in the
+   same cycle. The class holding the turn is judged in the first decision
+   after the last send, which ended with a turn for a class whose head fitted
+   the same room, so a head no longer than that of every class that may have
+   taken the turn fitted as well. */
 long long gtm_dwrr_checks(void) { return m.dwrr_checks; }
 
 /* Stretches of a window in which a class queue was surely empty: no frame of
@@ -1900,7 +1904,6 @@ int gtm_dwrr_replay(int port) {
     next_class[m.frames[list[k]].v[GTM_V_QUEUE]] = k;
   }
 
-  int prev_class = -1;
   long long prev_first = -1;
   long long prev_limit = -1;
   for (int k = 0; k < count; k++) {
@@ -1914,7 +1917,6 @@ int gtm_dwrr_replay(int port) {
     long long walk_oldest = prev_first >= 0 ? prev_first - m.dwrr_lead : oldest;
     int same_cycle = prev_limit == f->dep_limit_ns;
     int sure[GTM_CLASSES];
-    int sure_late[GTM_CLASSES];
     int sure_early[GTM_CLASSES];
     int backlogged[GTM_CLASSES];
     int backlogged_early[GTM_CLASSES];
@@ -1923,7 +1925,6 @@ int gtm_dwrr_replay(int port) {
     for (int c = 0; c < GTM_CLASSES; c++) {
       frame_t *hf = queued_head(port, c, list, next[k * GTM_CLASSES + c]);
       sure[c] = 0;
-      sure_late[c] = 0;
       sure_early[c] = 0;
       head[c] = 0;
       backlogged[c] = hf != NULL && hf->ready_clock + m.dwrr_queue_lag <= oldest;
@@ -1935,20 +1936,10 @@ int gtm_dwrr_replay(int port) {
       sure[c] = hf->ready_clock + m.dwrr_queue_lag <= oldest &&
                 f->dep_start_ns + wire_ns + m.dwrr_margin_ns <= f->dep_limit_ns;
       sure_early[c] = same_cycle && backlogged_early[c] && sure[c];
-      sure_late[c] = sure[c];
 
-      /* A head no longer than the frame sent fits the same room. The queue
-         of the last send may be the pending one, compared with a room one
-         clock newer. The others' room may then be short by the rounding of
-         one clock's time left, which falls by 2 or 3 whole ns while the busy
-         time drains 2.5 ns, so 0.5 ns of wire (7 bytes at 100 Gb/s). After a
-         turn without a send the pending queue is that turn's, so a walk of
-         several decisions always allows for it. */
-      if (backlogged[c] && c != prev_class) {
-        long long slack = 500000 / bk->byte_fs + 1;
-        if (hf->length + (e == prev_class ? slack : 0) <= length) sure[c] = 1;
-        if (hf->length + slack <= length) sure_late[c] = 1;
-      }
+      /* A head no longer than the frame sent fits the same room, the
+         pending queue's included */
+      if (backlogged[c] && hf->length <= length) sure[c] = 1;
     }
 
     if (turn && e == pointer && length <= lo[e]) {
@@ -2016,9 +2007,19 @@ int gtm_dwrr_replay(int port) {
       }
 
       /* A class with the turn, eligible and within its deficit, sends. It
-         was judged in the first decision after the last send. */
+         was judged in the first decision after the last send, which gave a
+         turn to e or to a class met where the walk may have stopped, and
+         that class's head fitted. */
       if (turn && e != pointer) {
         int eligible = last_split < 0 ? sure[pointer] : sure_early[pointer];
+        if (!eligible && backlogged_early[pointer]) {
+          long long shortest = length;
+          for (int i = 0; i < steps - 1; i++) {
+            long long turn_head = step_class[i] == e ? length : head[step_class[i]];
+            if (step_split[i] && turn_head < shortest) shortest = turn_head;
+          }
+          eligible = head[pointer] <= shortest;
+        }
         if (eligible) m.dwrr_checks++;
         if (eligible && head[pointer] <= lo[pointer]) {
           fail("DWRR on port %d: frame %d of class %d (first beat at clock %lld) left while class %d had the turn "
@@ -2045,7 +2046,7 @@ int gtm_dwrr_replay(int port) {
         /* The decision that met c: the one that sent the frame, or an
            earlier one since the previous send */
         int late = i > last_split;
-        int eligible = late ? (last_split < 0 ? sure[c] : sure_late[c]) : sure_early[c];
+        int eligible = late ? sure[c] : sure_early[c];
         int queued = late ? backlogged[c] : backlogged_early[c];
         m.dwrr_checks++;
         if (eligible && lo[c] + credit >= head[c] && !reported) {
@@ -2090,7 +2091,6 @@ int gtm_dwrr_replay(int port) {
         lo[e] = 0;
       }
     }
-    prev_class = e;
     prev_first = f->dep_first_clock;
     prev_limit = f->dep_limit_ns;
   }

@@ -988,6 +988,49 @@ static void case_dwrr_short(void) {
   printf("  done\n");
 }
 
+/* DWRR replay near the end of a cycle, where only the heads of one decision
+   can be judged against each other: every frame is 500 bytes, class 1 has
+   quantum quantum_1 and the others 1,000 bytes */
+static int dwrr_end_run(int quantum_1, const int *order, int count) {
+  int id[3][4];
+  int used[3] = {0, 0, 0};
+  base_config(4, 10000);
+  for (int c = 0; c < 8; c++) gtm_set(GTM_PORT_QUANTUM, 0, c, c == 1 ? quantum_1 : 1000);
+  enable(0);
+  run_to_ns(1001000);
+  for (int i = 0; i < 4; i++) {
+    for (int c = 0; c < 3; c++) id[c][i] = send(c, 500, 0, tuser(0, c, 0, c));
+    run(1);
+  }
+
+  /* Leave within 500 ns of the boundary at 1,010,000 ns less the guard */
+  run_to_ns(1009500);
+  for (int k = 0; k < count; k++) {
+    int c = order[k];
+    CHECK(gtm_depart(id[c][used[c]++], 0, clock_now, time_ns, time_ns + 50, 0) == 0, "departure: %s", gtm_error());
+    run(20);
+  }
+  return gtm_dwrr_replay(0);
+}
+
+static void case_dwrr_one_room(void) {
+  printf("case: DWRR replay of heads of one length judged against one room\n");
+  static const int good[4] = {0, 0, 1, 1};
+  static const int pending[2] = {0, 1};
+  static const int kept[3] = {0, 0, 2};
+  static const int passed[2] = {0, 2};
+  CHECK(dwrr_end_run(1000, good, 4) == 0, "two frames a turn near the boundary: %s", gtm_error());
+  CHECK(dwrr_end_run(1000, pending, 2) > 0,
+        "class 1 sending while class 0 holds the turn with credit for a head of the same length is caught");
+  CHECK(dwrr_end_run(300, kept, 3) == 0, "class 1 takes a turn without a send after class 0 spends its credit: %s",
+        gtm_error());
+  CHECK(gtm_dwrr_checks() > 0, "the replay judged the classes walked past");
+  CHECK(dwrr_end_run(300, passed, 2) > 0,
+        "a turn for class 1 beside class 0 holding the turn with credit for a head of the same length is caught");
+  gtm_reset();
+  printf("  done\n");
+}
+
 /* Open admissions kept as ranges: a refused frame the block may have taken
    counts against later checks, and an admitted one that a later frame of its
    queue overtook was refused */
@@ -1177,6 +1220,7 @@ int main(void) {
   case_occupancy();
   case_dwrr();
   case_dwrr_short();
+  case_dwrr_one_room();
   case_open_ranges();
   case_dwrr_credit();
   case_dwrr_quanta();
