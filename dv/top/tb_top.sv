@@ -1225,22 +1225,25 @@ module tb_top;
   endtask
 
   // Best-effort departures of a port against the DWRR rules, replayed by the
-  // model once the port's best effort has drained, and the saturation that
-  // the share target assumes: no class queue empty between from and to
-  task automatic dwrr_order(int port, longint from_clock, longint to_clock);
+  // model once the port's best effort has drained
+  task automatic dwrr_replay(int port);
     int unexplained;
     longint start;
     wait_idle(2000000);
     start = clock;
     while (clock - last_progress < 2000 && clock - start < 2000000) @(posedge clk);
-
-    // Replay the departures against the rules
     unexplained = gtm_dwrr_replay(port);
     $display("tb_top: DWRR replay of port %0d: %0d passed-over classes checked, %0d departures the rules cannot explain",
              port, gtm_dwrr_checks(), unexplained);
     check(unexplained == 0, $sformatf("port %0d: %0d departures break the DWRR rules, last: %s", port, unexplained,
                                       gtm_error()));
     check(gtm_dwrr_checks() > 0, $sformatf("port %0d: the DWRR replay found no class it could judge", port));
+  endtask
+
+  // The DWRR replay, and the saturation that the share target assumes: no
+  // class queue empty between from and to
+  task automatic dwrr_order(int port, longint from_clock, longint to_clock);
+    dwrr_replay(port);
     for (int c = 0; c < 8; c++) begin
       longint gaps = gtm_be_empty(port, c, from_clock, to_clock, 0);
       longint clocks = gtm_be_empty(port, c, from_clock, to_clock, 1);
@@ -2097,6 +2100,10 @@ module tb_top;
       "dwrr_order_77": test_dwrr_order(77, 0, '{144, 97, 32, 34, 155, 180, 65, 54}, frames);
       "dwrr_order_109_spread": test_dwrr_order(109, 8, '{54, 80, 232, 145, 125, 234, 46, 157}, frames);
       "dwrr_order_77_spread": test_dwrr_order(77, 8, '{144, 97, 32, 34, 155, 180, 65, 54}, frames);
+      "dwrr_one_room_start": test_dwrr_one_room(3, 548, '{424, 1231, 1427, 2148, 1763, 1882, 1109, 1812}, 161, 445,
+                                                7, 330, frames);
+      "dwrr_one_room_end": test_dwrr_one_room(0, 77, '{144, 97, 32, 34, 155, 180, 65, 54}, SPEC_ALLOWANCE_NS, LEAD_NS,
+                                              3, 180, frames);
       "peak_read": test_peak_read(frames);
       "window_decision": test_decision_edge(0, frames);
       "dscp_decision": test_decision_edge(1, frames);

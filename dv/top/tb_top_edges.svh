@@ -53,6 +53,35 @@
       @(negedge clk);
   endtask
 
+  // Stop a port's timer with its enable kept, by an N out of range in both
+  // banks. Nothing may be in flight while the enable is low. The model keeps
+  // the valid settings and its grid runs on, which moves only its boundary
+  // count, and best effort does not use the count.
+  task automatic dwrr_stop(int port, int tc);
+    bit [3:0] others = 4'hF & ~(4'b1 << port);
+    axil.write_ok(REG_PORT_ENABLE, 32'(others));
+    for (int bank = 0; bank < 2; bank++) axil.write_ok(banked(port, bank, 'h000), 32'(tc) << 16);
+    axil.write_ok(REG_PORT_ENABLE, 32'hF);
+  endtask
+
+  // Start a stopped port the documented way with N of 4, so that the start
+  // boundary falls cut_ns before a boundary of the grid, 72 clocks after the
+  // enable is answered
+  task automatic dwrr_start(int port, int tc, longint cut_ns, int start, output longint start_ns);
+    bit [3:0] others = 4'hF & ~(4'b1 << port);
+    longint enable_clock;
+    axil.write_ok(REG_PORT_ENABLE, 32'(others));
+    for (int bank = 0; bank < 2; bank++) axil.write_ok(banked(port, bank, 'h000), 32'(4) | 32'(tc) << 16);
+    @(negedge clk);
+    start_ns = (longint'(ptp.ns) + 400) / tc * tc + tc - cut_ns;
+    if (start_ns < longint'(ptp.ns) + 300) start_ns += tc;
+    enable_clock = due_clock(start_ns) - 72;
+    after_edge(enable_clock - 4);
+    axil.write_ok(REG_PORT_ENABLE, 32'hF);
+    check(edge_bvalid_clock == enable_clock, $sformatf("start %0d: enable answered on clock %0d, planned %0d", start,
+                                                     edge_bvalid_clock, enable_clock));
+  endtask
+
   // DWRR order on port 0, with no DetNet, from eight classes backlogged
   // with frames of one length while the port's timer is stopped. The port is
   // started so many times that its first cycle, which ends on the grid, is
@@ -109,16 +138,11 @@
       longint start_ns;
       longint enable_clock;
 
-      // Stop the timer with the enable kept, by an N out of range in both
-      // banks. Nothing is in flight while the enable is low. The model keeps
-      // the valid settings and its grid runs on, which moves only its
-      // boundary count, and best effort does not use the count.
+      // Stop the timer with the enable kept
       feeding = 0;
       wait_idle(100000);
       wait_clocks(20);
-      axil.write_ok(REG_PORT_ENABLE, 32'hE);
-      for (int bank = 0; bank < 2; bank++) axil.write_ok(banked(0, bank, 'h000), 32'(tc) << 16);
-      axil.write_ok(REG_PORT_ENABLE, 32'hF);
+      dwrr_stop(0, tc);
 
       // Top up the backlog while the timer is stopped
       feeding = 1;
@@ -131,18 +155,8 @@
       wait_idle(100000);
       wait_clocks(20);
 
-      // Start the documented way, so that the start boundary falls cut_ns
-      // before a boundary of the grid, 72 clocks after the enable
-      axil.write_ok(REG_PORT_ENABLE, 32'hE);
-      for (int bank = 0; bank < 2; bank++) axil.write_ok(banked(0, bank, 'h000), 32'(4) | 32'(tc) << 16);
-      @(negedge clk);
-      start_ns = (longint'(ptp.ns) + 400) / tc * tc + tc - cut_ns;
-      if (start_ns < longint'(ptp.ns) + 300) start_ns += tc;
-      enable_clock = due_clock(start_ns) - 72;
-      after_edge(enable_clock - 4);
-      axil.write_ok(REG_PORT_ENABLE, 32'hF);
-      check(edge_bvalid_clock == enable_clock, $sformatf("start %0d: enable answered on clock %0d, planned %0d", start,
-                                                       edge_bvalid_clock, enable_clock));
+      dwrr_start(0, tc, cut_ns, start, start_ns);
+      enable_clock = edge_bvalid_clock;
       feeding = 1;
       if (clock_start < 0) clock_start = clock;
       $display("tb_top: start %0d on clock %0d, %0d ns before the grid's boundary at %0d ns", start,
@@ -159,6 +173,119 @@
     // Replay every departure against the rules
     dwrr_order(0, clock_start, clock_end);
     finish_test(2000);
+  endtask
+
+  // DWRR decisions whose heads of one length meet one room, on a port
+  // started from a stop with every class backlogged. Before each stop the
+  // classes drain and one frame of class last leaves alone, so that each
+  // start finds the turn with that class, its queue empty and every deficit
+  // 0. The search of the first decisions then begins at class last + 1. The
+  // first cycle after the start is cut_from + start ns long, so the room of
+  // its first decisions moves across the head length in steps of 1 ns, less
+  // than the room falls in one clock while the allowance term holds it on
+  // the idle wire.
+  task automatic test_dwrr_one_room(int port, int length, int quanta[8], int allowance_ns, int lead_ns, int last,
+                                    int cut_from, int starts);
+    int tc = 2000;
+    int depth = 6;
+    int pipe = 0;
+    longint offered[8];
+    longint window_from[$];
+    longint window_to[$];
+    bit [31:0] status;
+    base_setup(4, tc, 1, 2, 4);
+    egress_spec();
+    for (int bank = 0; bank < 2; bank++) begin
+      cfg.port_egress(port, bank, GUARD_NS, allowance_ns, lead_ns, OVERHEAD, BYTE_FS);
+      for (int c = 0; c < 8; c++) cfg.quantum(port, bank, c, quanta[c]);
+    end
+    $display("tb_top: port %0d, guard %0d ns, allowance %0d ns, lead %0d ns, frames of %0d bytes, %0d a class queued",
+             port, GUARD_NS, allowance_ns, lead_ns, length, depth);
+    $display("tb_top: class %0d leaves last before each stop, first cycles of %0d to %0d ns", last, cut_from,
+             cut_from + starts - 1);
+    $display("tb_top: quanta %0d %0d %0d %0d %0d %0d %0d %0d", quanta[0], quanta[1], quanta[2], quanta[3], quanta[4],
+             quanta[5], quanta[6], quanta[7]);
+
+    for (int start = 0; start < starts; start++) begin
+      longint cut_ns = cut_from + start;
+      longint start_ns;
+      longint first_clock;
+      longint end_clock;
+      int backlog[$];
+      string order = "";
+
+      // Drain every class, then send one frame of class last alone
+      dwrr_drained(port, length, offered, start);
+      offer(best_effort(pipe, port, last, length));
+      pipe = (pipe + 1) % 4;
+      offered[last]++;
+      dwrr_drained(port, length, offered, start);
+
+      // Queue the backlog with the timer stopped
+      wait_clocks(20);
+      dwrr_stop(port, tc);
+      for (int k = 0; k < depth; k++)
+        for (int c = 0; c < 8; c++) begin
+          tb_frame f = best_effort(pipe, port, c, length);
+          offer(f);
+          backlog.push_back(f.tag);
+          pipe = (pipe + 1) % 4;
+          offered[c]++;
+        end
+
+      // Wait long enough for the replay to know every head was queued before
+      // the first decisions, which it places up to 400 clocks ahead of the wire
+      wait_idle(100000);
+      wait_clocks(500);
+      axil.read_ok(REG_SWAP + 20'(32 * port + 8), status);
+      check(status[0] == 0, $sformatf("start %0d: port %0d runs with N out of range, status 0x%08h", start, port,
+                                      status));
+
+      // Start and run the cut cycle
+      dwrr_start(port, tc, cut_ns, start, start_ns);
+      first_clock = edge_bvalid_clock + 72;
+      end_clock = due_clock(start_ns + cut_ns);
+      window_from.push_back(first_clock);
+      window_to.push_back(end_clock);
+      while (clock < end_clock) @(posedge clk);
+      axil.read_ok(REG_SWAP + 20'(32 * port + 8), status);
+      check(status[0] == 1, $sformatf("start %0d: port %0d not running, status 0x%08h", start, port, status));
+
+      // Show the classes sent in the cut cycle, in wire order
+      wait_clocks(60);
+      for (longint c = first_clock; c <= end_clock; c++)
+        foreach (backlog[i]) begin
+          int id = sent[backlog[i]].model_id;
+          if (id >= 0 && depart_first_clock.exists(id) && depart_first_clock[id] == c)
+            order = {order, $sformatf(" %0d", sent[backlog[i]].cls)};
+        end
+      $display("tb_top: start %0d on clock %0d, first cycle of %0d ns to clock %0d, classes sent in it:%s", start,
+               first_clock, cut_ns, end_clock, order);
+    end
+    dwrr_drained(port, length, offered, starts);
+
+    // Replay every departure, and every class backlogged through each cut cycle
+    dwrr_replay(port);
+    foreach (window_from[i])
+      for (int c = 0; c < 8; c++) begin
+        longint gaps = gtm_be_empty(port, c, window_from[i], window_to[i], 0);
+        check(gaps == 0, $sformatf("start %0d: class %0d of port %0d emptied %0d times from clock %0d to %0d", i, c,
+                                   port, gaps, window_from[i], window_to[i]));
+      end
+    finish_test(2000);
+  endtask
+
+  // Wait until every best-effort frame offered to a port has left it
+  task automatic dwrr_drained(int port, int length, longint offered[8], int start);
+    longint begun = clock;
+    bit drained = 0;
+    while (!drained && clock - begun < 200000) begin
+      @(posedge clk);
+      drained = 1;
+      for (int c = 0; c < 8; c++) if (gtm_be_bytes(port, c) / length != offered[c]) drained = 0;
+    end
+    check(drained, $sformatf("start %0d: best effort of port %0d still queued after %0d clocks", start, port,
+                             clock - begun));
   endtask
 
   // The low word of CNT_PEAK of a cycle queue of port 0, read
