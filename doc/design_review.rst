@@ -691,3 +691,29 @@ write or a counter read.
        cycle state on ``L+2`` (mapper RTL). The PE regulator already did.
      - ``top_window_decision``, ``top_pe_window_decision``,
        ``pe_window_write``
+   * - 60
+     - The head of the queue dequeued by the previous decision was compared
+       with the room of the decision clock, and every other head with the
+       look-ahead's room a clock older, so heads of one length could get
+       different verdicts in one decision. With that head moved to the
+       look-ahead's room (``la_avail``), cases were worked clock by clock: a
+       start on an idle wire, a DetNet head at the end of a cycle, the
+       decisions after a boundary take, a start, a stop, a forward PTP step
+       and a swap, a turn without a send, a stale drop, a gap of more than
+       two clocks and the first early commit. The older room is never unsafe
+       for that head, because its commit takes effect on the clock after the
+       decision as the others' do, and a take, a step, a stop or a jump of
+       the time left pauses the decision that would follow it. The change
+       left the egress testbench reading the scheduler's ``avail_len``, which
+       is gone, so none of its tests builds, ten mutant rows report no build
+       and mutant ``m20`` lost its line. The Verification page (Reference
+       model) and the C reference model still give that head a room one
+       clock newer, with a clock of tolerance and a DWRR slack that accept
+       the old order.
+     - High
+     - The scheduler compares the pending head with ``la_avail`` (scheduler
+       RTL, egress page, Margin and Decision pipeline). Open: the egress
+       testbench and its replay from one room, the mutant rows, the
+       Verification page and the C reference model.
+     - ``top_dwrr_one_room_start``, ``top_dwrr_one_room_end``,
+       ``tb_egress_one_room_start``, ``tb_egress_one_room_end``
