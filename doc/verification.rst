@@ -1392,11 +1392,13 @@ owner is never newer, so the two bound every order of owner choices.
      - All eight best-effort classes backlogged with 109-byte frames (quanta
        54 80 232 145 125 234 46 157) and with 77-byte frames (quanta 144 97
        32 34 155 180 65 54) while the port is stopped, then started with
-       Tc = 2 µs. Every decision is replayed against the DWRR rules from the
-       room shown for its heads, and the room may fall between two clocks
-       only by the frame committed on the clock before plus 40 bytes of
-       rounding, so that no commit is counted twice (egress page, Transmit
-       model).
+       Tc = 2 µs. Every decision is replayed against the DWRR rules. A
+       decision is made only once a head fits, and every head of a decision
+       is judged against one room (egress page, Decision pipeline), so every
+       head of the one length is eligible in it. The room of the decisions
+       may fall between two clocks only by the frame committed on the clock
+       before plus 40 bytes of rounding, so that no commit is counted twice
+       (egress page, Transmit model).
    * - ``tb_egress_detnet_edge``
      - One DetNet frame of 60 to 1,460 bytes for the current cycle on an idle
        port, Tc = 2 µs, guard 47 ns and allowance 123 to 183 ns, enqueued on
@@ -1412,6 +1414,30 @@ owner is never newer, so the two bound every order of owner choices.
        still in the rewriter when the start boundary is taken, and a commit
        held by the read lane past the end of its cycle while the port is
        stopped must be dropped at departure (egress page, Boundary latency).
+   * - ``tb_egress_one_room_start``
+     - All eight best-effort classes backlogged with 548-byte frames (quanta
+       1,090 1,031 1,087 1,048 1,063 1,090 1,071 1,012, each below two
+       frames) while the port is stopped, then enabled 556 to 563 ns before
+       a boundary of the grid, with Tc = 2 µs, allowance 200 ns and lead
+       time 400 ns, in 128 trials. The first decisions meet an idle wire,
+       where the allowance term holds the room falling by about 31 bytes a
+       clock, so the room crosses the head length between the look-ahead
+       clock and the decision clock. The replay of
+       ``tb_egress_dwrr_room_109`` then requires that a class holding the
+       turn with a deficit of at least its head keeps the turn and sends. At
+       least 4 decisions must meet such a room under the head of the class
+       that sent in the decision before.
+   * - ``tb_egress_one_room_end``
+     - As ``tb_egress_one_room_start`` with 77-byte frames (quanta 150 153
+       147 151 149 152 148 153) at the end of a cycle. In each of 128 cycles
+       the read lane is held for 1 µs, so that the wire runs idle, and let go
+       277 to 284 ns before the boundary.
+   * - ``tb_egress_one_room_detnet``
+     - As ``tb_egress_one_room_end``, with four 77-byte DetNet frames queued
+       for the current cycle just before the read lane is let go. A current
+       cycle head no longer than the best-effort heads must be sent in every
+       decision until the queue is held, and never held in a decision in
+       which a best-effort head is found to fit.
 
 Registers and interrupts
 ------------------------

@@ -1634,25 +1634,30 @@ module tb_egress;
   // DWRR order and room of the transmit model. Every best-effort class is
   // backlogged with frames of one length while the port is stopped, so the
   // rules of the egress page give the order of service from the heads that
-  // fit. Each decision is replayed from the room shown for its heads, and that
-  // room is held to the commits this bench sees: between clocks it falls by
-  // the frame of a commit seen on the clock before and otherwise only with the
-  // time to the boundary.
+  // fit. A decision is made only once a head is found to fit, and every head
+  // of a decision is judged against one room, so in every decision each head
+  // fits, and a current cycle queue head no longer than them is served first.
+  // The room of the decisions is held to the commits this bench sees: between
+  // clocks it falls by the frame of a commit seen on the clock before and
+  // otherwise only with the time to the boundary.
   localparam int ROOM_TC_NS = 2000;
   localparam int ROOM_GUARD_NS = 47;
   localparam int ROOM_BACKLOG = 1400;
   localparam int ROOM_CYCLES = 16;
   localparam int ROOM_MIN_DECISIONS = 1000;
   localparam int DEFICIT_MAX = 262143;
-  localparam int ROOM_SET_LENGTH[2] = '{109, 77};
-  localparam int ROOM_SET_QUANTUM[2][NUM_BE_CLASSES] = '{
+  localparam int ROOM_SET_LENGTH[4] = '{109, 77, 548, 77};
+  localparam int ROOM_SET_QUANTUM[4][NUM_BE_CLASSES] = '{
       '{54, 80, 232, 145, 125, 234, 46, 157},
-      '{144, 97, 32, 34, 155, 180, 65, 54}
+      '{144, 97, 32, 34, 155, 180, 65, 54},
+      '{1090, 1031, 1087, 1048, 1063, 1090, 1071, 1012},
+      '{150, 153, 147, 151, 149, 152, 148, 153}
   };
 
   logic room_check = 1'b0;
   logic dwrr_check = 1'b0;
   int room_set;
+  int room_min_splits;
   int room_length;
   int room_quantum[NUM_BE_CLASSES];
   int room_prev;
@@ -1663,19 +1668,18 @@ module tb_egress;
   int room_dips;
   int room_fall_max = 0;
   int ahead_prev;
+  int dequeued_prev;
   logic decided_prev;
-  logic decided_prev2;
-  int decided_class_prev;
-  int decided_class_prev2;
   int replay_pointer;
   logic replay_turn;
   int replay_deficit[NUM_BE_CLASSES];
   logic replay_send_due;
-  int replay_send_class;
+  int replay_send_queue;
   int replay_decisions;
   int replay_sends;
+  int replay_cycle_sends;
   int replay_empty_turns;
-  int replay_passed;
+  int replay_splits;
   int replay_errors_left;
 
   // Settings of the port for the room and edge scenarios
@@ -1708,6 +1712,18 @@ module tb_egress;
     last_progress = clock_count;
   endtask
 
+  // Fill every class up to a backlog
+  task automatic room_top_up(input int backlog);
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      while (queue_frames[NUM_BE_CLASSES+c].size() < backlog) begin
+        int id;
+        id = make_frame(1'b0, room_length, NUM_BE_CLASSES + c, 0, c);
+        frames[id].error = 1'b0;
+        queue_frames[NUM_BE_CLASSES+c].push_back(id);
+      end
+    end
+  endtask
+
   // Room check
   always @(posedge clk) begin
     if (!rst_n || !room_check) begin
@@ -1716,7 +1732,7 @@ module tb_egress;
     end else begin
       int room;
       int commit_bytes;
-      room = int'(u_scheduler.avail_len);
+      room = int'(u_scheduler.la_avail);
       commit_bytes = 0;
       if (queues.deq_valid && (queues.deq_op == DEQ_SEND)) begin
         commit_bytes = int'(queues.head[queues.deq_queue].length) + WIRE_OVERHEAD_BYTES;
@@ -1752,7 +1768,6 @@ module tb_egress;
   always @(posedge clk) begin
     if (!rst_n || !dwrr_check) begin
       decided_prev = 1'b0;
-      decided_prev2 = 1'b0;
       replay_send_due = 1'b0;
     end else begin
       logic decided;
@@ -1762,9 +1777,9 @@ module tb_egress;
       if (replay_send_due) begin
         checks++;
         if (!queues.deq_valid || (queues.deq_op != DEQ_SEND) ||
-            (int'(queues.deq_queue) != NUM_BE_CLASSES + replay_send_class)) begin
-          replay_error($sformatf("decision %0d: class %0d due to send, dequeue valid %0d queue %0d",
-                                 replay_decisions, replay_send_class, queues.deq_valid,
+            (int'(queues.deq_queue) != replay_send_queue)) begin
+          replay_error($sformatf("decision %0d: queue %0d due to send, dequeue valid %0d queue %0d",
+                                 replay_decisions, replay_send_queue, queues.deq_valid,
                                  queues.deq_queue));
         end
       end else if (decided_prev) begin
@@ -1779,94 +1794,94 @@ module tb_egress;
       decided = u_scheduler.decide_normal;
       decided_class = int'(u_scheduler.be_class);
       if (decided) begin
-        logic [NUM_BE_CLASSES-1:0] eligible;
-        int pending;
-        int order_start;
-        int found;
+        int cycle_queue;
+        logic cycle_due;
+        logic split;
         gt_egress_pkg::be_action_e want_action;
         int want_class;
         replay_decisions++;
-
-        // Eligible classes: the pending head against this clock's room, the
-        // others against the room of the clock before
-        pending = decided_prev2 ? decided_class_prev2 : -1;
         for (int c = 0; c < NUM_BE_CLASSES; c++) begin
           if (queue_frames[NUM_BE_CLASSES+c].size() < 2) begin
             replay_error($sformatf("backlog of class %0d ran out", c));
           end
-          eligible[c] = (c == pending) ? (room_length <= int'(u_scheduler.avail_len)) :
-              (room_length <= ahead_prev);
         end
 
-        // Apply the rules
+        // Note a room that fell across the head length from the look-ahead
+        // clock to the decision clock. It is only counted, to show that the
+        // trials reach the case, and no verdict depends on it.
+        split = (ahead_prev >= room_length) && (int'(u_scheduler.u_model.avail_len) < room_length);
+
+        // Serve a current cycle queue head no longer than the best-effort
+        // heads unless a decision before has held the queue
+        cycle_queue = int'(u_scheduler.cur_id);
+        cycle_due = !u_scheduler.held && (queue_frames[cycle_queue].size() > 0) &&
+            (frames[queue_frames[cycle_queue][0]].length <= room_length) &&
+            (TAG_W'(frames[queue_frames[cycle_queue][0]].target) == u_scheduler.cur_tag);
+
+        // Apply the rules with every class eligible
         want_class = -1;
-        if (replay_turn && eligible[replay_pointer] &&
-            (room_length <= replay_deficit[replay_pointer])) begin
+        if (cycle_due) begin
+          want_action = gt_egress_pkg::BE_NONE;
+        end else if (replay_turn && (room_length <= replay_deficit[replay_pointer])) begin
           want_action = gt_egress_pkg::BE_SEND_TURN;
           want_class = replay_pointer;
           replay_deficit[replay_pointer] -= room_length;
         end else begin
-          order_start = replay_turn ? (replay_pointer + 1) % NUM_BE_CLASSES : replay_pointer;
-          found = -1;
-          for (int i = 0; (i < NUM_BE_CLASSES) && (found < 0); i++) begin
-            if (eligible[(order_start+i)%NUM_BE_CLASSES]) found = (order_start + i) % NUM_BE_CLASSES;
-          end
-          if (found < 0) begin
-            want_action = gt_egress_pkg::BE_NONE;
+          want_class = replay_turn ? (replay_pointer + 1) % NUM_BE_CLASSES : replay_pointer;
+          replay_deficit[want_class] += room_quantum[want_class];
+          if (replay_deficit[want_class] > DEFICIT_MAX) replay_deficit[want_class] = DEFICIT_MAX;
+          if (room_length <= replay_deficit[want_class]) begin
+            want_action = gt_egress_pkg::BE_SEND_NEW;
+            replay_deficit[want_class] -= room_length;
+            replay_pointer = want_class;
+            replay_turn = 1'b1;
           end else begin
-            // Credit the classes passed over, all of them backlogged
-            for (int i = 0; (order_start + i) % NUM_BE_CLASSES != found; i++) begin
-              int c;
-              c = (order_start + i) % NUM_BE_CLASSES;
-              replay_deficit[c] += room_quantum[c];
-              if (replay_deficit[c] > DEFICIT_MAX) replay_deficit[c] = DEFICIT_MAX;
-              replay_passed++;
-            end
-            replay_deficit[found] += room_quantum[found];
-            if (replay_deficit[found] > DEFICIT_MAX) replay_deficit[found] = DEFICIT_MAX;
-            want_class = found;
-            if (room_length <= replay_deficit[found]) begin
-              want_action = gt_egress_pkg::BE_SEND_NEW;
-              replay_deficit[found] -= room_length;
-              replay_pointer = found;
-              replay_turn = 1'b1;
-            end else begin
-              want_action = gt_egress_pkg::BE_NEW_EMPTY;
-              replay_pointer = (found + 1) % NUM_BE_CLASSES;
-              replay_turn = 1'b0;
-            end
+            want_action = gt_egress_pkg::BE_NEW_EMPTY;
+            replay_pointer = (want_class + 1) % NUM_BE_CLASSES;
+            replay_turn = 1'b0;
           end
         end
 
-        // Compare with the decision
+        // Count the splits under the head of the queue dequeued by the
+        // decision before, and compare with the decision
+        if (split && ((cycle_due && (dequeued_prev == cycle_queue)) ||
+                      ((want_action == gt_egress_pkg::BE_SEND_TURN) &&
+                       (dequeued_prev == NUM_BE_CLASSES + want_class)))) begin
+          replay_splits++;
+        end
         checks++;
         if ((u_scheduler.be_action != want_action) ||
             ((want_class >= 0) && (decided_class != want_class))) begin
-          replay_error($sformatf("decision %0d: %s of class %0d, the rules give %s of class %0d",
-                                 replay_decisions, u_scheduler.be_action.name(), decided_class,
-                                 want_action.name(), want_class));
+          replay_error($sformatf("decision %0d%0s: %s of class %0d, the rules give %s of %0s",
+                                 replay_decisions, split ? " (room split)" : "",
+                                 u_scheduler.be_action.name(), decided_class, want_action.name(),
+                                 cycle_due ? $sformatf("cycle queue %0d", cycle_queue) :
+                                 $sformatf("class %0d", want_class)));
         end
-        if ((want_action == gt_egress_pkg::BE_SEND_TURN) || (want_action == gt_egress_pkg::BE_SEND_NEW)) begin
+        if (cycle_due) begin
           replay_send_due = 1'b1;
-          replay_send_class = want_class;
+          replay_send_queue = cycle_queue;
+          replay_cycle_sends++;
+        end else if ((want_action == gt_egress_pkg::BE_SEND_TURN) ||
+                     (want_action == gt_egress_pkg::BE_SEND_NEW)) begin
+          replay_send_due = 1'b1;
+          replay_send_queue = NUM_BE_CLASSES + want_class;
           replay_sends++;
-        end else if (want_action == gt_egress_pkg::BE_NEW_EMPTY) begin
+        end else begin
           replay_empty_turns++;
         end
       end
-      decided_prev2 = decided_prev;
-      decided_class_prev2 = decided_class_prev;
       decided_prev = decided;
-      decided_class_prev = decided_class;
+      dequeued_prev = queues.deq_valid ? int'(queues.deq_queue) : -1;
       ahead_prev = int'(u_scheduler.avail_len_ahead);
     end
   end
 
-  // Scenario: backlog built while stopped, then the port runs for a number of cycles
-  task automatic dwrr_room_run();
-    longint until_count;
+  // Settings of the room scenarios, and the backlog built while the port is stopped
+  task automatic room_setup();
     string quanta;
     if (!$value$plusargs("room_set=%d", room_set)) room_set = 0;
+    if (!$value$plusargs("min_splits=%d", room_min_splits)) room_min_splits = 0;
     room_length = ROOM_SET_LENGTH[room_set];
     for (int c = 0; c < NUM_BE_CLASSES; c++) room_quantum[c] = ROOM_SET_QUANTUM[room_set][c];
     room_fall_bytes = int'($ceil(3.0 / byte_ns)) + 2;
@@ -1879,6 +1894,27 @@ module tb_egress;
     $display("room: frames of %0d bytes, quanta%0s, Tc %0d ns, guard %0d ns, room falls %0d bytes a clock at most",
              room_length, quanta, ROOM_TC_NS, ROOM_GUARD_NS, room_fall_bytes);
     room_restart(ROOM_BACKLOG);
+  endtask
+
+  // Summary of the room scenarios
+  task automatic room_summary();
+    $display("room: %0d clocks checked, %0d dips, largest fall less the commit before %0d bytes",
+             room_checks, room_dips, room_fall_max);
+    $display("replay: %0d decisions, %0d sends, %0d cycle queue sends, %0d turns without a send, %0d heads due to send met a room split",
+             replay_decisions, replay_sends, replay_cycle_sends, replay_empty_turns, replay_splits);
+    if (room_min_splits > 0) begin
+      checks++;
+      if (replay_splits < room_min_splits) begin
+        fail($sformatf("only %0d heads due to send met a room split, %0d wanted", replay_splits,
+                       room_min_splits));
+      end
+    end
+  endtask
+
+  // Scenario: backlog built while stopped, then the port runs for a number of cycles
+  task automatic dwrr_room_run();
+    longint until_count;
+    room_setup();
     dwrr_check = 1'b1;
     room_check = 1'b1;
     until_count = timer_bcount + ROOM_CYCLES;
@@ -1887,14 +1923,97 @@ module tb_egress;
     end
     room_check = 1'b0;
     dwrr_check = 1'b0;
-    $display("room: %0d clocks checked, %0d dips, largest fall less the commit before %0d bytes",
-             room_checks, room_dips, room_fall_max);
-    $display("replay: %0d decisions, %0d sends, %0d turns without a send, %0d classes passed over",
-             replay_decisions, replay_sends, replay_empty_turns, replay_passed);
+    room_summary();
     checks++;
     if (replay_decisions < ROOM_MIN_DECISIONS) begin
       fail($sformatf("only %0d decisions replayed", replay_decisions));
     end
+  endtask
+
+  // One room. Decisions resume on an idle wire with the room near the head
+  // length. The allowance term then holds the room falling by a clock of wire
+  // time on every clock, so at some decision the rooms of the look-ahead clock
+  // and of the decision clock lie either side of the length. A trial enables
+  // the port, or holds the read lane and lets it go, a swept time before a
+  // boundary, and may queue DetNet frames of the same length for the current
+  // cycle. The swept times put the room of the second decision near the head
+  // length for the settings of the rows in the test list. They are drawn at
+  // random, so that a trial starts with or without a turn left over.
+  localparam int ONE_ROOM_TRIALS = 128;
+  localparam int ONE_ROOM_BACKLOG = 200;
+  localparam int ONE_ROOM_QUIET_NS = 1000;
+  localparam int ONE_ROOM_DETNET = 4;
+  localparam int ONE_ROOM_START_NS = 556;
+  localparam int ONE_ROOM_END_NS = 277;
+  localparam int ONE_ROOM_SPAN_NS = 8;
+
+  logic one_room_detnet;
+
+  // Time from the node time to the next boundary of the grid
+  function automatic longint room_to_grid_ns();
+    return longint'(ROOM_TC_NS) - longint'(ptp_ns % ROOM_TC_NS);
+  endfunction
+
+  // Run until the first clock on which the next boundary of the grid is at
+  // most a given time away
+  task automatic room_wait_grid(input real until_ns);
+    longint previous_ns;
+    do begin
+      previous_ns = room_to_grid_ns();
+      run_clocks(1);
+    end while (!((real'(room_to_grid_ns()) <= until_ns) && (real'(previous_ns) > until_ns)));
+  endtask
+
+  task automatic one_room_run(input logic at_start);
+    int errors_before;
+    int splits_before;
+    room_setup();
+    if (!$value$plusargs("room_detnet=%d", one_room_detnet)) one_room_detnet = 1'b0;
+    dwrr_check = 1'b1;
+    room_check = 1'b1;
+    wait_boundary(timer_bcount + 1);
+    for (int trial = 0; trial < ONE_ROOM_TRIALS; trial++) begin
+      real offset_ns;
+      errors_before = errors;
+      splits_before = replay_splits;
+      offset_ns = real'((at_start ? ONE_ROOM_START_NS : ONE_ROOM_END_NS) +
+                        $urandom_range(0, ONE_ROOM_SPAN_NS - 1));
+
+      // Stop the port, fill the classes up and enable it the swept time
+      // before a boundary of the grid
+      if (at_start) begin
+        room_check = 1'b0;
+        cfg.global_cfg.port_enable[PORT] = 1'b0;
+        while (cycle.running[PORT]) run_clocks(1);
+        run_clocks(100);
+        room_top_up(ONE_ROOM_BACKLOG);
+        room_wait_grid(offset_ns);
+        cfg.global_cfg.port_enable[PORT] = 1'b1;
+        while (!cycle.running[PORT]) run_clocks(1);
+        last_progress = clock_count;
+        room_check = 1'b1;
+        wait_boundary(timer_bcount + 1);
+
+      // Hold the read lane until the wire is idle, queue the DetNet frames
+      // and let the lane go the swept time before the boundary
+      end else begin
+        room_top_up(ONE_ROOM_BACKLOG);
+        room_wait_grid(offset_ns + real'(ONE_ROOM_QUIET_NS));
+        commit_hold = 1'b1;
+        room_wait_grid(offset_ns + 4 * CLOCK_NS);
+        if (one_room_detnet) current_burst(ONE_ROOM_DETNET, room_length);
+        room_wait_grid(offset_ns);
+        commit_hold = 1'b0;
+        last_progress = clock_count;
+        wait_boundary(timer_bcount + 1);
+      end
+      $display("trial %0d: %0s %0.1f ns before a boundary, %0d room splits under a head due, %0d errors",
+               trial, at_start ? "port enabled" : "read lane let go", offset_ns,
+               replay_splits - splits_before, errors - errors_before);
+    end
+    room_check = 1'b0;
+    dwrr_check = 1'b0;
+    room_summary();
   endtask
 
   // Fit at the edge. One DetNet frame for the running cycle of an idle port,
@@ -2445,7 +2564,7 @@ module tb_egress;
     $display("departure checks judged %0d, drops due %0d, of which %0d by the frames ahead",
              depart_judged, depart_due, depart_due_by_ahead);
     if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7) && (scenario != 9) &&
-        (scenario != 12))
+        (scenario != 12) && (scenario != 15) && !((scenario == 16) && !one_room_detnet))
       fail("no DetNet frame was sent");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d", errors);
@@ -2923,6 +3042,17 @@ module tb_egress;
             (stop_tag_drops == 0) || (stop_late_drops == 0)) begin
           fail("the trials did not reach every case");
         end
+      end
+
+      // One room for every head of a decision, after a start and at the end
+      // of a cycle
+      15: begin
+        traffic_on = 1'b0;
+        one_room_run(1'b1);
+      end
+      16: begin
+        traffic_on = 1'b0;
+        one_room_run(1'b0);
       end
 
       default: begin
