@@ -66,7 +66,7 @@ Each figure below names the make target that measured it. All simulation figures
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 98.4 % of lines (5,141 of 5,227) and 97.0 % of branches (1,517 of 1,564) over 34 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 97.8 % and 98.0 %, egress 99.5 % and 96.3 %, timer 97.3 % and 98.1 %, register block 99.8 % and 100 %, with no exclusion but ten constant functions; all 68 cover points hit | `make coverage` (in `make ci`) |
-| Mutants | every one caught, at most two waived | 56 rows across every unit, 30 in control logic: 55 caught by their tests or proofs, 1 waived as equivalent (m04), which is checked for its line but not run. Rows m60 to m62 were drawn on the release of early frames after a PTP step, and m63 and m64 were chosen by hand on the departure limits kept across a port stop. m32, the budget slot epoch, is caught by the mapper budget proof with the boundary count left free | `make mutants` (in `make ci`) |
+| Mutants | every one caught, at most two waived | 56 rows across every unit, 30 in control logic, in the last full run: 55 caught by their tests or proofs, 1 waived as equivalent (m04), which is checked for its line but not run. Rows m60 to m62 were drawn on the release of early frames after a PTP step, and m63 and m64 were chosen by hand on the departure limits kept across a port stop. m32, the budget slot epoch, is caught by the mapper budget proof with the boundary count left free | `make mutants` (in `make ci`) |
 | Formal proofs | proofs pass, bounded ones with their depth | 49 of 49 proofs pass, in 1,545 s on two cores in the two-core CI run below. Unbounded: FIFO, RMW pipeline, buffer free lists, read position of every read lane, write lane quiet in reset, no bank accessed twice in a clock across the whole buffer manager (lanes as stand-ins), cell ownership of the read lane and of the reclaim walker, every admission account (in flight, reserve, shared, per class, reclaim) and the answers for several events a clock, by k-induction with 17 lemmas. SECDED complete. Bounded: the whole queue manager at two ports at 7 clocks (6 after its registered reset) (order, no descriptor lost or duplicated, counts, never hidden; a descriptor sent and reclaimed, a block written back and freed, a detach), one queue's order at 13 clocks and heads and counts at 16 (reach a block read back from the block RAM), write-lane cell ownership at 20 clocks (reaches the first release), admission account moves at 12, scheduler at 24, mapper budgets with a free boundary count at 11 (frames 0 to 2 clocks apart) | `make formal` (in `make ci`) |
 | Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | met with 38 ps to spare in the layout estimate, latest path from the queue manager's detach into a head RAM's write data: 1,651,685 cells, 242,786 registers, 2,451,778 um2, 3,183 macros, ideal-clock worst slack -9.2 ns and total -45,033 ns before buffering, 4 min 26 s on 2 threads beside other work | `make synth` |
 | The same, MPLS-only build | no negative slack | met with 21 ps to spare in the layout estimate, latest path from admission's refund register into a class account: 1,535,442 cells, 227,254 registers, 2,289,672 um2, 2,543 macros, ideal-clock worst slack -9.1 ns and total -43,697 ns before buffering, 4 min 3 s on 2 threads beside other work | `make synth BUILD=gt_tcqf_mpls` |
@@ -107,7 +107,7 @@ This is not release 1.0. Both builds meet 400 MHz in the synthesis estimate, but
 
 Each line names a failing test, a missed target, a limit or a part not built, with its reason.
 
-- The egress scheduler now judges the pending head of a DWRR decision against the look-ahead's room, like every other head (egress page, Decision pipeline). The model's replay holds the heads of a decision to one room, and `top_dwrr_one_room_start`, `top_dwrr_one_room_end`, `top_layout_dwrr_one_room_end` and `top_mpls_dwrr_one_room_end` failed on the design before the change and pass after it. The egress bench still judges the pending class against the decision clock's room and was not run on this change (design review row 60), the test plan lacks rows for the new tests, and the full suite and `.ci/run` were not run. `make gatesim` and `make pnr-units PNR_UNITS=gt_egress_scheduler` passed on it, and `make synth` meets 400 MHz by 41 ps (default) and 90 ps (MPLS-only).
+- The egress scheduler now judges the pending head of a DWRR decision against the look-ahead's room, like every other head (egress page, Decision pipeline). The egress bench and the model's replay hold the heads of a decision to one room. `tb_egress_one_room_start`, `_end` and `_detnet` and `top_dwrr_one_room_start`, `top_dwrr_one_room_end`, `top_layout_dwrr_one_room_end` and `top_mpls_dwrr_one_room_end` failed on the design before the change and pass after it. Mutant m65 (the pending head against the decision clock's room) was added and is caught by `tb_egress_one_room_start`. A room one byte short for the pending head survives the new tests. The full suite, `make mutants` and `.ci/run` were not run on this tree, so the test, mutant and CI figures above are those of the tree before it. `make gatesim` and `make pnr-units PNR_UNITS=gt_egress_scheduler` passed on it, and `make synth` meets 400 MHz by 41 ps (default) and 90 ps (MPLS-only).
 - The share target of DWRR beside DetNet is met by `top_dwrr_detnet` on this tree (every class within 1.3 %), but the quanta of that test do not guarantee it. With quanta of 1,536 bytes times the class number plus one, one quantum plus one 1,518-byte frame, the rules' own bound on the credit a class holds, is 3.7 % of class 0's share over 50 cycles, so the result depends on where the window ends. The tree before this round's egress change missed with the same test (classes 0, 6 and 7 off by 3.7, 2.5 and 3.4 %). The egress page (DWRR) now bounds each class's error over a window and gives a rule for choosing the quanta, under which every share of at least 3.5 % stays within 2 % over 50 cycles of 10 us beside DetNet at 50 %. No quanta guarantee 2 % to a smaller share with frames up to 1,518 bytes: class 0 of the usual weights (2.8 %) is below that floor, and in `top_dwrr_detnet_quanta` its 2 % holds by measurement only.
 - A released early frame whose last beat is checked from 5 to 10 clocks after a PTP step does not yet see that step. A forward step that leaves the frame's cycle shorter than its remaining wire time then lets it end in the next cycle, counted as sent (egress page, PTP steps). Every other released frame already on the wire when a step comes within 7 clocks of a boundary leaves whole, or is aborted with reason PTP step if it no longer fits its cycle (design review row 40, `tb_egress_step_release`, `top_ptp_step_near_fwd`, `_back` and `_long`).
 - When the scheduler takes a boundary more than 8 clocks after it falls due, a best-effort frame committed behind the held early frames can end up to 7.5 ns past the guard's limit, which no departure check sees (design review row 51).
@@ -131,7 +131,7 @@ Each line names a failing test, a missed target, a limit or a part not built, wi
 - The idle monitor of `dv/top/tb_top_idle.f`, which splits a cycle's idle time into its causes, is not in the test list and still names the old 13-clock margin.
 - `rst_n` must be held low for at least two clocks, because the buffer and queue managers register it and follow one clock later (interface page). On the first clock of simulation their registered reset copies are unknown, so the RAM checker leaves that clock out.
 - Synthesis warns of nine reads in the queue manager whose index could pass the end of an array of a size other than a power of two (the write-back ring, the free block buffer, the return registers, a queue's view, the head RAM banks and the fill code). These were not examined this round; the netlist and RTL tests from unknown state pass.
-- The top-level DWRR order tests (`top_dwrr_order_109`, `top_dwrr_order_77`, their `_spread` forms and `top_layout_dwrr_order_77_spread`) replay every departure after cut cycles, but they also pass with the transmit model from before the mend of design review row 56, which counted a commit twice for one clock. That fault is caught by the egress bench (`tb_egress_dwrr_room_109` and `_77`), which checks the room on every clock. The bench's own DWRR replay judges each head's fit from the room that the design shows.
+- The top-level DWRR order tests (`top_dwrr_order_109`, `top_dwrr_order_77`, their `_spread` forms and `top_layout_dwrr_order_77_spread`) replay every departure after cut cycles, but they also pass with the transmit model from before the mend of design review row 56, which counted a commit twice for one clock. That fault is caught by the egress bench (`tb_egress_dwrr_room_109` and `_77`), which checks the room on every clock.
 - `a_detnet_fits` checks the end-time part of the fit rule, S + W <= R - G, with the allowance term as S. It does not check S < P.
 - While a port is stopped, the kept departure limits are lowered by core clocks, not by node time. A frame whose last beat passes its check before a start boundary can still be on the wire after that boundary, within its own cycle. A stop on the decision clock itself is not aimed at by a test.
 - The cycle timer bench does not model a backward step that keeps the cycle while that cycle's boundary falls due during the classification, and no test reaches it. A stop while a raised boundary waits for `boundary_ready` is not aimed at by a test either.
