@@ -34,7 +34,6 @@ module gt_egress_tx_model
     output logic        [    MODEL_W-1:0] bound_next,
     output logic        [    MODEL_W-1:0] limit_next,
     output logic        [    MODEL_W-1:0] step_u,
-    output logic signed [      LEN_W+2:0] avail_len,
     output logic                          lead_ok,
     output logic signed [      LEN_W+2:0] avail_len_ahead
 );
