@@ -483,13 +483,13 @@ one. The pending head is compared with the room that the look-ahead used,
 which is the transmit model's room on the look-ahead clock less the frame of
 the previous decision if it sent one. Every head of one decision, the
 current cycle queue's included, is thus judged against one room, and two
-heads of one length always get the same verdict. The pending queue's head length and tag are taken as zero while it is
-empty, and every flag compared ahead is 0 for an empty queue, so no value of
-an empty queue's head slot reaches a flag or a decision. The order of
-service is exactly that of the rules above. The classes
-that a search passes over are found on the look-ahead clock as well, and the
-dequeue leaves from a register, so every path from the heads ends in a
-register of the scheduler.
+heads of one length always get the same verdict. The pending queue's head
+length and tag are taken as zero while it is empty, and every flag compared
+ahead is 0 for an empty queue, so no value of an empty queue's head slot
+reaches a flag or a decision. The order of service is exactly that of the
+rules above. The classes that a search passes over are found on the
+look-ahead clock as well, and the dequeue leaves from a register, so every
+path from the heads ends in a register of the scheduler.
 
 Two effects follow, and both are covered by the model's margins. A queue
 that becomes not empty is seen by decisions from the clock after it shows
