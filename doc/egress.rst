@@ -413,8 +413,8 @@ A class loses its turn only through step 2, when its own head is not
 eligible or exceeds its deficit, and the class holding the turn is never
 among those credited (it is last in the order). A turn without a send ends
 its decision, so the classes passed over between two sends can be judged in
-several decisions, each against the room of its own clock, and a boundary
-can fall between them.
+several decisions, each against the room of its own decision, and a
+boundary can fall between them.
 
 A deficit is cleared only when a send leaves the class's queue empty. The
 queue counts as empty when it holds no frame on the second clock after the
