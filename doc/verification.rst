@@ -603,6 +603,28 @@ ports. Their tasks are in ``dv/top/tb_top_edges.svh``.
      - As above with class c sending frames 8c bytes longer, so that a class
        passed over beside a longer pending head can be judged. The last runs
        on the layout build.
+   * - ``top_dwrr_one_room_start``
+     - Port 3 alone, Tc 2 µs, allowance 161 ns and lead time 445 ns, eight
+       best-effort classes with six 548-byte frames each (quanta 424 1,231
+       1,427 2,148 1,763 1,882 1,109 1,812), queued while its timer is
+       stopped by an N out of range. Before each stop every class drains and
+       one frame of class 7 leaves alone, so that each start finds class 7
+       holding the turn with its queue empty and every deficit 0. The port is
+       started 120 times with its first cycle cut to 330 ns and more in steps
+       of 1 ns. A step is less than the room falls in one clock on the idle
+       wire, so in some starts the room of the first decisions passes the
+       head length between the look-ahead clock and the decision clock. The
+       test does not count those starts. Every departure is replayed against
+       the DWRR rules, and every class must stay backlogged through each cut
+       cycle. The log lists the classes sent in each cut cycle.
+   * - ``top_dwrr_one_room_end``, ``top_layout_dwrr_one_room_end``,
+       ``top_mpls_dwrr_one_room_end``
+     - As ``top_dwrr_one_room_start`` on port 0 with 77-byte frames (quanta
+       144 97 32 34 155 180 65 54), allowance 123 ns and lead time 400 ns,
+       class 3 leaving alone before each stop, and first cycles of 180 to
+       299 ns. The cut cycle ends during the first decisions, so the room
+       meets the head length at the end of a cycle. The second and third
+       run on the layout and MPLS-only builds.
    * - ``top_peak_read``
      - N = 4, dmin 1, 1 to 12 DetNet frames of 1, 2, 3, 5 or 9 beats for the
        next cycle. The low word of ``CNT_PEAK`` of that queue is read with
