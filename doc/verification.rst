@@ -1438,6 +1438,30 @@ owner is never newer, so the two bound every order of owner choices.
        cycle head no longer than the best-effort heads must be sent in every
        decision until the queue is held, and never held in a decision in
        which a best-effort head is found to fit.
+   * - ``tb_egress_exact_fit``, ``tb_egress_exact_fit_24g``,
+       ``tb_egress_exact_fit_lead600``
+     - Tests heads whose length equals the room of their decision (egress
+       page, Decision pipeline). Best effort fills each of 240 cycles of
+       2 µs with frames of 1,000 to 1,500 bytes, until none of them fits
+       and the room holds still on a busy wire. Class 4 keeps a 60-byte
+       head with a quantum of 3 bytes, so it takes a turn in every decision
+       and another head is always eligible. After 24 clocks of such turns,
+       with a room of 150 to 1,500 bytes, the bench queues one head of that
+       room's length. The cycles take turns: a best-effort head in class 5
+       (quantum 40), a 60-byte frame in class 6 (quantum 3,000) whose next
+       head is given the look-ahead's room as it leaves, a DetNet head for
+       the current cycle, and a 60-byte DetNet frame followed in the same
+       way. Every decision is replayed by the rules of the egress page
+       against the look-ahead's room, with the classes passed over credited
+       and a deficit cleared when a send leaves its queue empty, and its
+       dequeue must follow on the next clock. A head at the room counts when
+       judging it one byte short would change what the decision does, and
+       the test needs 30 such heads of each kind: the pending head, a
+       best-effort head compared ahead and a current cycle queue head
+       compared ahead. The settings are 100 Gb/s with lead time 1,000 ns
+       and allowance 200 ns, the same at 24 Gb/s (328,000 fs), and 100 Gb/s
+       with lead time 600 ns and allowance 150 ns. The room is checked on
+       every clock as in ``tb_egress_dwrr_room_109``.
 
 Registers and interrupts
 ------------------------

@@ -3055,6 +3055,12 @@ module tb_egress;
         one_room_run(1'b0);
       end
 
+      // Heads exactly at the room of their decision
+      17: begin
+        traffic_on = 1'b0;
+        exact_fit_run();
+      end
+
       default: begin
         fail($sformatf("unknown scenario %0d", scenario));
       end
@@ -3094,5 +3100,437 @@ module tb_egress;
       end
     end
   end
+
+  // Exact fit. Best effort fills every cycle with long frames until none of
+  // them fits the room, and the wire then stays busy for several hundred ns
+  // with no commit, so the room of the look-ahead repeats every second clock.
+  // The filler, class 4, keeps a 60-byte head with a small quantum and takes
+  // a turn in every decision, so that another head is always eligible. On one of those
+  // turns a head of the room's length is queued for the decision two clocks
+  // later, taken in turn by the cycles: a best-effort head with a small
+  // quantum, a short best-effort frame whose next head is sized from the
+  // room as it leaves, a DetNet head for the current cycle, and a short
+  // DetNet frame followed the same way. Every decision is replayed by the
+  // rules of the egress page against the room of the look-ahead, and a head
+  // exactly at the room counts when judging it a byte short would change
+  // what the decision does.
+  localparam int EXACT_CYCLES = 240;
+  localparam int EXACT_KINDS = 4;
+  localparam int EXACT_BULK_BACKLOG = 4;
+  localparam int EXACT_BULK_MIN = 1000;
+  localparam int EXACT_BULK_MAX = 1500;
+  localparam int EXACT_SHORT = 60;
+  localparam int EXACT_ROOM_MIN = 150;
+  localparam int EXACT_ROOM_MAX = 1500;
+  // The lead time stops decisions while the busy time is above it. A short
+  // frame sent ahead of the pending head adds its wire time, up to 11 clocks
+  // at 24 Gb/s, so the head is queued only once the filler has had a turn
+  // every second clock for longer than that.
+  localparam int EXACT_STEADY_CLOCKS = 24;
+  localparam int EXACT_FILLER = 4;
+  localparam int EXACT_TURN_CLASS = 5;
+  localparam int EXACT_SEND_CLASS = 6;
+  localparam int EXACT_QUANTUM[NUM_BE_CLASSES] = '{3000, 3000, 3000, 3000, 3, 40, 3000, 3000};
+  localparam string EXACT_KIND_NAME[EXACT_KINDS] = '{
+      "best-effort head", "best-effort pending head", "DetNet head", "DetNet pending head"
+  };
+
+  typedef struct {
+    logic act;
+    logic stale;
+    logic cycle_send;
+    logic hold;
+    gt_egress_pkg::be_action_e be_action;
+    int be_class;
+    int deficit;
+    logic [NUM_BE_CLASSES-1:0] credited;
+  } exact_pick_t;
+
+  logic exact_check = 1'b0;
+  int exact_min;
+  int exact_pointer;
+  logic exact_turn;
+  int exact_deficit[NUM_BE_CLASSES];
+  logic exact_held;
+  int exact_cycle_queue;
+  logic [TAG_W-1:0] exact_cur_tag;
+  logic exact_view_nonempty[QUEUES_PER_PORT];
+  int exact_view_length[QUEUES_PER_PORT];
+  logic [TAG_W-1:0] exact_view_tag[QUEUES_PER_PORT];
+  logic exact_prev_nonempty[QUEUES_PER_PORT];
+  int exact_prev_length[QUEUES_PER_PORT];
+  logic [TAG_W-1:0] exact_prev_tag[QUEUES_PER_PORT];
+  int exact_pending;
+  logic exact_decided_prev;
+  int exact_due_queue;
+  deq_op_e exact_due_op;
+  int exact_clear_class[$];
+  int exact_clear_wait[$];
+  int exact_lazy_queue;
+  int exact_steady;
+  int exact_decisions;
+  int exact_heads;
+  int exact_pending_seen;
+  int exact_ahead_seen;
+  int exact_cycle_seen;
+  int exact_errors_left;
+
+  function automatic logic exact_fits(input int queue, input int room, input int flip);
+    if (!exact_view_nonempty[queue]) return 1'b0;
+    return (exact_view_length[queue] <= room) != (queue == flip);
+  endfunction
+
+  function automatic int exact_credit(input int deficit, input int be_class);
+    return (deficit + EXACT_QUANTUM[be_class] > DEFICIT_MAX) ? DEFICIT_MAX :
+        deficit + EXACT_QUANTUM[be_class];
+  endfunction
+
+  // Order of service of the egress page for the heads in view, with the
+  // length compare of one queue turned round when flip names it
+  function automatic exact_pick_t exact_rules(input int room, input int flip);
+    exact_pick_t pick;
+    int cycle_queue;
+    int turn_queue;
+    int start;
+    pick.act = 1'b0;
+    pick.stale = 1'b0;
+    pick.cycle_send = 1'b0;
+    pick.hold = 1'b0;
+    pick.be_action = gt_egress_pkg::BE_NONE;
+    pick.be_class = -1;
+    pick.deficit = 0;
+    pick.credited = '0;
+
+    // Current cycle queue first
+    cycle_queue = exact_cycle_queue;
+    if (exact_view_nonempty[cycle_queue] && (exact_view_tag[cycle_queue] != exact_cur_tag)) begin
+      pick.act = 1'b1;
+      pick.stale = 1'b1;
+      return pick;
+    end
+    if (exact_view_nonempty[cycle_queue] && !exact_held) begin
+      pick.act = 1'b1;
+      if (exact_fits(cycle_queue, room, flip)) begin
+        pick.cycle_send = 1'b1;
+        return pick;
+      end
+      pick.hold = 1'b1;
+    end
+
+    // Turn kept by the class that holds it
+    turn_queue = NUM_BE_CLASSES + exact_pointer;
+    if (exact_turn && exact_fits(turn_queue, room, flip) &&
+        (exact_view_length[turn_queue] <= exact_deficit[exact_pointer])) begin
+      pick.act = 1'b1;
+      pick.be_action = gt_egress_pkg::BE_SEND_TURN;
+      pick.be_class = exact_pointer;
+      return pick;
+    end
+
+    // Search for a new turn, crediting the classes passed over
+    start = exact_turn ? (exact_pointer + 1) % NUM_BE_CLASSES : exact_pointer;
+    for (int i = 0; i < NUM_BE_CLASSES; i++) begin
+      int k;
+      k = (start + i) % NUM_BE_CLASSES;
+      if (exact_fits(NUM_BE_CLASSES + k, room, flip)) begin
+        pick.act = 1'b1;
+        pick.be_class = k;
+        pick.deficit = exact_credit(exact_deficit[k], k);
+        pick.be_action = (exact_view_length[NUM_BE_CLASSES+k] <= pick.deficit) ?
+            gt_egress_pkg::BE_SEND_NEW : gt_egress_pkg::BE_NEW_EMPTY;
+        return pick;
+      end
+      if (exact_view_nonempty[NUM_BE_CLASSES+k]) pick.credited[k] = 1'b1;
+    end
+    pick.credited = '0;
+    return pick;
+  endfunction
+
+  function automatic logic exact_differs(input exact_pick_t a, input exact_pick_t b);
+    return (a.act != b.act) || (a.stale != b.stale) || (a.cycle_send != b.cycle_send) ||
+        (a.hold != b.hold) || (a.be_action != b.be_action) || (a.be_class != b.be_class);
+  endfunction
+
+  task automatic exact_error(input string text);
+    if (exact_errors_left > 0) begin
+      exact_errors_left--;
+      fail(text);
+    end else begin
+      errors++;
+    end
+  endtask
+
+  // Replay of every decision
+  always @(posedge clk) begin
+    if (!rst_n || !exact_check) begin
+      exact_decided_prev = 1'b0;
+      exact_pending = -1;
+      exact_clear_class = {};
+      exact_clear_wait = {};
+    end else begin
+      logic decided;
+
+      // Check the dequeue of the decision a clock ago, and that no other is made
+      if (exact_decided_prev && (exact_due_queue >= 0)) begin
+        checks++;
+        if (!queues.deq_valid || (queues.deq_op != exact_due_op) ||
+            (int'(queues.deq_queue) != exact_due_queue)) begin
+          exact_error($sformatf("queue %0d due to be dequeued, dequeue valid %0d queue %0d",
+                                exact_due_queue, queues.deq_valid, queues.deq_queue));
+        end
+      end else if (queues.deq_valid) begin
+        exact_error($sformatf("queue %0d dequeued, none due", queues.deq_queue));
+      end
+
+      // Clear a deficit when the send left the queue empty on the second clock
+      for (int i = exact_clear_wait.size() - 1; i >= 0; i--) begin
+        exact_clear_wait[i]--;
+        if (exact_clear_wait[i] == 0) begin
+          if (!queues.nonempty[NUM_BE_CLASSES+exact_clear_class[i]]) begin
+            exact_deficit[exact_clear_class[i]] = 0;
+          end
+          exact_clear_class.delete(i);
+          exact_clear_wait.delete(i);
+        end
+      end
+
+      decided = u_scheduler.decide_normal;
+      if (decided) begin
+        int room;
+        exact_pick_t pick;
+        logic at_room;
+        exact_decisions++;
+        room = int'(u_scheduler.la_avail);
+        exact_cycle_queue = int'(cycle.cycle_id[PORT]);
+        exact_cur_tag = TAG_W'(cycle.bcount[PORT]);
+
+        // Heads as judged: the pending queue's on this clock, the others a clock before
+        for (int q = 0; q < QUEUES_PER_PORT; q++) begin
+          if (q == exact_pending) begin
+            exact_view_nonempty[q] = queues.nonempty[q];
+            exact_view_length[q] = queues.nonempty[q] ? int'(queues.head[q].length) : 0;
+            exact_view_tag[q] = queues.nonempty[q] ? queues.head[q].tag : '0;
+          end else begin
+            exact_view_nonempty[q] = exact_prev_nonempty[q];
+            exact_view_length[q] = exact_prev_length[q];
+            exact_view_tag[q] = exact_prev_tag[q];
+          end
+        end
+        pick = exact_rules(room, -1);
+
+        // Count the heads exactly at the room whose verdict decides
+        at_room = 1'b0;
+        for (int q = 0; q < QUEUES_PER_PORT; q++) begin
+          exact_pick_t short_pick;
+          if ((q != exact_cycle_queue) && (q < NUM_BE_CLASSES)) continue;
+          if (!exact_view_nonempty[q] || (exact_view_length[q] != room)) continue;
+          at_room = 1'b1;
+          short_pick = exact_rules(room, q);
+          if (!short_pick.act || !exact_differs(pick, short_pick)) continue;
+          if (q == exact_pending) exact_pending_seen++;
+          else if (q == exact_cycle_queue) exact_cycle_seen++;
+          else exact_ahead_seen++;
+        end
+        if (at_room) exact_heads++;
+
+        // Compare with the decision
+        checks++;
+        if (!pick.act) begin
+          exact_error($sformatf("decision %0d made with no head eligible, room %0d", exact_decisions,
+                                room));
+        end else if ((u_scheduler.be_action != pick.be_action) ||
+                     ((pick.be_class >= 0) && (int'(u_scheduler.be_class) != pick.be_class))) begin
+          exact_error($sformatf("decision %0d, room %0d: %s of class %0d, the rules give %s of class %0d%0s",
+                                exact_decisions, room, u_scheduler.be_action.name(),
+                                u_scheduler.be_class, pick.be_action.name(), pick.be_class,
+                                pick.cycle_send ? " and a cycle queue send" : ""));
+        end
+
+        // Move the replay on
+        exact_due_queue = -1;
+        if (pick.stale) begin
+          exact_due_queue = exact_cycle_queue;
+          exact_due_op = DEQ_DROP;
+        end else if (pick.cycle_send) begin
+          exact_due_queue = exact_cycle_queue;
+          exact_due_op = DEQ_SEND;
+        end
+        if (pick.hold) exact_held = 1'b1;
+        for (int k = 0; k < NUM_BE_CLASSES; k++) begin
+          if (pick.credited[k]) exact_deficit[k] = exact_credit(exact_deficit[k], k);
+        end
+        if (pick.be_action == gt_egress_pkg::BE_SEND_TURN) begin
+          exact_deficit[pick.be_class] -= exact_view_length[NUM_BE_CLASSES+pick.be_class];
+        end else if (pick.be_action == gt_egress_pkg::BE_SEND_NEW) begin
+          exact_deficit[pick.be_class] = pick.deficit - exact_view_length[NUM_BE_CLASSES+pick.be_class];
+          exact_pointer = pick.be_class;
+          exact_turn = 1'b1;
+        end else if (pick.be_action == gt_egress_pkg::BE_NEW_EMPTY) begin
+          exact_deficit[pick.be_class] = pick.deficit;
+          exact_pointer = (pick.be_class + 1) % NUM_BE_CLASSES;
+          exact_turn = 1'b0;
+        end
+        if ((pick.be_action == gt_egress_pkg::BE_SEND_TURN) ||
+            (pick.be_action == gt_egress_pkg::BE_SEND_NEW)) begin
+          exact_due_queue = NUM_BE_CLASSES + pick.be_class;
+          exact_due_op = DEQ_SEND;
+          exact_clear_class.push_back(pick.be_class);
+          exact_clear_wait.push_back(2);
+        end
+      end
+
+      // A boundary clears the hold
+      if (tmr.boundary && tmr.boundary_ready) exact_held = 1'b0;
+
+      for (int q = 0; q < QUEUES_PER_PORT; q++) begin
+        exact_prev_nonempty[q] = queues.nonempty[q];
+        exact_prev_length[q] = queues.nonempty[q] ? int'(queues.head[q].length) : 0;
+        exact_prev_tag[q] = queues.nonempty[q] ? queues.head[q].tag : '0;
+      end
+      exact_pending = queues.deq_valid ? int'(queues.deq_queue) : -1;
+      exact_decided_prev = decided;
+    end
+  end
+
+  // Queue a frame of one class or of the current cycle
+  function automatic void exact_queue(input int queue, input int length);
+    int id;
+    if (queue < NUM_BE_CLASSES) begin
+      id = make_frame(1'b1, length, queue, longint'(cycle.bcount[PORT]), 0);
+    end else begin
+      id = make_frame(1'b0, length, queue, 0, queue - NUM_BE_CLASSES);
+      frames[id].error = 1'b0;
+    end
+    queue_frames[queue].push_back(id);
+  endfunction
+
+  // Keep the long frames and the filler class backlogged
+  function automatic void exact_feed();
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      if ((c == EXACT_TURN_CLASS) || (c == EXACT_SEND_CLASS)) continue;
+      while (queue_frames[NUM_BE_CLASSES+c].size() < EXACT_BULK_BACKLOG) begin
+        exact_queue(NUM_BE_CLASSES + c, (c == EXACT_FILLER) ? EXACT_SHORT :
+                    $urandom_range(EXACT_BULK_MIN, EXACT_BULK_MAX));
+      end
+    end
+  endfunction
+
+  // Size the next head of a queue from the room of the look-ahead as the
+  // queue's last frame leaves, so that it shows on the next decision clock
+  function automatic void exact_follow();
+    int room;
+    if ((exact_lazy_queue < 0) || !queues.deq_valid || (int'(queues.deq_queue) != exact_lazy_queue)) return;
+    room = int'(u_scheduler.avail_len_ahead);
+    if ((queue_frames[exact_lazy_queue].size() == 1) && (room >= EXACT_SHORT) &&
+        (room <= EXACT_ROOM_MAX)) begin
+      exact_queue(exact_lazy_queue, room);
+    end
+    exact_lazy_queue = -1;
+  endfunction
+
+  // A turn of the filler class after a run of decisions two clocks apart,
+  // with the long frames out of the room and the queues of the kind empty
+  function automatic logic exact_ready(input int kind);
+    int room;
+    int cycle_queue;
+    if (!u_scheduler.decide_normal || (u_scheduler.be_action != gt_egress_pkg::BE_NEW_EMPTY)) return 1'b0;
+    if (exact_steady < EXACT_STEADY_CLOCKS) return 1'b0;
+    room = int'(u_scheduler.la_avail);
+    if ((room < EXACT_ROOM_MIN) || (room > EXACT_ROOM_MAX)) return 1'b0;
+    cycle_queue = int'(cycle.cycle_id[PORT]);
+    if ((queue_frames[cycle_queue].size() > 0) || exact_held) return 1'b0;
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      int queue;
+      queue = NUM_BE_CLASSES + c;
+      if (c == EXACT_FILLER) continue;
+      if (((c == EXACT_TURN_CLASS) && (kind == 0)) || ((c == EXACT_SEND_CLASS) && (kind == 1))) begin
+        if (queue_frames[queue].size() > 0) return 1'b0;
+      end else if ((queue_frames[queue].size() > 0) && (frames[queue_frames[queue][0]].length <= room)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic exact_fit_run();
+    int missed;
+    if (!$value$plusargs("min_exact=%d", exact_min)) exact_min = 1;
+    for (int c = 0; c < NUM_BE_CLASSES; c++) room_quantum[c] = EXACT_QUANTUM[c];
+    room_fall_bytes = int'($ceil(3.0 / byte_ns)) + 2;
+    exact_pointer = 0;
+    exact_turn = 1'b0;
+    for (int c = 0; c < NUM_BE_CLASSES; c++) exact_deficit[c] = 0;
+    exact_held = 1'b0;
+    exact_lazy_queue = -1;
+    exact_steady = 0;
+    exact_decisions = 0;
+    exact_heads = 0;
+    exact_pending_seen = 0;
+    exact_ahead_seen = 0;
+    exact_cycle_seen = 0;
+    exact_errors_left = 10;
+    missed = 0;
+    $display("exact fit: Tc %0d ns, guard %0d ns, long frames of %0d to %0d bytes, %0d cycles",
+             ROOM_TC_NS, ROOM_GUARD_NS, EXACT_BULK_MIN, EXACT_BULK_MAX, EXACT_CYCLES);
+    room_restart(0);
+    exact_check = 1'b1;
+    room_check = 1'b1;
+    wait_boundary(timer_bcount + 1);
+    for (int trial = 0; trial < EXACT_CYCLES; trial++) begin
+      longint bcount;
+      int kind;
+      int room;
+      int errors_before;
+      int seen_before;
+      kind = trial % EXACT_KINDS;
+      bcount = timer_bcount;
+      room = -1;
+      errors_before = errors;
+      seen_before = exact_pending_seen + exact_ahead_seen + exact_cycle_seen;
+      while (timer_bcount == bcount) begin
+        exact_feed();
+        run_clocks(1);
+        exact_follow();
+        if (u_scheduler.decide_normal || exact_decided_prev) exact_steady++;
+        else exact_steady = 0;
+
+        // Queue the head of this cycle's kind
+        if ((room < 0) && exact_ready(kind)) begin
+          room = int'(u_scheduler.la_avail);
+          case (kind)
+            0: exact_queue(NUM_BE_CLASSES + EXACT_TURN_CLASS, room);
+            1: begin
+              exact_queue(NUM_BE_CLASSES + EXACT_SEND_CLASS, EXACT_SHORT);
+              exact_lazy_queue = NUM_BE_CLASSES + EXACT_SEND_CLASS;
+            end
+            2: exact_queue(int'(cycle.cycle_id[PORT]), room);
+            default: begin
+              exact_queue(int'(cycle.cycle_id[PORT]), EXACT_SHORT);
+              exact_lazy_queue = int'(cycle.cycle_id[PORT]);
+            end
+          endcase
+        end
+      end
+      exact_lazy_queue = -1;
+      if (room < 0) missed++;
+      $display("cycle %0d: %0s, room %0d bytes, %0d heads at the room decided, %0d errors", trial,
+               EXACT_KIND_NAME[kind], room,
+               exact_pending_seen + exact_ahead_seen + exact_cycle_seen - seen_before,
+               errors - errors_before);
+    end
+    exact_check = 1'b0;
+    room_check = 1'b0;
+    $display("room: %0d clocks checked, %0d dips, largest fall less the commit before %0d bytes",
+             room_checks, room_dips, room_fall_max);
+    $display("exact fit: %0d decisions replayed, %0d with a head at the room, %0d cycles without a head queued",
+             exact_decisions, exact_heads, missed);
+    $display("exact fit: heads at the room that decided: %0d pending, %0d best effort in the look-ahead, %0d current cycle queue",
+             exact_pending_seen, exact_ahead_seen, exact_cycle_seen);
+    checks++;
+    if ((exact_pending_seen < exact_min) || (exact_ahead_seen < exact_min) ||
+        (exact_cycle_seen < exact_min)) begin
+      fail($sformatf("fewer than %0d heads at the room decided in one of the three kinds", exact_min));
+    end
+  endtask
 
 endmodule
