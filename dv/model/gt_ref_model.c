@@ -669,11 +669,10 @@ static int cycle_view(int p, long long clock) {
 /* Largest amount, in ticks, by which the scheduler's time to the boundary,
    less its guard, falls short of the node time on the clock a commit takes
    effect. The time left is published for that clock and taken one clock of
-   drain short. The head of the queue dequeued by the previous decision is
-   compared with a room one clock newer, which is one more clock. It is
+   drain short, and every head of a decision meets that one room. It is
    rounded down to whole nanoseconds and to sixteenths of a byte with a rate
    rounded down, and the guard is rounded up. */
-#define REMAIN_SHORT_CLOCKS 2
+#define REMAIN_SHORT_CLOCKS 1
 
 static long long remain_short(int p) {
   bank_t *bk = active(p);

@@ -319,9 +319,9 @@ static void case_fit(void) {
   run(20);
   CHECK(v(id[0], GTM_V_FIT) == 2, "fit is open until count 1 begins");
   run_to_ns(1002100);
-  /* Optimistic end 120 (j + 1) from the boundary, pessimistic 190 + 120 j,
-     limit 1,900 ns less two clocks of drain, 1 ns and one clock of tolerance
-     (8.51 ns), so the 15th frame, pessimistic end 1,870 ns, must leave */
+  /* Optimistic end 120 (j + 1) from the boundary, pessimistic 210 + 120 j,
+     limit 1,900 ns less one clock of drain, 1 ns and one clock of tolerance
+     (6.01 ns), so the 15th frame, pessimistic end 1,890 ns, must leave */
   for (int i = 0; i < 15; i++) CHECK(v(id[i], GTM_V_FIT) == 1, "frame %d must leave, fit %lld", i, v(id[i], GTM_V_FIT));
   CHECK(v(id[15], GTM_V_FIT) == -1 && v(id[16], GTM_V_FIT) == -1, "frames 16 and 17 are left");
 
@@ -330,6 +330,32 @@ static void case_fit(void) {
   CHECK(gtm_drops(0, GTM_DROP_BOUNDARY) == 17, "17 left at the boundary, got %lld", gtm_drops(0, GTM_DROP_BOUNDARY));
   CHECK(gtm_errors() == 15, "the 15 that had to leave are reported, got %d", gtm_errors());
   gtm_reset();
+  printf("  done\n");
+}
+
+/* Fit verdict of a frame of the given length behind fourteen 1,500-byte wire frames */
+static long long fit_behind_fourteen(int length) {
+  base_config(3, 2000);
+  enable(0);
+  run_to_ns(1000100);
+  for (int i = 0; i < 14; i++) send(0, 1476, 0, tuser(0, 0, 0, 8));
+  int id = send(0, length, 0, tuser(0, 0, 0, 8));
+  run_to_ns(1002100);
+  long long fit = v(id, GTM_V_FIT);
+  gtm_reset();
+  return fit;
+}
+
+/* Boundary margin: one clock of drain, with the pending head on the same room */
+static void case_fit_margin(void) {
+  printf("case: cycle fit within one clock of drain of the limit\n");
+
+  /* The fourteen end by 1,770 ns at worst and the limit is 1,893.99 ns, so
+     1,539 wire bytes (123.12 ns) must leave and 1,550 (124 ns) may */
+  long long fit = fit_behind_fourteen(1515);
+  CHECK(fit == 1, "a frame ending by 1,893.12 ns must leave, fit %lld", fit);
+  fit = fit_behind_fourteen(1526);
+  CHECK(fit == 0, "a frame ending by 1,894 ns may leave, fit %lld", fit);
   printf("  done\n");
 }
 
@@ -1206,6 +1232,7 @@ int main(void) {
   case_regulator();
   case_admission();
   case_fit();
+  case_fit_margin();
   case_held_start();
   case_mac_wait();
   case_parse();
