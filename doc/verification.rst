@@ -158,10 +158,9 @@ counters are compared within the number of such frames. This happens for:
   the totals;
 - a DetNet frame whose end in its cycle lies between the earliest and the
   latest start the scheduler can give it, where the latest is checked against
-  the time to the boundary less two clocks of drain (the egress page's
-  margin of one clock, and one clock for the head of the queue dequeued by
-  the previous decision, which is compared with a newer room), its rounding
-  and one more clock of tolerance for the design's pipeline;
+  the time to the boundary less the egress page's margin of one clock of
+  drain, its rounding and one more clock of tolerance for the design's
+  pipeline;
 - a DetNet frame behind a MAC that held a first beat back while its wire was
   idle. The testbench reports every such clock to the model, which moves the
   latest end of every DetNet frame of the running cycle that has not left by
@@ -200,8 +199,10 @@ from the pointer, with turns that send nothing where a quantum is below a
 frame, until the sent class's least possible deficit covers its frame. Each
 deficit is kept as a range, because a class may or may not have been empty
 after a send, or passed over with a head that did not fit and so credited
-its quantum. A class met before a possible turn without a send is judged
-only against the room of its own decision. A departure fails the replay when
+its quantum. Every head of the decision that sent a frame, the pending
+queue's included, meets one room, so a class whose head was queued in time
+and is no longer than that frame was eligible in it. A class met before a possible turn without a
+send is judged only against the room of its own decision. A departure fails the replay when
 a class that was surely eligible should have been served instead: its next frame was enqueued before
 the earliest clock the decision can have had (400 clocks before the first
 beat at the MAC, plus 16 for the queue manager) and would have ended at least
@@ -220,7 +221,8 @@ The model has its own test, ``dv/model/test_ref_model.c``, which checks it
 on cases worked by hand from the requirements: the sender's cycle 1 landing
 in the receiver's cycle 3 with N = 3, window drops, a 9,216-byte frame at
 ``d = dmax`` one byte over its budget, regulator placement, same-clock
-admission with refunds, the guard, the parser, the class threshold, PTP steps,
+admission with refunds, the guard, a frame within one clock of drain of
+the time to the boundary, the parser, the class threshold, PTP steps,
 a change of N at a swap, length-only charges, a flow at exactly its contract
 in 256-byte frames, the over-contract counters of flows (flow port drops not
 counted, a binding write keeping the count, the layout build's 7-bit flow
@@ -600,9 +602,9 @@ ports. Their tasks are in ``dv/top/tb_top_edges.svh``.
        must stay backlogged.
    * - ``top_dwrr_order_109_spread``, ``top_dwrr_order_77_spread``,
        ``top_layout_dwrr_order_77_spread``
-     - As above with class c sending frames 8c bytes longer, so that a class
-       passed over beside a longer pending head can be judged. The last runs
-       on the layout build.
+     - As above with class c sending frames 8c bytes longer, so that the
+       heads of one decision differ in length. The last runs on the layout
+       build.
    * - ``top_peak_read``
      - N = 4, dmin 1, 1 to 12 DetNet frames of 1, 2, 3, 5 or 9 beats for the
        next cycle. The low word of ``CNT_PEAK`` of that queue is read with

@@ -90,9 +90,8 @@
   // runs one more whole cycle, and the classes are kept topped up while the
   // port runs. The replay of the rules of the egress page judges every
   // departure, and the DWRR state carries over a stop as over a boundary.
-  // Class c sends frames of length + spread * c bytes. With a spread of 8 a
-  // class passed over at the end of a cycle beside a longer pending head
-  // surely fitted, which the replay cannot tell for heads of one length.
+  // Class c sends frames of length + spread * c bytes, so that the heads of
+  // one decision can differ in length.
   task automatic test_dwrr_order(int length, int spread, int quanta[8], int starts);
     int tc = 2000;
     int target = SHARED_CELLS / 16 > 64 ? 64 : SHARED_CELLS / 16;
