@@ -59,6 +59,7 @@ typedef struct {
   long long open; /* cells by which its account may exceed what it holds */
   long long dep_first_clock, dep_start_ns, dep_limit_ns, ready_clock;
   int dep_bank;
+  long long dep_credit; /* least deficit of its class after the send, by the DWRR replay */
   int open_state; /* 1 admitted but may have been refused, 2 the reverse, not yet known */
   int be_origin; /* 1 for a frame demoted to best effort */
   int next;      /* next frame in its queue list, -1 at the tail */
@@ -2091,12 +2092,48 @@ int gtm_dwrr_replay(int port) {
         lo[e] = 0;
       }
     }
+    f->dep_credit = lo[e];
     prev_first = f->dep_first_clock;
     prev_limit = f->dep_limit_ns;
   }
   free(list);
   free(next);
   return bad;
+}
+
+/* How the end of a cycle met a head that held the turn with credit. The
+   best-effort departures of the port with first beats from clock from to to
+   must close one cycle, and the next departure must come in a later cycle. */
+int gtm_dwrr_edge(int port, long long from, long long to) {
+  int before = -1;
+  int last = -1;
+  int after = -1;
+  for (int i = 0; i < m.be_nlog && after < 0; i++) {
+    frame_t *f = &m.frames[m.be_log[i]];
+    if (f->port != port || f->dep_first_clock < from) continue;
+    if (f->dep_first_clock > to) {
+      after = i;
+    } else {
+      before = last;
+      last = i;
+    }
+  }
+  if (last < 0 || after < 0) return 0;
+  frame_t *tail = &m.frames[m.be_log[last]];
+  frame_t *next = &m.frames[m.be_log[after]];
+  if (next->dep_limit_ns == tail->dep_limit_ns) return 0;
+
+  /* The head found no room, and its turn went over the boundary */
+  if (next->v[GTM_V_QUEUE] == tail->v[GTM_V_QUEUE] && tail->dep_credit >= next->length) return 2;
+
+  /* The head was sent as the cycle's last frame */
+  if (before >= 0) {
+    frame_t *first = &m.frames[m.be_log[before]];
+    if (first->dep_limit_ns == tail->dep_limit_ns && first->v[GTM_V_QUEUE] == tail->v[GTM_V_QUEUE] &&
+        first->dep_credit >= tail->length)
+      return 1;
+  }
+  return 0;
 }
 
 /* DWRR rules beside DetNet. The rules of the egress page run on their own,

@@ -210,6 +210,14 @@ int gtm_dwrr_replay(int port);
    had to be shown not surely eligible */
 long long gtm_dwrr_checks(void);
 
+/* The decision that judged a head holding the turn with credit at the end
+   of a cycle, after the last replay. The port's best-effort departures with
+   first beats from clock from to to close one cycle. Returns 1 when the class
+   of the frame before the last held credit for the last one and sent it, 2
+   when the class of the last frame held credit for its next one, which left
+   first in a later cycle, and 0 otherwise. */
+int gtm_dwrr_edge(int port, long long from, long long to);
+
 /* Stretches of clocks from to to (kind 0), or their clocks (kind 1), in
    which the class queue of the port was surely empty, from the departures */
 long long gtm_be_empty(int port, int cls, long long from, long long to, int kind);

@@ -1031,6 +1031,59 @@ static void case_dwrr_one_room(void) {
   printf("  done\n");
 }
 
+/* A cycle that ends on the given departures of 500-byte frames, then one
+   frame of class next_class in the next cycle. Class 0 has quantum
+   quantum_0 and the others 1,000 bytes. The result is the end of the cycle
+   as the edge count sees it, from the first departure up to the one at
+   index close. */
+static int dwrr_edge_run(int quantum_0, const int *order, int count, int next_class, int close) {
+  int id[3][4];
+  int used[3] = {0, 0, 0};
+  long long from = -1;
+  long long to = -1;
+  base_config(4, 10000);
+  for (int c = 0; c < 8; c++) gtm_set(GTM_PORT_QUANTUM, 0, c, c == 0 ? quantum_0 : 1000);
+  enable(0);
+  run_to_ns(1001000);
+  for (int i = 0; i < 4; i++) {
+    for (int c = 0; c < 3; c++) id[c][i] = send(c, 500, 0, tuser(0, c, 0, c));
+    run(1);
+  }
+
+  /* Leave within 500 ns of the boundary at 1,010,000 ns less the guard */
+  run_to_ns(1009500);
+  for (int k = 0; k < count; k++) {
+    int c = order[k];
+    if (k == 0) from = clock_now;
+    if (k == close) to = clock_now;
+    CHECK(gtm_depart(id[c][used[c]++], 0, clock_now, time_ns, time_ns + 50, 0) == 0, "departure: %s", gtm_error());
+    run(20);
+  }
+
+  /* Open the next cycle */
+  run_to_ns(1010200);
+  CHECK(gtm_depart(id[next_class][used[next_class]++], 0, clock_now, time_ns, time_ns + 50, 0) == 0,
+        "departure: %s", gtm_error());
+  run(20);
+  CHECK(gtm_dwrr_replay(0) == 0, "the order keeps the rules: %s", gtm_error());
+  int edge = gtm_dwrr_edge(0, from, to);
+  gtm_reset();
+  return edge;
+}
+
+static void case_dwrr_edge(void) {
+  printf("case: end of a cycle on a head holding the turn with credit\n");
+  static const int one[1] = {0};
+  static const int two[2] = {0, 0};
+  static const int three[3] = {0, 0, 1};
+  CHECK(dwrr_edge_run(1000, one, 1, 0, 0) == 2, "class 0 keeps credit for a frame it sends after the boundary");
+  CHECK(dwrr_edge_run(1000, two, 2, 1, 1) == 1, "class 0 sends the frame it held credit for last in the cycle");
+  CHECK(dwrr_edge_run(1000, three, 3, 1, 2) == 2, "class 1 takes its credit over the boundary after class 0");
+  CHECK(dwrr_edge_run(500, one, 1, 1, 0) == 0, "class 0 spent its credit on the cycle's last frame");
+  CHECK(dwrr_edge_run(1000, two, 2, 1, 0) == 0, "a window that does not close the cycle counts nothing");
+  printf("  done\n");
+}
+
 /* Open admissions kept as ranges: a refused frame the block may have taken
    counts against later checks, and an admitted one that a later frame of its
    queue overtook was refused */
@@ -1221,6 +1274,7 @@ int main(void) {
   case_dwrr();
   case_dwrr_short();
   case_dwrr_one_room();
+  case_dwrr_edge();
   case_open_ranges();
   case_dwrr_credit();
   case_dwrr_quanta();
