@@ -613,18 +613,30 @@ ports. Their tasks are in ``dv/top/tb_top_edges.svh``.
        started 120 times with its first cycle cut to 330 ns and more in steps
        of 1 ns. A step is less than the room falls in one clock on the idle
        wire, so in some starts the room of the first decisions passes the
-       head length between the look-ahead clock and the decision clock. The
-       test does not count those starts. Every departure is replayed against
-       the DWRR rules, and every class must stay backlogged through each cut
-       cycle. The log lists the classes sent in each cut cycle.
+       head length between the look-ahead clock and the decision clock.
+       Every departure is replayed against the DWRR rules, and every class
+       must stay backlogged through each cut cycle. The log lists the classes
+       sent in each cut cycle.
+
+       The test then counts the cut cycles whose end meets a class that holds
+       the turn with credit for its next frame, by the replay's smallest
+       deficit after the send. Such a cycle either sends that frame as its
+       last, after a frame of the same class, or finds no room for it, and the
+       class then sends it first in the next cycle. Either way the decision
+       after the send judged the class's pending head at the end of the
+       cycle. The ports do not show the room, so the test cannot single out
+       the starts in which it lies within one clock's fall of the head
+       length. Each of the two counts must reach ``+MIN_EDGES``, which is 23
+       here, so a sweep that no longer reaches the end of the cycle during
+       the first decisions fails.
    * - ``top_dwrr_one_room_end``, ``top_layout_dwrr_one_room_end``,
        ``top_mpls_dwrr_one_room_end``
      - As ``top_dwrr_one_room_start`` on port 0 with 77-byte frames (quanta
        144 97 32 34 155 180 65 54), allowance 123 ns and lead time 400 ns,
        class 3 leaving alone before each stop, and first cycles of 180 to
        299 ns. The cut cycle ends during the first decisions, so the room
-       meets the head length at the end of a cycle. The second and third
-       run on the layout and MPLS-only builds.
+       meets the head length at the end of a cycle. Each count must reach
+       16. The second and third run on the layout and MPLS-only builds.
    * - ``top_peak_read``
      - N = 4, dmin 1, 1 to 12 DetNet frames of 1, 2, 3, 5 or 9 beats for the
        next cycle. The low word of ``CNT_PEAK`` of that queue is read with

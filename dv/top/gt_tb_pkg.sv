@@ -37,6 +37,7 @@ package gt_tb_pkg;
   import "DPI-C" function int gtm_check_accounts();
   import "DPI-C" function int gtm_dwrr_replay(input int port);
   import "DPI-C" function longint gtm_dwrr_checks();
+  import "DPI-C" function int gtm_dwrr_edge(input int port, input longint from_clock, input longint to_clock);
   import "DPI-C" function longint gtm_be_empty(input int port, input int cls, input longint from_clock,
                                                input longint to_clock, input int kind);
   import "DPI-C" function longint gtm_account_open(input int kind, input int port, input int cls);

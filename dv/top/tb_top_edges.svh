@@ -183,7 +183,10 @@
   // first cycle after the start is cut_from + start ns long, so the room of
   // its first decisions moves across the head length in steps of 1 ns, less
   // than the room falls in one clock while the allowance term holds it on
-  // the idle wire.
+  // the idle wire. A cut cycle whose end meets a class holding the turn with
+  // credit for its next frame either sends that frame last or carries the
+  // turn over the boundary. Both kinds must reach +MIN_EDGES, so that a sweep
+  // that no longer reaches the end of the cycle fails.
   task automatic test_dwrr_one_room(int port, int length, int quanta[8], int allowance_ns, int lead_ns, int last,
                                     int cut_from, int starts);
     int tc = 2000;
@@ -192,7 +195,11 @@
     longint offered[8];
     longint window_from[$];
     longint window_to[$];
+    int min_edges = 0;
+    int sent_last = 0;
+    int carried = 0;
     bit [31:0] status;
+    void'($value$plusargs("MIN_EDGES=%d", min_edges));
     base_setup(4, tc, 1, 2, 4);
     egress_spec();
     for (int bank = 0; bank < 2; bank++) begin
@@ -272,6 +279,19 @@
         check(gaps == 0, $sformatf("start %0d: class %0d of port %0d emptied %0d times from clock %0d to %0d", i, c,
                                    port, gaps, window_from[i], window_to[i]));
       end
+
+    // Count the cut cycles whose end met a head holding the turn with credit
+    foreach (window_from[i]) begin
+      int outcome = gtm_dwrr_edge(port, window_from[i], window_to[i]);
+      if (outcome == 1) sent_last++;
+      if (outcome == 2) carried++;
+    end
+    $display("tb_top: cut cycles ending on a head that held the turn with credit: %0d sent it last, %0d found no room",
+             sent_last, carried);
+    check(min_edges > 0, "no minimum count of cut cycles given by +MIN_EDGES");
+    check(sent_last >= min_edges, $sformatf("only %0d cut cycles sent the head last, %0d needed", sent_last, min_edges));
+    check(carried >= min_edges, $sformatf("only %0d cut cycles found no room for the head, %0d needed", carried,
+                                          min_edges));
     finish_test(2000);
   endtask
 
