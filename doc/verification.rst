@@ -1438,6 +1438,24 @@ owner is never newer, so the two bound every order of owner choices.
        cycle head no longer than the best-effort heads must be sent in every
        decision until the queue is held, and never held in a decision in
        which a best-effort head is found to fit.
+   * - ``tb_egress_credit_next_1500``, ``tb_egress_credit_next_1000``
+     - Tests the credit of a class passed over when the next decision finds
+       it (egress page, Deficit weighted round robin). Classes 0 and 1 are
+       backlogged with heads of 1,500 and 64 bytes (quanta 200 and 32), or
+       classes 2, 4 and 6 with heads of 1,000, 480 and 64 bytes (quanta 170,
+       96 and 32), while the port is stopped, which then runs 360 cycles with
+       Tc = 2 µs, allowance 200 ns and lead time 400 ns. Each time one to six
+       classes have been passed over, the guard of both banks is written from
+       300 ns down to 47 ns for 8 clocks, so that the room rises between two
+       decisions and a long head that was passed over fits in the next one.
+       Every best-effort decision is replayed with the bench's own pointer,
+       turn and deficits and without the room. Because every head of a
+       decision meets one room, the class found must be shorter than every
+       non-empty class before it, and those classes are credited, while the
+       turn holder can lose a turn that its deficit covers only to a shorter
+       head. The test counts the classes found two clocks after a credit, and
+       needs a credit for passing over to decide the send at least 16 and 10
+       times.
 
 Registers and interrupts
 ------------------------

@@ -2564,7 +2564,8 @@ module tb_egress;
     $display("departure checks judged %0d, drops due %0d, of which %0d by the frames ahead",
              depart_judged, depart_due, depart_due_by_ahead);
     if ((sent_detnet == 0) && (scenario != 4) && (scenario != 7) && (scenario != 9) &&
-        (scenario != 12) && (scenario != 15) && !((scenario == 16) && !one_room_detnet))
+        (scenario != 12) && (scenario != 15) && (scenario != 18) &&
+        !((scenario == 16) && !one_room_detnet))
       fail("no DetNet frame was sent");
     if (errors == 0) $display("TEST PASSED checks=%0d", checks);
     else $display("TEST FAILED errors=%0d", errors);
@@ -3055,12 +3056,352 @@ module tb_egress;
         one_room_run(1'b0);
       end
 
+      // A class passed over and found by the next decision
+      18: begin
+        traffic_on = 1'b0;
+        credit_run();
+      end
+
       default: begin
         fail($sformatf("unknown scenario %0d", scenario));
       end
     endcase
     finish_test();
   end
+
+  // Credit seen by the next decision. A class passed over in one decision is
+  // credited its quantum in that decision, so when the search of the next
+  // decision two clocks later finds it, its send test must count that credit.
+  // Two best-effort classes or more are backlogged with heads of one length
+  // each while the port is stopped. For a class to be passed over and found
+  // by the next decision, the room must rise between them, so whenever the
+  // replay has seen one to six classes passed over, the guard of both banks
+  // is written down from 300 ns to 47 ns for 8 clocks. The interface page
+  // lets the active bank be written at any time, and the change takes effect
+  // at once.
+  //
+  // The replay keeps its own pointer, turn and deficits from the rules of the
+  // egress page and does not use the room. Every head of a decision meets one
+  // room, and a longer head never fits where a shorter one does not, so the
+  // eligible classes are the non-empty ones up to some length. The class that
+  // a search finds must be shorter than every non-empty class before it,
+  // which are all passed over, and the turn holder may lose a turn that its
+  // deficit covers only to a shorter head.
+  localparam int CREDIT_SETS = 2;
+  localparam int CREDIT_TC_NS = 2000;
+  localparam int CREDIT_GUARD_LOW_NS = 47;
+  localparam int CREDIT_CYCLES = 360;
+  localparam int CREDIT_REPORT_CYCLES = 60;
+  localparam int CREDIT_BACKLOG = 64;
+  localparam int CREDIT_PULSE_CLOCKS = 8;
+  localparam int CREDIT_PULSE_GAP = 10;
+  localparam int CREDIT_PASSES_MAX = 6;
+  localparam int CREDIT_ERRORS_SHOWN = 10;
+  localparam int CREDIT_SET_LENGTH[CREDIT_SETS][NUM_BE_CLASSES] = '{
+      '{1500, 64, 0, 0, 0, 0, 0, 0},
+      '{0, 0, 1000, 0, 480, 0, 64, 0}
+  };
+  localparam int CREDIT_SET_QUANTUM[CREDIT_SETS][NUM_BE_CLASSES] = '{
+      '{200, 32, 64, 64, 64, 64, 64, 64},
+      '{64, 64, 170, 64, 96, 64, 32, 64}
+  };
+
+  logic credit_check = 1'b0;
+  int credit_set;
+  int credit_min;
+  int credit_length[NUM_BE_CLASSES];
+  int credit_quantum[NUM_BE_CLASSES];
+  int credit_pointer;
+  logic credit_turn;
+  int credit_deficit[NUM_BE_CLASSES];
+  int credit_given[NUM_BE_CLASSES];
+  logic [NUM_BE_CLASSES-1:0] credit_passed;
+  int credit_turn_class;
+  longint credit_last_clock;
+  int credit_head_prev[NUM_BE_CLASSES];
+  logic credit_nonempty_prev[NUM_BE_CLASSES];
+  logic credit_deq_prev;
+  int credit_deq_queue_prev;
+  int credit_sent_class[3];
+  int credit_passes_seen;
+  int credit_pulses;
+  int credit_decisions;
+  int credit_sends;
+  int credit_empty_turns;
+  int credit_passes;
+  int credit_next_passed;
+  int credit_next_turn;
+  int credit_due_passed;
+  int credit_due_turn;
+  int credit_due_missed;
+  int credit_departures;
+  int credit_shown;
+
+  task automatic credit_error(input string text);
+    credit_departures++;
+    if (credit_shown < CREDIT_ERRORS_SHOWN) begin
+      credit_shown++;
+      fail(text);
+    end else begin
+      errors++;
+    end
+  endtask
+
+  function automatic int credit_add(input int value, input int amount);
+    return (value + amount > DEFICIT_MAX) ? DEFICIT_MAX : value + amount;
+  endfunction
+
+  // Replay of the decisions
+  always @(posedge clk) begin
+    if (!rst_n || !credit_check) begin
+      credit_deq_prev = 1'b0;
+      credit_last_clock = -1;
+      for (int i = 0; i < 3; i++) credit_sent_class[i] = -1;
+      for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+        credit_head_prev[c] = int'(queues.head[NUM_BE_CLASSES+c].length);
+        credit_nonempty_prev[c] = queues.nonempty[NUM_BE_CLASSES+c];
+      end
+    end else begin
+      int head[NUM_BE_CLASSES];
+      logic nonempty[NUM_BE_CLASSES];
+      gt_egress_pkg::be_action_e action;
+      int found;
+
+      // Take the heads as the decision sees them: the queue dequeued on the
+      // clock before shows its new head on this clock, every other one is
+      // compared a clock ahead
+      for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+        if (credit_deq_prev && (credit_deq_queue_prev == NUM_BE_CLASSES + c)) begin
+          head[c] = int'(queues.head[NUM_BE_CLASSES+c].length);
+          nonempty[c] = queues.nonempty[NUM_BE_CLASSES+c];
+        end else begin
+          head[c] = credit_head_prev[c];
+          nonempty[c] = credit_nonempty_prev[c];
+        end
+      end
+
+      // Clear the deficit of a class whose send left its queue empty on the
+      // second clock after the decision
+      for (int i = 2; i > 0; i--) credit_sent_class[i] = credit_sent_class[i-1];
+      credit_sent_class[0] = -1;
+      if ((credit_sent_class[2] >= 0) && !queues.nonempty[NUM_BE_CLASSES+credit_sent_class[2]]) begin
+        credit_deficit[credit_sent_class[2]] = 0;
+      end
+
+      action = u_scheduler.be_action;
+      found = int'(u_scheduler.be_class);
+      if (u_scheduler.decide_normal && (action != gt_egress_pkg::BE_NONE)) begin
+        credit_decisions++;
+        checks++;
+
+        // Step 1
+        if (action == gt_egress_pkg::BE_SEND_TURN) begin
+          if (!credit_turn || (found != credit_pointer) || !nonempty[found] ||
+              (head[found] > credit_deficit[found])) begin
+            credit_error($sformatf("decision on clock %0d: class %0d sent in a turn, the rules give pointer %0d, turn %0d, its deficit %0d and head %0d",
+                                   clock_count, found, credit_pointer, credit_turn,
+                                   credit_deficit[found], head[found]));
+          end
+          credit_deficit[found] -= head[found];
+          credit_passed = '0;
+          credit_turn_class = -1;
+          credit_sends++;
+          credit_sent_class[0] = found;
+
+        // Step 2
+        end else begin
+          int start;
+          int previous;
+          int credited;
+          logic next;
+          logic [NUM_BE_CLASSES-1:0] passed;
+          gt_egress_pkg::be_action_e want;
+          if (!nonempty[found]) begin
+            credit_error($sformatf("decision on clock %0d: class %0d found with its queue empty",
+                                   clock_count, found));
+          end
+          if (credit_turn && nonempty[credit_pointer] &&
+              (head[credit_pointer] <= credit_deficit[credit_pointer]) &&
+              ((found == credit_pointer) || (head[found] >= head[credit_pointer]))) begin
+            credit_error($sformatf("decision on clock %0d: class %0d found, class %0d holds the turn with a deficit of %0d for its head of %0d",
+                                   clock_count, found, credit_pointer,
+                                   credit_deficit[credit_pointer], head[credit_pointer]));
+          end
+
+          // Credit every non-empty class before the one found
+          start = credit_turn ? (credit_pointer + 1) % NUM_BE_CLASSES : credit_pointer;
+          passed = '0;
+          for (int i = 0; i < NUM_BE_CLASSES; i++) begin
+            int c;
+            c = (start + i) % NUM_BE_CLASSES;
+            if (c == found) break;
+            if (nonempty[c]) begin
+              if (head[c] <= head[found]) begin
+                credit_error($sformatf("decision on clock %0d: class %0d found, class %0d before it has a head of %0d against %0d",
+                                       clock_count, found, c, head[c], head[found]));
+              end
+              passed[c] = 1'b1;
+              credit_given[c] = credit_add(credit_deficit[c], credit_quantum[c]) - credit_deficit[c];
+              credit_deficit[c] = credit_add(credit_deficit[c], credit_quantum[c]);
+              credit_passes++;
+              credit_passes_seen++;
+            end
+          end
+
+          // Give the found class its turn, and note whether it was credited
+          // by the decision two clocks before and that credit decides the send
+          next = (clock_count - credit_last_clock == 2) &&
+              (credit_passed[found] || (credit_turn_class == found));
+          previous = credit_deficit[found];
+          credited = next ? credit_given[found] : 0;
+          credit_given[found] = credit_add(credit_deficit[found], credit_quantum[found]) - credit_deficit[found];
+          credit_deficit[found] = credit_add(credit_deficit[found], credit_quantum[found]);
+          want = (head[found] <= credit_deficit[found]) ? gt_egress_pkg::BE_SEND_NEW :
+              gt_egress_pkg::BE_NEW_EMPTY;
+          if (next) begin
+            if (credit_passed[found]) credit_next_passed++;
+            else credit_next_turn++;
+            if ((want == gt_egress_pkg::BE_SEND_NEW) &&
+                (head[found] > credit_add(previous - credited, credit_quantum[found]))) begin
+              if (credit_passed[found]) credit_due_passed++;
+              else credit_due_turn++;
+              if (action != want) credit_due_missed++;
+            end
+          end
+          checks++;
+          if (action != want) begin
+            credit_error($sformatf("decision on clock %0d: %s of class %0d with a deficit of %0d after its quantum and a head of %0d, the rules give %s%0s",
+                                   clock_count, action.name(), found, credit_deficit[found],
+                                   head[found], want.name(),
+                                   next ? $sformatf(" (%0d of it credited %0s two clocks before)", credited,
+                                                    credit_passed[found] ? "in passing over" : "in its turn") : ""));
+          end
+
+          // Go on from the decision's own action, so that each departure is
+          // reported once
+          if (action == gt_egress_pkg::BE_SEND_NEW) begin
+            credit_deficit[found] -= head[found];
+            credit_pointer = found;
+            credit_turn = 1'b1;
+            credit_turn_class = -1;
+            credit_sends++;
+            credit_sent_class[0] = found;
+          end else begin
+            credit_pointer = (found + 1) % NUM_BE_CLASSES;
+            credit_turn = 1'b0;
+            credit_turn_class = found;
+            credit_empty_turns++;
+          end
+          credit_passed = passed;
+        end
+        credit_last_clock = clock_count;
+      end
+
+      credit_deq_prev = queues.deq_valid;
+      credit_deq_queue_prev = int'(queues.deq_queue);
+      for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+        credit_head_prev[c] = int'(queues.head[NUM_BE_CLASSES+c].length);
+        credit_nonempty_prev[c] = queues.nonempty[NUM_BE_CLASSES+c];
+      end
+    end
+  end
+
+  // Fill the classes of the set up to the backlog
+  task automatic credit_top_up();
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      while ((credit_length[c] > 0) && (queue_frames[NUM_BE_CLASSES+c].size() < CREDIT_BACKLOG)) begin
+        int id;
+        id = make_frame(1'b0, credit_length[c], NUM_BE_CLASSES + c, 0, c);
+        frames[id].error = 1'b0;
+        queue_frames[NUM_BE_CLASSES+c].push_back(id);
+      end
+    end
+  endtask
+
+  task automatic credit_guard(input int guard_ns);
+    for (int bank = 0; bank < 2; bank++) cfg.port_cfg[PORT][bank].guard_ns = 16'(guard_ns);
+  endtask
+
+  function automatic void credit_report(input string when);
+    $display("credit %0s: %0d decisions, %0d sends, %0d turns without a send, %0d classes passed over, %0d guard pulses",
+             when, credit_decisions, credit_sends, credit_empty_turns, credit_passes, credit_pulses);
+    $display("credit %0s: found two clocks after their credit, %0d passed over and %0d by their own turn; the credit decides the send for %0d and %0d, %0d of them not sent; %0d decisions against the rules",
+             when, credit_next_passed, credit_next_turn, credit_due_passed, credit_due_turn,
+             credit_due_missed, credit_departures);
+  endfunction
+
+  task automatic credit_run();
+    string settings;
+    longint until_count;
+    int wait_passes;
+    if (!$value$plusargs("credit_set=%d", credit_set)) credit_set = 0;
+    if (!$value$plusargs("min_credit_next=%d", credit_min)) credit_min = 0;
+    settings = "";
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      credit_length[c] = CREDIT_SET_LENGTH[credit_set][c];
+      credit_quantum[c] = CREDIT_SET_QUANTUM[credit_set][c];
+      credit_deficit[c] = 0;
+      credit_given[c] = 0;
+      if (credit_length[c] > 0) begin
+        settings = {settings, $sformatf(" class %0d: %0d bytes, quantum %0d;", c, credit_length[c],
+                                        credit_quantum[c])};
+      end
+    end
+    $display("credit:%0s Tc %0d ns, guard %0d ns with pulses to %0d ns", settings, CREDIT_TC_NS,
+             GUARD_NS, CREDIT_GUARD_LOW_NS);
+    credit_pointer = 0;
+    credit_turn = 1'b0;
+    credit_passed = '0;
+    credit_turn_class = -1;
+
+    // Stop the port, apply the settings and start it with the backlog
+    cfg.global_cfg.port_enable[PORT] = 1'b0;
+    while (cycle.running[PORT]) run_clocks(1);
+    run_clocks(100);
+    for (int bank = 0; bank < 2; bank++) begin
+      cfg.port_cfg[PORT][bank].tc_ns = TC_W'(CREDIT_TC_NS);
+      for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+        cfg.port_cfg[PORT][bank].quantum[c] = QUANTUM_W'(credit_quantum[c]);
+      end
+    end
+    credit_top_up();
+    run_clocks(4);
+    cfg.global_cfg.port_enable[PORT] = 1'b1;
+    while (!cycle.running[PORT]) run_clocks(1);
+    last_progress = clock_count;
+    credit_check = 1'b1;
+
+    // Pulse the guard down once some classes have been passed over
+    until_count = timer_bcount + CREDIT_CYCLES;
+    wait_passes = $urandom_range(1, CREDIT_PASSES_MAX);
+    credit_passes_seen = 0;
+    while (timer_bcount < until_count) begin
+      longint bcount;
+      bcount = timer_bcount;
+      credit_top_up();
+      run_clocks(1);
+      if (credit_passes_seen >= wait_passes) begin
+        credit_guard(CREDIT_GUARD_LOW_NS);
+        credit_pulses++;
+        run_clocks(CREDIT_PULSE_CLOCKS);
+        credit_guard(GUARD_NS);
+        run_clocks(CREDIT_PULSE_GAP);
+        wait_passes = $urandom_range(1, CREDIT_PASSES_MAX);
+        credit_passes_seen = 0;
+      end
+      if ((timer_bcount != bcount) && (timer_bcount < until_count) &&
+          ((until_count - timer_bcount) % CREDIT_REPORT_CYCLES == 0)) begin
+        credit_report($sformatf("after %0d cycles", CREDIT_CYCLES - (until_count - timer_bcount)));
+      end
+    end
+    credit_check = 1'b0;
+    credit_report("at the end");
+    checks++;
+    if (credit_due_passed < credit_min) begin
+      fail($sformatf("a credit for passing over decided the send of the next decision %0d times, %0d wanted",
+                     credit_due_passed, credit_min));
+    end
+  endtask
 
   // Note the node time of every take, and the events of the frame on trial of
   // a port stop. This process comes last, so that the random streams of the
