@@ -712,8 +712,33 @@ write or a counter read.
        the old order.
      - High
      - The scheduler compares the pending head with ``la_avail`` (scheduler
-       RTL, egress page, Margin and Decision pipeline). Open: the egress
-       testbench and its replay from one room, the mutant rows, the
-       Verification page and the C reference model.
+       RTL, egress page, Margin and Decision pipeline). The egress testbench
+       and the model's replay judge every head of a decision against one
+       room, ``m20`` was moved to its line and the ten rows build again, and
+       the Verification page and the C reference model give that head the
+       same room, one clock of drain short of the time to the boundary.
+       Mutants ``m65`` to ``m68`` put the pending head on the decision
+       clock's room and each kind of head one byte short of its room.
      - ``top_dwrr_one_room_start``, ``top_dwrr_one_room_end``,
-       ``tb_egress_one_room_start``, ``tb_egress_one_room_end``
+       ``tb_egress_one_room_start``, ``tb_egress_one_room_end``,
+       ``tb_egress_one_room_detnet``, ``tb_egress_exact_fit``,
+       model case ``case_fit_margin``
+   * - 61
+     - A class passed over in decision ``D-2`` is credited its quantum in
+       its deficit registers at the end of ``D-1``, while the look-ahead for
+       decision ``D`` compares the heads with the deficits on ``D-1``. If the
+       room rises between the two look-ahead clocks (a guard written lower,
+       or a drop at departure that returns wire time), the search of ``D``
+       can find that class and test its head against its deficit plus
+       quantum without the credit. Class 0 with a 1,500-byte head, deficit
+       1,200 and quantum 200 is passed over on clock 9249 and credited to
+       1,400. On clock 9251 the rules send it with 1,600, but the scheduler
+       tests 1,400 and takes a turn without a send, and the frame leaves
+       two decisions later.
+     - Low
+     - Open. Only the order of service departs. No credit is lost, because
+       the turn without a send leaves the class both quanta, and its frame
+       leaves on a later turn. The look-ahead must see a credit of the
+       previous decision.
+     - ``tb_egress_credit_next_1500``, ``tb_egress_credit_next_1000``
+       (known failures)
