@@ -107,8 +107,9 @@ This is not release 1.0. Both builds meet 400 MHz in the synthesis estimate, but
 
 Each line names a failing test, a missed target, a limit or a part not built, with its reason.
 
-- The egress scheduler now judges the pending head of a DWRR decision against the look-ahead's room, like every other head (egress page, Decision pipeline). The egress bench and the model's replay hold the heads of a decision to one room. `tb_egress_one_room_start`, `_end` and `_detnet` and `top_dwrr_one_room_start`, `top_dwrr_one_room_end`, `top_layout_dwrr_one_room_end` and `top_mpls_dwrr_one_room_end` failed on the design before the change and pass after it. Mutant m65 (the pending head against the decision clock's room) was added and is caught by `tb_egress_one_room_start`. A room one byte short for the pending head survives the new tests. The reference model now takes the time to the boundary one clock of drain short (the egress page's margin) plus its roundings and one clock of tolerance, where it took two clocks of drain, and `make model-check` (364 cases) and all 75 top-level tests, the chain included, pass with it. The full suite, `make mutants` and `.ci/run` were not run on this tree, so the test, mutant and CI figures above are those of the tree before it. `make gatesim` and `make pnr-units PNR_UNITS=gt_egress_scheduler` passed on it, and `make synth` meets 400 MHz by 41 ps (default) and 90 ps (MPLS-only).
-- The scheduler tests a class that was passed over in one decision and is found by the next decision two clocks later against its deficit without that credit, so where the credit decides, it takes a turn without a send where the egress page (Deficit weighted round robin) sends. `tb_egress_credit_next_1500` and `tb_egress_credit_next_1000` fail on it in 47 and 27 decisions. They make the room rise between two decisions by writing the guard of the active bank. The other DWRR replays cannot see it, because the egress bench's other ones use heads of one length, which are never passed over, and the model's replay keeps each deficit as a range.
+- The top-level one-room tests (`top_dwrr_one_room_start`, `top_dwrr_one_room_end` and its layout and MPLS-only forms) count the cut cycles that end on a class holding the turn with credit for its next frame, and fail below `+MIN_EDGES`. From the ports they cannot tell the starts in which the room was within one clock's fall of the frame, where only judging every head against one room decides the order. The egress bench checks that case (`tb_egress_one_room_start`, `_end`, `_detnet` and `tb_egress_exact_fit` with its two settings), but it takes the room from the scheduler's look-ahead register, so a room wrong by the same amount for every head is left to its separate room check.
+- The scheduler tests a class that was passed over in one decision and is found by the next decision two clocks later against its deficit without that credit, so where the credit decides, it takes a turn without a send where the egress page (Deficit weighted round robin) sends. `tb_egress_credit_next_1500` and `tb_egress_credit_next_1000` fail on it in 47 and 27 decisions. They make the room rise between two decisions by writing the guard of the active bank. The other DWRR replays cannot see it, because the egress bench's other ones use heads of one length, which are never passed over, and the model's replay keeps each deficit as a range. It is design review row 61, left open: no credit is lost, and the class's frame leaves on a later turn.
+- The reference model takes the margin of one clock of drain as `rate * 5 / 512`, one unit below the egress page's `r_max` when the byte time does not divide 40,000,000 fs, and leaves out the guard's overstatement by its rounded-up rate. The model is then stricter than the page by at most about 75 ps at the slowest byte time, inside its clock of tolerance. Every top-level test runs at 80,000 fs, where both terms are zero.
 - The share target of DWRR beside DetNet is met by `top_dwrr_detnet` on this tree (every class within 1.3 %), but the quanta of that test do not guarantee it. With quanta of 1,536 bytes times the class number plus one, one quantum plus one 1,518-byte frame, the rules' own bound on the credit a class holds, is 3.7 % of class 0's share over 50 cycles, so the result depends on where the window ends. The tree before this round's egress change missed with the same test (classes 0, 6 and 7 off by 3.7, 2.5 and 3.4 %). The egress page (DWRR) now bounds each class's error over a window and gives a rule for choosing the quanta, under which every share of at least 3.5 % stays within 2 % over 50 cycles of 10 us beside DetNet at 50 %. No quanta guarantee 2 % to a smaller share with frames up to 1,518 bytes: class 0 of the usual weights (2.8 %) is below that floor, and in `top_dwrr_detnet_quanta` its 2 % holds by measurement only.
 - A released early frame whose last beat is checked from 5 to 10 clocks after a PTP step does not yet see that step. A forward step that leaves the frame's cycle shorter than its remaining wire time then lets it end in the next cycle, counted as sent (egress page, PTP steps). Every other released frame already on the wire when a step comes within 7 clocks of a boundary leaves whole, or is aborted with reason PTP step if it no longer fits its cycle (design review row 40, `tb_egress_step_release`, `top_ptp_step_near_fwd`, `_back` and `_long`).
 - When the scheduler takes a boundary more than 8 clocks after it falls due, a best-effort frame committed behind the held early frames can end up to 7.5 ns past the guard's limit, which no departure check sees (design review row 51).
