@@ -65,8 +65,8 @@ Each figure below names the make target that measured it. All simulation figures
 | Over-contract drops counted per PE flow | each flow's counter equals the model's, every other flow reads 0 | the offending flow counts 118 of 118 in `top_isolation_flow`; counters on every pipe and in the layout build equal the model, and the register test carries a count past 32 bits | `make test`, `top_isolation_flow`, `top_flow_counters`, `top_layout_flow_counters`, `regs_flow_counters` |
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 98.4 % of lines (5,141 of 5,227) and 97.0 % of branches (1,517 of 1,564) over 34 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 97.8 % and 98.0 %, egress 99.5 % and 96.3 %, timer 97.3 % and 98.1 %, register block 99.8 % and 100 %, with no exclusion but ten constant functions; all 68 cover points hit | `make coverage` (in `make ci`) |
-| Mutants | every one caught, at most two waived | 56 rows across every unit, 30 in control logic, in the last full run: 55 caught by their tests or proofs, 1 waived as equivalent (m04), which is checked for its line but not run. Rows m60 to m62 were drawn on the release of early frames after a PTP step, and m63 and m64 were chosen by hand on the departure limits kept across a port stop. m32, the budget slot epoch, is caught by the mapper budget proof with the boundary count left free | `make mutants` (in `make ci`) |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 98.4 % of lines (5,143 of 5,229) and 97.0 % of branches (1,517 of 1,564) over 34 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 97.8 % and 98.0 %, egress 99.5 % and 96.3 %, timer 97.3 % and 98.1 %, register block 99.8 % and 100 %, with no exclusion but ten constant functions; all 68 cover points hit | `make coverage` (in `make ci`) |
+| Mutants | every one caught, at most two waived | 60 rows across every unit, 33 in control logic: 59 caught by their tests or proofs, 1 waived as equivalent (m04), which is checked for its line but not run. Rows m65 to m68 were chosen by hand on the fit of a head against its room: the pending head against the decision clock's room, and the pending, look-ahead best-effort and current cycle queue heads one byte short. Rows m60 to m62 were drawn on the release of early frames after a PTP step, and m63 and m64 were chosen by hand on the departure limits kept across a port stop. m32, the budget slot epoch, is caught by the mapper budget proof with the boundary count left free | `make mutants` (in `make ci`) |
 | Formal proofs | proofs pass, bounded ones with their depth | 49 of 49 proofs pass, in 1,545 s on two cores in the two-core CI run below. Unbounded: FIFO, RMW pipeline, buffer free lists, read position of every read lane, write lane quiet in reset, no bank accessed twice in a clock across the whole buffer manager (lanes as stand-ins), cell ownership of the read lane and of the reclaim walker, every admission account (in flight, reserve, shared, per class, reclaim) and the answers for several events a clock, by k-induction with 17 lemmas. SECDED complete. Bounded: the whole queue manager at two ports at 7 clocks (6 after its registered reset) (order, no descriptor lost or duplicated, counts, never hidden; a descriptor sent and reclaimed, a block written back and freed, a detach), one queue's order at 13 clocks and heads and counts at 16 (reach a block read back from the block RAM), write-lane cell ownership at 20 clocks (reaches the first release), admission account moves at 12, scheduler at 24, mapper budgets with a free boundary count at 11 (frames 0 to 2 clocks apart) | `make formal` (in `make ci`) |
 | Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | met with 38 ps to spare in the layout estimate, latest path from the queue manager's detach into a head RAM's write data: 1,651,685 cells, 242,786 registers, 2,451,778 um2, 3,183 macros, ideal-clock worst slack -9.2 ns and total -45,033 ns before buffering, 4 min 26 s on 2 threads beside other work | `make synth` |
 | The same, MPLS-only build | no negative slack | met with 21 ps to spare in the layout estimate, latest path from admission's refund register into a class account: 1,535,442 cells, 227,254 registers, 2,289,672 um2, 2,543 macros, ideal-clock worst slack -9.1 ns and total -43,697 ns before buffering, 4 min 3 s on 2 threads beside other work | `make synth BUILD=gt_tcqf_mpls` |
