@@ -3,45 +3,48 @@
 module gt_egress_scheduler_checker
   import gt_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic    [        2:0] state,
-    input logic                  accept,
-    input logic                  deq_valid,
-    input logic    [ QIDX_W-1:0] deq_queue,
-    input deq_op_e               deq_op,
-    input logic    [CYCLE_W-1:0] cur_id,
-    input logic                  flush_valid,
-    input logic                  flush_done,
-    input logic                  cycle_boundary,
-    input logic                  sent_q,
-    input logic    [ QIDX_W-1:0] sent_queue_q,
-    input logic    [MODEL_W-1:0] busy,
-    input logic    [MODEL_W-1:0] bound_u,
-    input logic    [MODEL_W-1:0] guard_u,
-    input logic    [MODEL_W-1:0] drain,
-    input logic                  commit_valid,
-    input logic                  commit_ready,
-    input commit_t               commit_data,
-    input logic                  log_push_valid,
-    input logic                  log_push_ready,
-    input logic                  push_valid,
-    input logic                  commit_push_ready,
-    input logic                  step_forward,
-    input logic                  check_hold,
-    input logic    [  TAG_W-1:0] deq_head_tag,
-    input logic    [  TAG_W-1:0] cur_tag,
-    input logic                  deq_early,
-    input logic                  early_open,
-    input logic    [CYCLE_W-1:0] next_id,
-    input logic                  sent_early_q,
-    input logic                  commit_early,
-    input logic    [MODEL_W-1:0] held_wire,
-    input logic    [MODEL_W-1:0] allow_u,
-    input logic                  stop_keep,
-    input logic                  limits_closed,
-    input logic    [MODEL_W-1:0] depart_bound,
-    input logic    [MODEL_W-1:0] step_u
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic    [               2:0] state,
+    input logic                         accept,
+    input logic                         deq_valid,
+    input logic    [        QIDX_W-1:0] deq_queue,
+    input deq_op_e                      deq_op,
+    input logic    [       CYCLE_W-1:0] cur_id,
+    input logic                         flush_valid,
+    input logic                         flush_done,
+    input logic                         cycle_boundary,
+    input logic                         sent_q,
+    input logic    [        QIDX_W-1:0] sent_queue_q,
+    input logic    [       MODEL_W-1:0] busy,
+    input logic    [       MODEL_W-1:0] bound_u,
+    input logic    [       MODEL_W-1:0] guard_u,
+    input logic    [       MODEL_W-1:0] drain,
+    input logic                         commit_valid,
+    input logic                         commit_ready,
+    input commit_t                      commit_data,
+    input logic                         log_push_valid,
+    input logic                         log_push_ready,
+    input logic                         push_valid,
+    input logic                         commit_push_ready,
+    input logic                         step_forward,
+    input logic                         check_hold,
+    input logic    [         TAG_W-1:0] deq_head_tag,
+    input logic    [         TAG_W-1:0] cur_tag,
+    input logic                         deq_early,
+    input logic                         early_open,
+    input logic    [       CYCLE_W-1:0] next_id,
+    input logic                         sent_early_q,
+    input logic                         commit_early,
+    input logic    [       MODEL_W-1:0] held_wire,
+    input logic    [       MODEL_W-1:0] allow_u,
+    input logic                         stop_keep,
+    input logic                         limits_closed,
+    input logic    [       MODEL_W-1:0] depart_bound,
+    input logic    [       MODEL_W-1:0] step_u,
+    input logic                         be_turn,
+    input logic    [    BE_CLASS_W-1:0] be_pointer,
+    input logic    [NUM_BE_CLASSES-1:0] be_passed
 );
 
   localparam logic [2:0] ST_STOP = 3'd0;
@@ -304,6 +307,11 @@ module gt_egress_scheduler_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       stop_keep && (state == ST_STOP) && (depart_bound != '0));
 
+  // Keep the turn off a class passed over, whose credit the look-ahead of the turn would miss
+  a_turn_not_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) be_turn |-> !be_passed[be_pointer])
+  else $error("class %0d holds the turn and was passed over", be_pointer);
+
 endmodule
 
 bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_checker (
@@ -345,5 +353,8 @@ bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_check
     .stop_keep        (u_boundary.keep_limits),
     .limits_closed    (u_boundary.step_forward || (u_boundary.step_block != '0)),
     .depart_bound     (depart.bound),
-    .step_u           (step_u)
+    .step_u           (step_u),
+    .be_turn          (u_dwrr.turn),
+    .be_pointer       (u_dwrr.pointer),
+    .be_passed        (u_dwrr.passed_q)
 );

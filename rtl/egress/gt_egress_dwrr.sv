@@ -48,6 +48,7 @@ module gt_egress_dwrr
   logic       [NUM_BE_CLASSES-1:0]            pend_mask;
   logic       [NUM_BE_CLASSES-1:0][LEN_W-1:0] ahead_len;
   logic       [NUM_BE_CLASSES-1:0]            ahead_fits;
+  logic       [NUM_BE_CLASSES-1:0][DEF_W-1:0] ahead_deficit_plus;
   logic       [NUM_BE_CLASSES-1:0]            ahead_within;
   logic       [NUM_BE_CLASSES-1:0]            ahead_within_plus;
   logic       [NUM_BE_CLASSES-1:0]            ahead_waiting;
@@ -72,14 +73,18 @@ module gt_egress_dwrr
   assign pend_class = pend_queue[BE_CLASS_W-1:0];
   assign pend_mask  = pend_be ? (NUM_BE_CLASSES'(1) << pend_class) : '0;
 
+  // Judge a class passed over in the previous decision with the credit that lands at the end of
+  // this clock. The turn never rests on such a class, because a decision that passes classes over
+  // either gives the turn to the class it finds or ends it.
   always_comb begin
     for (int c = 0; c < NUM_BE_CLASSES; c++) begin
       ahead_len[c] = queues.head[NUM_BE_CLASSES+c].length;
       ahead_fits[c] = queues.nonempty[NUM_BE_CLASSES+c] &&
           ($signed(AVAIL_W'(ahead_len[c])) <= avail_len_ahead);
+      ahead_deficit_plus[c] = passed_q[c] ? credit(deficit_plus[c], quantum[c]) : deficit_plus[c];
       ahead_within[c] = ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit[c]);
       ahead_within_plus[c] = queues.nonempty[NUM_BE_CLASSES+c] &&
-          ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= deficit_plus[c]);
+          ({{(DEF_W - LEN_W) {1'b0}}, ahead_len[c]} <= ahead_deficit_plus[c]);
     end
   end
 
