@@ -736,9 +736,10 @@ write or a counter read.
        tests 1,400 and takes a turn without a send, and the frame leaves
        two decisions later.
      - Low
-     - Open. Only the order of service departs. No credit is lost, because
-       the turn without a send leaves the class both quanta, and its frame
-       leaves on a later turn. The look-ahead must see a credit of the
-       previous decision.
+     - The look-ahead compares the head of a class that the previous
+       decision passed over with that class's deficit plus quantum as its
+       credit leaves it (DWRR search RTL, egress page, Decision pipeline).
+       The turn never rests on a class passed over, which a bound assertion
+       checks, so the head of the turn keeps its plain deficit. Mutants
+       ``m69`` and ``m70`` drop the credit from that view and invert it.
      - ``tb_egress_credit_next_1500``, ``tb_egress_credit_next_1000``
-       (known failures)

@@ -473,6 +473,12 @@ Every head is compared one clock before the decision that uses it: the
 length against the room of the transmit model and against the class's
 deficit and deficit plus quantum, and the current cycle queue's tag against
 ``b mod 16``. Both best-effort searches are worked out on that clock too.
+The credits of the classes that a decision passes over are written into
+their deficits at the end of the next clock, which is the look-ahead clock of
+a decision two clocks later. On that clock the look-ahead compares such a
+class's head with its deficit plus quantum as that credit leaves it. The turn
+never rests on a class passed over, so the head of the turn needs no such
+view.
 The only queue whose head cannot be compared ahead is the one dequeued by
 the previous decision two clocks earlier (the pending queue), because its
 new head shows only on the clock of the next decision. For it the look-ahead
