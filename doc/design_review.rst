@@ -743,3 +743,19 @@ write or a counter read.
        checks, so the head of the turn keeps its plain deficit. Mutants
        ``m69`` and ``m70`` drop the credit from that view and invert it.
      - ``tb_egress_credit_next_1500``, ``tb_egress_credit_next_1000``
+   * - 62
+     - A lower quantum written to the active bank while best effort flows can
+       wrap a deficit. The look-ahead judges a head against a deficit plus
+       quantum built from the quantum of two clocks before the decision,
+       while the write after a send subtracts the head from one rebuilt from
+       the quantum of the decision clock. Class 1 with quantum 3,200, deficit
+       0 and a 1,485-byte head is found and sent on clock 3968 after its
+       quantum was written to 1,000 on clock 3967, and its deficit becomes
+       1,000 - 1,485, which wraps to 261,659. The class then keeps the turn
+       for over two cycles of 10 µs. The rules give either a send that leaves
+       1,715 or a turn without a send that leaves 1,000.
+     - Medium
+     - Open. Only the best-effort shares depart, and a swap cannot cause it,
+       because no decision is made in the 8 clocks after a swap. The deficit
+       write must use the deficit plus quantum that the look-ahead judged.
+     - None yet
