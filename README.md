@@ -110,6 +110,7 @@ Each line names a failing test, a missed target, a limit or a part not built, wi
 
 - The top-level one-room tests (`top_dwrr_one_room_start`, `top_dwrr_one_room_end` and its layout and MPLS-only forms) count the cut cycles that end on a class holding the turn with credit for its next frame, and fail below `+MIN_EDGES`. From the ports they cannot tell the starts in which the room was within one clock's fall of the frame, where only judging every head against one room decides the order. The egress bench checks that case (`tb_egress_one_room_start`, `_end`, `_detnet` and `tb_egress_exact_fit` with its two settings), but it takes the room from the scheduler's look-ahead register, so a room wrong by the same amount for every head is left to its separate room check.
 - A lower quantum written to the active bank while best effort flows can make a deficit wrap to about 262,000 bytes, when the quantum changes between the look-ahead of a send and its deficit write, and the class then keeps the turn for over two cycles. Only best-effort shares suffer, and a swap cannot cause it. No test covers it yet (design review row 62).
+- The egress bench's departure judge counts the time to the boundary with a Tc of 10 µs, so in its scenarios at Tc 2 µs (the one-room, port-stop and credit tests) it cannot flag a DetNet frame that should have been dropped at departure. A test in which a departure drop raises the room between two decisions was tried and not added: in this bench the room before such a drop is always below the shortest frame, so no class is passed over just before the rise.
 - `.ci/run` held to two cores took 64 min 33 s on this host, past the 45 minutes allowed. Nearly all of it is simulation time of the top-level tests, whose processor time on this host is about 1.9 times that of the CI host's last run of nearly the same suite. The test list was not cut to fit.
 - The reference model takes the margin of one clock of drain as `rate * 5 / 512`, one unit below the egress page's `r_max` when the byte time does not divide 40,000,000 fs, and leaves out the guard's overstatement by its rounded-up rate. The model is then stricter than the page by at most about 75 ps at the slowest byte time, inside its clock of tolerance. Every top-level test runs at 80,000 fs, where both terms are zero.
 - The share target of DWRR beside DetNet is met by `top_dwrr_detnet` on this tree (every class within 1.3 %), but the quanta of that test do not guarantee it. With quanta of 1,536 bytes times the class number plus one, one quantum plus one 1,518-byte frame, the rules' own bound on the credit a class holds, is 3.7 % of class 0's share over 50 cycles, so the result depends on where the window ends. The tree before this round's egress change missed with the same test (classes 0, 6 and 7 off by 3.7, 2.5 and 3.4 %). The egress page (DWRR) now bounds each class's error over a window and gives a rule for choosing the quanta, under which every share of at least 3.5 % stays within 2 % over 50 cycles of 10 us beside DetNet at 50 %. No quanta guarantee 2 % to a smaller share with frames up to 1,518 bytes: class 0 of the usual weights (2.8 %) is below that floor, and in `top_dwrr_detnet_quanta` its 2 % holds by measurement only.
