@@ -68,12 +68,12 @@ Each figure below names the make target that measured it. All simulation figures
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 98.4 % of lines (5,143 of 5,229) and 97.0 % of branches (1,517 of 1,564) over 34 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 97.8 % and 98.0 %, egress 99.5 % and 96.3 %, timer 97.3 % and 98.1 %, register block 99.8 % and 100 %, with no exclusion but ten constant functions; all 68 cover points hit | `make coverage` (in `make ci`) |
 | Mutants | every one caught, at most two waived | 60 rows across every unit, 33 in control logic: 59 caught by their tests or proofs, 1 waived as equivalent (m04), which is checked for its line but not run. Rows m65 to m68 were chosen by hand on the fit of a head against its room: the pending head against the decision clock's room, and the pending, look-ahead best-effort and current cycle queue heads one byte short. Rows m60 to m62 were drawn on the release of early frames after a PTP step, and m63 and m64 were chosen by hand on the departure limits kept across a port stop. m32, the budget slot epoch, is caught by the mapper budget proof with the boundary count left free | `make mutants` (in `make ci`) |
 | Formal proofs | proofs pass, bounded ones with their depth | 49 of 49 proofs pass, in 3,656 s on two cores shared with the other streams in the two-core CI run below. Unbounded: FIFO, RMW pipeline, buffer free lists, read position of every read lane, write lane quiet in reset, no bank accessed twice in a clock across the whole buffer manager (lanes as stand-ins), cell ownership of the read lane and of the reclaim walker, every admission account (in flight, reserve, shared, per class, reclaim) and the answers for several events a clock, by k-induction with 17 lemmas. SECDED complete. Bounded: the whole queue manager at two ports at 7 clocks (6 after its registered reset) (order, no descriptor lost or duplicated, counts, never hidden; a descriptor sent and reclaimed, a block written back and freed, a detach), one queue's order at 13 clocks and heads and counts at 16 (reach a block read back from the block RAM), write-lane cell ownership at 20 clocks (reaches the first release), admission account moves at 12, scheduler at 24, mapper budgets with a free boundary count at 11 (frames 0 to 2 clocks apart) | `make formal` (in `make ci`) |
-| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | met with 38 ps to spare in the layout estimate, latest path from the queue manager's detach into a head RAM's write data: 1,651,685 cells, 242,786 registers, 2,451,778 um2, 3,183 macros, ideal-clock worst slack -9.2 ns and total -45,033 ns before buffering, 4 min 26 s on 2 threads beside other work | `make synth` |
-| The same, MPLS-only build | no negative slack | met with 21 ps to spare in the layout estimate, latest path from admission's refund register into a class account: 1,535,442 cells, 227,254 registers, 2,289,672 um2, 2,543 macros, ideal-clock worst slack -9.1 ns and total -43,697 ns before buffering, 4 min 3 s on 2 threads beside other work | `make synth BUILD=gt_tcqf_mpls` |
+| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | met with 30 ps to spare in the layout estimate, latest path from admission's refund register into the shared pool account: 1,650,753 cells, 242,870 registers, 2,452,123 um2, 3,183 macros, ideal-clock worst slack -9.2 ns and total -40,903 ns before buffering, 5 min 45 s on 2 threads beside other work | `make synth` |
+| The same, MPLS-only build | no negative slack | met with 34 ps to spare in the layout estimate, latest path from the queue manager's enqueue match register into a head RAM's write data: 1,530,086 cells, 227,324 registers, 2,289,537 um2, 2,543 macros, ideal-clock worst slack -9.2 ns and total -41,958 ns before buffering, 4 min 56 s on 2 threads beside other work | `make synth BUILD=gt_tcqf_mpls` |
 | The queue manager alone, full size | at most about 50,000 flops, synthesis within 20 minutes, no negative slack | 65,913 flops (missed, accepted), synthesis in 106 s on 2 threads (met), missed 400 MHz by 15 ps in the layout estimate, after six attempts over three rounds of work (-586, -277, -174, -118, -52 and -35 ps before the registered reset). 680,765 cells, 239,380 um2, 637 macros. Inside both full builds its paths meet the clock, and its layout build meets it by 16 ps | `make synth TOP=gt_queue_manager`, `make synth TOP=gt_queue_manager EXTRA_DEFINES=-DGT_LAYOUT_BUILD` |
 | CI on two cores | within 45 minutes | missed on this host: 64 min 33 s. `.ci/run` from a clean clone with an empty HOME, held to two cores with taskset while the other cores were idle, passed in 3,873 s using 129 CPU-minutes: 159 passed and 2 known failures in the simulator, 388 model cases, 34 tests under coverage, 49 proofs, 59 mutants caught and 1 waived. Its streams used 4,652 s (simulation), 1,409 s (coverage), 1,481 s (proofs and mutants) and 189 s (checks) of processor time. An earlier two-core run, of a tree with 149 tests in the simulator, took 26 min 40 s and 53 CPU-minutes, and a CI host ran nearly this suite's simulation stream in 2,479 s of processor time against 4,652 s here, so the host's speed decides the result. It ran on the tree before this README's figures | `.ci/run` |
 
-The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 1.6 million cells (1,591,270 in the `make gatesim` run), far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. Every port but the clock has its own minimum and maximum delay, 5 % and 40 % of the period, against a virtual clock whose source latency (200 ps) stands for the clock tree insertion delay at the registers that drive and capture these ports in the chip. The figure lies between the insertion delays measured at the fast and the slow corner of the unit layouts, and the layout report lists each unit's own. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Nine of the eleven units pass every check. Each run used one to four cores.
+The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 1.6 million cells (1,584,358 in the `make gatesim` run), far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. Every port but the clock has its own minimum and maximum delay, 5 % and 40 % of the period, against a virtual clock whose source latency (200 ps) stands for the clock tree insertion delay at the registers that drive and capture these ports in the chip. The figure lies between the insertion delays measured at the fast and the slow corner of the unit layouts, and the layout report lists each unit's own. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Nine of the eleven units pass every check. Each run used one to four cores.
 
 | Unit | Cells | Macros | Routed, DRC | Setup slack, slow corner | Hold slack, fast corner | Routed netlist against RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -82,16 +82,16 @@ The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes
 | `gt_pe_regulator` | 13,889 | 16 | yes, 0 | +282.7 ps | +11.6 ps | equivalent | passed |
 | `gt_mapper` | 17,002 | 44 | yes, 0 | +269.7 ps | +15.8 ps | equivalent | passed |
 | `gt_header_rewriter` | 34,194 | 0 | yes, 0 | +201.7 ps | +16.9 ps | equivalent | passed |
-| `gt_egress_scheduler` | 39,660 | 0 | yes, 0 | +122.8 ps | +14.3 ps | equivalent | passed |
+| `gt_egress_scheduler` | 38,314 | 0 | yes, 0 | +130.0 ps | +3.9 ps | equivalent | passed |
 | `gt_register_block` | 76,688 | 8 | yes, 0 | +110.3 ps | +1.3 ps | equivalent | passed |
 | `gt_statistics` | 109,163 | 112 | yes, 0 | +268.4 ps | +3.7 ps | equivalent | passed |
 | `gt_admission` | 92,409 | 6 | yes, 0 | +117.8 ps | +10.1 ps | equivalent | passed |
 | `gt_queue_manager` | 580,785 | 328 | | | | | not finished: placed and its clock tree built (458 to 830 ps), then stopped with setup at -1,179 ps over 23,866 ends after five repair rounds, mostly at the write-back RAMs' write data pins |
 | `gt_buffer_manager` | 888,801 | 916 | yes, 0 | -153.6 ps | -15.4 ps | equivalent (run apart, since the flow stops at the failed check) | failed |
 
-Every row ran on RTL, file lists, constraints and layout settings equal to this tree's. The egress scheduler, whose RTL changed, was laid out again on this tree in 2 minutes on 2 threads (hold +87.7 ps at the slow corner, setup +323.3 ps at the fast one), as a new run of the unit with no ECO, and the other rows come from earlier runs on RTL equal to this tree's. The buffer manager's die is now set by packed macros (a halo of 6 um beside the pin edge and 2 um above and below, a 1.04 mm2 core), and its clock tree reaches the registers at 669 to 847 ps at the slow corner and 411 to 527 ps at the fast one, far past the 200 ps that the ports are timed against. Its worst setup path runs from the input `store.verdict_queue` into a write lane's slot history, and the `cells.group_free` outputs, summed without a register from flops across the die, miss by 40.6 ps; the worst path between registers misses by 35.4 ps. About 260,000 hold buffers were inserted at its inputs, and hold still misses by 15.4 ps at a reorder RAM pin. The run took 58 minutes on 3 cores and 11.1 GB. Its reset, which came in as a port and gated logic cones and outputs across the die, is now registered at the unit's boundary, which removed the reset paths that had missed by about 1 ns. Timing the two large units' ports against a virtual clock that follows their own tree was decided but not run. The queue manager's layout (0.45 mm2 core, 6.9 GB) was stopped after its clock tree for lack of time.
+Every row ran on RTL, file lists, constraints and layout settings equal to this tree's. The egress scheduler, whose RTL changed, was laid out again on this tree by `make pnr-units PNR_UNITS=gt_egress_scheduler PNR_CORES=2` in 142 s on 2 threads (hold +69.3 ps at the slow corner, setup +280.3 ps at the fast one, both proof steps equivalent), as a new run of the unit with no ECO, and the other rows come from earlier runs on RTL equal to this tree's. Note that a run limited by `PNR_UNITS` still lists every unit of `syn/units.list` and fails on those it did not run, as it did here for the other ten. The buffer manager's die is now set by packed macros (a halo of 6 um beside the pin edge and 2 um above and below, a 1.04 mm2 core), and its clock tree reaches the registers at 669 to 847 ps at the slow corner and 411 to 527 ps at the fast one, far past the 200 ps that the ports are timed against. Its worst setup path runs from the input `store.verdict_queue` into a write lane's slot history, and the `cells.group_free` outputs, summed without a register from flops across the die, miss by 40.6 ps; the worst path between registers misses by 35.4 ps. About 260,000 hold buffers were inserted at its inputs, and hold still misses by 15.4 ps at a reorder RAM pin. The run took 58 minutes on 3 cores and 11.1 GB. Its reset, which came in as a port and gated logic cones and outputs across the die, is now registered at the unit's boundary, which removed the reset paths that had missed by about 1 ns. Timing the two large units' ports against a virtual clock that follows their own tree was decided but not run. The queue manager's layout (0.45 mm2 core, 6.9 GB) was stopped after its clock tree for lack of time.
 
-`make gatesim` passes on this tree. The layout build's RTL runs the top-level transit test from unknown state (291 checks, 38 frames checked, no unknown output over 16,223 clocks, 6 s). Synthesis of the layout build took 250 s on 2 threads (1,586,118 cells, 251,383 registers, 1,610 macros, layout estimate met by 7 ps). Its netlist, run from unknown state with the kit's cell models, leaves reset with every control output known (1,801 checks) and passes the same transit test against the model (291 checks, 38 of 40 frames sent and checked, 2 dropped as the model predicts, 139 s). A watch bound into the top fails either run on an unknown control output from the second clock of reset.
+`make gatesim GATE_CORES=2` passes on this tree, in 537 s beside other work. The layout build's RTL runs the top-level transit test from unknown state (291 checks, 38 frames checked, no unknown output over 16,223 clocks, 11 s). Synthesis of the layout build took 277 s on 2 threads (1,584,358 cells, 251,424 registers, 1,610 macros, layout estimate met by 35 ps). Its netlist, run from unknown state with the kit's cell models, leaves reset with every control output known (1,801 checks) and passes the same transit test against the model (291 checks, 38 of 40 frames sent and checked, 2 dropped as the model predicts, 240 s). A watch bound into the top fails either run on an unknown control output from the second clock of reset.
 
 ## Verification
 
