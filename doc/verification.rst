@@ -1515,8 +1515,7 @@ owner is never newer, so the two bound every order of owner choices.
        turn holder can lose a turn that its deficit covers only to a shorter
        head. The test counts the classes found two clocks after a credit, and
        needs a credit for passing over to decide the send at least 16 and 10
-       times. Both fail on the design, which tests such a class without that
-       credit (design review row 61), and are known failures.
+       times (design review row 61).
 
 Registers and interrupts
 ------------------------
