@@ -2,6 +2,7 @@
 
 module gt_egress_scheduler_formal
   import gt_pkg::*;
+  import gt_egress_pkg::*;
 #(
     parameter int BOUND_EXTRA = 2
 ) (
@@ -119,6 +120,7 @@ module gt_egress_scheduler_formal
 
 `ifdef FORMAL
   localparam int AGE_W = 8;
+  localparam int DEF_W = QUANTUM_W + 2;
 
   logic                        started = 1'b0;
   logic                        deq_past_valid;
@@ -262,6 +264,62 @@ module gt_egress_scheduler_formal
     end
   end
 
+  // DWRR: the turn never rests on a class passed over, and the look-ahead judges each class it
+  // can find by the deficit plus quantum that the class holds when the decision is made
+  logic [NUM_BE_CLASSES-1:0][QUANTUM_W-1:0] quantum_q;
+  logic [NUM_BE_CLASSES-1:0][    DEF_W-1:0] view_q;
+  logic [NUM_BE_CLASSES-1:0]                view_kept;
+  logic [NUM_BE_CLASSES-1:0]                view_due;
+  logic [NUM_BE_CLASSES-1:0]                credit_found;
+
+  always_comb begin
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      // Skip the class of the latest decision, whose flags are compared on the decision clock
+      view_kept[c] = rst_n && !((u_dut.u_dwrr.be_action_q != BE_NONE) &&
+          (u_dut.u_dwrr.be_class_q == BE_CLASS_W'(c)));
+      if (!u_dut.u_dwrr.passed_q[c]) begin
+        // Skip the clear of a drained class. Its queue is empty on this clock, so the look-ahead
+        // flags of the class are 0 and its view reaches no decision.
+        if (u_dut.u_dwrr.drained_check && (u_dut.u_dwrr.drained_class == BE_CLASS_W'(c)) &&
+            !nonempty[NUM_BE_CLASSES+c]) begin
+          view_kept[c] = 1'b0;
+        end
+        // Skip the clock after a new quantum of a class not credited. Its deficit plus quantum
+        // takes the new quantum a clock late, so the look-ahead still compares with the old one.
+        if (u_dut.quantum[c] != quantum_q[c]) begin
+          view_kept[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    quantum_q <= u_dut.quantum;
+    view_q    <= u_dut.u_dwrr.ahead_deficit_plus;
+    view_due  <= view_kept;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (!u_dut.u_dwrr.turn || !u_dut.u_dwrr.passed_q[u_dut.u_dwrr.pointer]);
+    end
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      if (rst_n && u_dut.decide && view_due[c]) begin
+        assert (u_dut.u_dwrr.deficit_plus[c] == view_q[c]);
+      end
+    end
+  end
+
+  // Find a class passed over in the previous decision whose credit lets its head go
+  always_comb begin
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      credit_found[c] = u_dut.u_dwrr.passed_q[c] && u_dut.u_dwrr.ahead_within_plus[c] &&
+          (DEF_W'(u_dut.u_dwrr.ahead_len[c]) > u_dut.u_dwrr.deficit_plus[c]) &&
+          ((u_dut.u_dwrr.search_open == {1'b1, BE_CLASS_W'(c)}) ||
+           (u_dut.u_dwrr.search_with == {1'b1, BE_CLASS_W'(c)}));
+    end
+  end
+
   // Reach what the proofs are about
   always_comb begin
     if (rst_n) begin
@@ -269,6 +327,7 @@ module gt_egress_scheduler_formal
       cover (queues.deq_valid && u_dut.sent_early_q);
       cover (held && (ahead == 3'd2) && (stalls != '0));
       cover (done);
+      cover (credit_found != '0);
     end
   end
 `endif
