@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-bmc: smtbmc boolector
+bmc: abc bmc3
 cover: smtbmc boolector
 
 [script]
