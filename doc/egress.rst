@@ -1048,13 +1048,14 @@ Statistics
 Proofs
 ------
 
-Three properties of the scheduler are proved by ``make formal`` (proof
+Five properties of the scheduler are proved by ``make formal`` (proof
 ``scheduler``, task ``bmc``) with the transmit model left free, so they hold
-whatever the model decides, and are checked as assertions in every
-simulation. The proof is bounded at 24 clocks from reset, and its task
-``cover`` shows a DetNet send from the cycle queue and an early dequeue of
-the next cycle queue by the 11th clock, and a commit waiting behind two
-others by the 17th. The queue manager is assumed to
+whatever the model decides. All but the DWRR look-ahead are also checked as
+assertions in every simulation. The proof is bounded at 24 clocks from reset,
+and its task ``cover`` shows a DetNet send from the cycle queue, an early
+dequeue of the next cycle queue and a class passed over whose credit lets the
+next search find it by the 11th clock, and a commit waiting behind two others
+by the 17th. The queue manager is assumed to
 keep each head and ``nonempty`` unchanged except on the clock after a
 dequeue of that queue reaches it, while the queue is empty, and for a cycle queue from a
 flush until the clock after ``flush_done``.
@@ -1082,6 +1083,18 @@ flush until the clock after ``flush_done``.
      - A commit has at most two commits ahead of it when it is pushed, and
        is taken by the read lane within 2 clocks of the clock after its push
        plus the clocks that ``ready`` was low meanwhile.
+   * - DWRR turn
+     - The turn flag is never set while ``p`` is a class passed over in the
+       previous decision.
+   * - DWRR look-ahead
+     - The deficit plus quantum that the look-ahead compares a class's head
+       with, credited for a class passed over in the previous decision, equals
+       the class's deficit plus quantum on the clock of the decision that
+       follows. The class of the previous decision is left out, because its
+       flags are compared on the decision clock. A class whose deficit is
+       cleared on the look-ahead clock is left out, because its queue is empty.
+       A class not passed over whose quantum changed on the look-ahead clock
+       is left out, because the look-ahead still uses the previous quantum.
 
 Where requests meet
 -------------------
