@@ -1056,15 +1056,14 @@ Proofs
 
 Five properties of the scheduler are proved by ``make formal`` (proof
 ``scheduler``, task ``bmc``) with the transmit model left free, so they hold
-whatever the model decides. All but the DWRR look-ahead are also checked as
-assertions in every simulation. The proof is bounded at 24 clocks from reset,
-and its task ``cover`` shows a DetNet send from the cycle queue, an early
-dequeue of the next cycle queue and a class passed over whose credit lets the
-next search find it by the 11th clock, and a commit waiting behind two others
-by the 17th. The queue manager is assumed to
-keep each head and ``nonempty`` unchanged except on the clock after a
-dequeue of that queue reaches it, while the queue is empty, and for a cycle queue from a
-flush until the clock after ``flush_done``.
+whatever the model decides, and are checked as assertions in every simulation.
+The proof is bounded at 24 clocks from reset, and its task ``cover`` shows a
+DetNet send from the cycle queue, an early dequeue of the next cycle queue and
+a class passed over whose credit lets the next search find it by the 11th
+clock, and a commit waiting behind two others by the 17th. The queue manager
+is assumed to keep each head and ``nonempty`` unchanged except on the clock
+after a dequeue of that queue reaches it, while the queue is empty, and for a
+cycle queue from a flush until the clock after ``flush_done``.
 
 .. list-table::
    :header-rows: 1

@@ -2,53 +2,63 @@
 
 module gt_egress_scheduler_checker
   import gt_pkg::*;
-(
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic    [               2:0] state,
-    input logic                         accept,
-    input logic                         deq_valid,
-    input logic    [        QIDX_W-1:0] deq_queue,
-    input deq_op_e                      deq_op,
-    input logic    [       CYCLE_W-1:0] cur_id,
-    input logic                         flush_valid,
-    input logic                         flush_done,
-    input logic                         cycle_boundary,
-    input logic                         sent_q,
-    input logic    [        QIDX_W-1:0] sent_queue_q,
-    input logic    [       MODEL_W-1:0] busy,
-    input logic    [       MODEL_W-1:0] bound_u,
-    input logic    [       MODEL_W-1:0] guard_u,
-    input logic    [       MODEL_W-1:0] drain,
-    input logic                         commit_valid,
-    input logic                         commit_ready,
-    input commit_t                      commit_data,
-    input logic                         log_push_valid,
-    input logic                         log_push_ready,
-    input logic                         push_valid,
-    input logic                         commit_push_ready,
-    input logic                         step_forward,
-    input logic                         check_hold,
-    input logic    [         TAG_W-1:0] deq_head_tag,
-    input logic    [         TAG_W-1:0] cur_tag,
-    input logic                         deq_early,
-    input logic                         early_open,
-    input logic    [       CYCLE_W-1:0] next_id,
-    input logic                         sent_early_q,
-    input logic                         commit_early,
-    input logic    [       MODEL_W-1:0] held_wire,
-    input logic    [       MODEL_W-1:0] allow_u,
-    input logic                         stop_keep,
-    input logic                         limits_closed,
-    input logic    [       MODEL_W-1:0] depart_bound,
-    input logic    [       MODEL_W-1:0] step_u,
-    input logic                         be_turn,
-    input logic    [    BE_CLASS_W-1:0] be_pointer,
-    input logic    [NUM_BE_CLASSES-1:0] be_passed
+  import gt_egress_pkg::*;
+#(
+    parameter int DEF_W = QUANTUM_W + 2
+) (
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic       [                2:0]                state,
+    input logic                                            accept,
+    input logic                                            deq_valid,
+    input logic       [         QIDX_W-1:0]                deq_queue,
+    input deq_op_e                                         deq_op,
+    input logic       [        CYCLE_W-1:0]                cur_id,
+    input logic                                            flush_valid,
+    input logic                                            flush_done,
+    input logic                                            cycle_boundary,
+    input logic                                            sent_q,
+    input logic       [         QIDX_W-1:0]                sent_queue_q,
+    input logic       [        MODEL_W-1:0]                busy,
+    input logic       [        MODEL_W-1:0]                bound_u,
+    input logic       [        MODEL_W-1:0]                guard_u,
+    input logic       [        MODEL_W-1:0]                drain,
+    input logic                                            commit_valid,
+    input logic                                            commit_ready,
+    input commit_t                                         commit_data,
+    input logic                                            log_push_valid,
+    input logic                                            log_push_ready,
+    input logic                                            push_valid,
+    input logic                                            commit_push_ready,
+    input logic                                            step_forward,
+    input logic                                            check_hold,
+    input logic       [          TAG_W-1:0]                deq_head_tag,
+    input logic       [          TAG_W-1:0]                cur_tag,
+    input logic                                            deq_early,
+    input logic                                            early_open,
+    input logic       [        CYCLE_W-1:0]                next_id,
+    input logic                                            sent_early_q,
+    input logic                                            commit_early,
+    input logic       [        MODEL_W-1:0]                held_wire,
+    input logic       [        MODEL_W-1:0]                allow_u,
+    input logic                                            stop_keep,
+    input logic                                            limits_closed,
+    input logic       [        MODEL_W-1:0]                depart_bound,
+    input logic       [        MODEL_W-1:0]                step_u,
+    input logic                                            be_turn,
+    input logic       [     BE_CLASS_W-1:0]                be_pointer,
+    input logic       [ NUM_BE_CLASSES-1:0]                be_passed,
+    input logic                                            be_decide,
+    input be_action_e                                      be_action_q,
+    input logic       [     BE_CLASS_W-1:0]                be_class_q,
+    input logic                                            be_drained_check,
+    input logic       [     BE_CLASS_W-1:0]                be_drained_class,
+    input logic       [QUEUES_PER_PORT-1:0]                be_nonempty,
+    input logic       [ NUM_BE_CLASSES-1:0][QUANTUM_W-1:0] be_quantum,
+    input logic       [ NUM_BE_CLASSES-1:0][    DEF_W-1:0] be_view,
+    input logic       [ NUM_BE_CLASSES-1:0][    DEF_W-1:0] be_deficit_plus
 );
 
-  localparam logic [2:0] ST_STOP = 3'd0;
-  localparam logic [2:0] ST_RUN = 3'd1;
   localparam int FIT_W = MODEL_W + 2;
   localparam int FIT_AGE = 7;
   localparam int COMMIT_SLOTS = 4;
@@ -312,9 +322,41 @@ module gt_egress_scheduler_checker
   assert property (@(posedge clk) disable iff (!rst_n) be_turn |-> !be_passed[be_pointer])
   else $error("class %0d holds the turn and was passed over", be_pointer);
 
+  // Match the look-ahead's deficit plus quantum with the one the decision meets. The class of the
+  // latest decision is judged on the decision clock, a drained class is empty, and a class not
+  // passed over takes a new quantum a clock late.
+  logic [NUM_BE_CLASSES-1:0][QUANTUM_W-1:0] be_quantum_q;
+  logic [NUM_BE_CLASSES-1:0]                be_view_kept;
+
+  always_ff @(posedge clk) begin
+    be_quantum_q <= be_quantum;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_BE_CLASSES; c++) begin
+      be_view_kept[c] = !((be_action_q != BE_NONE) && (be_class_q == BE_CLASS_W'(c))) &&
+          (be_passed[c] || !((be_drained_check && (be_drained_class == BE_CLASS_W'(c)) &&
+          !be_nonempty[NUM_BE_CLASSES+c]) || (be_quantum[c] != be_quantum_q[c])));
+    end
+  end
+
+  for (genvar c = 0; c < NUM_BE_CLASSES; c++) begin : g_view
+    a_la_view :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        be_view_kept[c] |=> !be_decide || (be_deficit_plus[c] == $past(
+        be_view[c]
+    )))
+    else
+      $error(
+          "class %0d judged ahead against %0d, meets %0d", c, $past(be_view[c]), be_deficit_plus[c]
+      );
+  end
+
 endmodule
 
-bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_checker (
+bind gt_egress_scheduler gt_egress_scheduler_checker #(
+    .DEF_W(DEF_W)
+) u_gt_egress_scheduler_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .state            (state),
@@ -356,5 +398,14 @@ bind gt_egress_scheduler gt_egress_scheduler_checker u_gt_egress_scheduler_check
     .step_u           (step_u),
     .be_turn          (u_dwrr.turn),
     .be_pointer       (u_dwrr.pointer),
-    .be_passed        (u_dwrr.passed_q)
+    .be_passed        (u_dwrr.passed_q),
+    .be_decide        (decide),
+    .be_action_q      (u_dwrr.be_action_q),
+    .be_class_q       (u_dwrr.be_class_q),
+    .be_drained_check (u_dwrr.drained_check),
+    .be_drained_class (u_dwrr.drained_class),
+    .be_nonempty      (queues.nonempty),
+    .be_quantum       (quantum),
+    .be_view          (u_dwrr.ahead_deficit_plus),
+    .be_deficit_plus  (u_dwrr.deficit_plus)
 );
