@@ -478,7 +478,8 @@ their deficits at the end of the next clock, which is the look-ahead clock of
 a decision two clocks later. On that clock the look-ahead compares such a
 class's head with its deficit plus quantum as that credit leaves it. The turn
 never rests on a class passed over, so the head of the turn needs no such
-view.
+view. A quantum written to the active bank reaches the look-ahead of the other
+classes a clock after the write.
 The only queue whose head cannot be compared ahead is the one dequeued by
 the previous decision two clocks earlier (the pending queue), because its
 new head shows only on the clock of the next decision. For it the look-ahead
