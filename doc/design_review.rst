@@ -742,7 +742,9 @@ write or a counter read.
        The turn never rests on a class passed over, which a bound assertion
        checks, so the head of the turn keeps its plain deficit. Mutants
        ``m69`` and ``m70`` drop the credit from that view and invert it.
-     - ``tb_egress_credit_next_1500``, ``tb_egress_credit_next_1000``
+     - ``tb_egress_credit_next_1500``, ``tb_egress_credit_next_1000``, the
+       scheduler proof (DWRR turn, DWRR look-ahead) and the assertion
+       ``a_la_view``
    * - 62
      - A lower quantum written to the active bank while best effort flows can
        wrap a deficit. The look-ahead judges a head against a deficit plus
