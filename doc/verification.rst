@@ -2289,14 +2289,10 @@ the last run left.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` on the tree of this page, run
-with ``JOBS=2`` and pinned to two cores (``taskset -c 0,1``) on a shared
-machine at a load of about 30. It took 33 minutes of wall time and 28
-CPU-minutes, so on two idle cores it takes about 14 minutes. The figure is
-pessimistic. The three builds took 47 minutes and the 32 tests 10 minutes of
-job time, added over both jobs, and the register testbench alone 28 minutes
-of it to build. The stale-head egress test was changed after the run to hold the read lane
-longer, and its own coverage run was merged into these figures.
+The figures below are from the coverage stream of ``make ci`` on the RTL of
+this page, run by ``.ci/run`` held to two cores (``taskset -c 0,1``) beside
+the other three streams. The three builds took 2,992 s and the 34 tests 568 s
+of job time, and the stream used 882 s of processor time.
 
 .. list-table:: Line and branch coverage of the counted RTL (``make coverage``)
    :header-rows: 1
@@ -2309,42 +2305,37 @@ longer, and its own coverage run was merged into these figures.
      - 325 of 330 (98.5 %)
      - 91 of 96 (94.8 %)
    * - buffer
-     - 934 of 947 (98.6 %)
-     - 321 of 330 (97.3 %)
+     - 949 of 952 (99.7 %)
+     - 327 of 330 (99.1 %)
    * - common
-     - 84 of 92 (91.3 %)
-     - 46 of 56 (82.1 %)
+     - 87 of 92 (94.6 %)
+     - 49 of 56 (87.5 %)
    * - egress
-     - 762 of 767 (99.3 %)
-     - 210 of 218 (96.3 %)
+     - 984 of 989 (99.5 %)
+     - 290 of 300 (96.7 %)
    * - ingress
-     - 488 of 517 (94.4 %)
+     - 492 of 521 (94.4 %)
      - 113 of 124 (91.1 %)
    * - queue
-     - 603 of 623 (96.8 %)
-     - 171 of 182 (94.0 %)
+     - 1,056 of 1,080 (97.8 %)
+     - 337 of 344 (98.0 %)
    * - regs
-     - 490 of 491 (99.8 %)
+     - 493 of 494 (99.8 %)
      - 120 of 120 (100 %)
    * - stats
-     - 255 of 257 (99.2 %)
-     - 69 of 70 (98.6 %)
+     - 328 of 330 (99.4 %)
+     - 85 of 86 (98.8 %)
    * - timer
-     - 348 of 357 (97.5 %)
-     - 82 of 84 (97.6 %)
+     - 425 of 437 (97.3 %)
+     - 106 of 108 (98.1 %)
    * - top
      - 5 of 5 (100 %)
      - 2 of 2 (100 %)
    * - Total
-     - 4,294 of 4,386 (97.9 %)
-     - 1,225 of 1,282 (95.6 %)
+     - 5,144 of 5,230 (98.4 %)
+     - 1,520 of 1,566 (97.1 %)
 
-Of the 60 cover points, 58 were hit. The jumbo bin of ``ingress_length_cg``
-(1,519 to 9,211 bytes) and ``c_ptp_step_back`` were never hit, because no
-register test then sent a jumbo frame or stepped the node time back, so that
-run of ``make coverage`` failed on them. A jumbo frame in ``regs_counters``
-and backward steps in ``regs_irq`` were added after the run and have not
-been measured by coverage yet.
+All 68 cover points were hit.
 
 The cover points of the top level are written in ``dv/coverage/gt_tb_cover.sv``,
 a module bound to ``gt_tcqf_top`` that sees only its ports. Every top-level

@@ -65,13 +65,13 @@ Each figure below names the make target that measured it. All simulation figures
 | Over-contract drops counted per PE flow | each flow's counter equals the model's, every other flow reads 0 | the offending flow counts 118 of 118 in `top_isolation_flow`; counters on every pipe and in the layout build equal the model, and the register test carries a count past 32 bits | `make test`, `top_isolation_flow`, `top_flow_counters`, `top_layout_flow_counters`, `regs_flow_counters` |
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 98.4 % of lines (5,143 of 5,229) and 97.0 % of branches (1,517 of 1,564) over 34 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 97.8 % and 98.0 %, egress 99.5 % and 96.3 %, timer 97.3 % and 98.1 %, register block 99.8 % and 100 %, with no exclusion but ten constant functions; all 68 cover points hit | `make coverage` (in `make ci`) |
-| Mutants | every one caught, at most two waived | 60 rows across every unit, 33 in control logic: 59 caught by their tests or proofs, 1 waived as equivalent (m04), which is checked for its line but not run. Rows m65 to m68 were chosen by hand on the fit of a head against its room: the pending head against the decision clock's room, and the pending, look-ahead best-effort and current cycle queue heads one byte short. Rows m60 to m62 were drawn on the release of early frames after a PTP step, and m63 and m64 were chosen by hand on the departure limits kept across a port stop. m32, the budget slot epoch, is caught by the mapper budget proof with the boundary count left free | `make mutants` (in `make ci`) |
-| Formal proofs | proofs pass, bounded ones with their depth | 49 of 49 proofs pass, in 3,656 s on two cores shared with the other streams in the two-core CI run below. Unbounded: FIFO, RMW pipeline, buffer free lists, read position of every read lane, write lane quiet in reset, no bank accessed twice in a clock across the whole buffer manager (lanes as stand-ins), cell ownership of the read lane and of the reclaim walker, every admission account (in flight, reserve, shared, per class, reclaim) and the answers for several events a clock, by k-induction with 17 lemmas. SECDED complete. Bounded: the whole queue manager at two ports at 7 clocks (6 after its registered reset) (order, no descriptor lost or duplicated, counts, never hidden; a descriptor sent and reclaimed, a block written back and freed, a detach), one queue's order at 13 clocks and heads and counts at 16 (reach a block read back from the block RAM), write-lane cell ownership at 20 clocks (reaches the first release), admission account moves at 12, scheduler at 24, mapper budgets with a free boundary count at 11 (frames 0 to 2 clocks apart) | `make formal` (in `make ci`) |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 98.4 % of lines (5,144 of 5,230) and 97.1 % of branches (1,520 of 1,566) over 34 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 97.8 % and 98.0 %, egress 99.5 % and 96.7 %, timer 97.3 % and 98.1 %, register block 99.8 % and 100 %, with no exclusion but ten constant functions; all 68 cover points hit | `make coverage` (in `make ci`) |
+| Mutants | every one caught, at most two waived | 62 rows across every unit, 35 in control logic: 61 caught by their tests or proofs, 1 waived as equivalent (m04), which is checked for its line but not run. Rows m65 to m68 were chosen by hand on the fit of a head against its room: the pending head against the decision clock's room, and the pending, look-ahead best-effort and current cycle queue heads one byte short. Rows m69 and m70 were chosen by hand on the DWRR look-ahead's view of a class passed over in the previous decision, with its credit dropped and with the view inverted. Rows m60 to m62 were drawn on the release of early frames after a PTP step, and m63 and m64 were chosen by hand on the departure limits kept across a port stop. m32, the budget slot epoch, is caught by the mapper budget proof with the boundary count left free | `make mutants` (in `make ci`) |
+| Formal proofs | proofs pass, bounded ones with their depth | 49 of 49 proofs pass, in 2,193 s on two cores shared with the other streams in the two-core CI run below. Unbounded: FIFO, RMW pipeline, buffer free lists, read position of every read lane, write lane quiet in reset, no bank accessed twice in a clock across the whole buffer manager (lanes as stand-ins), cell ownership of the read lane and of the reclaim walker, every admission account (in flight, reserve, shared, per class, reclaim) and the answers for several events a clock, by k-induction with 17 lemmas. SECDED complete. Bounded: the whole queue manager at two ports at 7 clocks (6 after its registered reset) (order, no descriptor lost or duplicated, counts, never hidden; a descriptor sent and reclaimed, a block written back and freed, a detach), one queue's order at 13 clocks and heads and counts at 16 (reach a block read back from the block RAM), write-lane cell ownership at 20 clocks (reaches the first release), admission account moves at 12, scheduler at 24 (with the DWRR turn and look-ahead), mapper budgets with a free boundary count at 11 (frames 0 to 2 clocks apart) | `make formal` (in `make ci`) |
 | Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | met with 30 ps to spare in the layout estimate, latest path from admission's refund register into the shared pool account: 1,650,753 cells, 242,870 registers, 2,452,123 um2, 3,183 macros, ideal-clock worst slack -9.2 ns and total -40,903 ns before buffering, 5 min 45 s on 2 threads beside other work | `make synth` |
 | The same, MPLS-only build | no negative slack | met with 34 ps to spare in the layout estimate, latest path from the queue manager's enqueue match register into a head RAM's write data: 1,530,086 cells, 227,324 registers, 2,289,537 um2, 2,543 macros, ideal-clock worst slack -9.2 ns and total -41,958 ns before buffering, 4 min 56 s on 2 threads beside other work | `make synth BUILD=gt_tcqf_mpls` |
 | The queue manager alone, full size | at most about 50,000 flops, synthesis within 20 minutes, no negative slack | 65,913 flops (missed, accepted), synthesis in 106 s on 2 threads (met), missed 400 MHz by 15 ps in the layout estimate, after six attempts over three rounds of work (-586, -277, -174, -118, -52 and -35 ps before the registered reset). 680,765 cells, 239,380 um2, 637 macros. Inside both full builds its paths meet the clock, and its layout build meets it by 16 ps | `make synth TOP=gt_queue_manager`, `make synth TOP=gt_queue_manager EXTRA_DEFINES=-DGT_LAYOUT_BUILD` |
-| CI on two cores | within 45 minutes | missed on this host: 64 min 33 s. `.ci/run` from a clean clone with an empty HOME, held to two cores with taskset while the other cores were idle, passed in 3,873 s using 129 CPU-minutes: 159 passed and 2 known failures in the simulator, 388 model cases, 34 tests under coverage, 49 proofs, 59 mutants caught and 1 waived. Its streams used 4,652 s (simulation), 1,409 s (coverage), 1,481 s (proofs and mutants) and 189 s (checks) of processor time. An earlier two-core run, of a tree with 149 tests in the simulator, took 26 min 40 s and 53 CPU-minutes, and a CI host ran nearly this suite's simulation stream in 2,479 s of processor time against 4,652 s here, so the host's speed decides the result. It ran on the tree before this README's figures | `.ci/run` |
+| CI on two cores | within 45 minutes | 38 min 19 s. `.ci/run` from a clean clone with an empty HOME, held to two cores with taskset while the other cores were idle, passed in 2,299 s using 76 CPU-minutes: 161 passed in the simulator, 388 model cases, 34 tests under coverage, 49 proofs, 61 mutants caught and 1 waived. Its streams used 2,599 s (simulation), 882 s (coverage), 976 s (proofs and mutants) and 132 s (checks) of processor time. The same suite took 64 min 33 s and 129 CPU-minutes on an earlier host, whose simulation stream used 4,652 s of processor time against 2,599 s here, so the host's speed decides the margin. It ran on the tree before this README's figures | `.ci/run` |
 
 The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 1.6 million cells (1,584,358 in the `make gatesim` run), far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. Every port but the clock has its own minimum and maximum delay, 5 % and 40 % of the period, against a virtual clock whose source latency (200 ps) stands for the clock tree insertion delay at the registers that drive and capture these ports in the chip. The figure lies between the insertion delays measured at the fast and the slow corner of the unit layouts, and the layout report lists each unit's own. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. The glue of `gt_tcqf_top` (the register that opens the pipes and the ingress gating) is not laid out on its own. Nine of the eleven units pass every check. Each run used one to four cores.
 
@@ -102,7 +102,6 @@ This is not release 1.0. Both builds meet 400 MHz in the synthesis estimate, but
 - The buffer manager's layout misses setup by 154 ps and hold by 15 ps, and the queue manager's layout did not finish. The queue manager alone misses the clock by 15 ps.
 - The DWRR share target beside DetNet holds by the egress page's bound only for shares of at least 3.5 %.
 - Several proofs hold only at small sizes or to a bounded depth.
-- `.ci/run` on two cores took 64 min 33 s on this host, against 45 minutes.
 
 ## Known issues
 
@@ -111,7 +110,6 @@ Each line names a failing test, a missed target, a limit or a part not built, wi
 - The top-level one-room tests (`top_dwrr_one_room_start`, `top_dwrr_one_room_end` and its layout and MPLS-only forms) count the cut cycles that end on a class holding the turn with credit for its next frame, and fail below `+MIN_EDGES`. From the ports they cannot tell the starts in which the room was within one clock's fall of the frame, where only judging every head against one room decides the order. The egress bench checks that case (`tb_egress_one_room_start`, `_end`, `_detnet` and `tb_egress_exact_fit` with its two settings), but it takes the room from the scheduler's look-ahead register, so a room wrong by the same amount for every head is left to its separate room check.
 - A lower quantum written to the active bank while best effort flows can make a deficit wrap to about 262,000 bytes, when the quantum changes between the look-ahead of a send and its deficit write, and the class then keeps the turn for over two cycles. Only best-effort shares suffer, and a swap cannot cause it. No test covers it yet (design review row 62).
 - The egress bench's departure judge counts the time to the boundary with a Tc of 10 µs, so in its scenarios at Tc 2 µs (the one-room, port-stop and credit tests) it cannot flag a DetNet frame that should have been dropped at departure. A test in which a departure drop raises the room between two decisions was tried and not added: in this bench the room before such a drop is always below the shortest frame, so no class is passed over just before the rise.
-- `.ci/run` held to two cores took 64 min 33 s on this host, past the 45 minutes allowed. Nearly all of it is simulation time of the top-level tests, whose processor time on this host is about 1.9 times that of the CI host's last run of nearly the same suite. The test list was not cut to fit.
 - The reference model takes the margin of one clock of drain as `rate * 5 / 512`, one unit below the egress page's `r_max` when the byte time does not divide 40,000,000 fs, and leaves out the guard's overstatement by its rounded-up rate. The model is then stricter than the page by at most about 75 ps at the slowest byte time, inside its clock of tolerance. Every top-level test runs at 80,000 fs, where both terms are zero.
 - The share target of DWRR beside DetNet is met by `top_dwrr_detnet` on this tree (every class within 1.3 %), but the quanta of that test do not guarantee it. With quanta of 1,536 bytes times the class number plus one, one quantum plus one 1,518-byte frame, the rules' own bound on the credit a class holds, is 3.7 % of class 0's share over 50 cycles, so the result depends on where the window ends. The tree before this round's egress change missed with the same test (classes 0, 6 and 7 off by 3.7, 2.5 and 3.4 %). The egress page (DWRR) now bounds each class's error over a window and gives a rule for choosing the quanta, under which every share of at least 3.5 % stays within 2 % over 50 cycles of 10 us beside DetNet at 50 %. No quanta guarantee 2 % to a smaller share with frames up to 1,518 bytes: class 0 of the usual weights (2.8 %) is below that floor, and in `top_dwrr_detnet_quanta` its 2 % holds by measurement only.
 - A released early frame whose last beat is checked from 5 to 10 clocks after a PTP step does not yet see that step. A forward step that leaves the frame's cycle shorter than its remaining wire time then lets it end in the next cycle, counted as sent (egress page, PTP steps). Every other released frame already on the wire when a step comes within 7 clocks of a boundary leaves whole, or is aborted with reason PTP step if it no longer fits its cycle (design review row 40, `tb_egress_step_release`, `top_ptp_step_near_fwd`, `_back` and `_long`).
