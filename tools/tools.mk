@@ -63,10 +63,46 @@ synth:
 	@$(FLIST) check rtl/$(BUILD).f
 	@$(SYNTH) DESIGN_NAME=$(TOP) FILELIST=rtl/$(BUILD).f OUT=$(SYNTH_OUT) MACRO_MODELS=$(MACRO_MODELS)
 
-# Lay out the reduced build, or the module named by TOP
+# Lay out the layout build unit by unit and run its netlist from unknown state,
+# or lay out only the module named by TOP
+PNR_OUT ?= build/pnr
+ALL_PNR_UNITS := $(shell grep -v '^\#' syn/units.list)
+PNR_UNITS ?= $(ALL_PNR_UNITS)
+PNR_JOBS ?= 1
+PNR_CORES ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) > 0 ? $$(nproc) / $(PNR_JOBS) : 1 )))
+
+ifeq ($(origin TOP),command line)
+pnr: pnr-unit-$(TOP)
+else
 pnr:
+	@rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)
+	@echo "-- layout of $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time on $(PNR_CORES) threads each, in $(PNR_OUT)"
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(shell echo $(PNR_UNITS) | tr ' ' '\n' | tac)) || true
+	@python3 syn/layout_report.py --folder $(PNR_OUT) --units $(PNR_UNITS) \
+	  || { echo "make pnr failed: a unit missed a check"; exit 1; }
+ifeq ($(sort $(PNR_UNITS)),$(sort $(ALL_PNR_UNITS)))
+	@$(MAKE) --no-print-directory gatesim GATE_OUT=$(PNR_OUT)/gate GATE_CORES=$(PNR_CORES) \
+	  || { echo "make pnr failed: the netlist run from unknown state"; exit 1; }
+	@echo "make pnr passed: every unit laid out and checked, and the netlist run from unknown state"
+else
+	@echo "note: only $(words $(PNR_UNITS)) of the $(words $(ALL_PNR_UNITS)) units were laid out, and the netlist was not run;" \
+	  "not run: $(filter-out $(PNR_UNITS),$(ALL_PNR_UNITS))"
+endif
+endif
+
+# Lay out one unit in its own folder, with its log and exit status beside it.
+# Each unit keeps a synthesis cache of its own, so that units can run at once
+pnr-unit-%:
 	@$(FLIST) check rtl/gt_tcqf.f
-	@$(MAKE) --no-print-directory -f tools/pnr.mk DESIGN_NAME=$(TOP) FILELIST=rtl/gt_tcqf.f OUT=$(PNR_OUT) MACRO_MODELS=$(MACRO_MODELS)
+	@mkdir -p $(PNR_OUT)
+	@echo "-- layout of $*, log in $(PNR_OUT)/$*.log"
+	@rm -f $(PNR_OUT)/$*.status; start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -f tools/pnr.mk DESIGN_NAME=$* FILELIST=rtl/gt_tcqf.f OUT=$(PNR_OUT)/$* \
+	    SYNTH_GATESYN_BUILD_CACHE_DIR=$(abspath build/synth-cache/$*) \
+	    MACRO_MODELS=$(MACRO_MODELS) PNR_CORES=$(PNR_CORES) > $(PNR_OUT)/$*.log 2>&1; status=$$?; \
+	  echo "exit $$status seconds $$(( $$(date +%s) - start ))" > $(PNR_OUT)/$*.status; \
+	  grep -h -E '^(layout checks|layout report|Verdict)' $(PNR_OUT)/$*.log || tail -n 5 $(PNR_OUT)/$*.log; \
+	  echo "$* exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status
 
 # Run the layout build's RTL from unknown state, synthesize it and run its
 # netlist from unknown state, without the layout. gatesim-rtl and gatesim-run
@@ -94,20 +130,3 @@ gatesim-run:
 gatesim-rtl:
 	@$(FLIST) check dv/gate/tb_gate_rtl.f
 	@$(MAKE) --no-print-directory -f tools/pnr.mk gatesim-rtl OUT=$(GATE_OUT)
-
-# Lay out each unit of syn/units.list, or those named by PNR_UNITS, then list every unit
-PNR_UNITS_OUT ?= build/pnr-units
-ALL_PNR_UNITS := $(shell grep -v '^\#' syn/units.list)
-PNR_UNITS ?= $(ALL_PNR_UNITS)
-
-.PHONY: pnr-units
-pnr-units:
-	@mkdir -p $(PNR_UNITS_OUT)
-	@for unit in $(PNR_UNITS); do \
-	  echo "-- layout of $$unit, log in $(PNR_UNITS_OUT)/$$unit.log"; \
-	  start=$$(date +%s); \
-	  $(MAKE) --no-print-directory pnr TOP=$$unit PNR_OUT=$(PNR_UNITS_OUT)/$$unit > $(PNR_UNITS_OUT)/$$unit.log 2>&1; \
-	  echo "exit $$? seconds $$(( $$(date +%s) - start ))" > $(PNR_UNITS_OUT)/$$unit.status; \
-	  grep -h -E '^(layout checks|layout report|Verdict)' $(PNR_UNITS_OUT)/$$unit.log || tail -n 3 $(PNR_UNITS_OUT)/$$unit.log; \
-	done
-	@python3 syn/layout_report.py --folder $(PNR_UNITS_OUT) --units $(ALL_PNR_UNITS)
