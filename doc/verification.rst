@@ -735,7 +735,7 @@ watch saw no unknown output.
 Unit layouts
 ------------
 
-The layout build is too large to lay out whole, so ``make pnr-units`` takes
+The layout build is too large to lay out whole, so ``make pnr`` takes
 each unit of ``syn/units.list`` through synthesis and the stock
 OpenROAD-flow-scripts on ASAP7 as a top of its own, with the settings of
 ``syn/config.mk`` and the constraints of ``syn/gt_tcqf.sdc`` and nothing given
@@ -758,10 +758,13 @@ one with every register paired by name, which covers the buffers, resized
 cells and hold fixes that the layout adds. Both steps must end with a proof.
 An undecided step fails the unit.
 
-You lay out one unit with ``make pnr-units PNR_UNITS=gt_mapper``. Each unit
-may use up to 4 cores (``PNR_CORES=4``), and its logs and results go to
-``build/pnr-units/<unit>``. ``make -f tools/pnr.mk check OUT=build/pnr-units/<unit>``
-reads the checks of a finished run again.
+``make pnr`` passes only when every unit passes and the synthesized layout
+build then passes the netlist runs of ``make gatesim``. You lay out one unit
+with ``make pnr TOP=gt_mapper``, and its logs and results go to
+``build/pnr/<unit>``. ``PNR_JOBS=2`` runs two units at once, each on half the
+cores.
+``make -f tools/pnr.mk check OUT=build/pnr/<unit>`` reads the checks of a
+finished run again.
 
 Buffer manager unit testbench
 -----------------------------
