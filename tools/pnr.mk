@@ -93,9 +93,10 @@ equivalence:
 	@cd $(EQ) && for step in rtl_synth synth_routed; do \
 	  start=$$(date +%s); \
 	  eqcheck --config $$step.yaml > $$step.log 2>&1; status=$$?; \
-	  verdict=$$(grep -h 'Verdict' $$step.log | tail -n 1 | sed -E 's/.*Verdict\W*([A-Za-z_ ]*[A-Za-z_]).*/\1/'); \
-	  echo "$$step: exit $$status after $$(( $$(date +%s) - start )) s, $${verdict:-no verdict}" | tee -a check.log; \
-	  if [ $$status -ne 0 ]; then echo "Verdict: $${verdict:-NO VERDICT} (step $$step, exit $$status)" | tee -a check.log; exit 1; fi; \
+	  line=$$(grep -h 'Verdict' $$step.log | tail -n 1 | sed 's/^\(\[[^]]*\] *\)*//'); \
+	  verdict=$$(echo "$$line" | sed -E 's/^Verdict\W*([A-Za-z_ ]*[A-Za-z_]).*/\1/'); \
+	  echo "$$step: exit $$status after $$(( $$(date +%s) - start )) s, $${line:-no verdict}" | tee -a check.log; \
+	  if [ $$status -ne 0 ] || [ "$$verdict" != EQUIVALENT ]; then echo "Verdict: $${verdict:-NO VERDICT} (step $$step, exit $$status)" | tee -a check.log; exit 1; fi; \
 	done; \
 	echo "Verdict: EQUIVALENT (both steps)" | tee -a check.log
 

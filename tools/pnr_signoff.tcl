@@ -4,10 +4,11 @@
 set signoff_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
 # Report setup and hold at every corner
+# The slacks are written unrounded, so that one just below zero stays negative.
 foreach corner $::env(CORNERS) {
   foreach {check side} {setup -max hold -min} {
-    puts $signoff_file [format "slack %s %s worst %.3f total %.3f" $corner $check \
-      [worst_slack $side -corner $corner] [total_negative_slack $side -corner $corner]]
+    puts $signoff_file "slack $corner $check worst [worst_slack $side -corner $corner]\
+      total [total_negative_slack $side -corner $corner]"
   }
 }
 
@@ -20,6 +21,29 @@ foreach corner $::env(CORNERS) {
     error "no clock latency for corner $corner"
   }
   puts $signoff_file [format "clock latency %s earliest %.3f latest %.3f" $corner $earliest $latest]
+}
+
+# Report the period of the core clock
+puts $signoff_file [format "clock period clk %.3f" [get_property [get_clocks clk] period]]
+
+# Count unclocked register pins and untimed endpoints
+foreach {option label warning} {
+  -no_clock {unclocked register pins} {unclocked register/latch pin}
+  -unconstrained_endpoints {unconstrained endpoints} {unconstrained endpoint}
+} {
+  sta::redirect_string_begin
+  check_setup $option
+  set count 0
+  foreach line [split [sta::redirect_string_end] \n] {
+    if {[string trim $line] eq ""} {
+      continue
+    } elseif {[regexp {^\[(WARNING|INFO) } $line]} {
+      puts $line
+    } elseif {![regexp "^Warning: There (?:are|is) (\\d+) ${warning}s?\\.$" $line -> count]} {
+      error "unparsed line of check_setup $option: $line"
+    }
+  }
+  puts $signoff_file "$label $count"
 }
 
 # Count open wiring
