@@ -746,10 +746,25 @@ own macro placer with a 10 um halo.
 
 A unit passes when all of these hold on its final layout:
 
-* every net is routed and the router reports no DRC violation,
-* no setup or hold slack is negative at the slow (WC) or the fast (BC) corner,
-* every port but the clock has its own minimum and maximum delay,
+* every net is routed, and the router reports no DRC violation, counted or
+  not counted, and no net or pin that breaks an antenna rule,
+* no pin breaks its maximum slew, capacitance or fanout,
+* no setup or hold slack is negative at the slow (WC) or the fast (BC)
+  corner, and paths are timed at both (a worst slack of 1e29 ps or more,
+  which the timer gives when nothing is timed, fails),
+* every register clock pin is reached by a clock, every endpoint is
+  constrained, and ``clk`` is timed at the period of ``syn/gt_tcqf.sdc``,
+* the final constraints hold exactly the clocks, periods, uncertainties,
+  virtual clock source latency and port delays that ``syn/gt_tcqf.sdc``
+  states, and no timing exception (false path, multicycle path, maximum or
+  minimum delay, disabled timing or case analysis),
+* every port but the clock, the power and the ground has its own minimum and
+  maximum delay,
 * the routed netlist is proved equal to the RTL.
+
+A figure that is missing from the reports fails the unit. The table of all
+units also fails when a module that ``gt_tcqf_top`` instantiates is missing
+from ``syn/units.list``.
 
 The proof is made in two steps. The synthesized netlist is first proved equal
 to the RTL from the end of a one-clock reset, guided by the inner stages that
