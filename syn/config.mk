@@ -37,6 +37,9 @@ export PLACE_DENSITY ?= 0.60
 # between the repair and the routed extraction
 export HOLD_SLACK_MARGIN = 20
 
+# Repair slew and hold once more after global routing
+export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)global_route_after.tcl)
+
 # Buffer and queue managers
 # Their dies are set by the RAM macros and their halos, not by their cells.
 # The macro pins are on one vertical edge, so the halo is wide beside that
