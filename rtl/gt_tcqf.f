@@ -98,4 +98,5 @@ rtl/buffer/gt_reclaim_walker.sv
 rtl/buffer/gt_buffer_manager.sv
 
 // Top level
+rtl/top/gt_ingress_gate.sv
 rtl/top/gt_tcqf_top.sv

@@ -47,3 +47,10 @@ ifneq ($(filter $(DESIGN_NAME),gt_buffer_manager gt_queue_manager),)
 export MACRO_PLACE_HALO = 6 2
 export CORE_UTILIZATION = 65
 endif
+
+# Ingress gate
+# Its 28 port buffers take more area than its 18 cells, which alone set the
+# die, so it is placed at a lower utilization.
+ifeq ($(DESIGN_NAME),gt_ingress_gate)
+export CORE_UTILIZATION = 15
+endif

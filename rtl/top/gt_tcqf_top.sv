@@ -132,8 +132,10 @@ module gt_tcqf_top
   logic [NUM_PIPES-1:0] pe_hold;
   logic [NUM_PIPES-1:0] pe_init_done;
   logic                 statistics_init_done;
-  logic [NUM_PIPES-1:0] ingress_open;
-  logic                 init_seen;
+  logic [NUM_PIPES-1:0] port_tvalid;
+  logic [NUM_PIPES-1:0] port_tready;
+  logic [NUM_PIPES-1:0] lane_tvalid;
+  logic [NUM_PIPES-1:0] lane_tready;
   gt_egress_if egress[NUM_PORTS] (
       .clk  (clk),
       .rst_n(rst_n)
@@ -227,52 +229,59 @@ module gt_tcqf_top
   logic                                          queue_overrun;
   logic                                          pairing_error;
 
-  // Open the pipes a clock after initialization ends
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      init_seen <= 1'b0;
-    end else begin
-      init_seen <= cfg.init_done;
-    end
-  end
+  // Gate the pipes until initialization ends and on regulator holds
+  gt_ingress_gate u_ingress_gate (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .port_tvalid         (port_tvalid),
+      .port_tready         (port_tready),
+      .lane_tvalid         (lane_tvalid),
+      .lane_tready         (lane_tready),
+      .hold                (pe_hold),
+      .buffer_init_done    (buffer_init_done),
+      .regulator_init_done (pe_init_done),
+      .statistics_init_done(statistics_init_done),
+      .init_done           (cfg.init_done)
+  );
 
-  // Close a pipe before that, and for one clock on a regulator hold. Both tready and the
-  // tvalid that the write lane and parser see are gated, so no unit takes a beat that the
-  // source still holds. The buffer manager enters reset a clock after rst_n, so rst_n itself
-  // closes the pipes to keep tready low on every clock of reset.
-  assign ingress_open      = {NUM_PIPES{rst_n && init_seen}} & ~pe_hold;
+  // Connect the gate to the pipe ports
+  assign port_tvalid       = {s3_tvalid, s2_tvalid, s1_tvalid, s0_tvalid};
+  assign s0_tready         = port_tready[0];
+  assign s1_tready         = port_tready[1];
+  assign s2_tready         = port_tready[2];
+  assign s3_tready         = port_tready[3];
 
   // Pipe 0 ports
-  assign ingress[0].tvalid = s0_tvalid && ingress_open[0];
+  assign ingress[0].tvalid = lane_tvalid[0];
   assign ingress[0].tdata  = s0_tdata;
   assign ingress[0].tkeep  = s0_tkeep;
   assign ingress[0].tlast  = s0_tlast;
   assign ingress[0].tuser  = s0_tuser;
-  assign s0_tready         = ingress[0].tready && ingress_open[0];
+  assign lane_tready[0]    = ingress[0].tready;
 
   // Pipe 1 ports
-  assign ingress[1].tvalid = s1_tvalid && ingress_open[1];
+  assign ingress[1].tvalid = lane_tvalid[1];
   assign ingress[1].tdata  = s1_tdata;
   assign ingress[1].tkeep  = s1_tkeep;
   assign ingress[1].tlast  = s1_tlast;
   assign ingress[1].tuser  = s1_tuser;
-  assign s1_tready         = ingress[1].tready && ingress_open[1];
+  assign lane_tready[1]    = ingress[1].tready;
 
   // Pipe 2 ports
-  assign ingress[2].tvalid = s2_tvalid && ingress_open[2];
+  assign ingress[2].tvalid = lane_tvalid[2];
   assign ingress[2].tdata  = s2_tdata;
   assign ingress[2].tkeep  = s2_tkeep;
   assign ingress[2].tlast  = s2_tlast;
   assign ingress[2].tuser  = s2_tuser;
-  assign s2_tready         = ingress[2].tready && ingress_open[2];
+  assign lane_tready[2]    = ingress[2].tready;
 
   // Pipe 3 ports
-  assign ingress[3].tvalid = s3_tvalid && ingress_open[3];
+  assign ingress[3].tvalid = lane_tvalid[3];
   assign ingress[3].tdata  = s3_tdata;
   assign ingress[3].tkeep  = s3_tkeep;
   assign ingress[3].tlast  = s3_tlast;
   assign ingress[3].tuser  = s3_tuser;
-  assign s3_tready         = ingress[3].tready && ingress_open[3];
+  assign lane_tready[3]    = ingress[3].tready;
 
   // Port 0 ports
   assign m0_tvalid         = mac[0].tvalid;
@@ -305,9 +314,6 @@ module gt_tcqf_top
   assign m3_tlast          = mac[3].tlast;
   assign m3_tuser          = mac[3].tuser;
   assign mac[3].tready     = m3_tready;
-
-  // Initialization ends when the free lists are full and the flow tables and counters are swept
-  assign cfg.init_done     = buffer_init_done && (&pe_init_done) && statistics_init_done;
 
   // Ingress path, one parser and mapper per pipe
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
