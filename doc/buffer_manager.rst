@@ -531,7 +531,7 @@ is not affected by this, for the reasons in the table below.
    * - Output
      - Receiver and why the delay is harmless
    * - ``tready``
-     - The top level closes every ingress pipe while ``rst_n`` is low, in
+     - The ingress gate closes every ingress pipe while ``rst_n`` is low, in
        both ``tvalid`` and ``tready``, so ``s<i>_tready`` is low on every clock
        of reset and the write lanes take no beat on the first clock. After
        reset the pipes stay closed until the clock after ``init_done``.
@@ -547,8 +547,8 @@ is not affected by this, for the reasons in the table below.
      - The header rewriters are in reset on the first clock and keep no
        beat. After reset no frame is committed until the pipes open.
    * - ``init_done``
-     - It can stay high for the first two clocks of reset, while the top
-       level's pipe gate and the register block are themselves in reset. After
+     - It can stay high for the first two clocks of reset, while the ingress
+       gate and the register block are themselves in reset. After
        reset it is low until initialization ends.
    * - ``cells`` and ECC pulses
      - Allocation, free and error events of the last running clock can appear

@@ -19,7 +19,7 @@ Pipe handshake
 --------------
 
 The parser, the regulator and the write lane of a pipe see it through one
-internal stream, which the top level builds from the pipe's ports. The
+internal stream, which the ingress gate builds from the pipe's ports. The
 stream is closed for the whole of reset and initialization, and for one
 clock on each regulator hold. On a closed clock the internal ``tvalid`` and
 the port's ``s<i>_tready`` are both low. On an open clock the internal
@@ -35,6 +35,65 @@ after the hold the same beat is offered again, unchanged. A hold lasts one
 clock and comes at most once in 1,024 clocks, so a waiting beat disappears
 for at most one clock and only on a hold. The units act on transferred beats
 only, so none of them sees a difference.
+
+Ingress gate
+~~~~~~~~~~~~
+
+The ingress gate ``gt_ingress_gate`` is a small unit of the top level that
+gates ``tvalid`` and ``tready`` of all four pipes and forms
+``cfg.init_done``. It holds the logic that would otherwise sit in the top
+level between the units, so it is laid out like any other unit. The beat
+itself (``tdata``, ``tkeep``, ``tlast`` and ``tuser``) goes from the ports to
+the internal stream without passing through the gate.
+
+Initialization ends when the buffer manager has filled its free lists, every
+PE regulator has swept its flow table and the statistics unit has swept its
+counters. The gate registers ``init_done``, so the pipes open on the clock
+after it rises. It also closes them with ``rst_n`` itself, because the buffer
+manager enters reset a clock after ``rst_n``, and ``s<i>_tready`` must be low
+on every clock of reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Port
+     - Kind
+     - Use
+   * - ``clk``, ``rst_n``
+     - input
+     - Clock and synchronous active-low reset.
+   * - ``port_tvalid``
+     - input, 4 bits
+     - ``s<i>_tvalid`` of each pipe.
+   * - ``port_tready``
+     - output, 4 bits
+     - ``s<i>_tready`` of each pipe. The write lane's ``tready`` on an open
+       clock, low otherwise.
+   * - ``lane_tvalid``
+     - output, 4 bits
+     - ``tvalid`` of the internal stream. ``s<i>_tvalid`` on an open clock,
+       low otherwise.
+   * - ``lane_tready``
+     - input, 4 bits
+     - ``tready`` of each write lane.
+   * - ``hold``
+     - input, 4 bits
+     - Regulator hold of each pipe, which closes the pipe for that clock. Tied
+       low in the MPLS-only build.
+   * - ``buffer_init_done``
+     - input, 1 bit
+     - The buffer manager's free lists are full.
+   * - ``regulator_init_done``
+     - input, 4 bits
+     - Each PE regulator has swept its flow table. Tied high in the MPLS-only
+       build.
+   * - ``statistics_init_done``
+     - input, 1 bit
+     - The statistics unit has swept its counters.
+   * - ``init_done``
+     - output, 1 bit
+     - ``cfg.init_done``, high while all three inputs above are high.
 
 Timing
 ------

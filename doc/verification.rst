@@ -741,8 +741,9 @@ OpenROAD-flow-scripts on ASAP7 as a top of its own, with the settings of
 ``syn/config.mk`` and the constraints of ``syn/gt_tcqf.sdc`` and nothing given
 on the command line. A unit used once per pipe or port is laid out once. The
 die of each unit is sized for its pins as well as its cells, because a unit
-laid out alone has several thousand ports. The macros are placed by the flow's
-own macro placer with a 10 um halo.
+laid out alone has several thousand ports. The ingress gate is placed at 15 %
+utilization, because its port buffers take more area than its 18 cells. The
+macros are placed by the flow's own macro placer with a 10 um halo.
 
 A unit passes when all of these hold on its final layout:
 
