@@ -75,7 +75,7 @@ Each figure below names the make target that measured it. All simulation figures
 | The queue manager alone, full size | at most about 50,000 flops, synthesis within 20 minutes, no negative slack | 65,913 flops (missed, accepted), synthesis in 106 s on 2 threads (met), missed 400 MHz by 15 ps in the layout estimate, after six attempts over three rounds of work (-586, -277, -174, -118, -52 and -35 ps before the registered reset). 680,765 cells, 239,380 um2, 637 macros. Inside both full builds its paths meet the clock, and its layout build meets it by 16 ps | `make synth TOP=gt_queue_manager`, `make synth TOP=gt_queue_manager EXTRA_DEFINES=-DGT_LAYOUT_BUILD` |
 | CI on two cores | within 45 minutes | 38 min 19 s. `.ci/run` from a clean clone with an empty HOME, held to two cores with taskset while the other cores were idle, passed in 2,299 s using 76 CPU-minutes: 161 passed in the simulator, 388 model cases, 34 tests under coverage, 49 proofs, 61 mutants caught and 1 waived. Its streams used 2,599 s (simulation), 882 s (coverage), 976 s (proofs and mutants) and 132 s (checks) of processor time. The same suite took 64 min 33 s and 129 CPU-minutes on an earlier host, whose simulation stream used 4,652 s of processor time against 2,599 s here, so the host's speed decides the margin. It ran on the tree before this README's figures | `.ci/run` |
 
-The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 1.6 million cells (1,584,358 in the `make gatesim` run), far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. Every port but the clock has its own minimum and maximum delay, 5 % and 40 % of the period, against a virtual clock whose source latency (200 ps) stands for the clock tree insertion delay at the registers that drive and capture these ports in the chip. The figure lies between the insertion delays measured at the fast and the slow corner of the unit layouts, and the layout report lists each unit's own. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. The logic of `gt_tcqf_top` between its units (the register that opens the pipes, the ingress gating and the end of initialization) is the ingress gate `gt_ingress_gate`, laid out as a unit like the others. Its port buffers take more area than its cells, so its die is sized at 15 % utilization instead of 40 %. Ten of the twelve units pass every check. Each run used one to four cores.
+The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 1.6 million cells (1,593,983 in the `make gatesim` run), far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. Every port but the clock has its own minimum and maximum delay, 5 % and 40 % of the period, against a virtual clock whose source latency (200 ps) stands for the clock tree insertion delay at the registers that drive and capture these ports in the chip. The figure lies between the insertion delays measured at the fast and the slow corner of the unit layouts, and the layout report lists each unit's own. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. The logic of `gt_tcqf_top` between its units (the register that opens the pipes, the ingress gating and the end of initialization) is the ingress gate `gt_ingress_gate`, laid out as a unit like the others. Its port buffers take more area than its cells, so its die is sized at 15 % utilization instead of 40 %. Ten of the twelve units pass every check. Each run used one to four cores.
 
 | Unit | Cells | Macros | Routed, DRC | Setup slack, slow corner | Hold slack, fast corner | Routed netlist against RTL | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -94,7 +94,7 @@ The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes
 
 Every row ran on RTL, file lists, constraints and layout settings equal to this tree's. The ingress gate was laid out on this tree by `make pnr TOP=gt_ingress_gate PNR_CORES=1` in 45 s on one core (18 cells after synthesis, one of them a register, and 54 after layout with the port, clock and hold buffers; hold +132.9 ps at the slow corner, setup +368.9 ps at the fast one, both proof steps equivalent). The egress scheduler, whose RTL changed, was laid out again on this tree by `make pnr-units PNR_UNITS=gt_egress_scheduler PNR_CORES=2` in 142 s on 2 threads (hold +69.3 ps at the slow corner, setup +280.3 ps at the fast one, both proof steps equivalent), as a new run of the unit with no ECO, and the other rows come from earlier runs on RTL equal to this tree's. Note that a run limited by `PNR_UNITS` still lists every unit of `syn/units.list` and fails on those it did not run, as it did here for the other ten. The buffer manager's die is now set by packed macros (a halo of 6 um beside the pin edge and 2 um above and below, a 1.04 mm2 core), and its clock tree reaches the registers at 669 to 847 ps at the slow corner and 411 to 527 ps at the fast one, far past the 200 ps that the ports are timed against. Its worst setup path runs from the input `store.verdict_queue` into a write lane's slot history, and the `cells.group_free` outputs, summed without a register from flops across the die, miss by 40.6 ps; the worst path between registers misses by 35.4 ps. About 260,000 hold buffers were inserted at its inputs, and hold still misses by 15.4 ps at a reorder RAM pin. The run took 58 minutes on 3 cores and 11.1 GB. Its reset, which came in as a port and gated logic cones and outputs across the die, is now registered at the unit's boundary, which removed the reset paths that had missed by about 1 ns. Timing the two large units' ports against a virtual clock that follows their own tree was decided but not run. The queue manager's layout (0.45 mm2 core, 6.9 GB) was stopped after its clock tree for lack of time.
 
-`make gatesim GATE_CORES=2` passes on this tree, in 537 s beside other work. The layout build's RTL runs the top-level transit test from unknown state (291 checks, 38 frames checked, no unknown output over 16,223 clocks, 11 s). Synthesis of the layout build took 277 s on 2 threads (1,584,358 cells, 251,424 registers, 1,610 macros, layout estimate met by 35 ps). Its netlist, run from unknown state with the kit's cell models, leaves reset with every control output known (1,801 checks) and passes the same transit test against the model (291 checks, 38 of 40 frames sent and checked, 2 dropped as the model predicts, 240 s). A watch bound into the top fails either run on an unknown control output from the second clock of reset.
+`make gatesim GATE_CORES=1` passes on this tree, in 1,122 s on one core beside other work. The layout build's RTL runs the top-level transit test from unknown state (291 checks, 38 frames checked, no unknown output over 16,223 clocks, 24 s). Synthesis of the layout build took 703 s on 1 thread and 4.4 GB (1,593,983 cells, 251,425 registers, 1,610 macros, layout estimate met by 91 ps). Its netlist, run from unknown state with the kit's cell models, leaves reset with every control output known (1,801 checks) and passes the same transit test against the model (291 checks, 38 of 40 frames sent and checked, 2 dropped as the model predicts, 373 s). A watch bound into the top fails either run on an unknown control output from the second clock of reset.
 
 ## Verification
 
