@@ -123,6 +123,14 @@ bank. Banks 0 to 3 take the blocks that enqueue lanes 0 to 3 fill for a
 short queue, and bank 4 takes block reads and merges. So every block written
 into a port's head RAM on one clock goes to its own bank.
 
+A head RAM word is registered on the clock given below for its write and
+reaches the RAM on the next clock, because the code words of the fills come
+late in their clock and the banks of the four ports lie far apart. A read on
+that next clock of the word being written takes it from the register, so
+the queues see every word as written on the clock of its write. The
+write-back RAMs are written a clock late in the same way (see `Write-back
+buffer`_).
+
 Every filled block is written to the block RAM, a short queue's block
 included, so the block RAM always holds every written block of every chain
 and the head RAM is only a cache. A block returns to the free supply when
@@ -147,7 +155,7 @@ A block that a redirected head completes is registered on the clock it
 fills and encoded on the next clock, because the redirected descriptor comes
 from the dequeue port through the head select late in the clock. Such a
 block is never cached in a head RAM, and its write-back row is written a
-clock later than the others (see `Write-back buffer`_).
+clock after its push (see `Write-back buffer`_).
 
 Every read of the three RAMs is decoded.
 
@@ -381,11 +389,13 @@ its RAM, decoded and registered on the clock after, in place of the block
 RAM word. A block written on the clock before the RAM read is read from the
 block RAM.
 
-A redirect fill's row is written on the clock after its push. If its entry
-is sent on that clock, the RAM read misses the write, so the code word being
-written is registered and taken in place of the RAM word. A block read can
-not hit such an entry before the row is written, because a read of a block
-filled on clock t reaches its entry match on t + 3 at the earliest.
+Every fill's row is written on the clock after its push, from its
+registered code word, or for a redirect fill from the code word made on that
+clock. If its entry is sent on that clock, the RAM read misses the write, so
+the code word being written is registered and taken in place of the RAM
+word. A block read can not hit such an entry before the row is written,
+because a read of a block filled on clock t reaches its entry match on t + 3
+at the earliest.
 
 A freed block may be reused before its entry is written. The block number of
 each block that enters the free FIFO is therefore compared with the entries,

@@ -7,13 +7,13 @@ module gt_qm_block_code_checker
     input logic clk,
     input logic rst_n,
 
-    input logic   [          SRC_REDIRECT0-1:0]                   push_valid,
-    input logic   [            NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] push_code,
-    input logic   [            NUM_SOURCES-1:0][     BLOCK_W-1:0] fresh_block,
-    input block_t [            NUM_SOURCES-1:0]                   push_data,
-    input logic   [NUM_SOURCES-1:SRC_REDIRECT0]                   late_valid_q,
-    input logic   [               WB_DEPTH-1:0]                   hit_mark,
-    input logic   [NUM_SOURCES-1:SRC_REDIRECT0][  WB_INDEX_W-1:0] late_entry_q
+    input logic   [SRC_REDIRECT0-1:0]                   push_valid,
+    input logic   [  NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] push_code,
+    input logic   [  NUM_SOURCES-1:0][     BLOCK_W-1:0] fresh_block,
+    input block_t [  NUM_SOURCES-1:0]                   push_data,
+    input logic   [  NUM_SOURCES-1:0]                   late_valid_q,
+    input logic   [     WB_DEPTH-1:0]                   hit_mark,
+    input logic   [  NUM_SOURCES-1:0][  WB_INDEX_W-1:0] late_entry_q
 );
 
   logic [            NUM_SOURCES-1:0]                   code_bad;
@@ -53,13 +53,13 @@ module gt_qm_block_code_checker
       assert property (@(posedge clk) disable iff (!rst_n) late_valid_q[s] |->
                        !code_bad[s] && (code_data[s] == data_q[s]))
       else $error("redirect source %0d: late code word is not its block", s);
-
-      // A block read cannot reach a redirect entry before its row is written
-      a_late_no_hit :
-      assert property (@(posedge clk) disable iff (!rst_n) late_valid_q[s] |->
-                       !hit_mark[late_entry_q[s]])
-      else $error("redirect source %0d: block read hit an entry in its late write", s);
     end
+
+    // A block read cannot reach an entry before its row is written
+    a_late_no_hit :
+    assert property (@(posedge clk) disable iff (!rst_n) late_valid_q[s] |->
+                     !hit_mark[late_entry_q[s]])
+    else $error("source %0d: block read hit an entry in its late write", s);
   end
 
 endmodule

@@ -58,6 +58,11 @@ module gt_qm_head_ram
   logic [      BANK_W-1:0]                   rd_bank;
   logic [  HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] bank_data;
   logic [      BANK_W-1:0]                   bank_q;
+  logic [  HEAD_BANKS-1:0]                   late_valid_q;
+  logic [  HEAD_BANKS-1:0][ HEAD_ADDR_W-1:0] late_addr_q;
+  logic [  HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] late_data_q;
+  logic                                      bypass_q;
+  logic [BLOCK_CODE_W-1:0]                   bypass_data_q;
   // The queues take only the descriptors of a word, and the corrected word is not written on
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BLOCK_DATA_W-1:0]                   word_data;
@@ -128,19 +133,42 @@ module gt_qm_head_ram
     tag_gen   <= gen[rd_addr[HEAD_ADDR_W-1-:QIDX_W]];
   end
 
+  // Write each word on the clock after its fill or landing. Its code word comes from the gather of
+  // all lists and the encoder late in the clock, and the banks of the four ports lie apart
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_valid_q <= '0;
+    end else begin
+      late_valid_q <= wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < HEAD_BANKS; b++) begin
+      late_addr_q[b] <= wr_addr[b];
+      late_data_q[b] <= wr_data[b] ^ wr_flip[b];
+    end
+  end
+
   for (genvar b = 0; b < HEAD_BANKS; b++) begin : g_bank
     gt_ram_1r1w #(
         .DEPTH(HEAD_WORDS),
         .WIDTH(BLOCK_CODE_W)
     ) u_bank (
         .clk(clk),
-        .wr_en(wr_valid[b] && rst_n),
-        .wr_addr(wr_addr[b]),
-        .wr_data(wr_data[b] ^ wr_flip[b]),
+        .wr_en(late_valid_q[b] && rst_n),
+        .wr_addr(late_addr_q[b]),
+        .wr_data(late_data_q[b]),
         .rd_en(rd_valid && rst_n),
         .rd_addr(rd_addr),
         .rd_data(bank_data[b])
     );
+  end
+
+  // Take a word read on the clock of its write from that write, which the RAM read misses
+  always_ff @(posedge clk) begin
+    bypass_q      <= late_valid_q[rd_bank] && (late_addr_q[rd_bank] == rd_addr);
+    bypass_data_q <= late_data_q[rd_bank];
   end
 
   // Select the bank of the read and decode its word
@@ -151,7 +179,7 @@ module gt_qm_head_ram
   end
 
   gt_qm_block_dec u_dec (
-      .code(bank_data[bank_q]),
+      .code(bypass_q ? bypass_data_q : bank_data[bank_q]),
       .data(word_data),
       .code_fixed(word_fixed),
       .error_single(word_single),
@@ -171,8 +199,8 @@ module gt_qm_head_ram
         reported_q[{tag_queue, tag_slot}] <= 1'b1;
       end
       for (int b = 0; b < HEAD_BANKS; b++) begin
-        if (wr_valid[b]) begin
-          reported_q[wr_addr[b]] <= 1'b0;
+        if (late_valid_q[b]) begin
+          reported_q[late_addr_q[b]] <= 1'b0;
         end
       end
     end

@@ -23,21 +23,22 @@ module gt_qm_wb_ram
     output logic [BLOCK_CODE_W-1:0] rd_code
 );
 
-  logic                                                 inject_q;
-  logic                                                 inject_double_q;
-  logic [            NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] flip;
-  logic [            NUM_SOURCES-1:0]                   write;
-  logic [            NUM_SOURCES-1:0][  WB_INDEX_W-1:0] write_entry;
-  logic [            NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] write_code;
-  logic [NUM_SOURCES-1:SRC_REDIRECT0]                   late_valid_q;
-  logic [NUM_SOURCES-1:SRC_REDIRECT0][  WB_INDEX_W-1:0] late_entry_q;
-  logic [NUM_SOURCES-1:SRC_REDIRECT0][BLOCK_CODE_W-1:0] late_flip_q;
-  logic [            NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] ram_code;
-  logic [               SOURCE_W-1:0]                   source_q;
-  logic                                                 bypass;
-  logic [           BLOCK_CODE_W-1:0]                   bypass_code;
-  logic                                                 bypass_q;
-  logic [           BLOCK_CODE_W-1:0]                   bypass_code_q;
+  logic                                       inject_q;
+  logic                                       inject_double_q;
+  logic [  NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] flip;
+  logic [  NUM_SOURCES-1:0]                   write;
+  logic [  NUM_SOURCES-1:0][  WB_INDEX_W-1:0] write_entry;
+  logic [  NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] write_code;
+  logic [  NUM_SOURCES-1:0]                   late_valid_q;
+  logic [  NUM_SOURCES-1:0][  WB_INDEX_W-1:0] late_entry_q;
+  logic [  NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] late_flip_q;
+  logic [SRC_REDIRECT0-1:0][BLOCK_CODE_W-1:0] late_code_q;
+  logic [  NUM_SOURCES-1:0][BLOCK_CODE_W-1:0] ram_code;
+  logic [     SOURCE_W-1:0]                   source_q;
+  logic                                       bypass;
+  logic [ BLOCK_CODE_W-1:0]                   bypass_code;
+  logic                                       bypass_q;
+  logic [ BLOCK_CODE_W-1:0]                   bypass_code_q;
 
   // Flip code bits 0 and 1 of the lowest source that pushes, once armed
   always_ff @(posedge clk) begin
@@ -65,30 +66,36 @@ module gt_qm_wb_ram
     end
   end
 
-  // Write each code word, a redirect fill's on the next clock, once it is coded
+  // Write every code word on the clock after its push. The fills' words come from the gather of
+  // all lists and the encoder, which leaves no time for the wires to the RAMs in the push clock,
+  // and a redirect fill's word is only coded on that next clock
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
-    if (s < SRC_REDIRECT0) begin : g_now
-      assign write[s] = push_valid[s];
-      assign write_entry[s] = push_entry[s];
-      assign write_code[s] = push_code[s] ^ flip[s];
-    end else begin : g_late
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        late_valid_q[s] <= 1'b0;
+      end else begin
+        late_valid_q[s] <= push_valid[s];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      late_entry_q[s] <= push_entry[s];
+      late_flip_q[s]  <= flip[s];
+    end
+
+    if (s < SRC_REDIRECT0) begin : g_fill
+      // Load on every clock: an enable would put the late fill flag on every bit
       always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          late_valid_q[s] <= 1'b0;
-        end else begin
-          late_valid_q[s] <= push_valid[s];
-        end
+        late_code_q[s] <= push_code[s];
       end
 
-      always_ff @(posedge clk) begin
-        late_entry_q[s] <= push_entry[s];
-        late_flip_q[s]  <= flip[s];
-      end
-
-      assign write[s] = late_valid_q[s];
-      assign write_entry[s] = late_entry_q[s];
+      assign write_code[s] = late_code_q[s] ^ late_flip_q[s];
+    end else begin : g_redirect
       assign write_code[s] = push_code[s] ^ late_flip_q[s];
     end
+
+    assign write[s] = late_valid_q[s];
+    assign write_entry[s] = late_entry_q[s];
 
     gt_ram_1r1w #(
         .DEPTH(WB_DEPTH),
@@ -104,12 +111,12 @@ module gt_qm_wb_ram
     );
   end
 
-  // Take a redirect entry sent on the clock of its late write from that write, which the RAM read
-  // of the same clock misses
+  // Take an entry sent on the clock of its write from that write, which the RAM read of the same
+  // clock misses
   always_comb begin
     bypass = 1'b0;
     bypass_code = '0;
-    for (int s = SRC_REDIRECT0; s < NUM_SOURCES; s++) begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
       if (rd_valid && late_valid_q[s] && (late_entry_q[s] == rd_entry)) begin
         bypass = 1'b1;
         bypass_code = bypass_code | write_code[s];
