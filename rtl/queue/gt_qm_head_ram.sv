@@ -49,29 +49,31 @@ module gt_qm_head_ram
     output logic ecc_double
 );
 
-  logic [  HEAD_BANKS-1:0]                   wr_valid;
-  logic [  HEAD_BANKS-1:0][ HEAD_ADDR_W-1:0] wr_addr;
-  logic [  HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] wr_data;
-  logic [  HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] wr_flip;
-  logic                                      rd_valid;
-  logic [ HEAD_ADDR_W-1:0]                   rd_addr;
-  logic [      BANK_W-1:0]                   rd_bank;
-  logic [  HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] bank_data;
-  logic [      BANK_W-1:0]                   bank_q;
-  logic [  HEAD_BANKS-1:0]                   late_valid_q;
-  logic [  HEAD_BANKS-1:0][ HEAD_ADDR_W-1:0] late_addr_q;
-  logic [  HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] late_data_q;
-  logic                                      bypass_q;
-  logic [BLOCK_CODE_W-1:0]                   bypass_data_q;
+  logic [     HEAD_BANKS-1:0]                   wr_valid;
+  logic [     HEAD_BANKS-1:0][ HEAD_ADDR_W-1:0] wr_addr;
+  logic [     HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] wr_data;
+  logic [     HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] wr_flip;
+  logic                                         rd_valid;
+  logic [    HEAD_ADDR_W-1:0]                   rd_addr;
+  logic [         BANK_W-1:0]                   rd_bank;
+  logic [     HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] bank_data;
+  logic [         BANK_W-1:0]                   bank_q;
+  logic [     HEAD_BANKS-1:0]                   late_valid_q;
+  logic [     HEAD_BANKS-1:0][ HEAD_ADDR_W-1:0] late_addr_q;
+  logic [     HEAD_BANKS-1:0][BLOCK_CODE_W-1:0] late_data_q;
+  logic [QUEUES_PER_PORT-1:0]                   late_hit;
+  logic [   BLOCK_CODE_W-1:0]                   late_word;
+  logic                                         bypass_q;
+  logic [   BLOCK_CODE_W-1:0]                   bypass_data_q;
   // The queues take only the descriptors of a word, and the corrected word is not written on
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [BLOCK_DATA_W-1:0]                   word_data;
-  logic [BLOCK_CODE_W-1:0]                   word_fixed;
+  logic [   BLOCK_DATA_W-1:0]                   word_data;
+  logic [   BLOCK_CODE_W-1:0]                   word_fixed;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      word_single;
-  logic                                      word_double;
-  logic [  HEAD_WORDS-1:0]                   reported_q;
-  logic                                      report;
+  logic                                         word_single;
+  logic                                         word_double;
+  logic [     HEAD_WORDS-1:0]                   reported_q;
+  logic                                         report;
 
   // Write short queues' filled blocks, landing reads and short merges
   always_comb begin
@@ -165,10 +167,29 @@ module gt_qm_head_ram
     );
   end
 
-  // Take a word read on the clock of its write from that write, which the RAM read misses
+  // Take a word read on the clock of its write from that write, which the RAM read misses. Match
+  // every queue's request ahead of the dequeue, which arrives late and only selects
+  always_comb begin
+    late_hit  = '0;
+    late_word = '0;
+    for (int i = 0; i < QUEUES_PER_PORT; i++) begin
+      for (int b = 0; b < HEAD_BANKS; b++) begin
+        if ((hr_bank[i] == BANK_W'(b)) && late_valid_q[b] &&
+            (late_addr_q[b] == {QIDX_W'(i), hr_slot[i]})) begin
+          late_hit[i] = 1'b1;
+        end
+      end
+    end
+    for (int b = 0; b < HEAD_BANKS; b++) begin
+      if (rd_bank == BANK_W'(b)) begin
+        late_word = late_word | late_data_q[b];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    bypass_q      <= late_valid_q[rd_bank] && (late_addr_q[rd_bank] == rd_addr);
-    bypass_data_q <= late_data_q[rd_bank];
+    bypass_q      <= late_hit[deq_queue];
+    bypass_data_q <= late_word;
   end
 
   // Select the bank of the read and decode its word
