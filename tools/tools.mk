@@ -91,13 +91,15 @@ endif
 endif
 
 # Lay out one unit in its own folder, with its log and exit status beside it.
-# Each unit keeps a synthesis cache of its own, so that units can run at once
+# Each unit keeps a synthesis cache of its own, so that units can run at once.
+# The stock flow runs without the -j and -k of the unit loop, because its
+# stages depend on each other's files in ways that its rules do not state
 pnr-unit-%:
 	@$(FLIST) check rtl/gt_tcqf.f
 	@mkdir -p $(PNR_OUT)
 	@echo "-- layout of $*, log in $(PNR_OUT)/$*.log"
 	@rm -f $(PNR_OUT)/$*.status; start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -f tools/pnr.mk DESIGN_NAME=$* FILELIST=rtl/gt_tcqf.f OUT=$(PNR_OUT)/$* \
+	  MAKEFLAGS= $(MAKE) --no-print-directory -f tools/pnr.mk DESIGN_NAME=$* FILELIST=rtl/gt_tcqf.f OUT=$(PNR_OUT)/$* \
 	    SYNTH_GATESYN_BUILD_CACHE_DIR=$(abspath build/synth-cache/$*) \
 	    MACRO_MODELS=$(MACRO_MODELS) PNR_CORES=$(PNR_CORES) > $(PNR_OUT)/$*.log 2>&1; status=$$?; \
 	  echo "exit $$status seconds $$(( $$(date +%s) - start ))" > $(PNR_OUT)/$*.status; \
