@@ -43,7 +43,7 @@ module gt_write_cells_formal
   logic [CELL_W-1:0] release_cell;
   acct_t release_acct;
   logic alloc_cell;
-  logic [NUM_GROUPS-1:0][POOL_CNT_W-1:0] pool_count;
+  logic [NUM_GROUPS-1:0][POOL_CNT_W-1:0] pool_count_next;
 
   gt_axis_if ingress (
       .clk  (clk),
@@ -97,7 +97,7 @@ module gt_write_cells_formal
       .release_acct(release_acct),
       .release_ready(release_ready),
       .alloc_cell(alloc_cell),
-      .pool_count(pool_count)
+      .pool_count_next(pool_count_next)
   );
 
 `ifdef FORMAL
@@ -246,7 +246,7 @@ module gt_write_cells_formal
         assert (state == (place_release ? CELL_RELEASE : CELL_PLACED));
       end
       if (state == CELL_POOL) begin
-        assert (pool_count[track_group] != '0);
+        assert (u_dut.pool_count[track_group] != '0);
       end
       if (state == CELL_TAKEN) begin
         assert (u_dut.slot_valid[owner_slot]);

@@ -38,7 +38,7 @@ module gt_write_lane
     output acct_t                                            release_acct,
     input  logic                                             release_ready,
     output logic                                             alloc_cell,
-    output logic          [  NUM_GROUPS-1:0][POOL_CNT_W-1:0] pool_count
+    output logic          [  NUM_GROUPS-1:0][POOL_CNT_W-1:0] pool_count_next
 );
 
   (* anyseq *)logic                                       any_ready;
@@ -56,7 +56,7 @@ module gt_write_lane
   (* anyseq *)logic    [      CELL_W-1:0]                 any_release_cell;
   (* anyseq *)acct_t                                      any_release_acct;
   (* anyseq *)logic                                       any_alloc_cell;
-  (* anyseq *)logic    [  NUM_GROUPS-1:0][POOL_CNT_W-1:0] any_pool_count;
+  (* anyseq *)logic    [  NUM_GROUPS-1:0][POOL_CNT_W-1:0] any_pool_count_next;
 
   logic                                       reset_q;
   logic                                       quiet;
@@ -83,6 +83,6 @@ module gt_write_lane
   assign release_cell = any_release_cell;
   assign release_acct = any_release_acct;
   assign alloc_cell = any_alloc_cell;
-  assign pool_count = any_pool_count;
+  assign pool_count_next = any_pool_count_next;
 
 endmodule

@@ -59,7 +59,7 @@ module gt_buffer_manager
   logic [NUM_PIPES-1:0] lane_link_valid;
   logic [NUM_PIPES-1:0][CELL_W-1:0] lane_link_cell;
   logic [NUM_PIPES-1:0] lane_alloc;
-  logic [NUM_PIPES-1:0][NUM_GROUPS-1:0][POOL_CNT_W-1:0] lane_pool_count;
+  logic [NUM_PIPES-1:0][NUM_GROUPS-1:0][POOL_CNT_W-1:0] lane_pool_count_next;
 
   // Read lanes
   logic [NUM_PORTS-1:0][BEATS_PER_CELL-1:0] rd_valid;
@@ -115,6 +115,8 @@ module gt_buffer_manager
   logic [NUM_GROUPS-1:0] list_ram_write;
   logic [NUM_GROUPS-1:0][1:0] list_flip;
   logic [NUM_GROUPS-1:0][ROW_W:0] list_free_count;
+  logic [NUM_GROUPS-1:0][ROW_W:0] list_free_count_next;
+  logic [NUM_GROUPS-1:0][ROW_W:0] group_free_next;
   logic [NUM_GROUPS-1:0] list_corrected;
   logic [NUM_GROUPS-1:0] list_fatal;
 
@@ -215,7 +217,7 @@ module gt_buffer_manager
         .release_acct(release_acct),
         .release_ready(src_ready[NUM_PORTS+w]),
         .alloc_cell(lane_alloc[w]),
-        .pool_count(lane_pool_count[w])
+        .pool_count_next(lane_pool_count_next[w])
     );
 
     assign store.place[w] = place;
@@ -347,6 +349,7 @@ module gt_buffer_manager
         .ram_write(list_ram_write[g]),
         .inject_flip(list_flip[g]),
         .free_count(list_free_count[g]),
+        .free_count_next(list_free_count_next[g]),
         .ecc_corrected(list_corrected[g]),
         .ecc_fatal(list_fatal[g])
     );
@@ -455,13 +458,20 @@ module gt_buffer_manager
   end
 
   // Count the free cells of each group, pools included
+  // The sum is taken from the counts of the next clock and registered, because the counters lie
+  // across the whole unit and their sum missed the port's timing. It equals the sum of the
+  // counters on every clock.
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      cells.group_free[g] = list_free_count[g];
+      group_free_next[g] = list_free_count_next[g];
       for (int w = 0; w < NUM_PIPES; w++) begin
-        cells.group_free[g] = cells.group_free[g] + (ROW_W + 1)'(lane_pool_count[w][g]);
+        group_free_next[g] = group_free_next[g] + (ROW_W + 1)'(lane_pool_count_next[w][g]);
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    cells.group_free <= group_free_next;
   end
 
   // Register the error events

@@ -27,6 +27,7 @@ module gt_free_list
     input  logic [1:0] inject_flip,
 
     output logic [COUNT_W-1:0] free_count,
+    output logic [COUNT_W-1:0] free_count_next,
     output logic               ecc_corrected,
     output logic               ecc_fatal
 );
@@ -60,7 +61,7 @@ module gt_free_list
   logic                             ram_read;
 
   // Output buffer
-  logic [    ROW_W-1:0]             out_row          [OUT_DEPTH];
+  logic [    ROW_W-1:0]             out_row             [OUT_DEPTH];
   logic [OUT_PTR_W-1:0]             out_head;
   logic [OUT_PTR_W-1:0]             out_tail;
   logic [OUT_CNT_W-1:0]             out_count;
@@ -96,6 +97,13 @@ module gt_free_list
 
   logic                             pop_fire;
   logic                             lost_q;
+
+  // Counts a clock ahead
+  logic [  COUNT_W-1:0]             fresh_left_next;
+  logic [          1:0][  HALF_W:0] half_count_next;
+  logic                             refill_pending_next;
+  logic [OUT_CNT_W-1:0]             out_count_next;
+  logic                             lost_next;
 
   // Requests padded to a power of two, so a rotated index never leaves the array
   logic [  PAD_SRC-1:0]             valid_pad;
@@ -220,28 +228,48 @@ module gt_free_list
 
   assign out_writes = 2'(land_valid) + 2'(direct_push);
 
+  // Work out the counts of the next clock
+  // The unit registers its free count from these, so its output starts at a register.
+  always_comb begin
+    if (!rst_n) begin
+      fresh_left_next     = ALL_ROWS;
+      half_count_next     = '0;
+      refill_pending_next = 1'b0;
+      out_count_next      = '0;
+    end else begin
+      fresh_left_next = fresh_left;
+      if (refill_issue && issue_fresh) begin
+        fresh_left_next = fresh_left - 1'b1;
+      end
+      for (int h = 0; h < 2; h++) begin
+        half_count_next[h] = half_count[h] + (HALF_W + 1)'(half_write[h]) -
+            (HALF_W + 1)'(half_read[h]);
+      end
+      refill_pending_next = refill_issue;
+      out_count_next = out_count + OUT_CNT_W'(out_writes) - OUT_CNT_W'(pop_fire);
+    end
+  end
+
   // Advance pointers and counts
   always_ff @(posedge clk) begin
+    fresh_left     <= fresh_left_next;
+    half_count     <= half_count_next;
+    refill_pending <= refill_pending_next;
+    out_count      <= out_count_next;
     if (!rst_n) begin
-      fresh_left       <= ALL_ROWS;
       fresh_row        <= '0;
       half_wr_ptr      <= '0;
       half_rd_ptr      <= '0;
-      half_count       <= '0;
       refill_half      <= 1'b0;
       out_head         <= '0;
       out_tail         <= '0;
-      out_count        <= '0;
-      refill_pending   <= 1'b0;
       refill_fresh     <= 1'b0;
       refill_fresh_row <= '0;
       priority_src     <= '0;
     end else begin
       if (refill_issue && issue_fresh) begin
-        fresh_left <= fresh_left - 1'b1;
-        fresh_row  <= fresh_row + 1'b1;
+        fresh_row <= fresh_row + 1'b1;
       end
-      refill_pending   <= refill_issue;
       refill_fresh     <= issue_fresh;
       refill_fresh_row <= fresh_row;
 
@@ -252,15 +280,13 @@ module gt_free_list
         if (half_read[h]) begin
           half_rd_ptr[h] <= half_rd_ptr[h] + 1'b1;
         end
-        half_count[h] <= half_count[h] + (HALF_W + 1)'(half_write[h]) - (HALF_W + 1)'(half_read[h]);
       end
       refill_half <= read_half;
 
       if (pop_fire) begin
         out_head <= out_head + 1'b1;
       end
-      out_tail  <= out_tail + OUT_PTR_W'(out_writes);
-      out_count <= out_count + OUT_CNT_W'(out_writes) - OUT_CNT_W'(pop_fire);
+      out_tail <= out_tail + OUT_PTR_W'(out_writes);
 
       if (grant_first) begin
         priority_src <= (first_src == LAST_SRC) ? '0 : first_src + 1'b1;
@@ -282,15 +308,22 @@ module gt_free_list
   assign pop_row   = out_row[out_head];
 
   // Count a dropped entry for one more clock, so its fatal pulse leads the change of the count
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (!rst_n) begin
-      lost_q <= 1'b0;
+      lost_next = 1'b0;
     end else begin
-      lost_q <= ecc_fatal;
+      lost_next = ecc_fatal;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    lost_q <= lost_next;
   end
 
   assign free_count = fresh_left + ram_count + COUNT_W'(refill_pending) + COUNT_W'(out_count) +
       COUNT_W'(lost_q);
+  assign free_count_next = fresh_left_next + COUNT_W'(half_count_next[0]) +
+      COUNT_W'(half_count_next[1]) + COUNT_W'(refill_pending_next) + COUNT_W'(out_count_next) +
+      COUNT_W'(lost_next);
 
 endmodule

@@ -45,7 +45,7 @@ module gt_write_lane
     input  logic               release_ready,
 
     output logic                                  alloc_cell,
-    output logic [NUM_GROUPS-1:0][POOL_CNT_W-1:0] pool_count
+    output logic [NUM_GROUPS-1:0][POOL_CNT_W-1:0] pool_count_next
 );
 
   localparam int RING_W = $clog2(STAGE_BEATS);
@@ -143,6 +143,7 @@ module gt_write_lane
   logic     [  NUM_GROUPS-1:0]                            pool_pop;
   logic     [  NUM_GROUPS-1:0]                            pool_push;
   logic     [  NUM_GROUPS-1:0]                            pool_has;
+  logic     [  NUM_GROUPS-1:0][POOL_CNT_W-1:0]            pool_count;
 
   // Write pipeline: plan, staging read, bank write
   logic                                                   stage_wr_valid;
@@ -321,11 +322,22 @@ module gt_write_lane
 
   assign refill_ready = rst_n && (pool_count[owned_group] < POOL_CNT_W'(POOL_DEPTH));
 
+  // Count the pools a clock ahead, for the registered free count of the unit
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (!rst_n) begin
+        pool_count_next[g] = '0;
+      end else begin
+        pool_count_next[g] = pool_count[g] - POOL_CNT_W'(pool_pop[g]) + POOL_CNT_W'(pool_push[g]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
+    pool_count <= pool_count_next;
     if (!rst_n) begin
-      pool_head  <= '0;
-      pool_tail  <= '0;
-      pool_count <= '0;
+      pool_head <= '0;
+      pool_tail <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (pool_pop[g]) begin
@@ -334,7 +346,6 @@ module gt_write_lane
         if (pool_push[g]) begin
           pool_tail[g] <= pool_tail[g] + 1'b1;
         end
-        pool_count[g] <= pool_count[g] - POOL_CNT_W'(pool_pop[g]) + POOL_CNT_W'(pool_push[g]);
       end
     end
   end
