@@ -743,7 +743,13 @@ on the command line. A unit used once per pipe or port is laid out once. The
 die of each unit is sized for its pins as well as its cells, because a unit
 laid out alone has several thousand ports. The ingress gate is placed at 15 %
 utilization, because its port buffers take more area than its 18 cells. The
-macros are placed by the flow's own macro placer with a 10 um halo.
+macros are placed by the flow's own macro placer with a 10 um halo, or in the
+buffer and queue managers, whose dies are set by their macros, with 6 um beside
+the pin edge and 2 um above and below. After global routing, slew and
+capacitance are repaired once more, then hold, then slew and capacitance
+again (``syn/global_route_after.tcl``), because the flow's own hold repair
+comes after its last design repair and its hold buffers had left a net of
+the register block and one of the statistics unit past the slew limit.
 
 A unit passes when all of these hold on its final layout:
 

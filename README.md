@@ -162,8 +162,7 @@ The flow runs from the repository root with GNU make. It needs the simulator and
 | `make coverage` | Builds each testbench of `dv/coverage/tests.list` once under Verilator with line, branch and user coverage, runs those tests, and fails below 90 % of lines or branches of the RTL, on an exclusion without a reason, on a cover point never hit or on a failing test. Add `TESTS="a b"` to run some tests only. |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy of the repository in `build/mutants/` and runs the test that should catch it. A waived row is checked for its line but not run. Add `MUTANTS="m01 m02"` to run some rows only. |
 | `make synth` | Synthesizes the full-size default build for ASAP7 at 400 MHz, slow corner, with `syn/gt_tcqf.sdc`. Reports and netlist go to `build/synth/`, and the target fails if a path misses the clock. Add `TOP=<module>` to synthesize one unit, or `BUILD=gt_tcqf_mpls` for the MPLS-only build. |
-| `make pnr` | Synthesizes the layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) and places and routes it with the stock OpenROAD-flow-scripts and `syn/config.mk`. It fails on an open net, a router DRC violation, a port without its own minimum and maximum delay, or a negative setup or hold slack at either corner, and then proves the routed netlist equal to the RTL. Add `TOP=<module>` to lay out one unit. Results go to `build/pnr/`. |
-| `make pnr-units` | Runs `make pnr` for each unit of `syn/units.list` (or those named by `PNR_UNITS`) in `build/pnr-units/` and prints one table of every unit. It fails when any unit misses a check. |
+| `make pnr` | Lays out the layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) unit by unit: each unit of `syn/units.list` is synthesized and placed and routed with the stock OpenROAD-flow-scripts, `syn/config.mk` and `syn/gt_tcqf.sdc`, checked and proved equal to its RTL, and the table of every unit is printed. Then it runs `make gatesim`. It fails when any unit misses a check (an open net, a router DRC or antenna violation, a slew or capacitance violation, an untimed endpoint, a constraint other than the stated one, a timing exception, a port without its own minimum and maximum delay, negative setup or hold slack at either corner, or a proof step that is not equivalent), when a unit of the top level is missing from the list, or when a netlist run fails. `PNR_JOBS=2` lays out two units at once. `PNR_UNITS="a b"` lays out the named units only and says what it left out. `TOP=<module>` lays out one unit. Results go to `build/pnr/<unit>`. |
 | `make gatesim` | Runs the layout build's RTL from unknown state in the top-level transit test (`make gatesim-rtl`), then synthesizes the layout build and runs its netlist from unknown state: the reset check of `dv/gate/tb_gate_reset.sv` and the same transit test against the model. A watch bound into the top fails the run on any unknown control output after the second clock of reset. `make gatesim-run` repeats the netlist simulations on the last netlist. |
 | `make clean` | Removes `build/`. |
 
