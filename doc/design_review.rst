@@ -761,3 +761,43 @@ write or a counter read.
        because no decision is made in the 8 clocks after a swap. The deficit
        write must use the deficit plus quantum that the look-ahead judged.
      - None yet
+   * - 63
+     - The head RAM and write-back RAM words of the queue manager are written
+       to their macros a clock after the fill, from registers, and a read on
+       that clock takes the word from the register. The review worked a read
+       on the fill clock (never made, because a queue takes a word it fills
+       directly), a read on the late write's clock, a match in another bank,
+       a landing and a fill of one slot on two clocks running, reset in the
+       middle, error injection, the error flag cleared a clock later, and the
+       write-back RAM's fill sources beside its redirect sources.
+     - None found
+     - No change. Dropping the head RAM bypass fails 12 of the 17 queue
+       manager tests and dropping the write-back bypass of the fill sources
+       fails ``qm_random`` and ``qm_ecc``. Removing the clear of a word's
+       error flag on its write is caught by no test (Known issues).
+     - ``qm_urgency`` (mutant ``m71``), ``qm_ecc``, ``qm_random``
+   * - 64
+     - The buffer manager's ``cells.group_free`` comes from a register loaded
+       with the sum of the free lists' and write lanes' counts of the next
+       clock, in place of the sum of their current counts. The review worked
+       reset entry and exit, the pool fill, a push and a pop of one group on
+       one clock, pool refills, reclaim frees, a fatal ECC drop and its
+       ``ecc_fatal`` pulse, and saturation, and proved the old and new free
+       list equal at the formal size (unbounded, the old count against the
+       new next count a clock later).
+     - None found
+     - No change. The ``ecc_fatal`` pulse still leads the drop of
+       ``group_free`` by one clock.
+     - ``bm_errors``, ``bm_reset``, the buffer proofs, mutants ``m01``,
+       ``m03``, ``m06`` and ``m35`` on their new lines
+   * - 65
+     - The logic of ``gt_tcqf_top`` between its units (the register that opens
+       the pipes a clock after initialization, the gating of each pipe's
+       ``tvalid`` and ``tready`` by reset, that register and the regulator
+       hold, and the end of initialization) is the unit
+       ``gt_ingress_gate``, so that it is laid out. The review proved the
+       old top's logic and the new unit with the top's wiring equal by
+       induction.
+     - None found
+     - No change
+     - every ``top_*`` and ``regs_*`` test
