@@ -122,6 +122,10 @@ Each line names a failing test, a missed target, a limit or a part not built, wi
 - The queue manager misses 400 MHz in its own synthesis by 15 ps, after six attempts over three rounds of work (-586, -277, -174, -118, -52 and -35 ps). The latest path runs from the detach's merge lanes into a queue's lane descriptor. Inside the full and MPLS-only builds its paths meet the clock, and its layout build meets the synthesis gate by 16 ps.
 - The queue manager holds about 65,900 flops against the plan's budget of about 50,000. The budget was accepted as missed, and the registered count steps, block return and lane flags of the timing work added about 6,000.
 - Of the twelve units of the layout build, ten pass `make pnr-units`. The buffer manager routes with no DRC fault and its routed netlist is equivalent, but misses setup by 153.6 ps (an input into a write lane's slot history, and the `cells.group_free` outputs summed from flops across the die) and hold by 15.4 ps, after three attempts. Its ports are timed against the 200 ps virtual clock of every unit, while its own tree reaches its registers at 0.4 to 0.85 ns, so its inputs took about 260,000 hold buffers and its outputs lose the difference. Timing the ports of the buffer and queue managers, which hold most of the chip's registers, against a virtual clock that follows their own tree was decided, because the chip's balanced tree reaches every register at about their insertion delay, but it was not run. Registering `group_free` would also help, at one clock more of latency in the admission's per-group floor. The queue manager's layout was stopped after its clock tree with setup at -1,179 ps, mostly at the write-back RAMs' write data pins, which needs a look at the placement of those macros.
+- Each unit is laid out against the port delays of `syn/gt_tcqf.sdc`, 40 % of the period for the logic outside each port, but the checks let a unit's own logic behind a port take up to 60 %. A path between two units can therefore pass both layouts and still be up to 20 % of the period longer than the clock, and the hold budgets of 5 % on both sides leave a like gap. Paths between units are timed only in `make synth`, before layout, and for setup only.
+- The MPLS-only build is not laid out. It changes the parser, the header rewriter, the statistics unit and the register block, which `make pnr` lays out in the default build's form. It is synthesized and timed by `make synth BUILD=gt_tcqf_mpls`.
+- The layout checks compare the clocks, uncertainties, latencies and port delays of the final constraints with `syn/gt_tcqf.sdc`, but not the port drive (`set_driving_cell`) or load (`set_load`). The platform sets no fanout limit, so the fanout check cannot fail.
+- No test removes the clear of a head RAM word's error flag when the word is written. `qm_ecc` still passes with that line removed, so a second error in a refilled slot that goes unreported would not be caught.
 - The 1R1W RAM wrapper leaves out `fakeregfile_128x64`, whose pins routed with spacing faults under the earlier wide halos, so such arrays take twice as many 64x64 macros (the mapper 22 to 44, the buffer manager 288 to 576). With the packed halos a small design of eight of them routed clean, but the wrapper was not switched back, because that would change the macros of units that pass.
 - The equivalence proof of a routed unit takes x and undriven bits of the RTL reference as don't care, such as the slices of a shared interface that another unit drives. The splits of the egress scheduler and of admission into parts were checked by their tests, proofs and mutants, and not proved equal to the unsplit units (the cycle timer's split was).
 - The queue manager's proof of the whole unit (two ports of two cycle and two best-effort queues, blocks of two descriptors, SECDED replaced by pass-through stand-ins) is bounded at 7 clocks, 6 after the unit's registered reset: a descriptor is sent on its clock 3 and reclaimed on its clock 6, a block is written back and freed, and a detach comes on clock 4, but no merge and no block read back from the block RAM fall inside that bound. The single-queue proofs (order bounded at 13 clocks, heads and counts at 16) reach a block read back. Merges are checked by the bound checker in simulation only.
