@@ -710,27 +710,26 @@ watch saw no unknown output.
      - Target
    * - RTL run from unknown state
      - passed, 291 checks, 38 frames checked against the model, 16,223
-       clocks watched with no unknown output, 24 s with the build
+       clocks watched with no unknown output, 15 s with the build
      - ``make gatesim-rtl``
    * - Layout build netlist
-     - 1,593,983 cells, 251,425 registers, 1,610 macros. The layout estimate
-       meets 400 MHz with 91 ps to spare.
+     - 1,590,585 cells, 257,913 registers, 1,610 macros. The layout estimate meets 400 MHz
+       with 55 ps to spare.
      - ``make gatesim-synth``
    * - Synthesis run
-     - 11 min 43 s on 1 thread (``GATE_CORES=1``), 4.4 GB at its peak
+     - 6 min 51 s on 2 threads (``GATE_CORES=2``)
      - ``make gatesim-synth``
    * - Reset from unknown state
-     - passed, 1,801 checks, 22 s with the build of the netlist
+     - passed, 1,801 checks, 19 s with the build of the netlist
      - ``make gatesim-run``
    * - Transit test on the netlist
      - passed, 291 checks. 38 of the 40 frames left and were checked, and 2
-       were dropped as the model predicts. 16,225 clocks in 373 s with the
-       build of the netlist (about 43 clocks a second), 16,223 clocks watched
-       with no unknown output
+       were dropped as the model predicts. 333 s with the build of the
+       netlist, 16,223 clocks watched with no unknown output
      - ``make gatesim-run``
    * - Whole run
-     - 18 min 42 s on one core beside other work
-     - ``make gatesim GATE_CORES=1``
+     - 13 min on two cores beside other work
+     - ``make gatesim GATE_CORES=2``
 
 Unit layouts
 ------------

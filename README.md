@@ -68,33 +68,33 @@ Each figure below names the make target that measured it. All simulation figures
 | A PE flow at exactly its contract in 256-byte frames (case 14) | no loss at any arrival phase | 320 frames over all 16 phases, none lost | `make test`, `top_contract_phase` |
 | Cell conservation | free + queued + in flight = total | asserted every clock by the top-level checker in every top test, and read from the occupancy registers at every quiet point against the model | `make test`, every `top_*` test |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90 % of lines and of branches, every cover point hit | 98.4 % of lines (5,144 of 5,230) and 97.1 % of branches (1,520 of 1,566) over 34 tests, with the lines that only the MPLS-only build compiles counted as missed; queue manager 97.8 % and 98.0 %, egress 99.5 % and 96.7 %, timer 97.3 % and 98.1 %, register block 99.8 % and 100 %, with no exclusion but ten constant functions; all 68 cover points hit | `make coverage` (in `make ci`) |
-| Mutants | every one caught, at most two waived | 62 rows across every unit, 35 in control logic: 61 caught by their tests or proofs, 1 waived as equivalent (m04), which is checked for its line but not run. Rows m65 to m68 were chosen by hand on the fit of a head against its room: the pending head against the decision clock's room, and the pending, look-ahead best-effort and current cycle queue heads one byte short. Rows m69 and m70 were chosen by hand on the DWRR look-ahead's view of a class passed over in the previous decision, with its credit dropped and with the view inverted. Rows m60 to m62 were drawn on the release of early frames after a PTP step, and m63 and m64 were chosen by hand on the departure limits kept across a port stop. m32, the budget slot epoch, is caught by the mapper budget proof with the boundary count left free | `make mutants` (in `make ci`) |
+| Mutants | every one caught, at most two waived | 63 rows across every unit, 36 in control logic: 62 caught by their tests or proofs, 1 waived as equivalent (m04), which is checked for its line but not run. Row m71 was chosen by hand on the queue manager's head RAM bypass of a word read on the clock of its registered write. Rows m65 to m68 were chosen by hand on the fit of a head against its room: the pending head against the decision clock's room, and the pending, look-ahead best-effort and current cycle queue heads one byte short. Rows m69 and m70 were chosen by hand on the DWRR look-ahead's view of a class passed over in the previous decision, with its credit dropped and with the view inverted. Rows m60 to m62 were drawn on the release of early frames after a PTP step, and m63 and m64 were chosen by hand on the departure limits kept across a port stop. m32, the budget slot epoch, is caught by the mapper budget proof with the boundary count left free | `make mutants` (in `make ci`) |
 | Formal proofs | proofs pass, bounded ones with their depth | 49 of 49 proofs pass, in 2,193 s on two cores shared with the other streams in the two-core CI run below. Unbounded: FIFO, RMW pipeline, buffer free lists, read position of every read lane, write lane quiet in reset, no bank accessed twice in a clock across the whole buffer manager (lanes as stand-ins), cell ownership of the read lane and of the reclaim walker, every admission account (in flight, reserve, shared, per class, reclaim) and the answers for several events a clock, by k-induction with 17 lemmas. SECDED complete. Bounded: the whole queue manager at two ports at 7 clocks (6 after its registered reset) (order, no descriptor lost or duplicated, counts, never hidden; a descriptor sent and reclaimed, a block written back and freed, a detach), one queue's order at 13 clocks and heads and counts at 16 (reach a block read back from the block RAM), write-lane cell ownership at 20 clocks (reaches the first release), admission account moves at 12, scheduler at 24 (with the DWRR turn and look-ahead), mapper budgets with a free boundary count at 11 (frames 0 to 2 clocks apart) | `make formal` (in `make ci`) |
-| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | met with 30 ps to spare in the layout estimate, latest path from admission's refund register into the shared pool account: 1,650,753 cells, 242,870 registers, 2,452,123 um2, 3,183 macros, ideal-clock worst slack -9.2 ns and total -40,903 ns before buffering, 5 min 45 s on 2 threads beside other work | `make synth` |
-| The same, MPLS-only build | no negative slack | met with 34 ps to spare in the layout estimate, latest path from the queue manager's enqueue match register into a head RAM's write data: 1,530,086 cells, 227,324 registers, 2,289,537 um2, 2,543 macros, ideal-clock worst slack -9.2 ns and total -41,958 ns before buffering, 4 min 56 s on 2 threads beside other work | `make synth BUILD=gt_tcqf_mpls` |
-| The queue manager alone, full size | at most about 50,000 flops, synthesis within 20 minutes, no negative slack | 65,913 flops (missed, accepted), synthesis in 106 s on 2 threads (met), missed 400 MHz by 15 ps in the layout estimate, after six attempts over three rounds of work (-586, -277, -174, -118, -52 and -35 ps before the registered reset). 680,765 cells, 239,380 um2, 637 macros. Inside both full builds its paths meet the clock, and its layout build meets it by 16 ps | `make synth TOP=gt_queue_manager`, `make synth TOP=gt_queue_manager EXTRA_DEFINES=-DGT_LAYOUT_BUILD` |
-| CI on two cores | within 45 minutes | 38 min 19 s. `.ci/run` from a clean clone with an empty HOME, held to two cores with taskset while the other cores were idle, passed in 2,299 s using 76 CPU-minutes: 161 passed in the simulator, 388 model cases, 34 tests under coverage, 49 proofs, 61 mutants caught and 1 waived. Its streams used 2,599 s (simulation), 882 s (coverage), 976 s (proofs and mutants) and 132 s (checks) of processor time. The same suite took 64 min 33 s and 129 CPU-minutes on an earlier host, whose simulation stream used 4,652 s of processor time against 2,599 s here, so the host's speed decides the margin. It ran on the tree before this README's figures | `.ci/run` |
+| Timing at 400 MHz, ASAP7 slow corner, full default build | no negative slack | met with 55 ps to spare in the layout estimate, latest path from admission's DetNet verdict register into the shared pool account: 1,638,140 cells, 249,385 registers, 2,452,246 um2, 3,183 macros, ideal-clock worst slack -9.1 ns and total -41,050 ns before buffering, 5 min 56 s on 4 threads beside other work | `make synth` |
+| The same, MPLS-only build | no negative slack | met with 23 ps to spare in the layout estimate, latest path from the buffer manager's phase register into its registered `group_free`: 1,527,544 cells, 233,868 registers, 2,290,640 um2, 2,543 macros, ideal-clock worst slack -9.5 ns and total -42,541 ns before buffering, 5 min 20 s on 3 threads beside other work | `make synth BUILD=gt_tcqf_mpls` |
+| The queue manager alone, full size | at most about 50,000 flops, synthesis within 20 minutes, no negative slack | 72,412 registers (missed, accepted), synthesis in 104 s on 2 threads (met), missed 400 MHz by 14 ps in the layout estimate, after six attempts over three rounds of work (-586, -277, -174, -118, -52 and -35 ps before the registered reset). 693,413 cells, 242,401 um2, 637 macros. Inside both full builds its paths meet the clock, and the synthesis of its layout build within `make pnr` meets it by 8 ps | `make synth TOP=gt_queue_manager`, `make synth TOP=gt_queue_manager EXTRA_DEFINES=-DGT_LAYOUT_BUILD` |
+| CI on two cores | within 45 minutes | 38 min 19 s on an earlier tree, from a clean clone with an empty HOME, held to two cores with taskset while the other cores were idle (2,299 s, 76 CPU-minutes). This tree's `.ci/run` passed from a clean clone with an empty HOME in 54 min 53 s (3,293 s, 110 CPU-minutes), held to two cores that the layouts and synthesis runs beside it also used, so it does not measure the two-core time: 161 passed in the simulator, 34 tests under coverage (98.4 % of lines, 97.1 % of branches), 49 of 49 proofs, 62 mutants caught and 1 waived. Its streams used 4,070 s (simulation), 1,158 s (coverage), 1,180 s (proofs and mutants) and 165 s (checks) of processor time, against 2,599, 882, 976 and 132 s in the idle run, and only one mutant (3 s) was added between the two | `.ci/run` |
 
-The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 1.6 million cells (1,593,983 in the `make gatesim` run), far past 40,000, so `make pnr-units` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. Every port but the clock has its own minimum and maximum delay, 5 % and 40 % of the period, against a virtual clock whose source latency (200 ps) stands for the clock tree insertion delay at the registers that drive and capture these ports in the chip. The figure lies between the insertion delays measured at the fast and the slow corner of the unit layouts, and the layout report lists each unit's own. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. The logic of `gt_tcqf_top` between its units (the register that opens the pipes, the ingress gating and the end of initialization) is the ingress gate `gt_ingress_gate`, laid out as a unit like the others. Its port buffers take more area than its cells, so its die is sized at 15 % utilization instead of 40 %. Ten of the twelve units pass every check. Each run used one to four cores.
+The layout build (`GT_LAYOUT_BUILD`, a 256 KiB buffer and 512 flows) synthesizes to about 1.6 million cells, far past 40,000, so `make pnr` lays it out unit by unit from the same `syn/config.mk` and `syn/gt_tcqf.sdc`, with no setting given on the command line. Each unit of `syn/units.list` is synthesized with `GT_LAYOUT_BUILD` defined and taken through the stock flow as a top of its own, and a unit used once per pipe or port is laid out once. The logic of `gt_tcqf_top` between its units (the register that opens the pipes, the ingress gating and the end of initialization) is the unit `gt_ingress_gate`, so every module that the top instantiates is laid out, and the unit table fails if one is missing from the list. Every port but the clock has its own minimum and maximum delay, 5 % and 40 % of the period, against a virtual clock whose source latency (200 ps) stands for the clock tree insertion delay at the registers that drive and capture these ports in the chip. A unit laid out alone has several thousand ports, so the floorplan sizes each die for its pins as well as its cells. The routed netlist is proved equal to the RTL in two steps, RTL against the synthesized netlist and that against the routed one, and only a pass of both counts. After the units, `make pnr` runs `make gatesim` on the synthesized layout build. The checks are listed on the verification page (Unit layouts). Ten of the twelve units pass every check, so `make pnr` fails.
 
-| Unit | Cells | Macros | Routed, DRC | Setup slack, slow corner | Hold slack, fast corner | Routed netlist against RTL | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `gt_ingress_gate` | 54 | 0 | yes, 0 | +281.6 ps | +53.0 ps | equivalent | passed |
-| `gt_cycle_timer` | 11,400 | 0 | yes, 0 | +119.4 ps | +17.4 ps | equivalent | passed |
-| `gt_parser` | 9,277 | 0 | yes, 0 | +192.3 ps | +16.3 ps | equivalent | passed |
-| `gt_pe_regulator` | 13,889 | 16 | yes, 0 | +282.7 ps | +11.6 ps | equivalent | passed |
-| `gt_mapper` | 17,002 | 44 | yes, 0 | +269.7 ps | +15.8 ps | equivalent | passed |
-| `gt_header_rewriter` | 34,194 | 0 | yes, 0 | +201.7 ps | +16.9 ps | equivalent | passed |
-| `gt_egress_scheduler` | 38,314 | 0 | yes, 0 | +130.0 ps | +3.9 ps | equivalent | passed |
-| `gt_register_block` | 76,688 | 8 | yes, 0 | +110.3 ps | +1.3 ps | equivalent | passed |
-| `gt_statistics` | 109,163 | 112 | yes, 0 | +268.4 ps | +3.7 ps | equivalent | passed |
-| `gt_admission` | 92,409 | 6 | yes, 0 | +117.8 ps | +10.1 ps | equivalent | passed |
-| `gt_queue_manager` | 580,785 | 328 | | | | | not finished: placed and its clock tree built (458 to 830 ps), then stopped with setup at -1,179 ps over 23,866 ends after five repair rounds, mostly at the write-back RAMs' write data pins |
-| `gt_buffer_manager` | 888,801 | 916 | yes, 0 | -153.6 ps | -15.4 ps | equivalent (run apart, since the flow stops at the failed check) | failed |
+| Unit | Cells | Macros | Routed, DRC | Setup slack, slow corner | Hold slack, fast corner | Clock tree, slow corner | Routed netlist against RTL | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `gt_ingress_gate` | 54 | 0 | yes, 0 | +281.6 ps | +53.0 ps | 177 to 184 ps | equivalent | passed |
+| `gt_cycle_timer` | 11,400 | 0 | yes, 0 | +119.4 ps | +17.4 ps | 165 to 183 ps | equivalent | passed |
+| `gt_parser` | 9,277 | 0 | yes, 0 | +192.3 ps | +16.3 ps | 184 to 208 ps | equivalent | passed |
+| `gt_pe_regulator` | 13,944 | 16 | yes, 0 | +282.7 ps | +15.7 ps | 149 to 235 ps | equivalent | passed |
+| `gt_mapper` | 17,399 | 44 | yes, 0 | +270.2 ps | +15.3 ps | 169 to 272 ps | equivalent | passed |
+| `gt_header_rewriter` | 34,491 | 0 | yes, 0 | +201.7 ps | +16.9 ps | 265 to 299 ps | equivalent | passed |
+| `gt_egress_scheduler` | 38,723 | 0 | yes, 0 | +108.8 ps | +7.7 ps | 236 to 268 ps | equivalent | passed |
+| `gt_register_block` | 77,448 | 8 | yes, 0 | +112.8 ps | +0.7 ps | 387 to 452 ps | equivalent | passed |
+| `gt_statistics` | 110,154 | 112 | yes, 0 | +241.9 ps | +6.2 ps | 277 to 497 ps | equivalent | passed |
+| `gt_admission` | 92,809 | 6 | yes, 0 | +106.9 ps | +10.1 ps | 191 to 291 ps | equivalent | passed |
+| `gt_queue_manager` | 594,667 after synthesis | 328 | no: global routing stopped with 37 % of the die over capacity | -533.6 ps over 10,474 ends after the clock tree | +2.6 ps after the clock tree | 525 to 911 ps | not run | failed |
+| `gt_buffer_manager` | 879,566 | 916 | yes, 0, but 14 slew violations | -177.6 ps | -5.6 ps | 690 to 857 ps | not run, because the flow stops at the failed check | failed |
 
-Every row ran on RTL, file lists, constraints and layout settings equal to this tree's. The ingress gate was laid out on this tree by `make pnr TOP=gt_ingress_gate PNR_CORES=1` in 45 s on one core (18 cells after synthesis, one of them a register, and 54 after layout with the port, clock and hold buffers; hold +132.9 ps at the slow corner, setup +368.9 ps at the fast one, both proof steps equivalent). The egress scheduler, whose RTL changed, was laid out again on this tree by `make pnr-units PNR_UNITS=gt_egress_scheduler PNR_CORES=2` in 142 s on 2 threads (hold +69.3 ps at the slow corner, setup +280.3 ps at the fast one, both proof steps equivalent), as a new run of the unit with no ECO, and the other rows come from earlier runs on RTL equal to this tree's. Note that a run limited by `PNR_UNITS` still lists every unit of `syn/units.list` and fails on those it did not run, as it did here for the other ten. The buffer manager's die is now set by packed macros (a halo of 6 um beside the pin edge and 2 um above and below, a 1.04 mm2 core), and its clock tree reaches the registers at 669 to 847 ps at the slow corner and 411 to 527 ps at the fast one, far past the 200 ps that the ports are timed against. Its worst setup path runs from the input `store.verdict_queue` into a write lane's slot history, and the `cells.group_free` outputs, summed without a register from flops across the die, miss by 40.6 ps; the worst path between registers misses by 35.4 ps. About 260,000 hold buffers were inserted at its inputs, and hold still misses by 15.4 ps at a reorder RAM pin. The run took 58 minutes on 3 cores and 11.1 GB. Its reset, which came in as a port and gated logic cones and outputs across the die, is now registered at the unit's boundary, which removed the reset paths that had missed by about 1 ns. Timing the two large units' ports against a virtual clock that follows their own tree was decided but not run. The queue manager's layout (0.45 mm2 core, 6.9 GB) was stopped after its clock tree for lack of time.
+The ten passing units ran on RTL, settings and constraints equal to this tree's in one run of `make pnr PNR_UNITS="..." PNR_JOBS=2 PNR_CORES=2`, which took 24 minutes. The statistics unit took the longest, 20 minutes. Slacks at the other corners are positive too. The buffer manager row comes from `make pnr TOP=gt_buffer_manager PNR_CORES=3` on this tree, which took 48 minutes and 12.6 GB. A layout of the same RTL with other clock tree settings (50 ps skew bound, wider leaf clusters) missed setup by 198.9 ps and hold by 16.6 ps, and both of its proof steps were equivalent. The queue manager row comes from a run of `make pnr TOP=gt_queue_manager PNR_CORES=3` on RTL and settings equal to this tree's, except for the repair after global routing, which that run never reached. It was stopped in global routing after 37 % of the die came out over capacity in the queue logic, with a peak of 10.0 GB. A second run with the cells spread at a placement density of 0.50 and a balanced clock tree ended global routing with 65 % of the die over capacity, and its settings were not kept.
 
-`make gatesim GATE_CORES=1` passes on this tree, in 1,122 s on one core beside other work. The layout build's RTL runs the top-level transit test from unknown state (291 checks, 38 frames checked, no unknown output over 16,223 clocks, 24 s). Synthesis of the layout build took 703 s on 1 thread and 4.4 GB (1,593,983 cells, 251,425 registers, 1,610 macros, layout estimate met by 91 ps). Its netlist, run from unknown state with the kit's cell models, leaves reset with every control output known (1,801 checks) and passes the same transit test against the model (291 checks, 38 of 40 frames sent and checked, 2 dropped as the model predicts, 373 s). A watch bound into the top fails either run on an unknown control output from the second clock of reset.
+`make gatesim GATE_CORES=2` passes on this tree, in 780 s beside other work. The layout build's RTL runs the top-level transit test from unknown state (291 checks, 38 frames checked, no unknown output over 16,223 clocks, 15 s). Synthesis of the layout build took 411 s on 2 threads (1,590,585 cells, 257,913 registers, 1,610 macros, layout estimate met by 55 ps). Its netlist, run from unknown state with the kit's cell models, leaves reset with every control output known (1,801 checks) and passes the same transit test against the model (291 checks, 38 frames checked, 333 s). A watch bound into the top fails either run on an unknown control output from the second clock of reset.
 
 ## Verification
 
@@ -119,9 +119,9 @@ Each line names a failing test, a missed target, a limit or a part not built, wi
 - When the scheduler takes a boundary more than 8 clocks after it falls due, a best-effort frame committed behind the held early frames can end up to 7.5 ns past the guard's limit, which no departure check sees (design review row 51).
 - The margin of one clock, the time left at the commit clock and the boundary announcement rest on the node time advancing evenly, within one part in 256 over 13 clocks, frequency corrections included (interface page). Any other change of the node time must come as a PTP step.
 - The guard of 47 ns rests on the MAC contract of the interface page: while no frame that it has taken is still being sent, the MAC takes a presented beat within 16 clocks (40 ns) in all per cycle, its fixed latency counted once. A MAC that holds beats longer needs a larger guard by the egress page's formula.
-- The queue manager misses 400 MHz in its own synthesis by 15 ps, after six attempts over three rounds of work (-586, -277, -174, -118, -52 and -35 ps). The latest path runs from the detach's merge lanes into a queue's lane descriptor. Inside the full and MPLS-only builds its paths meet the clock, and its layout build meets the synthesis gate by 16 ps.
-- The queue manager holds about 65,900 flops against the plan's budget of about 50,000. The budget was accepted as missed, and the registered count steps, block return and lane flags of the timing work added about 6,000.
-- Of the twelve units of the layout build, ten pass `make pnr-units`. The buffer manager routes with no DRC fault and its routed netlist is equivalent, but misses setup by 153.6 ps (an input into a write lane's slot history, and the `cells.group_free` outputs summed from flops across the die) and hold by 15.4 ps, after three attempts. Its ports are timed against the 200 ps virtual clock of every unit, while its own tree reaches its registers at 0.4 to 0.85 ns, so its inputs took about 260,000 hold buffers and its outputs lose the difference. Timing the ports of the buffer and queue managers, which hold most of the chip's registers, against a virtual clock that follows their own tree was decided, because the chip's balanced tree reaches every register at about their insertion delay, but it was not run. Registering `group_free` would also help, at one clock more of latency in the admission's per-group floor. The queue manager's layout was stopped after its clock tree with setup at -1,179 ps, mostly at the write-back RAMs' write data pins, which needs a look at the placement of those macros.
+- The queue manager misses 400 MHz in its own synthesis by 14 ps (`make synth TOP=gt_queue_manager`), after six attempts over three rounds of work (-586, -277, -174, -118, -52 and -35 ps). Inside the full and MPLS-only builds its paths meet the clock, and its layout build meets the synthesis gate by 8 ps.
+- The queue manager holds 72,412 registers in its own synthesis against the plan's budget of about 50,000 flops. The budget was accepted as missed. The registered count steps, block return and lane flags of the timing work added about 6,000, and the registered writes of the head and write-back RAMs added more.
+- `make pnr` fails, because two of the twelve units of the layout build miss. The buffer manager routes with no DRC fault, but misses setup by 177.6 ps at the slow corner and hold by 5.6 ps at the fast corner, and 14 nets break the slew limit (`make pnr TOP=gt_buffer_manager`); its best setup figure, -153.6 ps with hold at -15.4 ps, came from the RTL before its free cell counts were registered. Its clock tree is 15 to 18 buffer stages deep, while its ports are timed against 200 ps, so hold buffers pile up on its inputs and their delay lands on the long path from `store.verdict_queue` into a write lane's slot history (a 64-to-1 multiplexer and a compare with `start_queue`). A skew bound of 50 ps, wider leaf clusters and a die packed to 0.71 mm2 did not bring the tree below about 860 ps, and the smaller die left too few rows for hold repair beside the ports, so none of them was kept. Delay cells for hold, taking `verdict_queue` out of the slot history's multiplexers, and a built upper clock distribution are the next steps. The queue manager does not finish global routing, with 37 % of its die over capacity in the queue logic. After its clock tree (525 to 911 ps) setup misses by 533.6 ps over 10,474 ends: at the count outputs (`queue_bytes`, `queue_cells`, `queue_frames`), where about 590 ps is the tree's depth past the ports' 200 ps, from the fill gather of all lists into the head RAM write registers, and on the head RAM read, whose banks lie across the whole top edge of the die. Outputs taken straight from registers, a pipeline stage in the fill gather and macro placement that groups each port's head RAM banks are the next steps. Both units had two attempts on this tree's RTL.
 - Each unit is laid out against the port delays of `syn/gt_tcqf.sdc`, 40 % of the period for the logic outside each port, but the checks let a unit's own logic behind a port take up to 60 %. A path between two units can therefore pass both layouts and still be up to 20 % of the period longer than the clock, and the hold budgets of 5 % on both sides leave a like gap. Paths between units are timed only in `make synth`, before layout, and for setup only.
 - The MPLS-only build is not laid out. It changes the parser, the header rewriter, the statistics unit and the register block, which `make pnr` lays out in the default build's form. It is synthesized and timed by `make synth BUILD=gt_tcqf_mpls`.
 - The layout checks compare the clocks, uncertainties, latencies and port delays of the final constraints with `syn/gt_tcqf.sdc`, but not the port drive (`set_driving_cell`) or load (`set_load`). The platform sets no fanout limit, so the fanout check cannot fail.
