@@ -21,10 +21,12 @@ pnr:
 	  POST_FINAL_REPORT_TCL=$(abspath tools/pnr_signoff.tcl) \
 	  SYNTH_NETLIST_FILES=$(abspath $(OUT))/synth/$(DESIGN_NAME).v \
 	  NUM_CORES=$(PNR_CORES) > $(OUT)/flow.log 2>&1 || { tail -n 30 $(OUT)/flow.log; exit 1; }
-	@$(MAKE) --no-print-directory -f tools/pnr.mk check OUT=$(OUT)
 	@echo "layout done: $(RESULTS)/6_final.gds"
-	@$(MAKE) --no-print-directory -f tools/pnr.mk equivalence DESIGN_NAME=$(DESIGN_NAME) \
-	  FILELIST=$(FILELIST) OUT=$(OUT) MACRO_MODELS=$(MACRO_MODELS)
+	@$(MAKE) --no-print-directory -f tools/pnr.mk check OUT=$(OUT); checked=$$?; \
+	  $(MAKE) --no-print-directory -f tools/pnr.mk equivalence DESIGN_NAME=$(DESIGN_NAME) \
+	    FILELIST=$(FILELIST) OUT=$(OUT) MACRO_MODELS=$(MACRO_MODELS); proved=$$?; \
+	  if [ $$checked -ne 0 ]; then echo "layout checks failed, the proof above still ran"; exit 1; fi; \
+	  exit $$proved
 	@if [ $(DESIGN_NAME) = gt_tcqf_top ]; then \
 	  $(MAKE) --no-print-directory -f tools/pnr.mk gatesim DESIGN_NAME=$(DESIGN_NAME) \
 	    OUT=$(OUT) MACRO_MODELS=$(MACRO_MODELS); fi
