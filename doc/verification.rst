@@ -777,7 +777,9 @@ to the RTL from the end of a one-clock reset, guided by the inner stages that
 synthesis writes. The routed netlist is then proved equal to the synthesized
 one with every register paired by name, which covers the buffers, resized
 cells and hold fixes that the layout adds. Both steps must end with a proof.
-An undecided step fails the unit.
+An undecided step fails the unit. The proof is made even when the other
+checks of a routed unit fail, so the unit table gives a verdict for every
+unit that was routed.
 
 ``make pnr`` passes only when every unit passes and the synthesized layout
 build then passes the netlist runs of ``make gatesim``. You lay out one unit
