@@ -102,7 +102,7 @@ Unit testbenches check the buffer manager, queue manager, admission, cycle timer
 
 This is not release 1.0. Both builds meet 400 MHz in the synthesis estimate, but these stand in the way (see Known issues):
 
-- The buffer manager's layout misses setup by 154 ps and hold by 15 ps, and the queue manager's layout did not finish. The queue manager alone misses the clock by 15 ps.
+- The buffer and queue managers miss their layout checks, and the queue manager alone misses the clock in its own synthesis.
 - The DWRR share target beside DetNet holds by the egress page's bound only for shares of at least 3.5 %.
 - Several proofs hold only at small sizes or to a bounded depth.
 
